@@ -151,6 +151,15 @@ package ptl_pkg;
     logic [15:0]           seq_or_tag;
   } eg_meta_t;
 
+  // Egress metadata word of the host context, which carries the ingress
+  // port and receive stamp for the host's sideband instead of a window
+  typedef struct packed {
+    logic [24:0] rsvd;
+    port_t      in_port;
+    class_t     tclass;
+    ctime_t     ts;
+  } host_eg_meta_t;
+
   // Events that cross between a port and the core
   typedef enum logic [3:0] {
     EVT_NONE            = 4'd0,
