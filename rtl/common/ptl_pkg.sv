@@ -1,6 +1,9 @@
 // Pintle-TSN shared widths, numbering, wire codes and interface structs
 package ptl_pkg;
 
+  // Each build uses only part of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+
   // Ports and classes
   localparam int unsigned NUM_LINKS = 8;
   localparam int unsigned NUM_UPLINKS = 2;
@@ -317,13 +320,13 @@ package ptl_pkg;
   } qentry_t;
 
   typedef struct packed {
-    queue_t  queue;
+    queue_t  qid;
     qentry_t entry;
   } enq_t;
 
   typedef struct packed {
     ctx_t     ctx;
-    queue_t   queue;
+    queue_t   qid;
     qentry_t  entry;
     eg_meta_t meta;
   } dispatch_t;
@@ -486,5 +489,7 @@ package ptl_pkg;
   function automatic queue_t queue_of(input port_t port, input class_t tclass);
     return queue_t'({port, tclass});
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

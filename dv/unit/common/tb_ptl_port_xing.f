@@ -1,0 +1,6 @@
+-F ../../../rtl/common/common.f
+-F ../../checkers/common_chk.f
+tb_stream_pair.sv
+tb_time_ref.sv
+tb_time_check.sv
+tb_ptl_port_xing.sv

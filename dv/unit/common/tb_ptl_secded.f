@@ -1,0 +1,3 @@
+-F ../../../rtl/common/common.f
+tb_secded_width.sv
+tb_ptl_secded.sv

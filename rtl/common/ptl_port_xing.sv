@@ -1,0 +1,242 @@
+// Clock crossing between one port and the switching core. Frame words cross
+// in one ingress and NUM_EG egress FIFOs, events cross in a small FIFO each
+// way, port configuration crosses by a toggle handshake that repeats while
+// the core runs, and the port gets its own copy of the PTP time. Every FIFO
+// is empty while either side is in reset.
+module ptl_port_xing
+  import ptl_pkg::*;
+#(
+    parameter int unsigned NUM_EG = 1,
+    parameter int unsigned IN_ADDR_W = 5,
+    parameter int unsigned EG_ADDR_W = 5,
+    parameter int unsigned EVT_ADDR_W = 3,
+    parameter int unsigned PORT_PERIOD_PS = 6400,
+    parameter int unsigned CORE_PERIOD_PS = 3125,
+    parameter int unsigned TIME_LAG_CYCLES = 0
+) (
+    // Core side
+    input  logic                                core_clk,
+    input  logic                                core_rst_n,
+    output logic                                xing_ingress_valid,
+    output xword_t                              xing_ingress_word,
+    input  logic                                ingress_xing_ready,
+    input  logic      [NUM_EG-1:0]              egress_xing_valid,
+    input  xword_t    [NUM_EG-1:0]              egress_xing_word,
+    output logic      [NUM_EG-1:0]              xing_egress_ready,
+    output logic      [NUM_EG-1:0][EG_ADDR_W:0] xing_egress_free,
+    output logic                                xing_core_evt_valid,
+    output port_evt_t                           xing_core_evt,
+    input  logic                                core_xing_evt_ready,
+    input  logic                                core_xing_evt_valid,
+    input  port_evt_t                           core_xing_evt,
+    output logic                                xing_core_evt_ready,
+    input  ptp_time_t                           timebase_xing_time,
+    input  logic                                timebase_xing_step,
+    input  logic                                core_xing_init_done,
+    output logic                                xing_core_port_up,
+    input  port_cfg_t                           core_xing_cfg,
+
+    // Port side
+    input  logic                   port_clk,
+    input  logic                   port_rst_n,
+    input  logic                   port_xing_in_valid,
+    input  xword_t                 port_xing_in_word,
+    output logic                   xing_port_in_ready,
+    output logic      [NUM_EG-1:0] xing_port_eg_valid,
+    output xword_t    [NUM_EG-1:0] xing_port_eg_word,
+    input  logic      [NUM_EG-1:0] port_xing_eg_ready,
+    input  logic                   port_xing_evt_valid,
+    input  port_evt_t              port_xing_evt,
+    output logic                   xing_port_evt_ready,
+    output logic                   xing_port_evt_valid,
+    output port_evt_t              xing_port_evt,
+    input  logic                   port_xing_evt_ready,
+    output tod_t                   xing_port_time,
+    output ctime_t                 xing_port_ctime,
+    output logic                   xing_port_core_up,
+    output port_cfg_t              xing_port_cfg
+);
+
+  localparam int unsigned XWORD_W = $bits(xword_t);
+  localparam int unsigned EVT_W = $bits(port_evt_t);
+
+  // Frame words
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The port side has no use for the ingress free count or the egress fill
+  wire [IN_ADDR_W:0] ingress_free;
+  wire [IN_ADDR_W:0] ingress_avail;
+  wire [NUM_EG-1:0][EG_ADDR_W:0] egress_avail;
+  wire [EVT_ADDR_W:0] up_evt_free;
+  wire [EVT_ADDR_W:0] up_evt_avail;
+  wire [EVT_ADDR_W:0] down_evt_free;
+  wire [EVT_ADDR_W:0] down_evt_avail;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ptl_async_fifo #(
+      .WIDTH (XWORD_W),
+      .ADDR_W(IN_ADDR_W)
+  ) ingress_fifo (
+      .wr_clk  (port_clk),
+      .wr_rst_n(port_rst_n),
+      .wr_valid(port_xing_in_valid),
+      .wr_data (port_xing_in_word),
+      .wr_ready(xing_port_in_ready),
+      .wr_free (ingress_free),
+      .rd_clk  (core_clk),
+      .rd_rst_n(core_rst_n),
+      .rd_valid(xing_ingress_valid),
+      .rd_data (xing_ingress_word),
+      .rd_ready(ingress_xing_ready),
+      .rd_avail(ingress_avail)
+  );
+
+  for (genvar e = 0; e < NUM_EG; e++) begin : g_egress
+    ptl_async_fifo #(
+        .WIDTH (XWORD_W),
+        .ADDR_W(EG_ADDR_W)
+    ) egress_fifo (
+        .wr_clk  (core_clk),
+        .wr_rst_n(core_rst_n),
+        .wr_valid(egress_xing_valid[e]),
+        .wr_data (egress_xing_word[e]),
+        .wr_ready(xing_egress_ready[e]),
+        .wr_free (xing_egress_free[e]),
+        .rd_clk  (port_clk),
+        .rd_rst_n(port_rst_n),
+        .rd_valid(xing_port_eg_valid[e]),
+        .rd_data (xing_port_eg_word[e]),
+        .rd_ready(port_xing_eg_ready[e]),
+        .rd_avail(egress_avail[e])
+    );
+  end
+
+  // Events
+  ptl_async_fifo #(
+      .WIDTH (EVT_W),
+      .ADDR_W(EVT_ADDR_W)
+  ) up_evt_fifo (
+      .wr_clk  (port_clk),
+      .wr_rst_n(port_rst_n),
+      .wr_valid(port_xing_evt_valid),
+      .wr_data (port_xing_evt),
+      .wr_ready(xing_port_evt_ready),
+      .wr_free (up_evt_free),
+      .rd_clk  (core_clk),
+      .rd_rst_n(core_rst_n),
+      .rd_valid(xing_core_evt_valid),
+      .rd_data (xing_core_evt),
+      .rd_ready(core_xing_evt_ready),
+      .rd_avail(up_evt_avail)
+  );
+
+  ptl_async_fifo #(
+      .WIDTH (EVT_W),
+      .ADDR_W(EVT_ADDR_W)
+  ) down_evt_fifo (
+      .wr_clk  (core_clk),
+      .wr_rst_n(core_rst_n),
+      .wr_valid(core_xing_evt_valid),
+      .wr_data (core_xing_evt),
+      .wr_ready(xing_core_evt_ready),
+      .wr_free (down_evt_free),
+      .rd_clk  (port_clk),
+      .rd_rst_n(port_rst_n),
+      .rd_valid(xing_port_evt_valid),
+      .rd_data (xing_port_evt),
+      .rd_ready(port_xing_evt_ready),
+      .rd_avail(down_evt_avail)
+  );
+
+  // Configuration handshake, resent as soon as the last one is acknowledged
+  logic      cfg_core_req;
+  logic      cfg_core_ack;
+  logic      cfg_core_idle;
+  port_cfg_t cfg_hold;
+  logic      cfg_port_req;
+  logic      cfg_port_seen;
+  logic      cfg_loaded;
+
+  assign cfg_core_idle = (cfg_core_ack == cfg_core_req);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cfg_core_req <= 1'b0;
+    end else if (cfg_core_idle) begin
+      cfg_core_req <= ~cfg_core_req;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (cfg_core_idle) begin
+      cfg_hold <= core_xing_cfg;
+    end
+  end
+
+  ptl_sync cfg_req_sync (
+      .clk  (port_clk),
+      .rst_n(port_rst_n),
+      .d    (cfg_core_req),
+      .q    (cfg_port_req)
+  );
+
+  ptl_sync cfg_ack_sync (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .d    (cfg_port_seen),
+      .q    (cfg_core_ack)
+  );
+
+  always_ff @(posedge port_clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      cfg_port_seen <= 1'b0;
+      cfg_loaded    <= 1'b0;
+      xing_port_cfg <= '0;
+    end else if (cfg_port_req != cfg_port_seen) begin
+      cfg_port_seen <= cfg_port_req;
+      cfg_loaded    <= 1'b1;
+      xing_port_cfg <= cfg_hold;
+    end
+  end
+
+  // Each side up, as seen from the other
+  logic core_ready;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      core_ready <= 1'b0;
+    end else begin
+      core_ready <= core_xing_init_done;
+    end
+  end
+
+  ptl_sync port_up_sync (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .d    (cfg_loaded),
+      .q    (xing_core_port_up)
+  );
+
+  ptl_sync core_up_sync (
+      .clk  (port_clk),
+      .rst_n(port_rst_n),
+      .d    (core_ready),
+      .q    (xing_port_core_up)
+  );
+
+  // Time
+  ptl_time_copy #(
+      .PORT_PERIOD_PS (PORT_PERIOD_PS),
+      .CORE_PERIOD_PS (CORE_PERIOD_PS),
+      .TIME_LAG_CYCLES(TIME_LAG_CYCLES)
+  ) time_copy (
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_n),
+      .core_time (timebase_xing_time),
+      .core_step (timebase_xing_step),
+      .port_clk  (port_clk),
+      .port_rst_n(port_rst_n),
+      .port_time (xing_port_time),
+      .port_ctime(xing_port_ctime)
+  );
+
+endmodule
