@@ -1,0 +1,49 @@
+# Pintle-TSN build: lint, test, elab, model
+
+include tools/tools.mk
+
+BUILD   ?= build
+JOBS    ?= $(shell nproc)
+TOP     := ptl_hub
+RTL_F   := rtl/ptl_hub.f
+TESTS   := dv/tests.list
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+
+.PHONY: all lint lint-verilator lint-slang test test-verilator elab model tool-check clean
+
+all: lint test elab
+
+tool-check:
+	@for t in $(TOOL_CHECK) $(VERILATOR) $(SLANG); do \
+	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
+
+# Lint of the shipped file list
+lint: lint-verilator lint-slang
+
+lint-verilator: tool-check
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -F $(RTL_F)
+
+lint-slang: tool-check
+	$(SLANG) --top $(TOP) -F $(RTL_F) -Weverything -Wno-unused-but-set-net \
+	  --error-limit 50
+
+# Self-checking unit and top-level tests
+test: tool-check
+	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" dv/scripts/run_tests.sh $(TESTS) $(BUILD)/test $(JOBS)
+
+# Whole-design read by synthesis: no latch, loop, undriven or multiply driven net
+elab: tool-check
+	mkdir -p $(BUILD)/elab
+	$(ELAB) $(ELAB_FLAGS) --top $(TOP) -F $(RTL_F) > $(BUILD)/elab/elab.log 2>&1 || \
+	  { cat $(BUILD)/elab/elab.log; exit 1; }
+	@cat $(BUILD)/elab/elab.log
+	@echo "elab: clean"
+
+# Murphi models of the link retry and credit protocol, outside CI
+model:
+	dv/protocol/run_models.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)
