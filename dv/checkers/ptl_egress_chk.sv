@@ -1,0 +1,99 @@
+// Checker for ptl_egress
+module ptl_egress_chk
+  import ptl_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      egress_bufmgr_descrd_valid,
+    input desc_idx_t                 egress_bufmgr_descrd_idx,
+    input ctx_t                      egress_bufmgr_descrd_tag,
+    input logic                      bufmgr_egress_descrd_ready,
+    input logic                      egress_bufmgr_cellrd_valid,
+    input cell_rd_t                  egress_bufmgr_cellrd,
+    input logic                      bufmgr_egress_cellrd_ready,
+    input logic                      egress_bufmgr_release_valid,
+    input release_t                  egress_bufmgr_release,
+    input logic                      bufmgr_egress_release_ready,
+    input logic                      sched_egress_dispatch_valid,
+    input logic                      egress_sched_dispatch_ready,
+    input logic      [NUM_PORTS-1:0] core_egress_port_down,
+    input logic      [  NUM_CTX-1:0] egress_xing_valid,
+    input xword_t    [  NUM_CTX-1:0] egress_xing_word,
+    input logic      [  NUM_CTX-1:0] xing_egress_ready,
+    input logic      [  NUM_CTX-1:0] desc_response,
+    input logic      [  NUM_CTX-1:0] cell_response,
+    input logic                      release_push,
+    input logic                      release_room
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  function automatic port_t port_of_ctx(input int c);
+    if (c < UPLINK_CTX_BASE) return port_t'(c / 2);
+    return port_t'(c - UPLINK_CTX_BASE + NUM_LINKS);
+  endfunction
+
+  // Requests hold until taken
+  descrd_hold :
+  assert property (egress_bufmgr_descrd_valid && !bufmgr_egress_descrd_ready |=>
+                   egress_bufmgr_descrd_valid && $stable(
+      egress_bufmgr_descrd_idx
+  ) && $stable(
+      egress_bufmgr_descrd_tag
+  ))
+  else $error("ptl_egress_chk: descriptor read changed before it was taken");
+
+  cellrd_hold :
+  assert property (egress_bufmgr_cellrd_valid && !bufmgr_egress_cellrd_ready |=>
+                   egress_bufmgr_cellrd_valid && $stable(
+      egress_bufmgr_cellrd
+  ))
+  else $error("ptl_egress_chk: cell read changed before it was taken");
+
+  release_hold :
+  assert property (egress_bufmgr_release_valid && !bufmgr_egress_release_ready |=>
+                   egress_bufmgr_release_valid && $stable(
+      egress_bufmgr_release
+  ))
+  else $error("ptl_egress_chk: release changed before it was taken");
+
+  // A response always finds its reader waiting, and a staged cell is never
+  // overwritten before its last word has left.
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+    desc_expected :
+    assert property (desc_response[c] |-> g_reader[c].u_reader.cur_desc_wait)
+    else $error("ptl_egress_chk: descriptor for context %0d that waits for none", c);
+
+    cell_expected :
+    assert property (cell_response[c] |-> g_reader[c].u_reader.read_out)
+    else $error("ptl_egress_chk: cell for context %0d that waits for none", c);
+
+    stage_free :
+    assert property (cell_response[c] |-> !g_reader[c].u_reader.stage_valid
+                     || (g_reader[c].u_reader.push_word
+                         && (g_reader[c].u_reader.stage_ptr
+                             == g_reader[c].u_reader.stage_words - 1'b1)))
+    else $error("ptl_egress_chk: context %0d cell arrived over a staged cell", c);
+
+    word_hold :
+    assert property (egress_xing_valid[c] && !xing_egress_ready[c]
+                     && !core_egress_port_down[port_of_ctx(
+        c
+    )] ##1
+                     !core_egress_port_down[port_of_ctx(
+        c
+    )] |-> egress_xing_valid[c] && $stable(
+        egress_xing_word[c]
+    ))
+    else $error("ptl_egress_chk: context %0d word changed before it was taken", c);
+
+    no_word_when_down :
+    assert property (core_egress_port_down[port_of_ctx(c)] |-> !egress_xing_valid[c])
+    else $error("ptl_egress_chk: context %0d sends to a port that is down", c);
+  end
+
+endmodule
+
+bind ptl_egress ptl_egress_chk egress_chk (.*);

@@ -1,0 +1,83 @@
+// Checker for ptl_eqm
+module ptl_eqm_chk
+  import ptl_pkg::*;
+#(
+    parameter int unsigned COUNT_W = 14
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   sched_eqm_deq_valid,
+    input queue_t                                 sched_eqm_deq_queue,
+    input logic                                   eqm_sched_deq_ready,
+    input logic                                   eqm_sched_entry_valid,
+    input queue_t                                 eqm_sched_entry_queue,
+    input logic                                   eqm_egress_flush_valid,
+    input release_t                               eqm_egress_flush,
+    input logic                                   egress_eqm_flush_ready,
+    input logic                                   enq_fire,
+    input queue_t                                 enq_queue,
+    input logic                                   deq_fire,
+    input queue_t                                 deq_queue,
+    input logic                                   flush_fire,
+    input queue_t                                 flush_pick_queue,
+    input logic     [NUM_QUEUES-1:0]              queue_down,
+    input logic     [NUM_QUEUES-1:0]              queue_busy,
+    input logic     [NUM_QUEUES-1:0][COUNT_W-1:0] queue_count,
+    input logic                                   refill_valid_s3,
+    input queue_t                                 refill_queue_s3
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // The scheduler only asks for queues it sees non-empty and not busy
+  deq_accepted :
+  assert property (sched_eqm_deq_valid |-> eqm_sched_deq_ready)
+  else $error("ptl_eqm_chk: dequeue of queue %0d refused", sched_eqm_deq_queue);
+
+  entry_follows :
+  assert property (sched_eqm_deq_valid && eqm_sched_deq_ready |=>
+                   eqm_sched_entry_valid && (eqm_sched_entry_queue == $past(
+      sched_eqm_deq_queue
+  )))
+  else $error("ptl_eqm_chk: dequeue result missing or for another queue");
+
+  entry_only_after_dequeue :
+  assert property (eqm_sched_entry_valid |-> $past(sched_eqm_deq_valid && eqm_sched_deq_ready))
+  else $error("ptl_eqm_chk: dequeue result without a dequeue");
+
+  flush_hold :
+  assert property (eqm_egress_flush_valid && !egress_eqm_flush_ready |=>
+                   eqm_egress_flush_valid && $stable(
+      eqm_egress_flush
+  ))
+  else $error("ptl_eqm_chk: flush release dropped or changed before it was taken");
+
+  // Queue state
+  no_same_queue :
+  assert property (!(enq_fire && deq_fire && (enq_queue == deq_queue)))
+  else $error("ptl_eqm_chk: enqueue and dequeue of queue %0d in one cycle", enq_queue);
+
+  flush_only_down :
+  assert property (flush_fire |-> queue_down[flush_pick_queue])
+  else $error("ptl_eqm_chk: flush of queue %0d whose port is up", flush_pick_queue);
+
+  refill_of_busy :
+  assert property (refill_valid_s3 |-> queue_busy[refill_queue_s3])
+  else $error("ptl_eqm_chk: refill of queue %0d that is not busy", refill_queue_s3);
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    busy_not_empty :
+    assert property (queue_busy[q] |-> (queue_count[q] != '0))
+    else $error("ptl_eqm_chk: queue %0d busy while empty", q);
+
+    no_dequeue_of_empty :
+    assert property (deq_fire && (deq_queue == queue_t'(q)) |-> (queue_count[q] != '0)
+                     && !queue_busy[q])
+    else $error("ptl_eqm_chk: dequeue of queue %0d while empty or busy", q);
+  end
+
+endmodule
+
+bind ptl_eqm ptl_eqm_chk #(.COUNT_W(COUNT_W)) eqm_chk (.*);

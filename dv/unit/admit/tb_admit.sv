@@ -1,0 +1,594 @@
+// Unit testbench for ptl_admit
+`timescale 1ns / 1ps
+
+module tb;
+  import ptl_pkg::*;
+
+  localparam realtime PERIOD = 3.125ns;
+  localparam int unsigned EG_RESERVE = 64;
+  localparam int unsigned IN_RESERVE = 128;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #(PERIOD / 2) clk = ~clk;
+
+  // DUT connections
+  port_cfg_t [  NUM_PORTS-1:0]           port_cfg;
+  logic                                  commit_valid;
+  commit_t                               commit;
+  logic                                  commit_ready;
+  logic                                  desc_valid;
+  desc_idx_t                             desc_free;
+  logic                                  desc_pop;
+  logic      [       CELL_W:0]           free_cells;
+  logic      [       DESC_W:0]           free_desc;
+  logic      [       CELL_W:0]           promised_cells;
+  logic      [       DESC_W:0]           promised_desc;
+  logic                                  descwr_valid;
+  desc_idx_t                             descwr_idx;
+  desc_t                                 descwr;
+  logic                                  descwr_ready;
+  logic                                  ref_valid;
+  ref_set_t                              ref_set;
+  logic                                  ref_ready;
+  logic                                  enq_valid;
+  enq_t                                  enq;
+  logic                                  enq_ready;
+  logic                                  learn_valid;
+  learn_t                                learn;
+  logic                                  learn_ready;
+  logic                                  drop_valid;
+  drop_evt_t                             drop;
+  logic                                  release_valid;
+  release_t                              release_in;
+  logic                                  release_ready;
+  logic                                  freed_valid;
+  freed_t                                freed;
+
+  logic      [NUM_CLASSES-1:0][CELL_W:0] eg_reserve;
+  logic      [NUM_CLASSES-1:0][     3:0] eg_alpha;
+  logic      [NUM_CLASSES-1:0][CELL_W:0] in_reserve;
+  logic      [NUM_CLASSES-1:0][     3:0] in_alpha;
+
+  ptl_admit dut (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .cfg_admit_port             (port_cfg),
+      .cfg_admit_eg_reserve       (eg_reserve),
+      .cfg_admit_eg_alpha         (eg_alpha),
+      .cfg_admit_in_reserve       (in_reserve),
+      .cfg_admit_in_alpha         (in_alpha),
+      .ingress_admit_commit_valid (commit_valid),
+      .ingress_admit_commit       (commit),
+      .admit_ingress_commit_ready (commit_ready),
+      .bufmgr_admit_desc_valid    (desc_valid),
+      .bufmgr_admit_desc          (desc_free),
+      .admit_bufmgr_desc_pop      (desc_pop),
+      .bufmgr_admit_free_cells    (free_cells),
+      .bufmgr_admit_free_desc     (free_desc),
+      .credit_admit_promised_cells(promised_cells),
+      .credit_admit_promised_desc (promised_desc),
+      .admit_bufmgr_descwr_valid  (descwr_valid),
+      .admit_bufmgr_descwr_idx    (descwr_idx),
+      .admit_bufmgr_descwr        (descwr),
+      .bufmgr_admit_descwr_ready  (descwr_ready),
+      .admit_bufmgr_ref_valid     (ref_valid),
+      .admit_bufmgr_ref           (ref_set),
+      .bufmgr_admit_ref_ready     (ref_ready),
+      .admit_eqm_enq_valid        (enq_valid),
+      .admit_eqm_enq              (enq),
+      .eqm_admit_enq_ready        (enq_ready),
+      .admit_fdb_learn_valid      (learn_valid),
+      .admit_fdb_learn            (learn),
+      .fdb_admit_learn_ready      (learn_ready),
+      .admit_stats_drop_valid     (drop_valid),
+      .admit_stats_drop           (drop),
+      .egress_bufmgr_release_valid(release_valid),
+      .egress_bufmgr_release      (release_in),
+      .bufmgr_egress_release_ready(release_ready),
+      .bufmgr_admit_freed_valid   (freed_valid),
+      .bufmgr_admit_freed         (freed)
+  );
+
+  // Free descriptor prefetch model
+  desc_idx_t desc_list[$];
+
+  // Expected streams
+  ref_set_t expect_ref[$];
+  enq_t expect_enq[$];
+  desc_t expect_desc[$];
+  drop_evt_t expect_drop[$];
+  learn_t expect_learn[$];
+  int unsigned model_eg_use[NUM_QUEUES];
+  int unsigned model_in_use[NUM_QUEUES];
+  int unsigned desc_taken = 0;
+
+  // Copies waiting to be released, and frames waiting to be freed
+  release_t pending_release[$];
+  freed_t pending_freed[$];
+  bit desc_written[desc_idx_t];
+  int unsigned copies_left[NUM_CELLS];
+  freed_t frame_freed[NUM_CELLS];
+  int unsigned next_head = 0;
+
+  int unsigned errors = 0;
+  int unsigned frames = 0;
+  int unsigned copies = 0;
+  int unsigned drops = 0;
+  longint unsigned cycle = 0;
+
+  // Stimulus controls
+  int unsigned commit_percent = 0;
+  int unsigned sink_percent = 100;
+  int unsigned release_percent = 0;
+  int unsigned gap = 0;
+  bit threshold_mode = 1'b0;
+  int fixed_port = -1;
+  int fixed_dest = -1;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%0t: %s", $realtime, message);
+  endtask
+
+  // Reference decision for one frame, in commit order
+  function automatic void model_frame(input commit_t c);
+    class_t cls = c.meta.class_valid ? c.meta.tclass : c.parse.tclass;
+    port_mask_t dest = c.meta.directed ? port_mask_t'(c.meta.dest_mask) : c.fdb.dest_mask;
+    drop_reason_e reason = DROP_NONE;
+    bit uplink = (c.in_port == 8 || c.in_port == 9);
+    bit credited = (c.in_port < NUM_LINKS) && port_cfg[c.in_port].hold_classes[cls];
+    int unsigned free_pool = (free_cells > promised_cells) ? free_cells - promised_cells : 0;
+    int unsigned desc_pool = (free_desc > promised_desc) ? free_desc - promised_desc : 0;
+    int unsigned desc_avail;
+    int unsigned admitted = 0;
+    ref_set_t r;
+    drop_evt_t d;
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (p == c.in_port || !port_cfg[p].enable) dest[p] = 1'b0;
+    end
+    if (c.truncated) reason = DROP_TRUNCATED;
+    else if (c.err == WERR_CRC) reason = DROP_CRC;
+    else if (c.err == WERR_FRAMING) reason = DROP_FRAMING;
+    else if (c.err == WERR_LENGTH) reason = (c.len < 60) ? DROP_RUNT : DROP_OVERSIZE;
+    else if (!c.meta.directed && !c.fdb.vlan_member) reason = DROP_VLAN;
+    else if (dest == '0) reason = DROP_NO_ROUTE;
+    else if (uplink && model_in_use[queue_of(
+            c.in_port, cls
+        )] + c.cells > IN_RESERVE + free_pool) begin
+      reason = DROP_NO_SPACE;
+    end
+
+    model_in_use[queue_of(c.in_port, cls)] += c.cells;
+
+    // Descriptors left after a margin of four and the copies in flight
+    desc_avail = credited ? free_desc : desc_pool;
+    desc_avail = (desc_avail > 4) ? desc_avail - 4 : 0;
+
+    d.stream_valid = c.fdb.stream_valid;
+    d.stream = c.fdb.stream;
+    if (reason != DROP_NONE) begin
+      d.reason = reason;
+      d.port   = c.in_port;
+      expect_drop.push_back(d);
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (dest[p]) begin
+          automatic queue_t q = queue_of(port_t'(p), cls);
+          automatic
+          bit
+          space = port_cfg[p].hold_classes[cls]
+                                || (model_eg_use[q] + c.cells <= EG_RESERVE + free_pool);
+          if (!space) begin
+            d.reason = DROP_NO_SPACE;
+            d.port   = port_t'(p);
+            expect_drop.push_back(d);
+          end else if (admitted < desc_avail) begin
+            automatic enq_t  e;
+            automatic desc_t ds;
+            admitted++;
+            e.qid = q;
+            e.entry.desc = '0;
+            e.entry.len = c.len;
+            e.entry.head = c.head;
+            expect_enq.push_back(e);
+            ds = '0;
+            ds.ts_req = c.meta.seq_or_tag[15] && (c.in_port == HOST_PORT);
+            ds.ts_tag = c.meta.seq_or_tag[7:0];
+            ds.ts = c.meta.ts;
+            ds.rtag_seq = c.meta.seq_or_tag;
+            ds.rtag_valid = c.meta.rtag_valid;
+            ds.express = c.parse.express;
+            ds.tclass = cls;
+            ds.in_port = c.in_port;
+            ds.len = c.len;
+            ds.head = c.head;
+            expect_desc.push_back(ds);
+            model_eg_use[q] += c.cells;
+          end else begin
+            d.reason = credited ? DROP_FANOUT : DROP_NO_DESC;
+            d.port   = port_t'(p);
+            expect_drop.push_back(d);
+          end
+        end
+      end
+    end
+
+    r.head = c.head;
+    r.count = REFCNT_W'(admitted);
+    r.cells = c.cells;
+    r.in_port = c.in_port;
+    r.tclass = cls;
+    expect_ref.push_back(r);
+
+    if (c.err == WERR_NONE && !c.truncated && !c.parse.sa[40] && c.parse.sa != '0
+        && (c.meta.directed || c.fdb.vlan_member)) begin
+      automatic learn_t l;
+      l.sa   = c.parse.sa;
+      l.vid  = c.parse.vid;
+      l.port = c.in_port;
+      expect_learn.push_back(l);
+    end
+    frames++;
+  endfunction
+
+  // Monitor
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (commit_valid && commit_ready) model_frame(commit);
+
+      if (desc_pop) begin
+        if (desc_list.size() == 0) fail("descriptor taken from an empty list");
+        else void'(desc_list.pop_front());
+        desc_taken++;
+      end
+
+      if (ref_valid && ref_ready) begin
+        if (expect_ref.size() == 0) fail("unexpected reference count");
+        else begin
+          automatic ref_set_t r = expect_ref.pop_front();
+          if (ref_set !== r) begin
+            fail($sformatf(
+                 "ref set head %0d count %0d, expected head %0d count %0d",
+                 ref_set.head,
+                 ref_set.count,
+                 r.head,
+                 r.count
+                 ));
+          end
+          frame_freed[r.head].in_port = r.in_port;
+          frame_freed[r.head].tclass = r.tclass;
+          frame_freed[r.head].cells = r.cells;
+          copies_left[r.head] = r.count;
+          if (r.count == 0) pending_freed.push_back(frame_freed[r.head]);
+        end
+      end
+
+      if (enq_valid && enq_ready) begin
+        if (expect_enq.size() == 0) fail("unexpected enqueue");
+        else begin
+          automatic enq_t e = expect_enq.pop_front();
+          if (enq.qid !== e.qid || enq.entry.len !== e.entry.len || enq.entry.head !== e.entry.head) begin
+            fail($sformatf(
+                 "enqueue to queue %0d head %0d, expected queue %0d head %0d",
+                 enq.qid,
+                 enq.entry.head,
+                 e.qid,
+                 e.entry.head
+                 ));
+          end
+          copies++;
+          if (!desc_written.exists(enq.entry.desc)) fail("enqueue ahead of its descriptor write");
+          else desc_written.delete(enq.entry.desc);
+          begin
+            automatic release_t rel = '0;
+            rel.desc = enq.entry.desc;
+            rel.head = enq.entry.head;
+            rel.eg_port = port_t'(enq.qid[QUEUE_W-1:CLASS_W]);
+            rel.tclass = enq.qid[CLASS_W-1:0];
+            rel.cells = cells_of(enq.entry.len);
+            pending_release.push_back(rel);
+          end
+        end
+      end
+
+      if (descwr_valid && descwr_ready) begin
+        if (expect_desc.size() == 0) fail("unexpected descriptor write");
+        else begin
+          automatic desc_t ds = expect_desc.pop_front();
+          if (descwr !== ds) fail("descriptor fields");
+          desc_written[descwr_idx] = 1'b1;
+        end
+      end
+
+      if (learn_valid && learn_ready) begin
+        // Learning may skip requests when its buffer is full, never reorder
+        while (expect_learn.size() > 0 && expect_learn[0] !== learn)
+        void'(expect_learn.pop_front());
+        if (expect_learn.size() == 0) fail("learn request not expected");
+        else void'(expect_learn.pop_front());
+      end
+
+      if (drop_valid) begin
+        if (expect_drop.size() == 0) fail($sformatf("unexpected drop %s", drop.reason.name()));
+        else begin
+          automatic drop_evt_t d = expect_drop.pop_front();
+          if (drop !== d) begin
+            fail($sformatf(
+                 "drop %s port %0d, expected %s port %0d",
+                 drop.reason.name(),
+                 drop.port,
+                 d.reason.name(),
+                 d.port
+                 ));
+          end
+        end
+        drops++;
+      end
+
+      if (release_valid && release_ready) begin
+        model_eg_use[queue_of(release_in.eg_port, release_in.tclass)] -= release_in.cells;
+        copies_left[release_in.head]--;
+        if (copies_left[release_in.head] == 0)
+          pending_freed.push_back(frame_freed[release_in.head]);
+      end
+      if (freed_valid) begin
+        model_in_use[queue_of(freed.in_port, freed.tclass)] -= freed.cells;
+      end
+    end
+  end
+
+  // Stimulus
+  logic commit_taken = 1'b0;
+  always @(posedge clk) commit_taken <= commit_valid && commit_ready;
+  int unsigned gap_left = 0;
+  int unsigned next_desc = 0;
+
+  function automatic commit_t random_commit();
+    commit_t c = '0;
+    int unsigned len;
+    c.in_port = (fixed_port >= 0) ? port_t'(fixed_port) : port_t'($urandom_range(NUM_PORTS - 1));
+    c.ctx = ctx_t'($urandom_range(NUM_CTX - 1));
+    c.head = cell_t'(next_head);
+    next_head = (next_head + 1) % NUM_CELLS;
+    c.gen = 4'($urandom());
+    len = $urandom_range(60, MAX_FRAME_BYTES);
+    c.err = WERR_NONE;
+    if (!threshold_mode) begin
+      case ($urandom_range(
+          19
+      ))
+        0: c.err = WERR_CRC;
+        1: c.err = WERR_FRAMING;
+        2: begin
+          c.err = WERR_LENGTH;
+          len   = $urandom_range(1) ? $urandom_range(1, 59) : $urandom_range(1519, 2000);
+        end
+        3: c.truncated = 1'b1;
+        default: ;
+      endcase
+    end
+    c.len = len_t'(len);
+    c.cells = cells_of(c.len);
+    c.meta.directed = (c.in_port == HOST_PORT) && $urandom_range(2) == 0;
+    c.meta.dest_mask = NUM_NET_PORTS'($urandom());
+    c.meta.class_valid = $urandom_range(3) == 0;
+    c.meta.tclass = class_t'($urandom());
+    c.meta.rtag_valid = $urandom_range(1);
+    c.meta.seq_or_tag = 16'($urandom());
+    c.meta.ts = $urandom();
+    c.parse.sa = {$urandom(), 16'($urandom())};
+    if ($urandom_range(9) == 0) c.parse.sa[40] = 1'b1;
+    c.parse.vid = vid_t'($urandom());
+    c.parse.tclass = class_t'($urandom());
+    c.parse.express = $urandom_range(1);
+    c.fdb.dest_mask = port_mask_t'($urandom());
+    if ($urandom_range(7) == 0) c.fdb.dest_mask = port_mask_t'(1) << c.in_port;
+    if ($urandom_range(3) == 0) c.fdb.dest_mask = port_mask_t'(1) << $urandom_range(NUM_PORTS - 1);
+    if (fixed_dest >= 0) begin
+      c.fdb.dest_mask = port_mask_t'(1) << fixed_dest;
+      c.meta.directed = 1'b0;
+      c.meta.class_valid = 1'b1;
+      c.meta.tclass = '0;
+    end
+    c.fdb.vlan_member = threshold_mode || ($urandom_range(19) != 0);
+    c.fdb.stream_valid = $urandom_range(1);
+    c.fdb.stream = stream_t'($urandom());
+    return c;
+  endfunction
+
+  always @(posedge clk) begin
+    #1;
+    if (!commit_valid || commit_taken) begin
+      commit_valid = 1'b0;
+      if (gap_left > 0) begin
+        gap_left--;
+      end else if ($urandom_range(99) < commit_percent) begin
+        commit = random_commit();
+        commit_valid = 1'b1;
+        gap_left = gap;
+      end
+    end
+
+    // Free descriptor prefetch
+    while (desc_list.size() < 4) begin
+      desc_list.push_back(desc_idx_t'(next_desc));
+      next_desc = (next_desc + 1) % NUM_DESC;
+    end
+    desc_valid = 1'b1;
+    desc_free = desc_list[0];
+
+    descwr_ready = $urandom_range(99) < sink_percent;
+    ref_ready = $urandom_range(99) < sink_percent;
+    enq_ready = $urandom_range(99) < sink_percent;
+    learn_ready = $urandom_range(99) < sink_percent;
+
+    // Releases and frees, as the egress and the buffer manager would send them
+    release_valid = 1'b0;
+    if (pending_release.size() > 0 && $urandom_range(99) < release_percent) begin
+      release_in = pending_release.pop_front();
+      release_valid = 1'b1;
+    end
+    release_ready = 1'b1;
+    freed_valid   = 1'b0;
+    if (pending_freed.size() > 0 && $urandom_range(99) < release_percent) begin
+      freed = pending_freed.pop_front();
+      freed_valid = 1'b1;
+    end
+  end
+
+  task automatic run(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+    #2;
+  endtask
+
+  // Core reset in mid-traffic. The held commit is taken in the first cycle
+  // after the reset.
+  task automatic reset_mid();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    expect_ref.delete();
+    expect_enq.delete();
+    expect_desc.delete();
+    expect_drop.delete();
+    expect_learn.delete();
+    pending_release.delete();
+    pending_freed.delete();
+    desc_written.delete();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      model_eg_use[q] = 0;
+      model_in_use[q] = 0;
+    end
+    rst_n = 1'b1;
+  endtask
+
+  task automatic drain();
+    int unsigned guard = 0;
+    commit_percent = 0;
+    sink_percent   = 100;
+    while ((commit_valid || expect_ref.size() != 0 || expect_enq.size() != 0
+            || expect_desc.size() != 0 || expect_drop.size() != 0) && guard < 10000) begin
+      run(1);
+      guard++;
+    end
+    if (guard >= 10000) begin
+      fail($sformatf(
+           "drain stuck: ref %0d enq %0d desc %0d drop %0d",
+           expect_ref.size(),
+           expect_enq.size(),
+           expect_desc.size(),
+           expect_drop.size()
+           ));
+    end
+    run(8);
+  endtask
+
+  initial begin
+    commit_valid = 1'b0;
+    commit = '0;
+    release_valid = 1'b0;
+    release_in = '0;
+    freed_valid = 1'b0;
+    freed = '0;
+    free_cells = (CELL_W + 1)'(NUM_CELLS);
+    free_desc = (DESC_W + 1)'(NUM_DESC);
+    promised_cells = '0;
+    promised_desc = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_cfg[p] = '0;
+      port_cfg[p].enable = 1'b1;
+      port_cfg[p].hold_classes = (p < NUM_LINKS) ? 8'hF0 : 8'h00;
+    end
+    port_cfg[5].enable = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      eg_reserve[c] = (CELL_W + 1)'(EG_RESERVE);
+      in_reserve[c] = (CELL_W + 1)'(IN_RESERVE);
+      eg_alpha[c]   = 4'd8;
+      in_alpha[c]   = 4'd8;
+    end
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    run(4);
+
+    // Random frames with plenty of space, sinks with backpressure
+    commit_percent = 80;
+    sink_percent = 70;
+    release_percent = 100;
+    run(10000);
+    reset_mid();
+    run(10000);
+    drain();
+
+    // One frame a cycle with single destinations
+    begin
+      automatic int unsigned start = frames;
+      threshold_mode = 1'b1;
+      fixed_port = 0;
+      fixed_dest = 3;
+      commit_percent = 100;
+      sink_percent = 100;
+      run(2000);
+      $display("single-destination frames in 2000 cycles: %0d", frames - start);
+      if (frames - start < 1980) fail("commit below one frame a cycle");
+      drain();
+    end
+
+    // Egress threshold: a drop class fills up to its reservation plus the pool
+    begin
+      automatic int unsigned start = drops;
+      release_percent = 0;
+      free_cells = 14'd200;
+      run(4);
+      fixed_port = 9;
+      fixed_dest = 2;
+      gap = 4;
+      commit_percent = 100;
+      run(3000);
+      drain();
+      $display("threshold phase: %0d drops, queue 16 holds %0d cells", drops - start,
+               model_eg_use[queue_of(2, 0)]);
+      if (drops - start == 0) fail("threshold never reached");
+      release_percent = 100;
+      run(2000);
+    end
+
+    // Descriptor exhaustion
+    begin
+      automatic int unsigned start = drops;
+      free_cells = (CELL_W + 1)'(NUM_CELLS);
+      free_desc = 14'd6;
+      gap = 16;
+      run(4);
+      fixed_port = -1;
+      fixed_dest = -1;
+      threshold_mode = 1'b0;
+      commit_percent = 100;
+      run(3000);
+      drain();
+      if (drops - start == 0) fail("no descriptor drops");
+      free_desc = (DESC_W + 1)'(NUM_DESC);
+      gap = 0;
+    end
+
+    // Random frames again, with backpressure and releases
+    commit_percent = 60;
+    sink_percent = 50;
+    release_percent = 50;
+    run(10000);
+    drain();
+
+    if (expect_learn.size() > 64)
+      fail($sformatf("%0d learn requests missing", expect_learn.size()));
+    if (errors == 0 && frames > 8000 && copies > 8000) begin
+      $display("frames %0d, copies %0d, drops %0d", frames, copies, drops);
+      $display("PASS tb_admit");
+    end else begin
+      $error("tb_admit failed: %0d errors, frames %0d copies %0d", errors, frames, copies);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+-F ../../../rtl/common/common.f
+../../../rtl/core/ptl_eqm.sv
+-F ../../checkers/common_chk.f
+../../checkers/ptl_eqm_chk.sv
+tb_eqm.sv

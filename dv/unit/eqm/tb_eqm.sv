@@ -1,0 +1,431 @@
+// Unit testbench for ptl_eqm
+`timescale 1ns / 1ps
+
+module tb;
+  import ptl_pkg::*;
+
+  localparam int unsigned DEPTH = NUM_DESC;
+  localparam realtime PERIOD = 4ns;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #(PERIOD / 2) clk = ~clk;
+
+  // DUT connections
+  logic                       enq_valid;
+  enq_t                       enq;
+  logic                       enq_ready;
+  logic                       deq_valid;
+  queue_t                     deq_queue;
+  logic                       deq_ready;
+  logic                       entry_valid;
+  qentry_t                    entry;
+  queue_t                     entry_queue;
+  logic      [NUM_QUEUES-1:0] nonempty;
+  len_t      [NUM_QUEUES-1:0] head_len;
+  logic      [NUM_QUEUES-1:0] busy;
+  logic      [ NUM_PORTS-1:0] port_down;
+  logic                       flush_valid;
+  release_t                   flush;
+  logic                       flush_ready;
+  logic                       drop_valid;
+  drop_evt_t                  drop;
+  logic                       ecc_corrected;
+  logic                       err_valid;
+  err_evt_t                   err;
+
+  ptl_eqm #(
+      .DESC_DEPTH(DEPTH)
+  ) dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .admit_eqm_enq_valid    (enq_valid),
+      .admit_eqm_enq          (enq),
+      .eqm_admit_enq_ready    (enq_ready),
+      .sched_eqm_deq_valid    (deq_valid),
+      .sched_eqm_deq_queue    (deq_queue),
+      .eqm_sched_deq_ready    (deq_ready),
+      .eqm_sched_entry_valid  (entry_valid),
+      .eqm_sched_entry        (entry),
+      .eqm_sched_entry_queue  (entry_queue),
+      .eqm_sched_nonempty     (nonempty),
+      .eqm_sched_head_len     (head_len),
+      .eqm_sched_busy         (busy),
+      .core_eqm_port_down     (port_down),
+      .eqm_egress_flush_valid (flush_valid),
+      .eqm_egress_flush       (flush),
+      .egress_eqm_flush_ready (flush_ready),
+      .eqm_stats_drop_valid   (drop_valid),
+      .eqm_stats_drop         (drop),
+      .eqm_stats_ecc_corrected(ecc_corrected),
+      .eqm_irq_err_valid      (err_valid),
+      .eqm_irq_err            (err)
+  );
+
+  // Reference model
+  qentry_t         model                 [NUM_QUEUES] [$];
+  bit              desc_busy             [     DEPTH];
+  int unsigned     desc_return           [         $];
+  longint unsigned desc_return_at        [         $];
+  longint unsigned cycle = 0;
+
+  qentry_t         expect_entry;
+  queue_t          expect_queue;
+  bit              expect_pending = 1'b0;
+
+  int unsigned     enq_count = 0;
+  int unsigned     deq_count = 0;
+  int unsigned     flush_count = 0;
+  int unsigned     drop_count = 0;
+  int unsigned     corrected_count = 0;
+  int unsigned     err_count = 0;
+  int unsigned     errors = 0;
+
+  // Stimulus controls
+  int unsigned     enq_percent = 0;
+  int unsigned     deq_percent = 0;
+  int unsigned     flush_percent = 100;
+  int              only_queue = -1;
+  int              avoid_port = -1;
+  bit              deq_enable = 1'b0;
+  int              deq_limit = -1;
+
+  // Handshake seen at the last edge, for holding the enqueue payload
+  logic            enq_ready_seen = 1'b0;
+  always @(posedge clk) enq_ready_seen <= enq_valid && enq_ready;
+
+  function automatic int unsigned popcount_model();
+    int unsigned total = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) total += model[q].size();
+    return total;
+  endfunction
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%0t: %s", $realtime, message);
+  endtask
+
+  // Monitor on the clock edge, with the values start_count the edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // Status against the model
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (nonempty[q] && model[q].size() == 0) begin
+          fail($sformatf("queue %0d shows non-empty but the model is empty", q));
+        end
+      end
+
+      if (entry_valid) begin
+        if (!expect_pending) begin
+          fail("dequeue result without a dequeue");
+        end else if (entry !== expect_entry || entry_queue !== expect_queue) begin
+          fail($sformatf(
+               "queue %0d: got desc %0d len %0d head %0d, expected desc %0d len %0d head %0d",
+               expect_queue,
+               entry.desc,
+               entry.len,
+               entry.head,
+               expect_entry.desc,
+               expect_entry.len,
+               expect_entry.head
+               ));
+        end
+        expect_pending = 1'b0;
+      end else if (expect_pending) begin
+        fail("dequeue result missing");
+        expect_pending = 1'b0;
+      end
+
+      if (enq_valid && enq_ready) begin
+        model[enq.qid].push_back(enq.entry);
+        enq_count++;
+      end
+
+      if (deq_valid) begin
+        if (!deq_ready) begin
+          fail($sformatf("dequeue of eligible queue %0d refused", deq_queue));
+        end else if (model[deq_queue].size() == 0) begin
+          fail($sformatf("dequeue of queue %0d that the model holds empty", deq_queue));
+        end else begin
+          if (head_len[deq_queue] !== model[deq_queue][0].len) begin
+            fail($sformatf(
+                 "head length of queue %0d is %0d, expected %0d",
+                 deq_queue,
+                 head_len[deq_queue],
+                 model[deq_queue][0].len
+                 ));
+          end
+          expect_entry   = model[deq_queue].pop_front();
+          expect_queue   = deq_queue;
+          expect_pending = 1'b1;
+          desc_return.push_back(expect_entry.desc);
+          desc_return_at.push_back(cycle + 8);
+          deq_count++;
+        end
+      end
+
+      if (flush_valid && flush_ready) begin
+        automatic queue_t  q = queue_of(flush.eg_port, flush.tclass);
+        automatic qentry_t front;
+        if (!port_down[flush.eg_port]) begin
+          fail($sformatf("flush of port %0d that is up", flush.eg_port));
+        end
+        if (model[q].size() == 0) begin
+          fail($sformatf("flush from queue %0d that the model holds empty", q));
+        end else begin
+          front = model[q].pop_front();
+          if (flush.desc !== front.desc || flush.head !== front.head || flush.cells !== cells_of(
+                  front.len
+              ) || flush.flushed !== 1'b1) begin
+            fail($sformatf(
+                 "flush of queue %0d: desc %0d head %0d cells %0d, expected %0d %0d %0d",
+                 q,
+                 flush.desc,
+                 flush.head,
+                 flush.cells,
+                 front.desc,
+                 front.head,
+                 cells_of(
+                     front.len
+                 )
+                 ));
+          end
+          desc_return.push_back(front.desc);
+          desc_return_at.push_back(cycle + 8);
+        end
+        flush_count++;
+      end
+
+      if (drop_valid) begin
+        if (drop.reason !== DROP_PORT_DOWN) fail("flush drop with a wrong reason");
+        drop_count++;
+      end
+      if (ecc_corrected) corrected_count++;
+      if (err_valid) begin
+        if (err.kind !== ERR_QLINK_ECC) fail("wrong error kind");
+        err_count++;
+      end
+
+    end
+  end
+
+  // Driver, a moment after the edge
+  always @(posedge clk) begin
+    #1;
+    // Descriptors come back a few cycles after they leave
+    while (desc_return.size() > 0 && desc_return_at[0] <= cycle) begin
+      desc_busy[desc_return.pop_front()] = 1'b0;
+      void'(desc_return_at.pop_front());
+    end
+
+    // Enqueue, held until taken
+    if (!enq_valid || enq_ready_seen) begin
+      enq_valid = 1'b0;
+      if ($urandom_range(99) < enq_percent) begin
+        automatic int unsigned d;
+        automatic port_t p;
+        automatic class_t c;
+        do d = $urandom_range(DEPTH - 1); while (desc_busy[d]);
+        desc_busy[d] = 1'b1;
+        if (only_queue >= 0) begin
+          enq.qid = queue_t'(only_queue);
+        end else begin
+          do p = port_t'($urandom_range(NUM_PORTS - 1)); while (int'(p) == avoid_port);
+          c = class_t'($urandom_range(NUM_CLASSES - 1));
+          // Favour a few queues so that some grow long
+          if ($urandom_range(3) == 0) begin
+            p = port_t'(4);
+            c = class_t'($urandom_range(1));
+          end
+          enq.qid = queue_of(p, c);
+        end
+        enq.entry.desc = desc_idx_t'(d);
+        enq.entry.len = len_t'($urandom_range(1, MAX_FRAME_BYTES));
+        enq.entry.head = cell_t'($urandom());
+        enq_valid = 1'b1;
+      end
+    end
+
+    // Dequeue from an eligible queue, as the scheduler would
+    deq_valid = 1'b0;
+    if (deq_enable && deq_limit != 0 && $urandom_range(99) < deq_percent) begin
+      automatic int candidates[$];
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (nonempty[q] && !busy[q] && (only_queue < 0 || q == only_queue)) candidates.push_back(q);
+      end
+      if (candidates.size() > 0) begin
+        deq_queue = queue_t'(candidates[$urandom_range(candidates.size()-1)]);
+        deq_valid = 1'b1;
+        if (deq_limit > 0) deq_limit--;
+      end
+    end
+
+    flush_ready = ($urandom_range(99) < flush_percent);
+  end
+
+  task automatic run(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+    #2;
+  endtask
+
+  // Core reset in mid-traffic. The enqueue held across the reset is taken
+  // in the first cycle after it ends.
+  task automatic reset_mid();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    for (int q = 0; q < NUM_QUEUES; q++) model[q].delete();
+    for (int d = 0; d < DEPTH; d++) desc_busy[d] = 1'b0;
+    if (enq_valid) desc_busy[enq.entry.desc] = 1'b1;
+    desc_return.delete();
+    desc_return_at.delete();
+    expect_pending = 1'b0;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_idle();
+    int unsigned guard = 0;
+    while ((popcount_model() != 0 || enq_valid || expect_pending) && guard < 200000) begin
+      @(posedge clk);
+      #2;
+      guard++;
+    end
+    if (guard >= 200000) fail("queues did not drain");
+  endtask
+
+  initial begin
+    enq_valid = 1'b0;
+    deq_valid = 1'b0;
+    deq_queue = '0;
+    enq = '0;
+    flush_ready = 1'b1;
+    port_down = '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Random traffic on every queue
+    enq_percent = 70;
+    deq_percent = 50;
+    deq_enable  = 1'b1;
+    run(10000);
+    reset_mid();
+    run(10000);
+    enq_percent = 40;
+    deq_percent = 90;
+    run(20000);
+
+    // Port-down flush while traffic goes on elsewhere
+    enq_percent  = 60;
+    deq_percent  = 40;
+    port_down[2] = 1'b1;
+    port_down[9] = 1'b1;
+    run(3000);
+    avoid_port = 2;
+    flush_percent = 70;
+    run(200);
+    begin
+      automatic int held = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        held += model[queue_of(2, c)].size();
+        if (model[queue_of(2, c)].size() != 0) begin
+          $display("class %0d: model %0d, count %0d busy %0d enq_valid %0d queue %0d", c,
+                   model[queue_of(2, c)].size(), dut.queue_count[queue_of(2, c)],
+                   dut.queue_busy[queue_of(2, c)], enq_valid, enq.qid);
+        end
+      end
+      // Enqueues to port 9 continue, so only port 2 must be empty now
+      if (held != 0) fail($sformatf("%0d copies of port 2 left after the flush", held));
+    end
+    port_down = '0;
+    avoid_port = -1;
+    flush_percent = 100;
+    run(2000);
+    if (flush_count == 0 || flush_count != drop_count) begin
+      fail($sformatf("flushes %0d, port-down drops %0d", flush_count, drop_count));
+    end
+
+    // Drain
+    enq_percent = 0;
+    deq_percent = 100;
+    wait_idle();
+    run(10);
+
+    // Back-to-back dequeues of one queue
+    begin
+      automatic longint unsigned start;
+      automatic int unsigned start_count;
+      deq_enable  = 1'b0;
+      only_queue  = 17;
+      enq_percent = 100;
+      while (model[17].size() < 200) @(posedge clk);
+      enq_percent = 0;
+      run(4);
+      if (enq_count < 200) fail("enqueue count");
+      start = cycle;
+      start_count = deq_count;
+      deq_enable = 1'b1;
+      deq_percent = 100;
+      wait_idle();
+      if ((cycle - start) > 4 * (deq_count - start_count) + 10) begin
+        fail($sformatf(
+             "%0d dequeues of one queue took %0d cycles", deq_count - start_count, cycle - start));
+      end
+      $display("one queue: %0d dequeues in %0d cycles", deq_count - start_count, cycle - start);
+    end
+
+    // Enqueue at one a cycle
+    begin
+      automatic longint unsigned start;
+      automatic int unsigned start_count = enq_count;
+      deq_enable = 1'b0;
+      only_queue = -1;
+      enq_percent = 100;
+      start = cycle;
+      while (enq_count - start_count < 500) @(posedge clk);
+      enq_percent = 0;
+      if ((cycle - start) > 505) fail($sformatf("500 enqueues took %0d cycles", cycle - start));
+      deq_enable  = 1'b1;
+      deq_percent = 100;
+      wait_idle();
+    end
+
+    // Queue link SECDED: one flip is corrected, two are reported
+    begin
+      automatic desc_idx_t first;
+      deq_enable  = 1'b0;
+      only_queue  = 5;
+      enq_percent = 100;
+      while (model[5].size() < 4) @(posedge clk);
+      enq_percent = 0;
+      run(4);
+      first = model[5][0].desc;
+      dut.u_link_ram.g_flops.mem[first][3] = ~dut.u_link_ram.g_flops.mem[first][3];
+      first = model[5][1].desc;
+      dut.u_link_ram.g_flops.mem[first][0] = ~dut.u_link_ram.g_flops.mem[first][0];
+      dut.u_link_ram.g_flops.mem[first][9] = ~dut.u_link_ram.g_flops.mem[first][9];
+      // Two dequeues read both damaged entries. The third head is garbage,
+      // so it is left in the queue.
+      deq_limit = 2;
+      deq_enable = 1'b1;
+      deq_percent = 100;
+      run(20);
+      deq_enable = 1'b0;
+      if (corrected_count != 1) fail($sformatf("corrected %0d, expected 1", corrected_count));
+      if (err_count != 1) fail($sformatf("uncorrectable %0d, expected 1", err_count));
+    end
+
+    if (errors == 0 && deq_count > 10000 && flush_count > 100) begin
+      $display("enqueued %0d, dequeued %0d, flushed %0d", enq_count, deq_count, flush_count);
+      $display("PASS tb_eqm");
+    end else begin
+      $error("tb_eqm failed: %0d errors, %0d dequeues, %0d flushes", errors, deq_count,
+             flush_count);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,7 @@
+-F ../../../rtl/common/common.f
+../../../rtl/core/ptl_eqm.sv
+../../../rtl/core/ptl_sched.sv
+-F ../../checkers/common_chk.f
+../../checkers/ptl_eqm_chk.sv
+../../checkers/ptl_sched_chk.sv
+tb_sched.sv

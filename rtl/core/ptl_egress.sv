@@ -1,0 +1,417 @@
+// Egress readers. Each of the 19 contexts has its own reader, and this level
+// shares the descriptor and cell read ports among them, express contexts
+// first, routes the tagged responses back and merges the copy releases with
+// the queue manager's flush releases toward the buffer manager.
+module ptl_egress
+  import ptl_pkg::*;
+#(
+    parameter int unsigned FREE_W = 6,
+    parameter int unsigned DISPATCH_DEPTH = 3,
+    parameter int unsigned EARLY_WORDS = 2,
+    parameter int unsigned RELEASE_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_PORTS-1:0] core_egress_port_down,
+
+    // Dispatch from the scheduler
+    input  logic                    sched_egress_dispatch_valid,
+    input  dispatch_t               sched_egress_dispatch,
+    output logic                    egress_sched_dispatch_ready,
+    output logic      [NUM_CTX-1:0] egress_sched_ctx_ready,
+
+    // Descriptor reads
+    output logic      egress_bufmgr_descrd_valid,
+    output desc_idx_t egress_bufmgr_descrd_idx,
+    output ctx_t      egress_bufmgr_descrd_tag,
+    input  logic      bufmgr_egress_descrd_ready,
+    input  logic      bufmgr_egress_desc_valid,
+    input  desc_t     bufmgr_egress_desc,
+    input  ctx_t      bufmgr_egress_desc_tag,
+    input  logic      bufmgr_egress_desc_fatal,
+
+    // Cell reads
+    output logic      egress_bufmgr_cellrd_valid,
+    output cell_rd_t  egress_bufmgr_cellrd,
+    input  logic      bufmgr_egress_cellrd_ready,
+    input  logic      bufmgr_egress_cellrsp_valid,
+    // Corrected errors are counted by the buffer manager
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cell_rsp_t bufmgr_egress_cellrsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Releases
+    output logic     egress_bufmgr_release_valid,
+    output release_t egress_bufmgr_release,
+    input  logic     bufmgr_egress_release_ready,
+    input  logic     eqm_egress_flush_valid,
+    input  release_t eqm_egress_flush,
+    output logic     egress_eqm_flush_ready,
+
+    // Port FIFOs
+    output logic   [NUM_CTX-1:0]             egress_xing_valid,
+    output xword_t [NUM_CTX-1:0]             egress_xing_word,
+    input  logic   [NUM_CTX-1:0]             xing_egress_ready,
+    input  logic   [NUM_CTX-1:0][FREE_W-1:0] xing_egress_free,
+
+    // Counters and errors
+    output logic      egress_stats_drop_valid,
+    output drop_evt_t egress_stats_drop,
+    output logic      egress_irq_cell_err_valid,
+    output err_evt_t  egress_irq_cell_err,
+    output logic      egress_irq_desc_err_valid,
+    output err_evt_t  egress_irq_desc_err
+);
+
+  localparam int unsigned RELEASE_COUNT_W = $clog2(RELEASE_DEPTH + 1);
+  // Reads already granted that can still end a copy
+  localparam int unsigned RELEASE_SLACK = 4;
+
+  function automatic port_t port_of_ctx(input int unsigned c);
+    if (c < UPLINK_CTX_BASE) begin
+      return port_t'(c / 2);
+    end
+    return port_t'(c - UPLINK_CTX_BASE + NUM_LINKS);
+  endfunction
+
+  function automatic bit express_ctx(input int unsigned c);
+    return (c < UPLINK_CTX_BASE) && ((c % 2) == 0);
+  endfunction
+
+  // Express link contexts go first, then the uplinks and the host, whose
+  // ports drain a cell four times faster than a link and underrun first.
+  logic [NUM_CTX-1:0] express_mask;
+  logic [NUM_CTX-1:0] fast_mask;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      express_mask[c] = express_ctx(c);
+      fast_mask[c]    = (c >= UPLINK_CTX_BASE);
+    end
+  end
+
+  // Reader wiring
+  logic      [  NUM_CTX-1:0] dispatch_push;
+  logic      [  NUM_CTX-1:0] dispatch_room;
+  logic      [  NUM_CTX-1:0] desc_request;
+  desc_idx_t [  NUM_CTX-1:0] desc_request_idx;
+  logic      [  NUM_CTX-1:0] desc_grant;
+  logic      [  NUM_CTX-1:0] desc_response;
+  logic      [  NUM_CTX-1:0] cell_request;
+  cell_t     [  NUM_CTX-1:0] cell_request_idx;
+  logic      [  NUM_CTX-1:0] cell_grant;
+  logic      [  NUM_CTX-1:0] cell_response;
+  logic      [  NUM_CTX-1:0] release_valid;
+  release_t  [  NUM_CTX-1:0] release_copy;
+  logic      [  NUM_CTX-1:0] poison_valid;
+  logic      [  NUM_CTX-1:0] cell_error_valid;
+  cell_t     [  NUM_CTX-1:0] cell_error_idx;
+  logic                      release_room;
+
+  logic      [CELL_BITS-1:0] cell_data;
+  cell_t                     cell_next;
+  logic                      cell_fatal;
+
+  // Dispatch routing
+  assign egress_sched_dispatch_ready = dispatch_room[sched_egress_dispatch.ctx];
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      dispatch_push[c] = sched_egress_dispatch_valid && egress_sched_dispatch_ready
+                         && (sched_egress_dispatch.ctx == ctx_t'(c));
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_reader
+    ptl_egress_reader #(
+        .EXPRESS_CTX    (express_ctx(c)),
+        .HOST_CTX_READER(c == HOST_CTX),
+        .DISPATCH_DEPTH (DISPATCH_DEPTH),
+        .EARLY_WORDS    (EARLY_WORDS),
+        .FREE_W         (FREE_W)
+    ) u_reader (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .port_down       (core_egress_port_down[port_of_ctx(c)]),
+        .dispatch_push   (dispatch_push[c]),
+        .dispatch        (sched_egress_dispatch),
+        .dispatch_room   (dispatch_room[c]),
+        .ctx_ready       (egress_sched_ctx_ready[c]),
+        .desc_request    (desc_request[c]),
+        .desc_request_idx(desc_request_idx[c]),
+        .desc_grant      (desc_grant[c]),
+        .desc_response   (desc_response[c]),
+        .desc            (bufmgr_egress_desc),
+        .desc_fatal      (bufmgr_egress_desc_fatal),
+        .cell_request    (cell_request[c]),
+        .cell_request_idx(cell_request_idx[c]),
+        .cell_grant      (cell_grant[c]),
+        .release_room    (release_room),
+        .cell_response   (cell_response[c]),
+        .cell_data       (cell_data),
+        .cell_next       (cell_next),
+        .cell_fatal      (cell_fatal),
+        .release_valid   (release_valid[c]),
+        .release_copy    (release_copy[c]),
+        .poison_valid    (poison_valid[c]),
+        .cell_error_valid(cell_error_valid[c]),
+        .cell_error_idx  (cell_error_idx[c]),
+        .xing_valid      (egress_xing_valid[c]),
+        .xing_word       (egress_xing_word[c]),
+        .xing_ready      (xing_egress_ready[c]),
+        .xing_free       (xing_egress_free[c])
+    );
+  end
+
+  // Descriptor read port
+  logic      [NUM_CTX-1:0] desc_masked;
+  logic      [NUM_CTX-1:0] desc_winner;
+  logic                    desc_load;
+  desc_idx_t               desc_winner_idx;
+  ctx_t                    desc_winner_ctx;
+
+  assign desc_masked = ((desc_request & express_mask) != '0) ? (desc_request & express_mask)
+                     : ((desc_request & fast_mask) != '0) ? (desc_request & fast_mask)
+                     : desc_request;
+  assign desc_load = !egress_bufmgr_descrd_valid || bufmgr_egress_descrd_ready;
+
+  ptl_rr_arb #(
+      .N(NUM_CTX)
+  ) u_desc_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (desc_masked),
+      .advance(desc_load),
+      .grant  (desc_winner)
+  );
+
+  always_comb begin
+    desc_winner_idx = '0;
+    desc_winner_ctx = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      if (desc_winner[c]) begin
+        desc_winner_idx = desc_request_idx[c];
+        desc_winner_ctx = ctx_t'(c);
+      end
+    end
+  end
+
+  assign desc_grant = desc_load ? desc_winner : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_bufmgr_descrd_valid <= 1'b0;
+    end else if (desc_load) begin
+      egress_bufmgr_descrd_valid <= (desc_winner != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_load && (desc_winner != '0)) begin
+      egress_bufmgr_descrd_idx <= desc_winner_idx;
+      egress_bufmgr_descrd_tag <= desc_winner_ctx;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      desc_response[c] = bufmgr_egress_desc_valid && (bufmgr_egress_desc_tag == ctx_t'(c));
+    end
+  end
+
+  // Cell read port
+  logic     [NUM_CTX-1:0] cell_masked;
+  logic     [NUM_CTX-1:0] cell_winner;
+  logic                   cell_load;
+  cell_rd_t               cell_winner_rd;
+
+  assign cell_masked = ((cell_request & express_mask) != '0) ? (cell_request & express_mask)
+                     : ((cell_request & fast_mask) != '0) ? (cell_request & fast_mask)
+                     : cell_request;
+  assign cell_load = !egress_bufmgr_cellrd_valid || bufmgr_egress_cellrd_ready;
+
+  ptl_rr_arb #(
+      .N(NUM_CTX)
+  ) u_cell_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (cell_masked),
+      .advance(cell_load),
+      .grant  (cell_winner)
+  );
+
+  always_comb begin
+    cell_winner_rd = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      if (cell_winner[c]) begin
+        cell_winner_rd.idx     = cell_request_idx[c];
+        cell_winner_rd.tag     = ctx_t'(c);
+        cell_winner_rd.express = express_mask[c];
+      end
+    end
+  end
+
+  assign cell_grant = cell_load ? cell_winner : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_bufmgr_cellrd_valid <= 1'b0;
+    end else if (cell_load) begin
+      egress_bufmgr_cellrd_valid <= (cell_winner != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cell_load && (cell_winner != '0)) begin
+      egress_bufmgr_cellrd <= cell_winner_rd;
+    end
+  end
+
+  // Cell responses: beat 0 is held until beat 1 of the same cell arrives
+  logic  [BEAT_BITS-1:0] beat0_data;
+  cell_t                 beat0_next;
+  logic                  beat0_fatal;
+  logic                  beat1_valid;
+
+  always_ff @(posedge clk) begin
+    if (bufmgr_egress_cellrsp_valid && !bufmgr_egress_cellrsp.beat) begin
+      beat0_data  <= bufmgr_egress_cellrsp.data;
+      beat0_next  <= bufmgr_egress_cellrsp.next;
+      beat0_fatal <= bufmgr_egress_cellrsp.ecc_fatal;
+    end
+  end
+
+  assign beat1_valid = bufmgr_egress_cellrsp_valid && bufmgr_egress_cellrsp.beat;
+  assign cell_data   = {bufmgr_egress_cellrsp.data, beat0_data};
+  assign cell_next   = beat0_next;
+  assign cell_fatal  = beat0_fatal || bufmgr_egress_cellrsp.ecc_fatal;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      cell_response[c] = beat1_valid && (bufmgr_egress_cellrsp.tag == ctx_t'(c));
+    end
+  end
+
+  // Copy releases, at most one a cycle since they follow cell responses
+  logic                           release_push;
+  release_t                       release_push_data;
+  logic                           release_fifo_empty;
+  logic                           release_fifo_pop;
+  release_t                       release_fifo_head;
+  logic     [RELEASE_COUNT_W-1:0] release_fifo_count;
+
+  always_comb begin
+    release_push      = 1'b0;
+    release_push_data = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      if (release_valid[c]) begin
+        release_push      = 1'b1;
+        release_push_data = release_copy[c];
+      end
+    end
+  end
+
+  // Overflow is prevented by release_room, so full is left to the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire release_fifo_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ptl_fifo #(
+      .WIDTH($bits(release_t)),
+      .DEPTH(RELEASE_DEPTH)
+  ) u_release_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (release_push),
+      .push_data(release_push_data),
+      .full     (release_fifo_full),
+      .pop      (release_fifo_pop),
+      .pop_data (release_fifo_head),
+      .empty    (release_fifo_empty),
+      .count    (release_fifo_count)
+  );
+
+  assign release_room = (32'(release_fifo_count) + RELEASE_SLACK) < RELEASE_DEPTH;
+
+  // Release output register, copies ahead of flushes
+  logic release_load;
+
+  assign release_load           = !egress_bufmgr_release_valid || bufmgr_egress_release_ready;
+  assign release_fifo_pop       = release_load && !release_fifo_empty;
+  assign egress_eqm_flush_ready = release_load && release_fifo_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_bufmgr_release_valid <= 1'b0;
+    end else if (release_load) begin
+      egress_bufmgr_release_valid <= !release_fifo_empty || eqm_egress_flush_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_fifo_pop) begin
+      egress_bufmgr_release <= release_fifo_head;
+    end else if (egress_eqm_flush_ready && eqm_egress_flush_valid) begin
+      egress_bufmgr_release <= eqm_egress_flush;
+    end
+  end
+
+  // Poisoned copies and check failures
+  logic  poison_any;
+  port_t poison_port;
+  logic  cell_error_any;
+  cell_t cell_error_cell;
+  port_t cell_error_port;
+
+  always_comb begin
+    poison_any      = 1'b0;
+    poison_port     = '0;
+    cell_error_any  = 1'b0;
+    cell_error_cell = '0;
+    cell_error_port = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      if (poison_valid[c]) begin
+        poison_any  = 1'b1;
+        poison_port = port_of_ctx(c);
+      end
+      if (cell_error_valid[c]) begin
+        cell_error_any  = 1'b1;
+        cell_error_cell = cell_error_idx[c];
+        cell_error_port = port_of_ctx(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_stats_drop_valid   <= 1'b0;
+      egress_irq_cell_err_valid <= 1'b0;
+      egress_irq_desc_err_valid <= 1'b0;
+    end else begin
+      egress_stats_drop_valid   <= poison_any;
+      egress_irq_cell_err_valid <= cell_error_any;
+      egress_irq_desc_err_valid <= bufmgr_egress_desc_valid && bufmgr_egress_desc_fatal;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (poison_any) begin
+      egress_stats_drop.reason       <= DROP_POISON;
+      egress_stats_drop.port         <= poison_port;
+      egress_stats_drop.stream_valid <= 1'b0;
+      egress_stats_drop.stream       <= '0;
+    end
+    if (cell_error_any) begin
+      egress_irq_cell_err.kind  <= ERR_CELL_ECC;
+      egress_irq_cell_err.port  <= cell_error_port;
+      egress_irq_cell_err.index <= 16'(cell_error_cell);
+    end
+    if (bufmgr_egress_desc_valid && bufmgr_egress_desc_fatal) begin
+      egress_irq_desc_err.kind  <= ERR_DESC_ECC;
+      egress_irq_desc_err.port  <= port_of_ctx(32'(bufmgr_egress_desc_tag));
+      egress_irq_desc_err.index <= 16'(desc_request_idx[bufmgr_egress_desc_tag]);
+    end
+  end
+
+endmodule

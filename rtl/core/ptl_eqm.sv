@@ -1,0 +1,399 @@
+// Egress queue manager. Each of the 88 queues keeps its head entry, tail
+// descriptor and count in flops, and the queue link RAM holds, at the index of
+// every queued descriptor, the entry that follows it. A dequeue hands out the
+// cached head at once and refills it from the link RAM a few cycles later,
+// with the queue marked busy meanwhile. Queues of a port that is down are
+// hidden from the scheduler and flushed one descriptor at a time.
+module ptl_eqm
+  import ptl_pkg::*;
+#(
+    parameter int unsigned DESC_DEPTH = NUM_DESC
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Enqueue from admission
+    input  logic admit_eqm_enq_valid,
+    input  enq_t admit_eqm_enq,
+    output logic eqm_admit_enq_ready,
+
+    // Dequeue from the scheduler
+    input  logic   sched_eqm_deq_valid,
+    input  queue_t sched_eqm_deq_queue,
+    output logic   eqm_sched_deq_ready,
+
+    output logic    eqm_sched_entry_valid,
+    output qentry_t eqm_sched_entry,
+    output queue_t  eqm_sched_entry_queue,
+
+    // Queue status
+    output logic [NUM_QUEUES-1:0] eqm_sched_nonempty,
+    output len_t [NUM_QUEUES-1:0] eqm_sched_head_len,
+    output logic [NUM_QUEUES-1:0] eqm_sched_busy,
+
+    // Port-down flush
+    input  logic     [NUM_PORTS-1:0] core_eqm_port_down,
+    output logic                     eqm_egress_flush_valid,
+    output release_t                 eqm_egress_flush,
+    input  logic                     egress_eqm_flush_ready,
+
+    // Counters and errors
+    output logic      eqm_stats_drop_valid,
+    output drop_evt_t eqm_stats_drop,
+    output logic      eqm_stats_ecc_corrected,
+    output logic      eqm_irq_err_valid,
+    output err_evt_t  eqm_irq_err
+);
+
+  localparam int unsigned COUNT_W = $clog2(DESC_DEPTH + 1);
+  localparam int unsigned ADDR_W = $clog2(DESC_DEPTH);
+  localparam int unsigned LINK_W = $bits(qentry_t);
+  localparam int unsigned LINK_HAM_W = (LINK_W <= 26) ? 5 : (LINK_W <= 57) ? 6 : 7;
+  localparam int unsigned LINK_CODE_W = LINK_W + LINK_HAM_W + 1;
+  localparam int unsigned FLUSH_DEPTH = 2;
+  localparam int unsigned ENQ_DEPTH = 2;
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // Queue state
+  count_t  [NUM_QUEUES-1:0] queue_count;
+  qentry_t [NUM_QUEUES-1:0] queue_head;
+  desc_idx_t [NUM_QUEUES-1:0] queue_tail;
+  logic    [NUM_QUEUES-1:0] queue_busy;
+  logic    [NUM_QUEUES-1:0] queue_down;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      queue_down[q] = core_eqm_port_down[q/NUM_CLASSES];
+    end
+  end
+
+  // Enqueue input buffer
+  logic enq_fifo_full;
+  logic enq_fifo_empty;
+  logic enq_pop;
+  enq_t enq_head;
+
+  // Only full and empty of the small buffers are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(ENQ_DEPTH+1)-1:0] enq_fifo_count;
+  wire [$clog2(FLUSH_DEPTH+1)-1:0] flush_fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ptl_fifo #(
+      .WIDTH($bits(enq_t)),
+      .DEPTH(ENQ_DEPTH)
+  ) u_enq_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (admit_eqm_enq_valid && !enq_fifo_full),
+      .push_data(admit_eqm_enq),
+      .full     (enq_fifo_full),
+      .pop      (enq_pop),
+      .pop_data (enq_head),
+      .empty    (enq_fifo_empty),
+      .count    (enq_fifo_count)
+  );
+
+  assign eqm_admit_enq_ready = !enq_fifo_full;
+
+  // Scheduler dequeue
+  logic   sched_fire;
+  queue_t sched_queue;
+
+  assign sched_queue = sched_eqm_deq_queue;
+  assign eqm_sched_deq_ready = (queue_count[sched_queue] != '0) && !queue_busy[sched_queue]
+                               && !queue_down[sched_queue];
+  assign sched_fire = sched_eqm_deq_valid && eqm_sched_deq_ready;
+
+  // Flush pick, one cycle ahead of the flush itself
+  logic   [NUM_QUEUES-1:0] flush_request;
+  logic   [NUM_QUEUES-1:0] flush_grant;
+  logic                    flush_pick_valid;
+  queue_t                  flush_pick_queue;
+  queue_t                  flush_grant_queue;
+  logic                    flush_fifo_full;
+  logic                    flush_fifo_empty;
+  logic                    flush_fire;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      flush_request[q] = queue_down[q] && (queue_count[q] != '0) && !queue_busy[q];
+    end
+  end
+
+  ptl_rr_arb #(
+      .N(NUM_QUEUES)
+  ) u_flush_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (flush_request),
+      .advance(1'b1),
+      .grant  (flush_grant)
+  );
+
+  always_comb begin
+    flush_grant_queue = '0;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      if (flush_grant[q]) begin
+        flush_grant_queue = queue_t'(q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_pick_valid <= 1'b0;
+    end else begin
+      flush_pick_valid <= (flush_request != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_request != '0) begin
+      flush_pick_queue <= flush_grant_queue;
+    end
+  end
+
+  // The scheduler never targets a down port, so it wins over the flush
+  assign flush_fire = flush_pick_valid && !sched_fire && !flush_fifo_full
+                      && flush_request[flush_pick_queue];
+
+  // One dequeue a cycle
+  logic    deq_fire;
+  queue_t  deq_queue;
+  qentry_t deq_entry;
+  logic    deq_needs_ram;
+
+  assign deq_fire      = sched_fire || flush_fire;
+  assign deq_queue     = sched_fire ? sched_queue : flush_pick_queue;
+  assign deq_entry     = queue_head[deq_queue];
+  assign deq_needs_ram = (queue_count[deq_queue] != count_t'(1));
+
+  // Enqueue when it does not collide with the dequeue
+  queue_t enq_queue;
+  logic   enq_needs_ram;
+  logic   enq_fire;
+
+  assign enq_queue = enq_head.qid;
+  assign enq_needs_ram = (queue_count[enq_queue] != '0);
+  assign enq_fire = !enq_fifo_empty
+                    && !(deq_fire && (deq_queue == enq_queue))
+                    && !(deq_fire && deq_needs_ram && enq_needs_ram);
+  assign enq_pop = enq_fire;
+
+  // Refill result, written back to the head cache
+  logic    refill_valid_s3;
+  queue_t  refill_queue_s3;
+  qentry_t refill_entry_s3;
+
+  // Queue state updates
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count <= '0;
+      queue_busy  <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        if (deq_fire && (deq_queue == queue_t'(q))) begin
+          queue_count[q] <= queue_count[q] - 1'b1;
+        end else if (enq_fire && (enq_queue == queue_t'(q))) begin
+          queue_count[q] <= queue_count[q] + 1'b1;
+        end
+
+        if (deq_fire && (deq_queue == queue_t'(q)) && deq_needs_ram) begin
+          queue_busy[q] <= 1'b1;
+        end else if (refill_valid_s3 && (refill_queue_s3 == queue_t'(q))) begin
+          queue_busy[q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      if (enq_fire && (enq_queue == queue_t'(q)) && !enq_needs_ram) begin
+        queue_head[q] <= enq_head.entry;
+      end else if (refill_valid_s3 && (refill_queue_s3 == queue_t'(q))) begin
+        queue_head[q] <= refill_entry_s3;
+      end
+
+      if (enq_fire && (enq_queue == queue_t'(q))) begin
+        queue_tail[q] <= enq_head.entry.desc;
+      end
+    end
+  end
+
+  // Link RAM command, one access a cycle
+  logic                 ram_cmd_valid_s1;
+  logic                 ram_cmd_write_s1;
+  logic    [ADDR_W-1:0] ram_cmd_addr_s1;
+  qentry_t              ram_cmd_entry_s1;
+  queue_t               ram_cmd_queue_s1;
+  logic                 ram_read_s2;
+  queue_t               ram_queue_s2;
+  logic    [ADDR_W-1:0] ram_addr_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_cmd_valid_s1 <= 1'b0;
+    end else begin
+      ram_cmd_valid_s1 <= (deq_fire && deq_needs_ram) || (enq_fire && enq_needs_ram);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (deq_fire && deq_needs_ram) begin
+      ram_cmd_write_s1 <= 1'b0;
+      ram_cmd_addr_s1  <= ADDR_W'(deq_entry.desc);
+      ram_cmd_queue_s1 <= deq_queue;
+    end else if (enq_fire && enq_needs_ram) begin
+      ram_cmd_write_s1 <= 1'b1;
+      ram_cmd_addr_s1  <= ADDR_W'(queue_tail[enq_queue]);
+      ram_cmd_entry_s1 <= enq_head.entry;
+    end
+  end
+
+  logic [LINK_CODE_W-1:0] ram_wdata;
+  logic [LINK_CODE_W-1:0] ram_rdata;
+
+  ptl_secded_enc #(
+      .DATA_W(LINK_W)
+  ) u_link_enc (
+      .data(ram_cmd_entry_s1),
+      .code(ram_wdata)
+  );
+
+  ptl_ram_1rw #(
+      .DEPTH(DESC_DEPTH),
+      .WIDTH(LINK_CODE_W)
+  ) u_link_ram (
+      .clk  (clk),
+      .en   (ram_cmd_valid_s1),
+      .we   (ram_cmd_write_s1),
+      .addr (ram_cmd_addr_s1),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // Read data is registered before the decoder
+  logic [LINK_CODE_W-1:0] ram_code_s3;
+  logic [     ADDR_W-1:0] ram_addr_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_read_s2     <= 1'b0;
+      refill_valid_s3 <= 1'b0;
+    end else begin
+      ram_read_s2     <= ram_cmd_valid_s1 && !ram_cmd_write_s1;
+      refill_valid_s3 <= ram_read_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_cmd_valid_s1 && !ram_cmd_write_s1) begin
+      ram_queue_s2 <= ram_cmd_queue_s1;
+      ram_addr_s2  <= ram_cmd_addr_s1;
+    end
+    if (ram_read_s2) begin
+      ram_code_s3     <= ram_rdata;
+      refill_queue_s3 <= ram_queue_s2;
+      ram_addr_s3     <= ram_addr_s2;
+    end
+  end
+
+  logic refill_corrected;
+  logic refill_fatal;
+
+  ptl_secded_dec #(
+      .DATA_W(LINK_W)
+  ) u_link_dec (
+      .code     (ram_code_s3),
+      .data     (refill_entry_s3),
+      .corrected(refill_corrected),
+      .fatal    (refill_fatal)
+  );
+
+  // Dequeue result to the scheduler
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eqm_sched_entry_valid <= 1'b0;
+    end else begin
+      eqm_sched_entry_valid <= sched_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_fire) begin
+      eqm_sched_entry       <= deq_entry;
+      eqm_sched_entry_queue <= sched_queue;
+    end
+  end
+
+  // Flushed copies
+  release_t flush_release;
+
+  always_comb begin
+    flush_release         = '0;
+    flush_release.desc    = deq_entry.desc;
+    flush_release.head    = deq_entry.head;
+    flush_release.eg_port = port_t'(deq_queue[QUEUE_W-1:CLASS_W]);
+    flush_release.tclass  = deq_queue[CLASS_W-1:0];
+    flush_release.cells   = cells_of(deq_entry.len);
+    flush_release.flushed = 1'b1;
+  end
+
+  ptl_fifo #(
+      .WIDTH($bits(release_t)),
+      .DEPTH(FLUSH_DEPTH)
+  ) u_flush_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (flush_fire),
+      .push_data(flush_release),
+      .full     (flush_fifo_full),
+      .pop      (egress_eqm_flush_ready && !flush_fifo_empty),
+      .pop_data (eqm_egress_flush),
+      .empty    (flush_fifo_empty),
+      .count    (flush_fifo_count)
+  );
+
+  assign eqm_egress_flush_valid = !flush_fifo_empty;
+
+  // Status to the scheduler
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      eqm_sched_nonempty[q] = (queue_count[q] != '0) && !queue_down[q];
+      eqm_sched_head_len[q] = queue_head[q].len;
+    end
+  end
+
+  assign eqm_sched_busy = queue_busy;
+
+  // Counters and errors
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eqm_stats_drop_valid    <= 1'b0;
+      eqm_stats_ecc_corrected <= 1'b0;
+      eqm_irq_err_valid       <= 1'b0;
+    end else begin
+      eqm_stats_drop_valid    <= flush_fire;
+      eqm_stats_ecc_corrected <= refill_valid_s3 && refill_corrected;
+      eqm_irq_err_valid       <= refill_valid_s3 && refill_fatal;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_fire) begin
+      eqm_stats_drop.reason       <= DROP_PORT_DOWN;
+      eqm_stats_drop.port         <= flush_release.eg_port;
+      eqm_stats_drop.stream_valid <= 1'b0;
+      eqm_stats_drop.stream       <= '0;
+    end
+    if (refill_valid_s3 && refill_fatal) begin
+      eqm_irq_err.kind  <= ERR_QLINK_ECC;
+      eqm_irq_err.port  <= port_t'(refill_queue_s3[QUEUE_W-1:CLASS_W]);
+      eqm_irq_err.index <= 16'(ram_addr_s3);
+    end
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+ptl_admit.sv
+ptl_eqm.sv
+ptl_sched.sv
+ptl_egress_reader.sv
+ptl_egress.sv
