@@ -381,10 +381,11 @@ package ptl_pkg;
     ERR_FIFO_OVERFLOW = 5'd10,
     ERR_PORT_DOWN     = 5'd11,
     ERR_GCL_SWAP      = 5'd12,
-    ERR_QLINK_ECC     = 5'd13
+    ERR_QLINK_ECC     = 5'd13,
+    ERR_OWNER_ECC     = 5'd14
   } err_kind_e;
 
-  localparam int unsigned NUM_ERR_KINDS = 14;
+  localparam int unsigned NUM_ERR_KINDS = 15;
 
   typedef struct packed {
     err_kind_e   kind;
