@@ -1,0 +1,334 @@
+// Port event hub. Every port's event stream lands here: started, done and
+// miss reports go straight to the scheduler context they belong to, link
+// state and faults become port status and the port-down flush after the
+// hold-off, and the rarer events (errors, transmit stamps, counters) wait in
+// one register per port for a round-robin slot. The transmit timestamp FIFO
+// and its register window live here too.
+module ptl_port_events
+  import ptl_pkg::*;
+#(
+    parameter int unsigned TICK_CYCLES = 320,
+    parameter int unsigned TXTS_DEPTH  = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic      [NUM_PORTS-1:0] xing_core_evt_valid,
+    input  port_evt_t [NUM_PORTS-1:0] xing_core_evt,
+    output logic      [NUM_PORTS-1:0] core_xing_evt_ready,
+    input  logic      [NUM_PORTS-1:0] xing_core_port_up,
+    input  port_cfg_t [NUM_PORTS-1:0] cfg_port,
+    input  ptp_time_t                 timebase_time,
+
+    output logic      [NUM_CTX-1:0] events_sched_valid,
+    output port_evt_t [NUM_CTX-1:0] events_sched_evt,
+
+    output logic [NUM_PORTS-1:0]      events_port_ready,
+    output logic [NUM_PORTS-1:0]      events_port_flush,
+    output logic [NUM_PORTS-1:0][6:0] events_port_status,
+
+    output logic     events_irq_err_valid,
+    output err_evt_t events_irq_err,
+
+    output logic        events_stats_count_valid,
+    output logic [15:0] events_stats_count_index,
+    output logic [15:0] events_stats_count_amount,
+
+    input  reg_req_t reg_req,
+    output reg_rsp_t reg_rsp
+);
+
+  localparam int unsigned TICK_W = $clog2(TICK_CYCLES);
+  localparam int unsigned TXTS_W = $clog2(TXTS_DEPTH + 1);
+  localparam logic [REG_ADDR_W-1:0] TXTS_STATUS = 16'h00C0;
+  localparam logic [REG_ADDR_W-1:0] TXTS_INFO = 16'h00C4;
+  localparam logic [REG_ADDR_W-1:0] TXTS_NS = 16'h00C8;
+  localparam logic [REG_ADDR_W-1:0] TXTS_SEC = 16'h00CC;
+  localparam logic [1:0] STATE_DOWN = 2'd0;
+  localparam logic [1:0] STATE_UP = 2'd2;
+
+  typedef struct packed {
+    port_t            port;
+    logic [7:0]       tag;
+    logic [SEC_W-1:0] sec;
+    logic [NS_W-1:0]  ns;
+  } txts_t;
+
+  function automatic ctx_t ctx_of(input int unsigned port, input logic express);
+    if (port < NUM_LINKS) return ctx_t'(2 * port + (express ? 0 : 1));
+    if (port < NUM_NET_PORTS) return ctx_t'(UPLINK_CTX_BASE + port - NUM_LINKS);
+    return ctx_t'(HOST_CTX);
+  endfunction
+
+  // Microsecond tick
+  logic [TICK_W-1:0] tick_count;
+  logic              tick;
+
+  assign tick = (tick_count == TICK_W'(TICK_CYCLES - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_count <= '0;
+    end else begin
+      tick_count <= tick ? '0 : tick_count + 1'b1;
+    end
+  end
+
+  // Event classes
+  logic      [NUM_PORTS-1:0] evt_timing;
+  logic      [NUM_PORTS-1:0] evt_state;
+  logic      [NUM_PORTS-1:0] evt_shared;
+  logic      [NUM_PORTS-1:0] pending_valid;
+  port_evt_t [NUM_PORTS-1:0] pending_evt;
+  logic      [NUM_PORTS-1:0] pending_grant;
+  logic                      shared_advance;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      evt_timing[p] = xing_core_evt[p].kind inside {EVT_STARTED, EVT_DONE, EVT_MISS};
+      evt_state[p] = (xing_core_evt[p].kind == EVT_LINK_STATE);
+      evt_shared[p] = xing_core_evt[p].kind inside {EVT_ERROR, EVT_TX_TSTAMP, EVT_STAT};
+      core_xing_evt_ready[p] = !pending_valid[p];
+    end
+  end
+
+  // Timing reports to the scheduler
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_sched_valid <= '0;
+    end else begin
+      events_sched_valid <= '0;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (xing_core_evt_valid[p] && core_xing_evt_ready[p] && evt_timing[p]) begin
+          events_sched_valid[ctx_of(p, xing_core_evt[p].express)] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (xing_core_evt_valid[p] && evt_timing[p]) begin
+        events_sched_evt[ctx_of(p, xing_core_evt[p].express)] <= xing_core_evt[p];
+      end
+    end
+  end
+
+  // Link state, faults and the down hold-off
+  logic [NUM_PORTS-1:0][ 1:0] link_state;
+  logic [NUM_PORTS-1:0]       local_fault;
+  logic [NUM_PORTS-1:0]       remote_fault;
+  logic [NUM_PORTS-1:0][15:0] down_us;
+  logic [NUM_PORTS-1:0]       flushed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_state   <= '0;
+      local_fault  <= '0;
+      remote_fault <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (!xing_core_port_up[p]) begin
+          link_state[p]   <= STATE_DOWN;
+          local_fault[p]  <= 1'b0;
+          remote_fault[p] <= 1'b0;
+        end else if (xing_core_evt_valid[p] && core_xing_evt_ready[p] && evt_state[p]) begin
+          link_state[p]   <= xing_core_evt[p].value[0] ? STATE_UP : xing_core_evt[p].value[2:1];
+          local_fault[p]  <= (xing_core_evt[p].code == 8'd1);
+          remote_fault[p] <= (xing_core_evt[p].code == 8'd2);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (p == HOST_PORT) begin
+        events_port_ready[p] = xing_core_port_up[p];
+      end else begin
+        events_port_ready[p] = xing_core_port_up[p] && (link_state[p] == STATE_UP);
+      end
+      events_port_status[p] = {
+        flushed[p], 1'b0, remote_fault[p], local_fault[p], link_state[p], events_port_ready[p]
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      down_us           <= '0;
+      flushed           <= '0;
+      events_port_flush <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (events_port_ready[p]) begin
+          down_us[p]           <= '0;
+          events_port_flush[p] <= 1'b0;
+          flushed[p]           <= 1'b0;
+        end else begin
+          if (tick && !events_port_flush[p]) down_us[p] <= down_us[p] + 1'b1;
+          if (down_us[p] >= cfg_port[p].down_holdoff_us) begin
+            events_port_flush[p] <= 1'b1;
+            flushed[p]           <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Shared events wait one per port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (pending_grant[p]) begin
+          pending_valid[p] <= 1'b0;
+        end else if (xing_core_evt_valid[p] && core_xing_evt_ready[p] && evt_shared[p]) begin
+          pending_valid[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (xing_core_evt_valid[p] && core_xing_evt_ready[p] && evt_shared[p]) begin
+        pending_evt[p] <= xing_core_evt[p];
+      end
+    end
+  end
+
+  ptl_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_shared_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (pending_valid),
+      .advance(shared_advance),
+      .grant  (pending_grant)
+  );
+
+  assign shared_advance = |pending_valid;
+
+  port_evt_t shared_evt;
+  port_t     shared_port;
+
+  always_comb begin
+    shared_evt  = '0;
+    shared_port = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (pending_grant[p]) begin
+        shared_evt  = pending_evt[p];
+        shared_port = port_t'(p);
+      end
+    end
+  end
+
+  // Errors and counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_irq_err_valid     <= 1'b0;
+      events_stats_count_valid <= 1'b0;
+    end else begin
+      events_irq_err_valid     <= shared_advance && (shared_evt.kind == EVT_ERROR);
+      events_stats_count_valid <= shared_advance && (shared_evt.kind == EVT_STAT);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (shared_advance) begin
+      events_irq_err.kind       <= err_kind_e'(shared_evt.code[4:0]);
+      events_irq_err.port       <= shared_port;
+      events_irq_err.index      <= shared_evt.value[15:0];
+      events_stats_count_index  <= 16'(64 * shared_port) + 16'(shared_evt.code[5:0]);
+      events_stats_count_amount <= shared_evt.value[15:0];
+    end
+  end
+
+  // Transmit timestamp FIFO. The port's compact stamp is widened with the
+  // seconds of core time, because a stamp is never older than a second.
+  logic               txts_push;
+  txts_t              txts_in;
+  logic               txts_full;
+  logic               txts_pop;
+  txts_t              txts_head;
+  logic               txts_empty;
+  logic  [TXTS_W-1:0] txts_count;
+  logic               txts_overflow;
+  logic  [       1:0] sec_back;
+
+  assign sec_back = timebase_time.sec[1:0] - shared_evt.value[31:30];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txts_push <= 1'b0;
+    end else begin
+      txts_push <= shared_advance && (shared_evt.kind == EVT_TX_TSTAMP);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (shared_advance) begin
+      txts_in.port <= shared_port;
+      txts_in.tag  <= shared_evt.code;
+      txts_in.sec  <= timebase_time.sec - SEC_W'(sec_back);
+      txts_in.ns   <= shared_evt.value[NS_W-1:0];
+    end
+  end
+
+  ptl_fifo #(
+      .WIDTH($bits(txts_t)),
+      .DEPTH(TXTS_DEPTH)
+  ) u_txts_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (txts_push && !txts_full),
+      .push_data(txts_in),
+      .full     (txts_full),
+      .pop      (txts_pop),
+      .pop_data (txts_head),
+      .empty    (txts_empty),
+      .count    (txts_count)
+  );
+
+  // Register window
+  txts_t popped;
+  logic  reg_read;
+  logic  reg_write;
+  logic  known_address;
+
+  assign reg_read = reg_req.valid && !reg_req.write;
+  assign reg_write = reg_req.valid && reg_req.write;
+  assign txts_pop = reg_read && (reg_req.addr == TXTS_INFO) && !txts_empty;
+  assign known_address = reg_req.addr inside {TXTS_STATUS, TXTS_INFO, TXTS_NS, TXTS_SEC};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txts_overflow <= 1'b0;
+      popped        <= '0;
+      reg_rsp       <= '0;
+    end else begin
+      if (txts_push && txts_full) begin
+        txts_overflow <= 1'b1;
+      end else if (reg_write && (reg_req.addr == TXTS_STATUS) && reg_req.wdata[16]) begin
+        txts_overflow <= 1'b0;
+      end
+      if (txts_pop) popped <= txts_head;
+      reg_rsp.ack   <= reg_req.valid;
+      reg_rsp.err   <= reg_req.valid && !known_address;
+      reg_rsp.rdata <= '0;
+      if (reg_read) begin
+        unique case (reg_req.addr)
+          TXTS_STATUS: reg_rsp.rdata <= 32'({txts_overflow, 11'd0, 5'(txts_count)});
+          TXTS_INFO:
+          reg_rsp.rdata <= txts_empty ? 32'd0 : {1'b1, 19'd0, txts_head.port, txts_head.tag};
+          TXTS_NS: reg_rsp.rdata <= 32'(popped.ns);
+          TXTS_SEC: reg_rsp.rdata <= popped.sec[31:0];
+          default: reg_rsp.rdata <= '0;
+        endcase
+      end
+    end
+  end
+
+endmodule
