@@ -157,10 +157,12 @@ package ptl_pkg;
   // Egress metadata word of the host context, which carries the ingress
   // port and receive stamp for the host's sideband instead of a window
   typedef struct packed {
-    logic [24:0] rsvd;
-    port_t      in_port;
-    class_t     tclass;
-    ctime_t     ts;
+    logic [15:0] rsvd;
+    logic        ts_req;
+    logic [7:0]  ts_tag;
+    port_t       in_port;
+    class_t      tclass;
+    ctime_t      ts;
   } host_eg_meta_t;
 
   // Events that cross between a port and the core

@@ -244,6 +244,8 @@ module ptl_egress_reader
       host_meta.in_port    = desc.in_port;
       host_meta.tclass     = desc.tclass;
       host_meta.ts         = desc.ts;
+      host_meta.ts_req     = desc.ts_req;
+      host_meta.ts_tag     = desc.ts_tag;
     end
   end
 

@@ -194,6 +194,8 @@ module tb;
         h.in_port = desc_mem[d.entry.desc].in_port;
         h.tclass = desc_mem[d.entry.desc].tclass;
         h.ts = desc_mem[d.entry.desc].ts;
+        h.ts_req = desc_mem[d.entry.desc].ts_req;
+        h.ts_tag = desc_mem[d.entry.desc].ts_tag;
       end
       return WORD_BITS'(h);
     end
