@@ -1,0 +1,3 @@
+-F ../../../rtl/port/host.f
+../../checkers/ptl_host_chk.sv
+tb_host.sv

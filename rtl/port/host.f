@@ -1,0 +1,4 @@
+-F ../common/common.f
+ptl_host_in.sv
+ptl_host_out.sv
+ptl_host.sv

@@ -1,0 +1,191 @@
+// Host stream out: egress crossing to an AXI4-Stream master. The metadata
+// word is absorbed into the tuser of the first beat, with the compact receive
+// timestamp widened against the host time copy. A poisoned frame is delivered
+// whole and flagged on its tlast beat, and a timestamp request is answered
+// with the time the first beat was taken.
+module ptl_host_out
+  import ptl_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             xing_port_eg_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // No express flag on the host port, and only the seconds of the time copy
+    input  xword_t                           xing_port_eg_word,
+    output logic                             port_xing_eg_ready,
+    output logic      [       WORD_BITS-1:0] m_axis_tdata,
+    output logic      [                 7:0] m_axis_tkeep,
+    output logic                             m_axis_tlast,
+    output logic      [HOST_TUSER_OUT_W-1:0] m_axis_tuser,
+    output logic                             m_axis_tvalid,
+    input  logic                             m_axis_tready,
+    input  tod_t                             port_time,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ctime_t                           port_ctime,
+    input  logic                             core_up,
+    output logic                             port_xing_evt_valid,
+    output port_evt_t                        port_xing_evt,
+    input  logic                             xing_port_evt_ready
+);
+
+  localparam int unsigned ERR_BIT = HOST_TUSER_OUT_W - 3;
+
+  logic                        out_advance;
+  logic                        meta_take;
+  logic                        beat_take;
+  logic                        first_pending;
+  logic                        in_frame;
+  logic                        close_frame;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Reserved bits of the metadata word
+  host_eg_meta_t               meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  host_tuser_out_t             first_tuser;
+  logic            [      1:0] sec_delta;
+  logic            [SEC_W-1:0] sec_full;
+
+  assign out_advance = !m_axis_tvalid || m_axis_tready;
+  assign meta = host_eg_meta_t'(xing_port_eg_word.data);
+  assign meta_take = core_up && xing_port_eg_valid && xing_port_eg_word.sof;
+  assign beat_take = core_up && xing_port_eg_valid && !xing_port_eg_word.sof && out_advance;
+  assign port_xing_eg_ready = meta_take || beat_take;
+  assign close_frame = !core_up && in_frame && out_advance;
+
+  // Seconds of the stamp: now plus the signed difference of the low two bits
+  assign sec_delta = meta.ts[NS_W+:2] - port_time.sec[1:0];
+  assign sec_full = port_time.sec + {{(SEC_W - 2) {sec_delta[1]}}, sec_delta};
+
+  logic         first_ts_req;
+  logic   [7:0] first_ts_tag;
+  logic         out_ts_req;
+  logic   [7:0] out_ts_tag;
+  class_t       out_tclass;
+
+  always_ff @(posedge clk) begin
+    if (meta_take) begin
+      first_ts_tag        <= meta.ts_tag;
+      first_tuser         <= '0;
+      first_tuser.in_port <= meta.in_port;
+      first_tuser.tclass  <= meta.tclass;
+      first_tuser.ts.sec  <= sec_full;
+      first_tuser.ts.ns   <= meta.ts[NS_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_pending <= 1'b0;
+      first_ts_req  <= 1'b0;
+      in_frame      <= 1'b0;
+      m_axis_tvalid <= 1'b0;
+    end else begin
+      if (meta_take) begin
+        first_pending <= 1'b1;
+        first_ts_req  <= meta.ts_req;
+      end else if (beat_take || !core_up) begin
+        first_pending <= 1'b0;
+      end
+      if (beat_take) begin
+        in_frame <= !xing_port_eg_word.eof;
+      end else if (close_frame) begin
+        in_frame <= 1'b0;
+      end
+      if (out_advance) begin
+        m_axis_tvalid <= beat_take || close_frame;
+      end
+    end
+  end
+
+  // Output beat
+  logic [HOST_TUSER_OUT_W-1:0] beat_tuser;
+  logic [                 7:0] beat_keep;
+
+  always_comb begin
+    beat_tuser = first_pending ? first_tuser : '0;
+    if (xing_port_eg_word.eof && xing_port_eg_word.err != WERR_NONE) begin
+      beat_tuser[ERR_BIT] = 1'b1;
+    end
+    beat_keep = 8'hFF;
+    if (xing_port_eg_word.eof && xing_port_eg_word.bytes != 3'd0) begin
+      beat_keep = 8'((32'd1 << xing_port_eg_word.bytes) - 32'd1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_ts_req <= 1'b0;
+    end else if (beat_take) begin
+      out_ts_req <= first_pending && first_ts_req;
+    end else if (close_frame) begin
+      out_ts_req <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_take) begin
+      out_ts_tag <= first_ts_tag;
+      out_tclass <= first_tuser.tclass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_take) begin
+      m_axis_tdata <= xing_port_eg_word.data;
+      m_axis_tkeep <= beat_keep;
+      m_axis_tlast <= xing_port_eg_word.eof;
+      m_axis_tuser <= beat_tuser;
+    end else if (close_frame) begin
+      // Core went down mid-frame: end it with a flagged one-byte beat
+      m_axis_tdata          <= '0;
+      m_axis_tkeep          <= 8'h01;
+      m_axis_tlast          <= 1'b1;
+      m_axis_tuser          <= '0;
+      m_axis_tuser[ERR_BIT] <= 1'b1;
+    end
+  end
+
+  // Transmit timestamp events, two deep
+  logic      stamp;
+  port_evt_t stamp_evt;
+  logic      spare_valid;
+  port_evt_t spare_evt;
+  logic      evt_advance;
+
+  assign stamp       = m_axis_tvalid && m_axis_tready && out_ts_req;
+  assign evt_advance = !port_xing_evt_valid || xing_port_evt_ready;
+
+  always_comb begin
+    stamp_evt        = '0;
+    stamp_evt.kind   = EVT_TX_TSTAMP;
+    stamp_evt.tclass = out_tclass;
+    stamp_evt.code   = out_ts_tag;
+    stamp_evt.value  = port_ctime;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_xing_evt_valid <= 1'b0;
+      spare_valid         <= 1'b0;
+    end else if (!core_up) begin
+      port_xing_evt_valid <= 1'b0;
+      spare_valid         <= 1'b0;
+    end else if (evt_advance) begin
+      port_xing_evt_valid <= spare_valid || stamp;
+      spare_valid         <= spare_valid && stamp;
+    end else if (stamp) begin
+      spare_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (evt_advance) begin
+      port_xing_evt <= spare_valid ? spare_evt : stamp_evt;
+      if (spare_valid && stamp) begin
+        spare_evt <= stamp_evt;
+      end
+    end else if (stamp && !spare_valid) begin
+      spare_evt <= stamp_evt;
+    end
+  end
+
+endmodule

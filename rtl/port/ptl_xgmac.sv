@@ -1,0 +1,327 @@
+// 10G Ethernet uplink MAC on 64-bit XGMII, both directions in the xgmii_clk
+// domain. Receive checks framing and FCS, strips the FCS and any R-tag, and
+// pushes each frame behind a metadata word into the ingress crossing.
+// Transmit pads, inserts the R-tag, appends the FCS and starts frames in lane
+// 0 or 4 under their start windows, and the port events report the rest.
+module ptl_xgmac
+  import ptl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // XGMII
+    input  logic [WORD_BITS-1:0] xgmii_rxd,
+    input  logic [          7:0] xgmii_rxc,
+    output logic [WORD_BITS-1:0] xgmii_txd,
+    output logic [          7:0] xgmii_txc,
+
+    // Ingress crossing
+    output logic   port_xing_in_valid,
+    output xword_t port_xing_in_word,
+    input  logic   xing_port_in_ready,
+
+    // Egress crossing
+    input  logic   xing_port_eg_valid,
+    input  xword_t xing_port_eg_word,
+    output logic   port_xing_eg_ready,
+
+    // Port events to the core
+    output logic      port_xing_evt_valid,
+    output port_evt_t port_xing_evt,
+    input  logic      xing_port_evt_ready,
+
+    // Core events to the port
+    input  logic      xing_port_evt_valid,
+    input  port_evt_t xing_port_evt,
+    output logic      port_xing_evt_ready,
+
+    // Time, status and configuration
+    input tod_t        xing_port_time,
+    input ctime_t      xing_port_ctime,
+    input logic        xing_port_core_up,
+    input port_cfg_t   xing_port_cfg,
+    input global_cfg_t global_cfg
+);
+
+  localparam logic [1:0] FAULT_NONE = 2'd0;
+
+  // Receive path
+  logic          rx_valid;
+  xword_t        rx_word;
+  logic          rx_rtag_found;
+  logic          rx_rtag_vlan;
+  logic   [15:0] rx_rtag_seq;
+  logic          tag_valid;
+  xword_t        tag_word;
+  logic          rx_overflow;
+
+  ptl_xgmac_rx u_rx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .xgmii_rxd         (xgmii_rxd),
+      .xgmii_rxc         (xgmii_rxc),
+      .port_ctime        (xing_port_ctime),
+      .cfg_max_frame     (global_cfg.max_frame),
+      .cfg_rtag_ethertype(global_cfg.rtag_ethertype),
+      .rx_word_valid     (rx_valid),
+      .rx_word           (rx_word),
+      .rx_word_rtag_found(rx_rtag_found),
+      .rx_word_rtag_vlan (rx_rtag_vlan),
+      .rx_word_rtag_seq  (rx_rtag_seq)
+  );
+
+  ptl_xgmac_rx_tag u_rx_tag (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (rx_valid),
+      .in_word      (rx_word),
+      .in_rtag_found(rx_rtag_found),
+      .in_rtag_vlan (rx_rtag_vlan),
+      .in_rtag_seq  (rx_rtag_seq),
+      .out_valid    (tag_valid),
+      .out_word     (tag_word)
+  );
+
+  ptl_xgmac_rx_push u_rx_push (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (tag_valid),
+      .in_word   (tag_word),
+      .core_up   (xing_port_core_up),
+      .fifo_valid(port_xing_in_valid),
+      .fifo_word (port_xing_in_word),
+      .fifo_ready(xing_port_in_ready),
+      .overflow  (rx_overflow)
+  );
+
+  // Link fault
+  logic [1:0] link_fault;
+
+  ptl_xgmac_fault u_fault (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .xgmii_rxd (xgmii_rxd),
+      .xgmii_rxc (xgmii_rxc),
+      .link_fault(link_fault)
+  );
+
+  // Transmit path
+  logic                     frame_valid;
+  xword_t                   frame_word;
+  logic                     frame_ready;
+  logic                     fcs_meta_valid;
+  logic     [WORD_BITS-1:0] fcs_meta_data;
+  logic                     fcs_meta_ready;
+  logic                     fcs_valid;
+  logic                     fcs_last;
+  logic     [          2:0] fcs_term_lane;
+  logic     [WORD_BITS-1:0] fcs_data;
+  logic     [          7:0] fcs_ctrl;
+  logic                     fcs_next_valid;
+  logic                     fcs_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Events carry only the class, express flag and timestamp tag
+  eg_meta_t                 tx_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     tx_started;
+  logic                     tx_tstamp;
+  logic                     tx_miss;
+  logic                     tx_underrun;
+
+  ptl_xgmac_tx_frame u_tx_frame (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_rtag_ethertype(global_cfg.rtag_ethertype),
+      .in_valid          (xing_port_eg_valid),
+      .in_word           (xing_port_eg_word),
+      .in_ready          (port_xing_eg_ready),
+      .out_valid         (frame_valid),
+      .out_word          (frame_word),
+      .out_ready         (frame_ready)
+  );
+
+  ptl_xgmac_tx_fcs u_tx_fcs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (frame_valid),
+      .in_word       (frame_word),
+      .in_ready      (frame_ready),
+      .meta_valid    (fcs_meta_valid),
+      .meta_data     (fcs_meta_data),
+      .meta_ready    (fcs_meta_ready),
+      .out_valid     (fcs_valid),
+      .out_last      (fcs_last),
+      .out_term_lane (fcs_term_lane),
+      .out_data      (fcs_data),
+      .out_ctrl      (fcs_ctrl),
+      .out_next_valid(fcs_next_valid),
+      .out_ready     (fcs_ready)
+  );
+
+  ptl_xgmac_tx_enc u_tx_enc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_meta_valid(fcs_meta_valid),
+      .in_meta_data (fcs_meta_data),
+      .in_meta_ready(fcs_meta_ready),
+      .in_valid     (fcs_valid),
+      .in_last      (fcs_last),
+      .in_term_lane (fcs_term_lane),
+      .in_data      (fcs_data),
+      .in_ctrl      (fcs_ctrl),
+      .in_next_valid(fcs_next_valid),
+      .in_ready     (fcs_ready),
+      .port_time    (xing_port_time),
+      .link_fault   (link_fault),
+      .xgmii_txd    (xgmii_txd),
+      .xgmii_txc    (xgmii_txc),
+      .frame_meta   (tx_meta),
+      .evt_started  (tx_started),
+      .evt_tstamp   (tx_tstamp),
+      .evt_miss     (tx_miss),
+      .evt_underrun (tx_underrun)
+  );
+
+  // Event sources
+  logic            state_reported;
+  logic      [1:0] fault_reported;
+  logic            state_pending;
+  logic            overflow_pending;
+  logic            underrun_pending;
+  logic            miss_pending;
+  logic            started_pending;
+  logic            tstamp_pending;
+  port_evt_t       miss_evt;
+  port_evt_t       started_evt;
+  port_evt_t       tstamp_evt;
+  port_evt_t       state_evt;
+  port_evt_t       overflow_evt;
+  port_evt_t       underrun_evt;
+  port_evt_t       frame_evt;
+
+  assign state_pending = !state_reported || (fault_reported != link_fault);
+
+  always_comb begin
+    state_evt          = '0;
+    state_evt.kind     = EVT_LINK_STATE;
+    state_evt.code     = 8'(link_fault);
+    state_evt.value[0] = (link_fault == FAULT_NONE);
+    overflow_evt       = '0;
+    overflow_evt.kind  = EVT_ERROR;
+    overflow_evt.code  = 8'(ERR_FIFO_OVERFLOW);
+    underrun_evt       = overflow_evt;
+    underrun_evt.value = 32'd1;
+    frame_evt          = '0;
+    frame_evt.tclass   = tx_meta.tclass;
+    frame_evt.express  = tx_meta.express;
+    frame_evt.value    = xing_port_ctime;
+  end
+
+  always_ff @(posedge clk) begin
+    if (tx_miss) begin
+      miss_evt      <= frame_evt;
+      miss_evt.kind <= EVT_MISS;
+    end
+    if (tx_started) begin
+      started_evt      <= frame_evt;
+      started_evt.kind <= EVT_STARTED;
+    end
+    if (tx_tstamp) begin
+      tstamp_evt      <= frame_evt;
+      tstamp_evt.kind <= EVT_TX_TSTAMP;
+      tstamp_evt.code <= tx_meta.seq_or_tag[7:0];
+    end
+  end
+
+  // Event arbitration, fixed priority
+  logic      evt_load;
+  port_evt_t evt_next;
+  logic      take_state;
+  logic      take_overflow;
+  logic      take_underrun;
+  logic      take_miss;
+  logic      take_started;
+  logic      take_tstamp;
+
+  assign evt_load = xing_port_core_up && (!port_xing_evt_valid || xing_port_evt_ready);
+
+  always_comb begin
+    take_state    = 1'b0;
+    take_overflow = 1'b0;
+    take_underrun = 1'b0;
+    take_miss     = 1'b0;
+    take_started  = 1'b0;
+    take_tstamp   = 1'b0;
+    evt_next      = state_evt;
+    if (state_pending) begin
+      take_state = 1'b1;
+    end else if (overflow_pending) begin
+      take_overflow = 1'b1;
+      evt_next      = overflow_evt;
+    end else if (underrun_pending) begin
+      take_underrun = 1'b1;
+      evt_next      = underrun_evt;
+    end else if (miss_pending) begin
+      take_miss = 1'b1;
+      evt_next  = miss_evt;
+    end else if (started_pending) begin
+      take_started = 1'b1;
+      evt_next     = started_evt;
+    end else if (tstamp_pending) begin
+      take_tstamp = 1'b1;
+      evt_next    = tstamp_evt;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_reported      <= 1'b0;
+      fault_reported      <= FAULT_NONE;
+      overflow_pending    <= 1'b0;
+      underrun_pending    <= 1'b0;
+      miss_pending        <= 1'b0;
+      started_pending     <= 1'b0;
+      tstamp_pending      <= 1'b0;
+      port_xing_evt_valid <= 1'b0;
+    end else if (!xing_port_core_up) begin
+      state_reported      <= 1'b0;
+      overflow_pending    <= 1'b0;
+      underrun_pending    <= 1'b0;
+      miss_pending        <= 1'b0;
+      started_pending     <= 1'b0;
+      tstamp_pending      <= 1'b0;
+      port_xing_evt_valid <= 1'b0;
+    end else begin
+      if (evt_load) begin
+        port_xing_evt_valid <= state_pending || overflow_pending || underrun_pending ||
+                               miss_pending || started_pending || tstamp_pending;
+        if (take_state) begin
+          state_reported <= 1'b1;
+          fault_reported <= link_fault;
+        end
+      end
+      overflow_pending <= rx_overflow || (overflow_pending && !(evt_load && take_overflow));
+      underrun_pending <= tx_underrun || (underrun_pending && !(evt_load && take_underrun));
+      miss_pending     <= tx_miss || (miss_pending && !(evt_load && take_miss));
+      started_pending  <= tx_started || (started_pending && !(evt_load && take_started));
+      tstamp_pending   <= tx_tstamp || (tstamp_pending && !(evt_load && take_tstamp));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (evt_load) begin
+      port_xing_evt <= evt_next;
+    end
+  end
+
+  // Core events and port configuration carry nothing for an uplink
+  assign port_xing_evt_ready = 1'b1;
+
+  /* verilator lint_off UNUSED */
+  // Inputs kept for a uniform port interface
+  logic unused_inputs;
+  assign unused_inputs = ^{xing_port_evt_valid, xing_port_evt, xing_port_cfg, global_cfg.sync_period_ns,
+                           global_cfg.replay_timeout_ns, global_cfg.replay_limit};
+  /* verilator lint_on UNUSED */
+
+endmodule

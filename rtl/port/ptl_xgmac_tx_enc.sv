@@ -1,0 +1,270 @@
+// Transmit line encoder. A frame waits with its metadata until its window is
+// open, the gap is long enough and two of its words are buffered, and then
+// goes out without a break. The deficit idle count lets a start move to lane
+// 0 or 4 by up to three bytes, so the gap averages 12 bytes. A lane-4 frame
+// runs half a word late through a carry register.
+module ptl_xgmac_tx_enc
+  import ptl_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     in_meta_valid,
+    input  logic     [WORD_BITS-1:0] in_meta_data,
+    output logic                     in_meta_ready,
+    input  logic                     in_valid,
+    input  logic                     in_last,
+    input  logic     [          2:0] in_term_lane,
+    input  logic     [WORD_BITS-1:0] in_data,
+    input  logic     [          7:0] in_ctrl,
+    input  logic                     in_next_valid,
+    output logic                     in_ready,
+    input  tod_t                     port_time,
+    input  logic     [          1:0] link_fault,
+    output logic     [WORD_BITS-1:0] xgmii_txd,
+    output logic     [          7:0] xgmii_txc,
+    output eg_meta_t                 frame_meta,
+    output logic                     evt_started,
+    output logic                     evt_tstamp,
+    output logic                     evt_miss,
+    output logic                     evt_underrun
+);
+
+  localparam logic [1:0] FAULT_NONE = 2'd0;
+  localparam logic [1:0] FAULT_LOCAL = 2'd1;
+  localparam logic [WORD_BITS-1:0] IDLE_DATA = {8{8'h07}};
+  localparam logic [WORD_BITS-1:0] PREAMBLE_DATA = 64'hD555_5555_5555_55FB;
+  localparam logic [WORD_BITS-1:0] REMOTE_FAULT_DATA = 64'h0200_009C_0200_009C;
+  localparam logic [7:0] REMOTE_FAULT_CTRL = 8'b0001_0001;
+  // Underrun ends the frame with /E/ /T/ and idles
+  localparam logic [WORD_BITS-1:0] ABORT_DATA = 64'h0707_0707_0707_FDFE;
+  localparam logic [2:0] ABORT_TERM_LANE = 3'd1;
+  localparam logic [4:0] IPG_NOMINAL = 5'd12;
+  localparam logic [4:0] IPG_MIN = 5'd9;
+  localparam logic [4:0] IPG_SATURATE = 5'd16;
+  localparam logic [30:0] NS_SEC = 31'(NS_PER_SEC);
+  localparam logic [31:0] NS_TWO_SEC = 32'(2 * 64'(NS_PER_SEC));
+
+  typedef enum logic [1:0] {
+    ENC_IDLE,
+    ENC_SEND,
+    ENC_FLUSH,
+    ENC_DRAIN
+  } enc_state_e;
+
+  enc_state_e        state;
+  enc_state_e        state_next;
+  logic              pending;
+  eg_meta_t          meta;
+  logic              lane4;
+  logic       [31:0] carry_data;
+  logic       [ 3:0] carry_ctrl;
+  logic       [ 4:0] ipg_count;
+  logic       [ 1:0] deficit;
+  logic       [ 2:0] carry_term_lane;
+
+  // Window check, one clock behind the time copy
+  logic       [30:0] open_linear;
+  logic       [30:0] now_linear;
+  logic       [31:0] since_open;
+  logic       [31:0] since_open_wrapped;
+  logic       [15:0] span_ns;
+  logic              window_before;
+  logic              window_closed;
+  logic              window_valid;
+  logic              window_inside_q;
+  logic              window_closed_q;
+
+  assign now_linear = port_time.sec[0] ? 31'(port_time.ns) + NS_SEC : 31'(port_time.ns);
+  assign since_open = {1'b0, now_linear} - {1'b0, open_linear};
+  assign since_open_wrapped = since_open[31] ? since_open + NS_TWO_SEC : since_open;
+  assign span_ns = {meta.win_span, 6'd0};
+  assign window_before = since_open_wrapped >= NS_PER_SEC;
+  assign window_closed = !window_before && (meta.win_span != '1) &&
+                         (since_open_wrapped > 32'(span_ns));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid    <= 1'b0;
+      window_inside_q <= 1'b0;
+      window_closed_q <= 1'b0;
+    end else begin
+      window_valid    <= pending;
+      window_inside_q <= !window_before && !window_closed;
+      window_closed_q <= window_closed;
+    end
+  end
+
+  // Start decision
+  eg_meta_t       in_meta_word;
+  logic           meta_take;
+  logic           stray_take;
+  logic           discard;
+  logic           window_ok;
+  logic           data_ok;
+  logic     [4:0] ipg_needed;
+  logic           lane0_ok;
+  logic           lane4_ok;
+  logic           start;
+  logic     [4:0] ipg_used;
+  logic     [4:0] deficit_sum;
+
+  assign in_meta_word = eg_meta_t'(in_meta_data);
+  assign meta_take = !pending && in_meta_valid;
+  assign stray_take = (state == ENC_IDLE) && !pending && !in_meta_valid && in_valid;
+  assign discard    = (state == ENC_IDLE) && pending &&
+                      ((link_fault != FAULT_NONE) || (meta.gated && window_valid && window_closed_q));
+  assign window_ok = !meta.gated || (window_valid && window_inside_q);
+  assign data_ok = in_valid && (in_next_valid || in_last);
+  assign ipg_needed = IPG_MIN + 5'(deficit);
+  assign lane0_ok = ipg_count >= ipg_needed;
+  assign lane4_ok = (ipg_count + 5'd4) >= ipg_needed;
+  assign start      = (state == ENC_IDLE) && pending && !discard && window_ok && data_ok &&
+                      (lane0_ok || lane4_ok);
+  assign ipg_used = lane0_ok ? ipg_count : ipg_count + 5'd4;
+  assign deficit_sum = 5'(deficit) + IPG_NOMINAL;
+
+  // Sending
+  logic                 underrun;
+  logic [WORD_BITS-1:0] word_data;
+  logic [          7:0] word_ctrl;
+  logic                 word_last;
+  logic [          2:0] word_term_lane;
+  logic [WORD_BITS-1:0] txd_next;
+  logic [          7:0] txc_next;
+  logic [          4:0] ipg_next;
+
+  assign underrun       = (state == ENC_SEND) && !in_valid;
+  assign word_data      = underrun ? ABORT_DATA : in_data;
+  assign word_ctrl      = underrun ? 8'b1111_1111 : in_ctrl;
+  assign word_last      = underrun || in_last;
+  assign word_term_lane = underrun ? ABORT_TERM_LANE : in_term_lane;
+
+  assign in_meta_ready  = meta_take;
+  assign in_ready       = stray_take || (state == ENC_SEND) || (state == ENC_DRAIN);
+
+  always_comb begin
+    state_next = state;
+    txd_next   = IDLE_DATA;
+    txc_next   = 8'hFF;
+    if (link_fault == FAULT_LOCAL) begin
+      txd_next = REMOTE_FAULT_DATA;
+      txc_next = REMOTE_FAULT_CTRL;
+    end
+    ipg_next = (ipg_count >= IPG_SATURATE - 5'd8) ? IPG_SATURATE : ipg_count + 5'd8;
+
+    case (state)
+      ENC_IDLE: begin
+        if (discard) begin
+          state_next = ENC_DRAIN;
+        end else if (start) begin
+          state_next = ENC_SEND;
+          ipg_next   = '0;
+          if (lane0_ok) begin
+            txd_next = PREAMBLE_DATA;
+            txc_next = 8'h01;
+          end else begin
+            txd_next = {PREAMBLE_DATA[31:0], IDLE_DATA[31:0]};
+            txc_next = 8'h1F;
+          end
+        end
+      end
+
+      ENC_SEND: begin
+        ipg_next = '0;
+        if (lane4) begin
+          txd_next = {word_data[31:0], carry_data};
+          txc_next = {word_ctrl[3:0], carry_ctrl};
+        end else begin
+          txd_next = word_data;
+          txc_next = word_ctrl;
+        end
+        if (word_last) begin
+          if (!lane4) begin
+            ipg_next   = 5'd8 - 5'(word_term_lane);
+            state_next = ENC_IDLE;
+          end else if (word_term_lane <= 3'd3) begin
+            ipg_next   = 5'd4 - 5'(word_term_lane);
+            state_next = ENC_IDLE;
+          end else begin
+            state_next = ENC_FLUSH;
+          end
+          if (underrun) begin
+            state_next = ENC_DRAIN;
+          end
+        end
+      end
+
+      ENC_FLUSH: begin
+        txd_next   = {IDLE_DATA[31:0], carry_data};
+        txc_next   = {4'hF, carry_ctrl};
+        ipg_next   = 5'd12 - 5'(carry_term_lane);
+        state_next = ENC_IDLE;
+      end
+
+      ENC_DRAIN: begin
+        if (in_valid && in_last) begin
+          state_next = ENC_IDLE;
+        end
+      end
+
+      default: begin
+        state_next = ENC_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state           <= ENC_IDLE;
+      pending         <= 1'b0;
+      lane4           <= 1'b0;
+      carry_data      <= IDLE_DATA[31:0];
+      carry_ctrl      <= 4'hF;
+      carry_term_lane <= '0;
+      ipg_count       <= IPG_SATURATE;
+      deficit         <= '0;
+      xgmii_txd       <= IDLE_DATA;
+      xgmii_txc       <= 8'hFF;
+    end else begin
+      state     <= state_next;
+      ipg_count <= ipg_next;
+      xgmii_txd <= txd_next;
+      xgmii_txc <= txc_next;
+      if (meta_take) begin
+        pending <= 1'b1;
+      end else if (start || discard) begin
+        pending <= 1'b0;
+      end
+      if (start) begin
+        lane4      <= !lane0_ok;
+        carry_data <= PREAMBLE_DATA[63:32];
+        carry_ctrl <= 4'h0;
+        if (deficit_sum > ipg_used) begin
+          deficit <= 2'(deficit_sum - ipg_used);
+        end else begin
+          deficit <= '0;
+        end
+      end else if (state == ENC_SEND) begin
+        carry_data      <= word_data[63:32];
+        carry_ctrl      <= word_ctrl[7:4];
+        carry_term_lane <= word_term_lane;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (meta_take) begin
+      meta <= in_meta_word;
+      open_linear <= in_meta_word.win_open[NS_W] ? 31'(in_meta_word.win_open[NS_W-1:0]) + NS_SEC
+                                                 : 31'(in_meta_word.win_open[NS_W-1:0]);
+    end
+  end
+
+  // Events
+  assign frame_meta   = meta;
+  assign evt_started  = start && meta.gated;
+  assign evt_tstamp   = start && meta.ts_req;
+  assign evt_miss     = discard && meta.gated;
+  assign evt_underrun = underrun;
+
+endmodule
