@@ -397,10 +397,11 @@ package ptl_pkg;
 
   // Core register bus, one access outstanding
   typedef struct packed {
-    logic                  valid;
-    logic                  write;
-    logic [REG_ADDR_W-1:0] addr;
-    logic [REG_DATA_W-1:0] wdata;
+    logic                    valid;
+    logic                    write;
+    logic [REG_ADDR_W-1:0]   addr;
+    logic [REG_DATA_W-1:0]   wdata;
+    logic [REG_DATA_W/8-1:0] wstrb;
   } reg_req_t;
 
   typedef struct packed {

@@ -1,0 +1,8 @@
+../../../rtl/common/ptl_pkg.sv
+../../../rtl/common/ptl_fifo.sv
+../../../rtl/common/ptl_rr_arb.sv
+../../../rtl/common/ptl_ram_1r1w.sv
+../../../rtl/core/ptl_stats_bank.sv
+../../../rtl/core/ptl_stats.sv
+-F ../../checkers/common_chk.f
+tb_ptl_stats.sv
