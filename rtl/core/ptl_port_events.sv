@@ -23,6 +23,9 @@ module ptl_port_events
     output logic      [NUM_CTX-1:0] events_sched_valid,
     output port_evt_t [NUM_CTX-1:0] events_sched_evt,
 
+    output logic      [NUM_LINKS-1:0] events_credit_valid,
+    output port_evt_t [NUM_LINKS-1:0] events_credit_evt,
+
     output logic [NUM_PORTS-1:0]      events_port_ready,
     output logic [NUM_PORTS-1:0]      events_port_flush,
     output logic [NUM_PORTS-1:0][6:0] events_port_status,
@@ -78,6 +81,7 @@ module ptl_port_events
   logic      [NUM_PORTS-1:0] evt_timing;
   logic      [NUM_PORTS-1:0] evt_state;
   logic      [NUM_PORTS-1:0] evt_shared;
+  logic      [NUM_PORTS-1:0] evt_credit;
   logic      [NUM_PORTS-1:0] pending_valid;
   port_evt_t [NUM_PORTS-1:0] pending_evt;
   logic      [NUM_PORTS-1:0] pending_grant;
@@ -88,6 +92,8 @@ module ptl_port_events
       evt_timing[p] = xing_core_evt[p].kind inside {EVT_STARTED, EVT_DONE, EVT_MISS};
       evt_state[p] = (xing_core_evt[p].kind == EVT_LINK_STATE);
       evt_shared[p] = xing_core_evt[p].kind inside {EVT_ERROR, EVT_TX_TSTAMP, EVT_STAT};
+      evt_credit[p] = (p < NUM_LINKS) && (xing_core_evt[p].kind inside {
+          EVT_CREDIT_RETURN, EVT_CREDIT_GRANT, EVT_CREDIT_SYNC, EVT_CREDIT_GIVEBACK, EVT_RESYNC});
       core_xing_evt_ready[p] = !pending_valid[p];
     end
   end
@@ -111,6 +117,23 @@ module ptl_port_events
       if (xing_core_evt_valid[p] && evt_timing[p]) begin
         events_sched_evt[ctx_of(p, xing_core_evt[p].express)] <= xing_core_evt[p];
       end
+    end
+  end
+
+  // Credit events of the endpoint links
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_credit_valid <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_LINKS; i++) begin
+        events_credit_valid[i] <= xing_core_evt_valid[i] && core_xing_evt_ready[i] && evt_credit[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < NUM_LINKS; i++) begin
+      if (xing_core_evt_valid[i] && evt_credit[i]) events_credit_evt[i] <= xing_core_evt[i];
     end
   end
 
