@@ -1,0 +1,139 @@
+// Handshake, priority and cell-holding checks for ptl_ingress
+module ptl_ingress_chk
+  import ptl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_PORTS-1:0] ingress_xing_ready,
+    input logic [NUM_PORTS-1:0] xing_ingress_port_up,
+
+    input logic  bufmgr_ingress_cell_valid,
+    input logic  ingress_bufmgr_cell_pop,
+    input logic  ingress_bufmgr_spare_valid,
+    input cell_t ingress_bufmgr_spare,
+    input logic  bufmgr_ingress_spare_ready,
+
+    input logic     ingress_bufmgr_cellwr_valid,
+    input cell_wr_t ingress_bufmgr_cellwr,
+    input logic     bufmgr_ingress_cellwr_ready,
+
+    input logic     ingress_parser_hdr_valid,
+    input hdr_req_t ingress_parser_hdr,
+    input logic     parser_ingress_hdr_ready,
+
+    input logic    ingress_admit_commit_valid,
+    input commit_t ingress_admit_commit,
+    input logic    admit_ingress_commit_ready,
+
+    input logic bufmgr_ingress_init_done,
+
+    // Arbitration inside the unit
+    input logic               cellwr_load,
+    input logic [NUM_CTX-1:0] cellwr_grant,
+    input logic [NUM_CTX-1:0] ctx_cellwr_req,
+    input logic               hdr_load,
+    input logic [NUM_CTX-1:0] hdr_grant,
+    input logic [NUM_CTX-1:0] ctx_hdr_req,
+    input logic               commit_load,
+    input logic [NUM_CTX-1:0] commit_grant,
+    input logic [NUM_CTX-1:0] ctx_commit_req,
+    input logic [NUM_CTX-1:0] ctx_express
+);
+
+  localparam logic [NUM_CTX-1:0] HOST_MASK = NUM_CTX'(1) << HOST_CTX;
+  localparam logic [NUM_CTX-1:0] NET_MASK = ~HOST_MASK;
+
+  // Cells popped and not yet written or returned: two held and two staged per
+  // context, plus the one in the write register
+  localparam int unsigned HELD_LIMIT = 4 * NUM_CTX + 1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Output handshakes hold until taken
+  a_cellwr_hold :
+  assert property (ingress_bufmgr_cellwr_valid && !bufmgr_ingress_cellwr_ready |=>
+                   ingress_bufmgr_cellwr_valid && $stable(
+      ingress_bufmgr_cellwr
+  ));
+  a_hdr_hold :
+  assert property (ingress_parser_hdr_valid && !parser_ingress_hdr_ready |=>
+                   ingress_parser_hdr_valid && $stable(
+      ingress_parser_hdr
+  ));
+  a_commit_hold :
+  assert property (ingress_admit_commit_valid && !admit_ingress_commit_ready |=>
+                   ingress_admit_commit_valid && $stable(
+      ingress_admit_commit
+  ));
+  a_spare_hold :
+  assert property (ingress_bufmgr_spare_valid && !bufmgr_ingress_spare_ready |=>
+                   ingress_bufmgr_spare_valid && $stable(
+      ingress_bufmgr_spare
+  ));
+
+  a_pop_valid :
+  assert property (ingress_bufmgr_cell_pop |-> bufmgr_ingress_cell_valid);
+
+  // Nothing is taken from a port that is down or before init
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_down_ready :
+    assert property (!xing_ingress_port_up[p] |-> !ingress_xing_ready[p]);
+    a_init_ready :
+    assert property (!bufmgr_ingress_init_done |-> !ingress_xing_ready[p]);
+  end
+
+  // One winner per load, and an express network request always wins
+  a_cellwr_onehot :
+  assert property ($onehot0(cellwr_grant));
+  a_hdr_onehot :
+  assert property ($onehot0(hdr_grant));
+  a_commit_onehot :
+  assert property ($onehot0(commit_grant));
+
+  a_cellwr_express_first :
+  assert property (cellwr_load && ((ctx_cellwr_req & ctx_express & NET_MASK) != '0) |->
+                   ((cellwr_grant & ctx_express & NET_MASK) != '0));
+  a_cellwr_host_last :
+  assert property (cellwr_load && ((ctx_cellwr_req & NET_MASK) != '0) |->
+                   ((cellwr_grant & HOST_MASK) == '0));
+  a_commit_express_first :
+  assert property (commit_load && ((ctx_commit_req & ctx_express & NET_MASK) != '0) |->
+                   ((commit_grant & ctx_express & NET_MASK) != '0));
+  a_hdr_express_first :
+  assert property (hdr_load && ((ctx_hdr_req & ctx_express & NET_MASK) != '0) |->
+                   ((hdr_grant & ctx_express & NET_MASK) != '0));
+
+  // Commit contents
+  a_commit_cells :
+  assert property (ingress_admit_commit_valid |->
+                   (ingress_admit_commit.cells != '0) &&
+                   (32'(ingress_admit_commit.len) <= 32'(ingress_admit_commit.cells) * CELL_BYTES));
+  a_cellwr_last_next :
+  assert property (ingress_bufmgr_cellwr_valid && !ingress_bufmgr_cellwr.last |->
+                   ingress_bufmgr_cellwr.next != ingress_bufmgr_cellwr.idx);
+  a_cellwr_first_head :
+  assert property (ingress_bufmgr_cellwr_valid && ingress_bufmgr_cellwr.first |->
+                   ingress_bufmgr_cellwr.head == ingress_bufmgr_cellwr.idx);
+
+  // Cells held by the unit stay bounded
+  int unsigned held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= 0;
+    end else begin
+      held <= held + 32'(ingress_bufmgr_cell_pop && bufmgr_ingress_cell_valid)
+          - 32'(ingress_bufmgr_spare_valid && bufmgr_ingress_spare_ready)
+          - 32'(ingress_bufmgr_cellwr_valid && bufmgr_ingress_cellwr_ready);
+    end
+  end
+
+  a_held_bound :
+  assert property (held <= HELD_LIMIT);
+
+endmodule
+
+bind ptl_ingress ptl_ingress_chk u_ingress_chk (.*);

@@ -1,0 +1,5 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/core/ingress.f
+../../checkers/ptl_ingress_chk.sv
+../../checkers/ptl_fdb_chk.sv
+tb_ingress.sv

@@ -1,0 +1,924 @@
+// Unit testbench of ptl_ingress with models of the buffer manager, lookup and admission
+
+module tb;
+  import ptl_pkg::*;
+
+  localparam int unsigned IDLE_TICK = 40;
+  localparam int unsigned LOOKUP_DELAY = 5;
+  localparam int unsigned PORT_FIFO_DEPTH = 512;
+  localparam int unsigned NET_FIFO_LIMIT = 24;
+  localparam int unsigned MAX_CELLS = 30;
+
+  // Wire rates in 1/1024 byte per core cycle: 2.5 and 10 Gb/s at 320 MHz
+  localparam int unsigned LINK_RATE = 1000;
+  localparam int unsigned UPLINK_RATE = 4000;
+  localparam int unsigned HOST_RATE = 4000;
+  localparam int unsigned LINK_GAP = 11;
+  localparam int unsigned UPLINK_GAP = 24;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.5625 clk = !clk;
+
+  // DUT ports
+  logic [NUM_PORTS-1:0] xing_ingress_valid;
+  xword_t [NUM_PORTS-1:0] xing_ingress_word;
+  logic [NUM_PORTS-1:0] ingress_xing_ready;
+  logic [NUM_PORTS-1:0] xing_ingress_port_up;
+  logic bufmgr_ingress_cell_valid;
+  cell_t bufmgr_ingress_cell;
+  logic ingress_bufmgr_cell_pop;
+  logic ingress_bufmgr_spare_valid;
+  cell_t ingress_bufmgr_spare;
+  logic bufmgr_ingress_spare_ready;
+  logic ingress_bufmgr_cellwr_valid;
+  cell_wr_t ingress_bufmgr_cellwr;
+  logic bufmgr_ingress_cellwr_ready;
+  logic ingress_parser_hdr_valid;
+  hdr_req_t ingress_parser_hdr;
+  logic parser_ingress_hdr_ready;
+  logic fdb_ingress_lookup_valid;
+  lookup_rsp_t fdb_ingress_lookup;
+  logic ingress_admit_commit_valid;
+  commit_t ingress_admit_commit;
+  logic admit_ingress_commit_ready;
+  logic bufmgr_ingress_init_done;
+
+  ptl_ingress #(
+      .IDLE_CYCLES(IDLE_TICK),
+      .MAX_CELLS  (MAX_CELLS)
+  ) dut (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .xing_ingress_valid         (xing_ingress_valid),
+      .xing_ingress_word          (xing_ingress_word),
+      .ingress_xing_ready         (ingress_xing_ready),
+      .xing_ingress_port_up       (xing_ingress_port_up),
+      .bufmgr_ingress_cell_valid  (bufmgr_ingress_cell_valid),
+      .bufmgr_ingress_cell        (bufmgr_ingress_cell),
+      .ingress_bufmgr_cell_pop    (ingress_bufmgr_cell_pop),
+      .ingress_bufmgr_spare_valid (ingress_bufmgr_spare_valid),
+      .ingress_bufmgr_spare       (ingress_bufmgr_spare),
+      .bufmgr_ingress_spare_ready (bufmgr_ingress_spare_ready),
+      .ingress_bufmgr_cellwr_valid(ingress_bufmgr_cellwr_valid),
+      .ingress_bufmgr_cellwr      (ingress_bufmgr_cellwr),
+      .bufmgr_ingress_cellwr_ready(bufmgr_ingress_cellwr_ready),
+      .ingress_parser_hdr_valid   (ingress_parser_hdr_valid),
+      .ingress_parser_hdr         (ingress_parser_hdr),
+      .parser_ingress_hdr_ready   (parser_ingress_hdr_ready),
+      .fdb_ingress_lookup_valid   (fdb_ingress_lookup_valid),
+      .fdb_ingress_lookup         (fdb_ingress_lookup),
+      .ingress_admit_commit_valid (ingress_admit_commit_valid),
+      .ingress_admit_commit       (ingress_admit_commit),
+      .admit_ingress_commit_ready (admit_ingress_commit_ready),
+      .bufmgr_ingress_init_done   (bufmgr_ingress_init_done)
+  );
+
+`ifdef PTL_TB_FULL_LOOKUP
+  // The real parser and FDB behind the unit, with an empty table
+  port_cfg_t [NUM_PORTS-1:0] port_cfg;
+  logic parser_fdb_valid;
+  ctx_t parser_fdb_ctx;
+  port_t parser_fdb_port;
+  parse_t parser_fdb_parse;
+  logic fdb_parser_ready;
+  reg_rsp_t fdb_reg_rsp;
+  logic fdb_init_done;
+  logic fdb_learn_drop_queue;
+  logic fdb_learn_drop_set;
+  logic fdb_parity_error;
+  logic fdb_admit_learn_ready;
+
+  ptl_parser u_parser (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ingress_parser_hdr_valid(ingress_parser_hdr_valid),
+      .ingress_parser_hdr      (ingress_parser_hdr),
+      .parser_ingress_hdr_ready(parser_ingress_hdr_ready),
+      .parser_fdb_valid        (parser_fdb_valid),
+      .parser_fdb_ctx          (parser_fdb_ctx),
+      .parser_fdb_port         (parser_fdb_port),
+      .parser_fdb_parse        (parser_fdb_parse),
+      .fdb_parser_ready        (fdb_parser_ready),
+      .cfg                     (port_cfg)
+  );
+
+  ptl_fdb #(
+      .TICK_CYCLES(1000)
+  ) u_fdb (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .parser_fdb_valid        (parser_fdb_valid),
+      .parser_fdb_ctx          (parser_fdb_ctx),
+      .parser_fdb_port         (parser_fdb_port),
+      .parser_fdb_parse        (parser_fdb_parse),
+      .fdb_parser_ready        (fdb_parser_ready),
+      .fdb_ingress_lookup_valid(fdb_ingress_lookup_valid),
+      .fdb_ingress_lookup      (fdb_ingress_lookup),
+      .admit_fdb_learn_valid   (1'b0),
+      .admit_fdb_learn         ('0),
+      .fdb_admit_learn_ready   (fdb_admit_learn_ready),
+      .reg_req                 ('0),
+      .reg_rsp                 (fdb_reg_rsp),
+      .cfg_age_period          (16'd0),
+      .fdb_init_done           (fdb_init_done),
+      .fdb_learn_drop_queue    (fdb_learn_drop_queue),
+      .fdb_learn_drop_set      (fdb_learn_drop_set),
+      .fdb_parity_error        (fdb_parity_error)
+  );
+
+  initial begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_cfg[p] = '0;
+      port_cfg[p].enable = 1'b1;
+      port_cfg[p].pvid = vid_t'(p + 1);
+      for (int c = 0; c < NUM_CLASSES; c++) port_cfg[p].pcp_to_class[3*c+:3] = class_t'(c);
+      port_cfg[p].express_classes = 8'hC0;
+    end
+  end
+`endif
+
+  // Expected frames, built from the words the DUT accepted
+  typedef struct {
+    byte unsigned data[$];
+    in_meta_t meta;
+    word_err_e err;
+    logic truncated;
+    int unsigned cells;
+    int unsigned words_in_cell;
+    logic overflow;
+    longint eof_cycle;
+  } frame_t;
+
+  frame_t open_frame[NUM_CTX];
+  logic   open_valid[NUM_CTX];
+  frame_t expect_q  [NUM_CTX] [$];
+
+  // Buffer model
+  typedef enum int {
+    CELL_FREE,
+    CELL_HELD,
+    CELL_WRITTEN
+  } cell_state_e;
+
+  cell_state_e cell_state[NUM_CELLS];
+  cell_wr_t cell_mem[NUM_CELLS];
+  cell_t free_q[$];
+  int unsigned held_cells;
+
+  // Port sources
+  typedef struct {
+    xword_t words[$];
+    logic   express;
+  } src_frame_t;
+
+  src_frame_t src_q[NUM_PORTS][2][$];
+  xword_t port_fifo[NUM_PORTS][$];
+  int unsigned credit[NUM_PORTS];
+  int unsigned gap[NUM_PORTS];
+  int unsigned max_fill[NUM_PORTS];
+  longint frames_sent[NUM_PORTS];
+  longint frames_committed[NUM_PORTS];
+  int unsigned truncated_commits;
+  int unsigned error_commits;
+
+  // Lookup model
+  hdr_req_t lookup_pipe[$];
+  int unsigned lookup_age[$];
+
+  longint cycle;
+  int errors;
+  int unsigned cellwr_stall_pct;
+  int unsigned commit_stall_pct;
+  int unsigned hdr_stall_pct;
+  logic cellwr_hold;
+  logic traffic_on;
+  logic sources_hold;
+  logic fifo_check;
+  int unsigned writes_after_release;
+  int unsigned express_after_release;
+  logic watch_express;
+  longint express_eof_cycle;
+  int express_latency;
+
+  function automatic logic ctx_is_uplink_or_host(input int ctx);
+    return ctx >= UPLINK_CTX_BASE;
+  endfunction
+
+  function automatic int ctx_of(input int port, input logic express);
+    if (port < NUM_LINKS) return express ? 2 * port : 2 * port + 1;
+    return port - UPLINK_PORT_BASE + UPLINK_CTX_BASE;
+  endfunction
+
+  function automatic int port_of(input int ctx);
+    if (ctx < UPLINK_CTX_BASE) return ctx / 2;
+    return ctx - UPLINK_CTX_BASE + UPLINK_PORT_BASE;
+  endfunction
+
+  // Reference lookup: a fixed function of the header, so a commit shows
+  // which header its lookup came from
+  function automatic lookup_rsp_t model_lookup(input int ctx, input logic [255:0] header,
+                                               input logic class_valid, input class_t tclass);
+    lookup_rsp_t rsp;
+    logic [31:0][7:0] b;
+    b = header;
+    rsp = '0;
+    rsp.ctx = ctx_t'(ctx);
+    rsp.parse.da = {b[0], b[1], b[2], b[3], b[4], b[5]};
+    rsp.parse.sa = {b[6], b[7], b[8], b[9], b[10], b[11]};
+    rsp.parse.ethertype = {b[12], b[13]};
+    rsp.parse.pcp = b[14][7:5];
+    rsp.parse.vid = {b[14][3:0], b[15]};
+    rsp.parse.tclass = class_valid ? tclass : b[14][7:5];
+    rsp.parse.express = ctx_is_uplink_or_host(ctx) && (rsp.parse.tclass >= 3'd6);
+    rsp.fdb.dest_mask = port_mask_t'({b[31], b[30]} ^ {b[16], b[17]});
+    rsp.fdb.hit = b[20][0];
+    rsp.fdb.flood = !b[20][0];
+    rsp.fdb.stream = stream_t'({b[21], b[22]});
+    rsp.fdb.stream_valid = b[23][1];
+    rsp.fdb.vlan_member = b[24][2];
+    return rsp;
+  endfunction
+
+`ifdef PTL_TB_FULL_LOOKUP
+  // Reference decode of the header and the result of an empty table
+  function automatic lookup_rsp_t full_lookup(input int ctx, input logic [255:0] header,
+                                              input logic class_valid, input class_t tclass);
+    lookup_rsp_t rsp;
+    byte unsigned b[32];
+    int unsigned tci;
+    int port;
+    port = port_of(ctx);
+    for (int i = 0; i < 32; i++) b[i] = header[8*i+:8];
+    rsp = '0;
+    rsp.ctx = ctx_t'(ctx);
+    for (int i = 0; i < 6; i++) begin
+      rsp.parse.da = (rsp.parse.da << 8) | 48'(b[i]);
+      rsp.parse.sa = (rsp.parse.sa << 8) | 48'(b[6+i]);
+    end
+    tci = (b[14] << 8) | b[15];
+    if (b[12] == 8'h81 && b[13] == 8'h00) begin
+      rsp.parse.vlan_tagged = 1'b1;
+      rsp.parse.pcp = 3'(tci >> 13);
+      rsp.parse.vid = ((tci & 'hFFF) == 0) ? vid_t'(port + 1) : vid_t'(tci & 'hFFF);
+      rsp.parse.ethertype = 16'((b[16] << 8) | b[17]);
+    end else begin
+      rsp.parse.vid = vid_t'(port + 1);
+      rsp.parse.ethertype = 16'((b[12] << 8) | b[13]);
+    end
+    rsp.parse.tclass = class_valid ? tclass : rsp.parse.pcp;
+    rsp.parse.express = rsp.parse.tclass >= 3'd6;
+    rsp.parse.da_multicast = b[0] & 1;
+    rsp.parse.da_broadcast = (rsp.parse.da == '1);
+    rsp.fdb.flood = 1'b1;
+    rsp.fdb.dest_mask = ~(port_mask_t'(1) << port);
+    rsp.fdb.vlan_member = 1'b1;
+    return rsp;
+  endfunction
+`endif
+
+  function automatic logic [255:0] header_of(input frame_t frame);
+    logic [255:0] header;
+    header = '0;
+    for (int i = 0; i < 32 && i < frame.data.size(); i++) header[8*i+:8] = frame.data[i];
+    return header;
+  endfunction
+
+  // Frame source
+  task automatic make_frame(input int port, input logic express, input int unsigned len,
+                            input logic bad, input int unsigned tclass_hint);
+    src_frame_t frame;
+    xword_t word;
+    in_meta_t meta;
+    int unsigned nwords;
+    byte unsigned bytes[];
+    bytes = new[len];
+    for (int i = 0; i < len; i++) bytes[i] = byte'($urandom);
+    // Tag control byte carries the class hint for uplink and host frames
+    if (len > 14) bytes[14] = {3'(tclass_hint), bytes[14][4:0]};
+    if (len > 14 && port >= NUM_LINKS && $urandom_range(1)) begin
+      bytes[12] = 8'h81;
+      bytes[13] = 8'h00;
+    end
+    meta = in_meta_t'({$urandom, $urandom});
+    meta.class_valid = (port < NUM_LINKS) ? 1'b1 : 1'b0;
+    meta.tclass = class_t'(tclass_hint);
+    word = '0;
+    word.sof = 1'b1;
+    word.express = express;
+    word.data = 64'(meta);
+    frame.words.push_back(word);
+    nwords = (len + 7) / 8;
+    for (int w = 0; w < nwords; w++) begin
+      word = '0;
+      word.express = express;
+      for (int k = 0; k < 8; k++) if (8 * w + k < len) word.data[8*k+:8] = bytes[8*w+k];
+      if (w == nwords - 1 && !bad) begin
+        word.eof   = 1'b1;
+        word.bytes = 3'(len - 8 * w);
+      end
+      frame.words.push_back(word);
+    end
+    if (bad) begin
+      word = '0;
+      word.express = express;
+      word.eof = 1'b1;
+      word.err = WERR_CRC;
+      word.data = 64'hDEAD_BEEF_DEAD_BEEF;
+      frame.words.push_back(word);
+    end
+    frame.express = express;
+    src_q[port][express?0 : 1].push_back(frame);
+  endtask
+
+  function automatic int unsigned rate_of(input int port);
+    if (port < NUM_LINKS) return LINK_RATE;
+    if (port < HOST_PORT) return UPLINK_RATE;
+    return HOST_RATE;
+  endfunction
+
+  // Word pacing at the wire rate into the port FIFO
+  task automatic pace_port(input int port);
+    int kind;
+    xword_t word;
+    int unsigned need;
+    credit[port] += rate_of(port);
+    if (credit[port] > 64 * 1024) credit[port] = 64 * 1024;
+    if (gap[port] > 0) begin
+      if (credit[port] >= 1024) begin
+        credit[port] -= 1024;
+        gap[port]--;
+      end
+      return;
+    end
+    // Express words cut in between preemptable words, and an express frame
+    // runs to its end once started
+    if (src_q[port][0].size() > 0) kind = 0;
+    else if (src_q[port][1].size() > 0) kind = 1;
+    else return;
+    // The host port and, under stress, every port hold back instead of overflowing
+    if ((port == HOST_PORT || sources_hold) && port_fifo[port].size() >= PORT_FIFO_DEPTH) return;
+    word = src_q[port][kind][0].words[0];
+    need = word.sof ? 0 : (word.eof && word.bytes != 0) ? 1024 * word.bytes : 8192;
+    if (credit[port] < need) return;
+    credit[port] -= need;
+    if (port_fifo[port].size() >= PORT_FIFO_DEPTH) begin
+      $error("port %0d FIFO overflow", port);
+      errors++;
+    end
+    port_fifo[port].push_back(word);
+    void'(src_q[port][kind][0].words.pop_front());
+    if (src_q[port][kind][0].words.size() == 0) begin
+      void'(src_q[port][kind].pop_front());
+      gap[port] = (port < NUM_LINKS) ? LINK_GAP : (port < HOST_PORT) ? UPLINK_GAP : 0;
+    end
+  endtask
+
+  // Monitor of accepted words
+  task automatic finish_frame(input int ctx, input logic truncated, input word_err_e err);
+    frame_t frame;
+    frame = open_frame[ctx];
+    frame.truncated = frame.overflow || truncated;
+    frame.err = err;
+    // The end always closes the cell being filled, even an empty one
+    frame.cells = frame.cells + 1;
+    frame.eof_cycle = cycle;
+    expect_q[ctx].push_back(frame);
+    open_valid[ctx] = 1'b0;
+  endtask
+
+  task automatic monitor_word(input int port, input xword_t word);
+    int   ctx;
+    logic has_data;
+    ctx = ctx_of(port, word.express);
+    if (word.sof) begin
+      if (open_valid[ctx]) finish_frame(ctx, 1'b1, WERR_NONE);
+      open_frame[ctx].data.delete();
+      open_frame[ctx].meta = in_meta_t'(word.data);
+      open_frame[ctx].err = WERR_NONE;
+      open_frame[ctx].truncated = 1'b0;
+      open_frame[ctx].cells = 0;
+      open_frame[ctx].words_in_cell = 0;
+      open_frame[ctx].overflow = 1'b0;
+      open_frame[ctx].eof_cycle = 0;
+      open_valid[ctx] = 1'b1;
+      frames_sent[port]++;
+      return;
+    end
+    if (!open_valid[ctx]) return;
+    has_data = !(word.eof && word.err != WERR_NONE);
+    if (open_frame[ctx].cells == MAX_CELLS && has_data) begin
+      open_frame[ctx].overflow = 1'b1;
+      has_data = 1'b0;
+    end
+    if (has_data) begin
+      int unsigned nbytes;
+      nbytes = (word.eof && word.bytes != 0) ? word.bytes : 8;
+      for (int k = 0; k < nbytes; k++) open_frame[ctx].data.push_back(word.data[8*k+:8]);
+      open_frame[ctx].words_in_cell++;
+      if (open_frame[ctx].words_in_cell == 8 && !word.eof) begin
+        open_frame[ctx].cells++;
+        open_frame[ctx].words_in_cell = 0;
+      end
+    end
+    if (word.eof) begin
+      if (ctx < UPLINK_CTX_BASE && ctx % 2 == 0 && watch_express) express_eof_cycle = cycle;
+      finish_frame(ctx, 1'b0, word.err);
+    end
+  endtask
+
+  // Commit check against the expected frame and the written cells
+  task automatic check_commit(input commit_t commit);
+    frame_t frame;
+    lookup_rsp_t expect_rsp;
+    cell_t cell_index;
+    int ctx;
+    ctx = int'(commit.ctx);
+    if (expect_q[ctx].size() == 0) begin
+      $error("commit on ctx %0d with no frame expected", ctx);
+      errors++;
+      return;
+    end
+    frame = expect_q[ctx].pop_front();
+    frames_committed[port_of(ctx)]++;
+    if (commit.truncated) truncated_commits++;
+    if (commit.err != WERR_NONE) error_commits++;
+    if (commit.in_port != port_t'(port_of(ctx))) begin
+      $error("ctx %0d commit port %0d", ctx, commit.in_port);
+      errors++;
+    end
+    if (commit.len != len_t'(frame.data.size()) || commit.err != frame.err ||
+        commit.truncated != frame.truncated || commit.cells != CELL_CNT_W'(frame.cells) ||
+        commit.meta != frame.meta) begin
+      $error("ctx %0d commit len %0d/%0d err %0d/%0d trunc %0d/%0d cells %0d/%0d meta %0d", ctx,
+             commit.len, frame.data.size(), commit.err, frame.err, commit.truncated,
+             frame.truncated, commit.cells, frame.cells, commit.meta == frame.meta);
+      errors++;
+    end
+`ifdef PTL_TB_FULL_LOOKUP
+    expect_rsp = full_lookup(ctx, header_of(frame), frame.meta.class_valid, frame.meta.tclass);
+`else
+    expect_rsp = model_lookup(ctx, header_of(frame), frame.meta.class_valid, frame.meta.tclass);
+`endif
+    if (commit.parse != expect_rsp.parse || commit.fdb != expect_rsp.fdb) begin
+      $error("ctx %0d commit carries the wrong lookup result", ctx);
+      errors++;
+    end
+    cell_index = commit.head;
+    for (int i = 0; i < int'(commit.cells); i++) begin
+      if (cell_state[cell_index] != CELL_WRITTEN) begin
+        $error("ctx %0d cell %0d of frame not written before commit", ctx, i);
+        errors++;
+        break;
+      end
+      if (cell_mem[cell_index].first != (i == 0) || cell_mem[cell_index].last != (i == commit.cells - 1) ||
+          cell_mem[cell_index].head != commit.head || cell_mem[cell_index].gen != commit.gen) begin
+        $error("ctx %0d cell_index %0d tags first %0d last %0d head %0d gen %0d", ctx, i,
+               cell_mem[cell_index].first, cell_mem[cell_index].last, cell_mem[cell_index].head,
+               cell_mem[cell_index].gen);
+        errors++;
+      end
+      for (int k = 0; k < 64; k++) begin
+        if (64 * i + k < frame.data.size() &&
+            cell_mem[cell_index].data[8*k+:8] != frame.data[64*i+k]) begin
+          $error("ctx %0d byte %0d differs", ctx, 64 * i + k);
+          errors++;
+          break;
+        end
+      end
+      cell_state[cell_index] = CELL_FREE;
+      free_q.push_back(cell_index);
+      cell_index = cell_mem[cell_index].next;
+    end
+    if (watch_express && ctx < UPLINK_CTX_BASE && ctx % 2 == 0) begin
+      express_latency = int'(cycle - frame.eof_cycle);
+      watch_express   = 1'b0;
+    end
+  endtask
+
+  // Synchronous models
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+
+      // Port words
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (xing_ingress_valid[p] && ingress_xing_ready[p]) begin
+          monitor_word(p, xing_ingress_word[p]);
+          void'(port_fifo[p].pop_front());
+        end
+        if (traffic_on && xing_ingress_port_up[p]) pace_port(p);
+        if (port_fifo[p].size() > max_fill[p]) max_fill[p] = port_fifo[p].size();
+        if (fifo_check && p < HOST_PORT && port_fifo[p].size() > NET_FIFO_LIMIT) begin
+          $error("port %0d FIFO above %0d words", p, NET_FIFO_LIMIT);
+          errors++;
+        end
+        xing_ingress_valid[p] <= xing_ingress_port_up[p] && (port_fifo[p].size() > 0);
+        xing_ingress_word[p]  <= (port_fifo[p].size() > 0) ? port_fifo[p][0] : '0;
+      end
+
+      // Free cells
+      if (bufmgr_ingress_cell_valid && ingress_bufmgr_cell_pop) begin
+        cell_t cell_index;
+        cell_index = free_q.pop_front();
+        if (cell_state[cell_index] != CELL_FREE) begin
+          $error("popped cell_index %0d not free", cell_index);
+          errors++;
+        end
+        cell_state[cell_index] = CELL_HELD;
+        held_cells++;
+      end
+      if (ingress_bufmgr_cell_pop && !bufmgr_ingress_cell_valid) begin
+        $error("pop without a free cell_index");
+        errors++;
+      end
+
+      // Returned cells
+      if (ingress_bufmgr_spare_valid && bufmgr_ingress_spare_ready) begin
+        if (cell_state[ingress_bufmgr_spare] != CELL_HELD) begin
+          $error("returned cell_index %0d not held", ingress_bufmgr_spare);
+          errors++;
+        end
+        cell_state[ingress_bufmgr_spare] = CELL_FREE;
+        free_q.push_back(ingress_bufmgr_spare);
+        held_cells--;
+      end
+
+      // Cell writes
+      if (ingress_bufmgr_cellwr_valid && bufmgr_ingress_cellwr_ready) begin
+        cell_t idx;
+        idx = ingress_bufmgr_cellwr.idx;
+        if (cell_state[idx] != CELL_HELD) begin
+          $error("write to cell_index %0d not held", idx);
+          errors++;
+        end
+        if (!ingress_bufmgr_cellwr.last && cell_state[ingress_bufmgr_cellwr.next] != CELL_HELD) begin
+          $error("next cell_index %0d of cell_index %0d not held", ingress_bufmgr_cellwr.next, idx);
+          errors++;
+        end
+        cell_state[idx] = CELL_WRITTEN;
+        cell_mem[idx]   = ingress_bufmgr_cellwr;
+        held_cells--;
+        if (watch_express && !cellwr_hold && writes_after_release < 3) begin
+          writes_after_release++;
+          if (ingress_bufmgr_cellwr.express) express_after_release++;
+        end
+      end
+      bufmgr_ingress_cellwr_ready <= !cellwr_hold && cycle[0] && ($urandom_range(
+          99
+      ) >= cellwr_stall_pct);
+      bufmgr_ingress_spare_ready <= $urandom_range(3) != 0;
+
+`ifndef PTL_TB_FULL_LOOKUP
+      // Lookups
+      if (ingress_parser_hdr_valid && parser_ingress_hdr_ready) begin
+        lookup_pipe.push_back(ingress_parser_hdr);
+        lookup_age.push_back(0);
+      end
+      fdb_ingress_lookup_valid <= 1'b0;
+      for (int i = 0; i < lookup_age.size(); i++) lookup_age[i]++;
+      if (lookup_age.size() > 0 && lookup_age[0] >= LOOKUP_DELAY) begin
+        hdr_req_t req;
+        req = lookup_pipe.pop_front();
+        void'(lookup_age.pop_front());
+        fdb_ingress_lookup_valid <= 1'b1;
+        fdb_ingress_lookup <= model_lookup(int'(req.ctx), req.header, req.class_valid, req.tclass);
+      end
+      parser_ingress_hdr_ready <= $urandom_range(99) >= hdr_stall_pct;
+`endif
+
+      // Commits
+      if (ingress_admit_commit_valid && admit_ingress_commit_ready) begin
+        check_commit(ingress_admit_commit);
+      end
+      admit_ingress_commit_ready <= $urandom_range(99) >= commit_stall_pct;
+    end
+  end
+
+  // Free-list front follows pops in the same edge
+  always @(negedge clk) begin
+    if (rst_n) begin
+      bufmgr_ingress_cell_valid <= free_q.size() > 0;
+      bufmgr_ingress_cell <= (free_q.size() > 0) ? free_q[0] : '0;
+    end
+  end
+
+  // Test steps
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drain(input int limit);
+    int waited;
+    waited = 0;
+    while (waited < limit) begin
+      logic busy;
+      busy = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (port_fifo[p].size() > 0 || src_q[p][0].size() > 0 || src_q[p][1].size() > 0) busy = 1;
+      end
+      for (int c = 0; c < NUM_CTX; c++) if (expect_q[c].size() > 0 || open_valid[c]) busy = 1;
+      if (!busy) break;
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) begin
+      $error("traffic did not drain");
+      errors++;
+    end
+  endtask
+
+  task automatic random_frames(input int per_ctx, input int max_len);
+    for (int n = 0; n < per_ctx; n++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int unsigned len;
+        len = $urandom_range(max_len, 1);
+        make_frame(p, 1'b0, len, $urandom_range(15) == 0, $urandom_range(7));
+        if (p < NUM_LINKS) make_frame(p, 1'b1, $urandom_range(max_len, 1), 1'b0, 7);
+      end
+    end
+  endtask
+
+  task automatic test_random();
+    cellwr_stall_pct = 20;
+    commit_stall_pct = 20;
+    hdr_stall_pct = 20;
+    random_frames(12, 200);
+    drain(200000);
+  endtask
+
+  // Heavy backpressure everywhere, frames of every size
+  task automatic test_stress();
+    cellwr_stall_pct = 60;
+    commit_stall_pct = 60;
+    hdr_stall_pct = 60;
+    sources_hold = 1'b1;
+    random_frames(5, 1600);
+    drain(400000);
+    sources_hold = 1'b0;
+  endtask
+
+  task automatic test_line_rate();
+    fifo_check = 1'b1;
+    cellwr_stall_pct = 0;
+    commit_stall_pct = 0;
+    hdr_stall_pct = 0;
+    for (int n = 0; n < 40; n++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        make_frame(p, (p < NUM_LINKS) && (n % 4 == 0), 65, 1'b0, (n % 8));
+      end
+    end
+    drain(200000);
+    fifo_check = 1'b0;
+    for (int p = 0; p < HOST_PORT; p++) begin
+      $display("port %0d peak FIFO fill %0d words", p, max_fill[p]);
+    end
+  endtask
+
+  task automatic test_express();
+    cellwr_stall_pct = 0;
+    commit_stall_pct = 0;
+    hdr_stall_pct = 0;
+    // Preemptable traffic everywhere, then an express frame on link 2
+    // while the cell_index write port is held
+    for (int p = 0; p < NUM_PORTS; p++) make_frame(p, 1'b0, 600, 1'b0, 1);
+    wait_cycles(200);
+    cellwr_hold = 1'b1;
+    watch_express = 1'b1;
+    express_latency = -1;
+    writes_after_release = 0;
+    express_after_release = 0;
+    make_frame(2, 1'b1, 100, 1'b0, 7);
+    while (express_eof_cycle == 0) @(posedge clk);
+    wait_cycles(3);
+    cellwr_hold = 1'b0;
+    drain(200000);
+    // At most one preemptable cell_index was already loaded when the port closed
+    if (express_after_release < 2) begin
+      $error("express cells were not written first after the write port opened");
+      errors++;
+    end
+    // Latency on a quiet write port
+    watch_express   = 1'b1;
+    express_latency = -1;
+    for (int p = 0; p < NUM_PORTS; p++) make_frame(p, 1'b0, 300, 1'b0, 1);
+    wait_cycles(100);
+    make_frame(5, 1'b1, 64, 1'b0, 7);
+    drain(200000);
+    $display("express eof to commit: %0d cycles", express_latency);
+    if (express_latency < 0 || express_latency > 8) begin
+      $error("express commit latency %0d cycles", express_latency);
+      errors++;
+    end
+  endtask
+
+  task automatic port_down(input int port);
+    xing_ingress_port_up[port] = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (port_of(c) == port && open_valid[c]) finish_frame(c, 1'b1, WERR_NONE);
+    end
+    port_fifo[port].delete();
+    for (int k = 0; k < 2; k++) src_q[port][k].delete();
+    gap[port] = 0;
+  endtask
+
+  // Take a port down for 60 cycles once the given context is well into a frame
+  task automatic cut_port(input int port, input int ctx);
+    while (!(open_valid[ctx] && open_frame[ctx].data.size() > 100)) @(posedge clk);
+    @(negedge clk);
+    port_down(port);
+    wait_cycles(60);
+    @(negedge clk);
+    xing_ingress_port_up[port] = 1'b1;
+  endtask
+
+  task automatic test_port_down();
+    truncated_commits = 0;
+    cellwr_stall_pct = 10;
+    commit_stall_pct = 10;
+    hdr_stall_pct = 10;
+    make_frame(8, 1'b0, 1500, 1'b0, 0);
+    random_frames(4, 400);
+    make_frame(3, 1'b0, 1500, 1'b0, 0);
+    cut_port(8, 16);
+    cut_port(3, 7);
+    random_frames(2, 200);
+    drain(200000);
+    if (truncated_commits < 2) begin
+      $error("%0d frames cut by the port going down", truncated_commits);
+      errors++;
+    end
+  endtask
+
+  task automatic test_oversize();
+    truncated_commits = 0;
+    cellwr_stall_pct = 0;
+    commit_stall_pct = 0;
+    hdr_stall_pct = 0;
+    make_frame(10, 1'b0, 2040, 1'b0, 0);
+    make_frame(9, 1'b0, 1920, 1'b0, 0);
+    make_frame(8, 1'b0, 1921, 1'b1, 0);
+    drain(200000);
+    if (truncated_commits < 2) begin
+      $error("oversize frames were not marked truncated");
+      errors++;
+    end
+  endtask
+
+  // Core reset in mid-traffic: every model starts over with the unit
+  task automatic test_reset();
+    cellwr_stall_pct = 10;
+    commit_stall_pct = 10;
+    hdr_stall_pct = 10;
+    random_frames(4, 300);
+    wait_cycles(500);
+    @(negedge clk);
+    rst_n = 1'b0;
+    bufmgr_ingress_init_done = 1'b0;
+    free_q.delete();
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      cell_state[c] = CELL_FREE;
+      free_q.push_back(cell_t'(c));
+    end
+    held_cells = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      expect_q[c].delete();
+      open_valid[c] = 1'b0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_fifo[p].delete();
+      src_q[p][0].delete();
+      src_q[p][1].delete();
+      gap[p] = 0;
+      frames_sent[p] = 0;
+      frames_committed[p] = 0;
+    end
+    lookup_pipe.delete();
+    lookup_age.delete();
+    wait_cycles(4);
+    @(negedge clk);
+    rst_n = 1'b1;
+    // Words wait at the ports from the first cycle; nothing may be taken
+    // before init is done
+    random_frames(1, 100);
+    wait_cycles(30);
+    bufmgr_ingress_init_done = 1'b1;
+    random_frames(3, 300);
+    drain(200000);
+  endtask
+
+  task automatic check_all_free();
+    // Idle contexts give their cells back after two idle ticks
+    wait_cycles(IDLE_TICK + 40);
+    if (free_q.size() != NUM_CELLS || held_cells != 0) begin
+      $error("%0d cells free, %0d held after idle", free_q.size(), held_cells);
+      errors++;
+    end
+  endtask
+
+  string test_name;
+
+  initial begin
+    errors = 0;
+    cellwr_hold = 1'b0;
+    watch_express = 1'b0;
+    express_eof_cycle = 0;
+    traffic_on = 1'b0;
+    fifo_check = 1'b0;
+    sources_hold = 1'b0;
+    writes_after_release = 0;
+    express_after_release = 0;
+    held_cells = 0;
+    truncated_commits = 0;
+    error_commits = 0;
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      cell_state[c] = CELL_FREE;
+      free_q.push_back(cell_t'(c));
+    end
+    for (int c = 0; c < NUM_CTX; c++) open_valid[c] = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      credit[p] = 0;
+      gap[p] = 0;
+      max_fill[p] = 0;
+      frames_sent[p] = 0;
+      frames_committed[p] = 0;
+    end
+    xing_ingress_valid = '0;
+    xing_ingress_word = '0;
+    xing_ingress_port_up = '1;
+    bufmgr_ingress_cell_valid = 1'b0;
+    bufmgr_ingress_cell = '0;
+    bufmgr_ingress_spare_ready = 1'b0;
+    bufmgr_ingress_cellwr_ready = 1'b0;
+`ifndef PTL_TB_FULL_LOOKUP
+    parser_ingress_hdr_ready = 1'b0;
+    fdb_ingress_lookup_valid = 1'b0;
+    fdb_ingress_lookup = '0;
+`endif
+    admit_ingress_commit_ready = 1'b0;
+    bufmgr_ingress_init_done = 1'b0;
+    cellwr_stall_pct = 0;
+    commit_stall_pct = 0;
+    hdr_stall_pct = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+`ifdef PTL_TB_FULL_LOOKUP
+    test_name = {"lookup_", test_name};
+`endif
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (20) @(posedge clk);
+`ifdef PTL_TB_FULL_LOOKUP
+    wait (fdb_init_done);
+`endif
+    bufmgr_ingress_init_done = 1'b1;
+    repeat (5) @(posedge clk);
+    traffic_on = 1'b1;
+
+    if (test_name == "all" || test_name == "random") test_random();
+    if (test_name == "all" || test_name == "stress") test_stress();
+    if (test_name == "all" || test_name == "line_rate") test_line_rate();
+    if (test_name == "all" || test_name == "express") test_express();
+    if (test_name == "all" || test_name == "port_down") test_port_down();
+    if (test_name == "all" || test_name == "oversize") test_oversize();
+    if (test_name == "all" || test_name == "reset") test_reset();
+    if (test_name == "lookup_all") begin
+      test_random();
+      test_stress();
+      test_line_rate();
+      test_express();
+      test_port_down();
+      test_oversize();
+      test_reset();
+    end
+    check_all_free();
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (frames_sent[p] != frames_committed[p]) begin
+        $error("port %0d: %0d frames taken, %0d committed", p, frames_sent[p], frames_committed[p]);
+        errors++;
+      end
+    end
+    begin
+      longint total;
+      total = 0;
+      for (int p = 0; p < NUM_PORTS; p++) total += frames_committed[p];
+      $display("%0d frames committed in %0d cycles", total, cycle);
+      if (total == 0) begin
+        $error("no frame was committed");
+        errors++;
+      end
+    end
+    if (errors == 0) $display("PASS ingress_%s", test_name);
+    else $fatal(1, "FAIL ingress_%s with %0d errors", test_name, errors);
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $fatal(1, "timeout");
+  end
+
+endmodule

@@ -1,0 +1,387 @@
+// Ingress cell assembly for the 19 receive contexts.
+//
+// Each port word is steered to its context (an endpoint link splits into an
+// express and a preemptable context by the word's express flag), and every
+// context stages its own cells. Five shared outputs are arbitrated among the
+// contexts: free-cell pops, held-cell returns, cell writes, header requests and
+// commits. Express network contexts win first, other network contexts next and
+// the host context only takes what they leave.
+module ptl_ingress
+  import ptl_pkg::*;
+#(
+    parameter int unsigned IDLE_CYCLES = 320,
+    parameter int unsigned MAX_CELLS   = 30
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic   [NUM_PORTS-1:0] xing_ingress_valid,
+    input  xword_t [NUM_PORTS-1:0] xing_ingress_word,
+    output logic   [NUM_PORTS-1:0] ingress_xing_ready,
+    input  logic   [NUM_PORTS-1:0] xing_ingress_port_up,
+
+    input  logic  bufmgr_ingress_cell_valid,
+    input  cell_t bufmgr_ingress_cell,
+    output logic  ingress_bufmgr_cell_pop,
+
+    output logic  ingress_bufmgr_spare_valid,
+    output cell_t ingress_bufmgr_spare,
+    input  logic  bufmgr_ingress_spare_ready,
+
+    output logic     ingress_bufmgr_cellwr_valid,
+    output cell_wr_t ingress_bufmgr_cellwr,
+    input  logic     bufmgr_ingress_cellwr_ready,
+
+    output logic     ingress_parser_hdr_valid,
+    output hdr_req_t ingress_parser_hdr,
+    input  logic     parser_ingress_hdr_ready,
+
+    input logic        fdb_ingress_lookup_valid,
+    input lookup_rsp_t fdb_ingress_lookup,
+
+    output logic    ingress_admit_commit_valid,
+    output commit_t ingress_admit_commit,
+    input  logic    admit_ingress_commit_ready,
+
+    input logic bufmgr_ingress_init_done
+);
+
+  localparam int unsigned HDR_BYTES = 32;
+  localparam logic [NUM_CTX-1:0] HOST_MASK = NUM_CTX'(1) << HOST_CTX;
+  localparam logic [NUM_CTX-1:0] NET_MASK = ~HOST_MASK;
+
+  function automatic port_t port_of_ctx(input int unsigned ctx);
+    if (ctx < UPLINK_CTX_BASE) begin
+      return port_t'(ctx / 2);
+    end
+    return port_t'(ctx - UPLINK_CTX_BASE + UPLINK_PORT_BASE);
+  endfunction
+
+  // Context signals
+  logic     [NUM_CTX-1:0] ctx_word_valid;
+  logic     [NUM_CTX-1:0] ctx_word_ready;
+  logic     [NUM_CTX-1:0] ctx_port_up;
+  logic     [NUM_CTX-1:0] ctx_alloc_req;
+  logic     [NUM_CTX-1:0] ctx_alloc_grant;
+  logic     [NUM_CTX-1:0] ctx_spare_req;
+  logic     [NUM_CTX-1:0] ctx_spare_grant;
+  cell_t                  ctx_spare_cell       [NUM_CTX];
+  logic     [NUM_CTX-1:0] ctx_cellwr_req;
+  logic     [NUM_CTX-1:0] ctx_cellwr_grant;
+  logic     [NUM_CTX-1:0] ctx_cellwr_last_done;
+  cell_wr_t               ctx_cellwr           [NUM_CTX];
+  logic     [NUM_CTX-1:0] ctx_hdr_req;
+  logic     [NUM_CTX-1:0] ctx_hdr_grant;
+  logic     [      255:0] ctx_hdr_data         [NUM_CTX];
+  len_t                   ctx_hdr_len          [NUM_CTX];
+  logic     [NUM_CTX-1:0] ctx_hdr_class_valid;
+  class_t                 ctx_hdr_class        [NUM_CTX];
+  logic     [NUM_CTX-1:0] ctx_lookup_valid;
+  logic     [NUM_CTX-1:0] ctx_commit_req;
+  logic     [NUM_CTX-1:0] ctx_commit_grant;
+  commit_t                ctx_commit           [NUM_CTX];
+  logic     [NUM_CTX-1:0] ctx_express;
+
+  // Word steering
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_steer
+    localparam port_t PORT = port_of_ctx(c);
+    if (c < UPLINK_CTX_BASE) begin : g_link
+      localparam bit KIND_EXPRESS = (c % 2 == 0);
+      assign ctx_word_valid[c] = xing_ingress_valid[PORT] &&
+          (xing_ingress_word[PORT].express == KIND_EXPRESS);
+    end else begin : g_single
+      assign ctx_word_valid[c] = xing_ingress_valid[PORT];
+    end
+    assign ctx_port_up[c] = xing_ingress_port_up[PORT];
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ready
+    if (p < NUM_LINKS) begin : g_link
+      assign ingress_xing_ready[p] = xing_ingress_word[p].express ?
+          ctx_word_ready[2*p] : ctx_word_ready[2*p+1];
+    end else begin : g_single
+      assign ingress_xing_ready[p] = ctx_word_ready[p-UPLINK_PORT_BASE+UPLINK_CTX_BASE];
+    end
+  end
+
+  // Contexts
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+    localparam port_t PORT = port_of_ctx(c);
+
+    assign ctx_lookup_valid[c] = fdb_ingress_lookup_valid && (fdb_ingress_lookup.ctx == ctx_t'(c));
+
+    ptl_ingress_ctx #(
+        .CTX        (c),
+        .MAX_CELLS  (MAX_CELLS),
+        .IDLE_CYCLES(IDLE_CYCLES)
+    ) u_ctx (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .init_done       (bufmgr_ingress_init_done),
+        .port_up         (ctx_port_up[c]),
+        .word_valid      (ctx_word_valid[c]),
+        .word            (xing_ingress_word[PORT]),
+        .word_ready      (ctx_word_ready[c]),
+        .alloc_req       (ctx_alloc_req[c]),
+        .alloc_grant     (ctx_alloc_grant[c]),
+        .alloc_cell      (bufmgr_ingress_cell),
+        .spare_req       (ctx_spare_req[c]),
+        .spare_cell      (ctx_spare_cell[c]),
+        .spare_grant     (ctx_spare_grant[c]),
+        .cellwr_req      (ctx_cellwr_req[c]),
+        .cellwr          (ctx_cellwr[c]),
+        .cellwr_grant    (ctx_cellwr_grant[c]),
+        .cellwr_last_done(ctx_cellwr_last_done[c]),
+        .hdr_req         (ctx_hdr_req[c]),
+        .hdr_data        (ctx_hdr_data[c]),
+        .hdr_len         (ctx_hdr_len[c]),
+        .hdr_class_valid (ctx_hdr_class_valid[c]),
+        .hdr_class       (ctx_hdr_class[c]),
+        .hdr_grant       (ctx_hdr_grant[c]),
+        .lookup_valid    (ctx_lookup_valid[c]),
+        .lookup_parse    (fdb_ingress_lookup.parse),
+        .lookup_fdb      (fdb_ingress_lookup.fdb),
+        .commit_req      (ctx_commit_req[c]),
+        .commit          (ctx_commit[c]),
+        .commit_grant    (ctx_commit_grant[c]),
+        .express         (ctx_express[c])
+    );
+  end
+
+  // Free-cell pops
+  logic [NUM_CTX-1:0] alloc_grant;
+  logic               alloc_any;
+  logic               alloc_take;
+
+  assign alloc_take = bufmgr_ingress_cell_valid && alloc_any;
+  assign ingress_bufmgr_cell_pop = alloc_take;
+  assign ctx_alloc_grant = alloc_take ? alloc_grant : '0;
+
+  ptl_ingress_pick #(
+      .N(NUM_CTX)
+  ) u_alloc_pick (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .req_high(ctx_alloc_req & ctx_express & NET_MASK),
+      .req_mid (ctx_alloc_req & ~ctx_express & NET_MASK),
+      .req_low (ctx_alloc_req & HOST_MASK),
+      .take    (alloc_take),
+      .grant   (alloc_grant),
+      .any     (alloc_any)
+  );
+
+  // Held-cell returns
+  logic  [NUM_CTX-1:0] spare_grant;
+  logic                spare_load;
+  cell_t               spare_pick;
+
+  ptl_rr_arb #(
+      .N(NUM_CTX)
+  ) u_spare_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (ctx_spare_req),
+      .advance(spare_load),
+      .grant  (spare_grant)
+  );
+
+  assign spare_load = (|ctx_spare_req) &&
+      (!ingress_bufmgr_spare_valid || bufmgr_ingress_spare_ready);
+  assign ctx_spare_grant = spare_load ? spare_grant : '0;
+
+  always_comb begin
+    spare_pick = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      spare_pick |= spare_grant[c] ? ctx_spare_cell[c] : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_bufmgr_spare_valid <= 1'b0;
+    end else if (spare_load) begin
+      ingress_bufmgr_spare_valid <= 1'b1;
+    end else if (bufmgr_ingress_spare_ready) begin
+      ingress_bufmgr_spare_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spare_load) begin
+      ingress_bufmgr_spare <= spare_pick;
+    end
+  end
+
+  // Cell writes
+  logic     [         NUM_CTX-1:0] cellwr_grant;
+  logic                            cellwr_any;
+  logic                            cellwr_load;
+  logic                            cellwr_accept;
+  cell_wr_t                        cellwr_pick;
+  ctx_t                            cellwr_pick_ctx;
+  logic     [$bits(cell_wr_t)-1:0] cellwr_bits;
+  ctx_t                            cellwr_ctx_q;
+
+  assign cellwr_accept = ingress_bufmgr_cellwr_valid && bufmgr_ingress_cellwr_ready;
+  assign cellwr_load = cellwr_any && (!ingress_bufmgr_cellwr_valid || bufmgr_ingress_cellwr_ready);
+  assign ctx_cellwr_grant = cellwr_load ? cellwr_grant : '0;
+
+  ptl_ingress_pick #(
+      .N(NUM_CTX)
+  ) u_cellwr_pick (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .req_high(ctx_cellwr_req & ctx_express & NET_MASK),
+      .req_mid (ctx_cellwr_req & ~ctx_express & NET_MASK),
+      .req_low (ctx_cellwr_req & HOST_MASK),
+      .take    (cellwr_load),
+      .grant   (cellwr_grant),
+      .any     (cellwr_any)
+  );
+
+  always_comb begin
+    cellwr_bits = '0;
+    cellwr_pick_ctx = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      cellwr_bits |= {$bits(cell_wr_t) {cellwr_grant[c]}} & $bits(cell_wr_t)'(ctx_cellwr[c]);
+      cellwr_pick_ctx |= cellwr_grant[c] ? ctx_t'(c) : '0;
+    end
+    cellwr_pick = cell_wr_t'(cellwr_bits);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_bufmgr_cellwr_valid <= 1'b0;
+    end else if (cellwr_load) begin
+      ingress_bufmgr_cellwr_valid <= 1'b1;
+    end else if (bufmgr_ingress_cellwr_ready) begin
+      ingress_bufmgr_cellwr_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cellwr_load) begin
+      ingress_bufmgr_cellwr <= cellwr_pick;
+      cellwr_ctx_q <= cellwr_pick_ctx;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_last_done
+    assign ctx_cellwr_last_done[c] = cellwr_accept && ingress_bufmgr_cellwr.last &&
+        (cellwr_ctx_q == ctx_t'(c));
+  end
+
+  // Header requests
+  logic     [NUM_CTX-1:0] hdr_grant;
+  logic                   hdr_any;
+  logic                   hdr_load;
+  hdr_req_t               hdr_pick;
+  len_t                   hdr_pick_len;
+  logic     [      255:0] hdr_masked;
+
+  assign hdr_load = hdr_any && (!ingress_parser_hdr_valid || parser_ingress_hdr_ready);
+  assign ctx_hdr_grant = hdr_load ? hdr_grant : '0;
+
+  ptl_ingress_pick #(
+      .N(NUM_CTX)
+  ) u_hdr_pick (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .req_high(ctx_hdr_req & ctx_express & NET_MASK),
+      .req_mid (ctx_hdr_req & ~ctx_express & NET_MASK),
+      .req_low (ctx_hdr_req & HOST_MASK),
+      .take    (hdr_load),
+      .grant   (hdr_grant),
+      .any     (hdr_any)
+  );
+
+  always_comb begin
+    hdr_pick = '0;
+    hdr_pick_len = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      if (hdr_grant[c]) begin
+        hdr_pick.ctx |= ctx_t'(c);
+        hdr_pick.port |= port_of_ctx(c);
+        hdr_pick.class_valid |= ctx_hdr_class_valid[c];
+        hdr_pick.tclass |= ctx_hdr_class[c];
+        hdr_pick.header |= ctx_hdr_data[c];
+        hdr_pick_len |= ctx_hdr_len[c];
+      end
+    end
+  end
+
+  // Bytes past the end of a short frame are sent as zeros
+  always_comb begin
+    for (int unsigned i = 0; i < HDR_BYTES; i++) begin
+      hdr_masked[8*i+:8] = (hdr_pick_len > len_t'(i)) ? hdr_pick.header[8*i+:8] : 8'h00;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_parser_hdr_valid <= 1'b0;
+    end else if (hdr_load) begin
+      ingress_parser_hdr_valid <= 1'b1;
+    end else if (parser_ingress_hdr_ready) begin
+      ingress_parser_hdr_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hdr_load) begin
+      ingress_parser_hdr.ctx <= hdr_pick.ctx;
+      ingress_parser_hdr.port <= hdr_pick.port;
+      ingress_parser_hdr.class_valid <= hdr_pick.class_valid;
+      ingress_parser_hdr.tclass <= hdr_pick.tclass;
+      ingress_parser_hdr.header <= hdr_masked;
+    end
+  end
+
+  // Commits
+  logic    [        NUM_CTX-1:0] commit_grant;
+  logic                          commit_any;
+  logic                          commit_load;
+  commit_t                       commit_pick;
+  logic    [$bits(commit_t)-1:0] commit_bits;
+
+  assign commit_load = commit_any && (!ingress_admit_commit_valid || admit_ingress_commit_ready);
+  assign ctx_commit_grant = commit_load ? commit_grant : '0;
+
+  ptl_ingress_pick #(
+      .N(NUM_CTX)
+  ) u_commit_pick (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .req_high(ctx_commit_req & ctx_express & NET_MASK),
+      .req_mid (ctx_commit_req & ~ctx_express & NET_MASK),
+      .req_low (ctx_commit_req & HOST_MASK),
+      .take    (commit_load),
+      .grant   (commit_grant),
+      .any     (commit_any)
+  );
+
+  always_comb begin
+    commit_bits = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      commit_bits |= {$bits(commit_t) {commit_grant[c]}} & $bits(commit_t)'(ctx_commit[c]);
+    end
+    commit_pick = commit_t'(commit_bits);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_admit_commit_valid <= 1'b0;
+    end else if (commit_load) begin
+      ingress_admit_commit_valid <= 1'b1;
+    end else if (admit_ingress_commit_ready) begin
+      ingress_admit_commit_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_load) begin
+      ingress_admit_commit <= commit_pick;
+    end
+  end
+
+endmodule
