@@ -1,0 +1,265 @@
+Architecture
+============
+
+Pintle-TSN (``ptl_hub``) is a store-and-forward switch with eleven ports.
+Ports 0 to 7 are the 2.5 Gb/s endpoint links, ports 8 and 9 the 10 Gb/s
+Ethernet ring uplinks and port 10 the host stream port. Every frame is written
+once into a shared buffer of 8,192 cells of 64 bytes. A frame sent to N ports
+gets N copy descriptors that point at the same chain of cells, and a
+reference count frees the chain after the last copy has been read. The
+switching core runs at 320 MHz and every port runs in its own 156.25 MHz
+domain.
+
+.. code-block:: text
+
+   link 0..7  ──► ptl_link  ──┐                                   ┌──► ptl_link  ──► link 0..7
+   XGMII 0..1 ──► ptl_xgmac ──┼─► port crossings ─► ptl_ingress ─► cell RAM ─► ptl_egress ─► ptl_xgmac ──► XGMII
+   AXIS in    ──► ptl_host  ──┘                        │                   └──► ptl_host  ──► AXIS out
+                                                       ▼
+        ptl_parser ─► ptl_fdb ─► commit: ptl_psfp ─► ptl_frer ─► ptl_admit ─► ptl_eqm ─► ptl_sched ─► ptl_egress
+        ptl_bufmgr (free lists, chains, reference counts, audit)        ptl_credit ◄─► ptl_link
+        APB4 ─► ptl_regs, ptl_stats, ptl_irq                             ptl_timebase ─► time copy in every port
+
+Clock and reset domains
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Contents
+   * - core
+     - ``core_clk``, 320 MHz
+     - ``core_rst_n``
+     - everything between the port crossings, registers and statistics
+   * - link i
+     - ``link_clk[i]``, 156.25 MHz
+     - ``link_rst_n[i]``
+     - link layer of endpoint i and its replay RAM
+   * - uplink j
+     - ``xgmii_clk[j]``, 156.25 MHz
+     - ``xgmii_rst_n[j]``
+     - MAC j, both directions
+   * - host
+     - ``host_clk``, 156.25 MHz
+     - ``host_rst_n``
+     - AXI4-Stream slave and master
+   * - APB
+     - ``apb_clk``
+     - ``apb_rst_n``
+     - APB4 slave and the interrupt output
+
+Every clock is asynchronous to every other. Resets are asserted
+asynchronously and released through a synchronizer. Frames cross between a
+port and the core in gray-pointer asynchronous FIFOs of 64-bit words with a
+sideband (``xword_t``: start, end, valid bytes, error code, express). The
+first word of every frame in either direction is a metadata word
+(``in_meta_t`` on ingress, ``eg_meta_t`` on egress). Events such as credit
+returns, started and done reports, link status and transmit timestamps cross
+in small asynchronous FIFOs of their own (``port_evt_t``). Port configuration
+is quasi-static and crosses by handshake. All of this sits in one
+``ptl_port_xing`` per port, which also keeps the port's copy of PTP time.
+
+An asynchronous FIFO is emptied when either side is in reset, and neither
+side sees it ready until both are out of reset, so no port accepts a transfer
+while the logic behind it is in reset. After a core reset a hardware sweep
+writes every state RAM with a valid check code and fills the free lists, which
+takes about 8,200 core cycles and ends with ``init_done``.
+
+Frame path
+----------
+
+An endpoint link has two receive contexts (express and preemptable), and the
+uplinks and the host port have one each, so the core has 19 ingress contexts.
+The contexts are numbered 2i (link i express), 2i+1 (link i preemptable),
+16 and 17 (uplinks) and 18 (host), and egress uses the same numbering.
+
+``ptl_ingress`` packs each context into a staging register of one cell and
+writes whole cells. While a frame is in progress its context holds one spare
+cell taken from the free list, so the successor of every cell is known when
+the cell is written. The spare left at the frame's end becomes the next
+frame's head, and a context that stays idle for 1 us gives its spare back. As
+soon as the first 32 bytes are staged the header goes to ``ptl_parser`` and
+``ptl_fdb``, and the lookup result waits in the context. The parser also marks
+the frame express or preemptable from its class, and express frames take
+priority at every shared resource from then on. The host port gets only the
+cell write slots that the ten network ports leave.
+
+At the frame's end the context enters the commit pipeline with the check
+result, the length and the lookup result. ``ptl_admit`` handles one frame per
+cycle. It checks every destination against the buffer thresholds in parallel,
+writes one copy descriptor per admitted destination at one per cycle, sets
+the reference count to the number of copies and appends each copy to queue
+(port, class) in ``ptl_eqm``. A frame with no admitted copy is freed at once.
+Enqueue waits for the frame's last cell write, so egress never reads an
+unwritten cell.
+
+``ptl_sched`` keeps a projected timeline for each egress context: the time at
+which the port will have sent everything dispatched to it. It dispatches to a
+context while that projection is less than a fetch lead ahead of now, so
+several short frames can be in flight and a 10 Gb/s port never waits for a
+fetch. The highest eligible class wins. ``ptl_egress`` fetches the copy's
+descriptor, walks the cell chain by the next pointer stored with each cell's
+first beat and pushes words into the context's egress FIFO. Once the last
+cell is fetched it releases the copy. Cells are freed after every copy has
+been read, while an endpoint link keeps its own copy in its replay RAM.
+
+Frames of one ingress context are committed in arrival order, and the copies
+in one queue leave in enqueue order. Frames from different contexts may
+commit in either order.
+
+Buffer
+------
+
+The cell RAM is two banks of 8,192 entries, one per 256-bit beat. Bank 0 is
+written on even core cycles and read on odd ones and bank 1 the other way
+round, so the buffer takes exactly one cell write and one cell read every two
+cycles (81.9 Gb/s each) with single-port RAMs. Every 64-bit lane carries a
+(72,64) SECDED code, and bank 0 also holds the cell's next pointer with its
+own code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Entries
+     - Contents
+     - Ports
+   * - cell data, two banks
+     - 8,192 each
+     - 256 data bits and their check bits, next pointer in bank 0
+     - 1RW, fixed even and odd phases
+   * - cell link
+     - 8,192
+     - next cell
+     - 1R1W
+   * - cell owner
+     - 8,192
+     - free, or allocated with head cell and generation
+     - 1R1W
+   * - free cell list
+     - 8,192
+     - cell index
+     - 1R1W FIFO with a prefetch in flops
+   * - frame state
+     - 8,192, by head cell
+     - reference count, building, freeing, generation, cell count
+     - 1R1W
+   * - copy descriptor
+     - 8,192
+     - ``desc_t``
+     - 1RW
+   * - queue link
+     - 8,192
+     - next descriptor, its length and head cell
+     - 1RW
+   * - free descriptor list
+     - 8,192
+     - descriptor index
+     - 1RW FIFO
+   * - replay, per link
+     - 4 KiB
+     - link frames as sent
+     - 1RW
+
+A frame is known by its head cell. Freeing a frame walks its chain through
+the cell link RAM, pushes each cell on the free list and marks it free in the
+owner RAM. If a link entry fails its check, the walk takes the copy stored in
+the cell RAM. The leak audit sweeps the owner RAM in spare read cycles. A cell
+marked allocated whose owner frame is not live, building or freeing with the
+same generation is a candidate, and a candidate seen again on the next sweep
+is freed, counted and reported. Spares are owned by their context, so the
+audit never takes them.
+
+All RAMs sit behind ``ptl_ram_1rw`` and ``ptl_ram_1r1w``. Arrays of more than
+4,096 bits map to PDK macros there, and every size is a parameter so that
+layout can run at reduced sizes.
+
+Endpoint links
+--------------
+
+The link layer frames packets into link frames of at most 256 payload bytes,
+each with a 12-bit sequence number and a CRC-32, and keeps every link frame in
+a 4 KiB replay RAM until it is acknowledged. The receiver accepts only the
+expected sequence number with a good CRC, acknowledges cumulatively and sends
+one nak at its first bad or missing frame. On a nak or a replay timeout the
+transmitter resends from the oldest unacknowledged frame. Credits per class
+count 64-byte cells, and nothing is sent without credit. The wire format and
+every rule of the protocol are given in the interface specification.
+
+Time
+----
+
+``ptl_timebase`` keeps PTP time as 48-bit seconds, 30-bit nanoseconds and a
+32-bit fraction and adds a programmable increment (nominally 3.125 ns) every
+core cycle. Each port keeps a copy loaded from a snapshot every 16 core
+cycles and advanced by its nominal period in between. The copy stays within
+0.75 port clock of core time and never runs backward except on a step.
+Receive and transmit timestamps are taken from it at start of frame.
+
+Unit interfaces
+---------------
+
+The shared package ``ptl_pkg`` defines every width and every struct that
+crosses a unit boundary. Every handshake is valid and ready, and a payload
+holds until it is accepted. The cell RAM is the one exception, because its
+phases are fixed: a cell write is accepted only in the even cycle and a cell
+read only in the odd one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Payload
+     - Rate
+   * - port crossing
+     - ``ptl_ingress``
+     - ``xword_t``
+     - one word per cycle per port
+   * - ``ptl_bufmgr``
+     - ``ptl_ingress``
+     - free cell index
+     - one per cycle
+   * - ``ptl_ingress``
+     - ``ptl_bufmgr``
+     - ``cell_wr_t``
+     - one cell every two cycles
+   * - ``ptl_ingress``
+     - ``ptl_parser``, ``ptl_fdb``
+     - ``hdr_req_t``, then ``lookup_rsp_t`` back
+     - one per cycle
+   * - ``ptl_ingress``
+     - ``ptl_admit``
+     - ``commit_t``
+     - one frame per cycle
+   * - ``ptl_admit``
+     - ``ptl_bufmgr``
+     - ``desc_t``, ``ref_set_t``
+     - one copy per cycle
+   * - ``ptl_admit``
+     - ``ptl_eqm``
+     - ``enq_t``
+     - one copy per cycle
+   * - ``ptl_sched``
+     - ``ptl_eqm``
+     - queue number, then ``qentry_t`` back
+     - one per cycle
+   * - ``ptl_sched``
+     - ``ptl_egress``
+     - ``dispatch_t``
+     - one per cycle
+   * - ``ptl_egress``
+     - ``ptl_bufmgr``
+     - ``cell_rd_t``, then ``cell_rsp_t`` back
+     - one cell every two cycles
+   * - ``ptl_egress``
+     - ``ptl_bufmgr``, ``ptl_admit``
+     - ``release_t``
+     - one per cycle
+   * - ``ptl_egress``
+     - port crossing
+     - ``xword_t``
+     - one word per cycle per context

@@ -1,0 +1,167 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who worked concrete cases through it. A second reading of the plan added
+cases 14 to 18. Each row gives the failing case, its severity, the fix taken
+into the design and the test or run that shows the fixed behaviour. A row
+whose test does not exist yet says "not yet".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 34 14
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A frame ends on a cell boundary and its context then stays idle. The
+       context's pre-allocated spare has no owner, so the leak audit frees it
+       after two sweeps while the context still holds it, and two later frames
+       share one cell.
+     - High
+     - The owner entry is written when a cell joins a frame. Spares are owned
+       by their context and the audit never takes them. An idle context
+       returns its spare after 1 us, and the conservation check counts spares.
+     - not yet
+   * - 2
+     - Every (port, class) compares its grants with the same free count, so
+       eight endpoints hold credit for far more cells than are free, and a
+       credited frame finds no cell. Descriptors are not counted at all.
+     - High
+     - Grants add to promised cell and descriptor counts. Drop classes,
+       uplinks and thresholds see only unpromised space. Copies beyond the
+       promise are counted as fan-out overrun.
+     - not yet
+   * - 3
+     - The port FIFO has no field for the R-tag sequence or the receive
+       timestamp, so recovery sees untagged frames and the generated sequence
+       cannot reach the transmitting MAC.
+     - High
+     - A metadata word leads every frame through the port FIFOs in both
+       directions.
+     - not yet
+   * - 4
+     - Sequence 40 arrives first on a full uplink pool. Recovery marks it
+       seen and admission then drops it, so its twin is discarded as a
+       duplicate and the frame is lost.
+     - Medium
+     - Stream state is written back only when at least one copy is admitted.
+       Generation likewise uses no number on a dropped frame.
+     - not yet
+   * - 5
+     - With a fetch lead longer than a short frame, a shaped class dispatches
+       several frames before the first started report arrives, and bursts
+       over its rate.
+     - Medium
+     - The shaper runs on the scheduler's projected timeline and charges each
+       frame at dispatch.
+     - not yet
+   * - 6
+     - A 1,500-byte copy consumes 24 credits and is aborted after 10 cells.
+       The endpoint returns 10, so 14 credits are lost for good and the class
+       later starves.
+     - High
+     - The sender gives back the credits of cells it never sent, and the
+       receiver returns credit for every cell it received.
+     - not yet
+   * - 7
+     - A copy whose descriptor fails its check cannot be released, because the
+       head cell is only in the descriptor, so the frame is never freed.
+     - High
+     - The queue link entry also holds the head cell with its own code, and
+       the free walk falls back to the next pointer stored in the cell RAM.
+     - not yet
+   * - 8
+     - With 200 ns gate entries and one class always open, a look-ahead of four
+       entries never shows enough open time for a 1,522-byte frame, and its
+       queue stops.
+     - High
+     - A second walker runs one horizon ahead and queues each class's coming
+       open and close times. It also applies list swaps early.
+     - not yet
+   * - 9
+     - A copy lost on the fast path arrives later on the slow path behind
+       three newer frames, and vector recovery passes it out of order.
+     - High
+     - A per-stream in-order mode, on by default, discards frames behind the
+       last one passed and counts them as out of order.
+     - not yet
+   * - 10
+     - 65-byte frames need 8.2 M cells/s per endpoint link, which with a
+       full-rate host fills 98% of the cell slots, and single-port tracking
+       RAMs need two accesses per cell.
+     - High
+     - The cell link, owner, free list and frame state RAMs are 1R1W, and the
+       host port gets only the write slots the network ports leave.
+     - not yet
+   * - 11
+     - A control block started just before a start window delays the gated
+       frame past two port clocks, and an ungated replay can run while the
+       replayed frame's gate is closed.
+     - High
+     - The transmitter starts no control block that would overlap a pending
+       window start. Replays stay ungated, the gating target is measured on
+       first transmissions, and a window that opens during a replay is a miss.
+     - not yet
+   * - 12
+     - A 64-byte express frame from an uplink sent to all eight endpoints
+       reaches about 169 cycles for its eighth copy.
+     - High
+     - The lookup starts at 32 bytes and express frames take priority at every
+       shared resource. The latency target is measured on the eighth copy.
+     - not yet
+   * - 13
+     - With one frame in flight per context, back-to-back 64-byte frames reach
+       only 39 to 50% of line rate on an uplink.
+     - High
+     - The scheduler keeps a projected timeline per context and dispatches
+       while it is less than the fetch lead ahead, so several short frames are
+       in flight.
+     - not yet
+   * - 14
+     - An endpoint port sends a steady backlog of 64- to 256-byte packets, each
+       start window opening at the end of the packet before. No gap is left
+       for an ack or credit return, so the endpoint runs out of credit or
+       replay space and finally re-syncs.
+     - High
+     - Control-block slots are reserved in the projected timeline at a bounded
+       interval, and counted when a frame is checked against its gate.
+     - not yet
+   * - 15
+     - Two preemptable classes share one egress context. A class 1 frame cut by
+       its own gate closing occupies the context until the gate reopens, so
+       class 0 sends almost nothing in its own window.
+     - High
+     - A preemptable frame is dispatched only if all of it fits before its
+       gate closes. A frame delayed past the close, or one that misses its
+       window, is aborted and requeued with its buffer reference kept.
+     - not yet
+   * - 16
+     - Software steps PTP time back by 1 s while traffic flows. Start windows
+       and projections are now 1 s ahead, so every network port stops for 1 s.
+     - High
+     - Projections, start windows and shaper time run on a free-running count
+       that is never stepped. A step restarts both gate walkers, and waiting
+       frames get new windows.
+     - not yet
+   * - 17
+     - A double-bit error in the queue link entry that names B as A's
+       successor makes B and every descriptor behind it unreachable, so the
+       class stops until core reset.
+     - High
+     - A second coded copy of each next-descriptor index is kept in a
+       separate RAM, written at the same enqueue and read when the first copy
+       fails its check.
+     - not yet
+   * - 18
+     - Link frame 50 is nak'd and its replay RAM word has a double-bit error.
+       The re-sync resumes at 50, reads the same word and re-syncs again
+       without end.
+     - High
+     - That sequence number is replayed as an aborted link frame with a good
+       CRC, its kind and class kept outside the replay RAM. The credits of
+       its unsent cells are given back and the link continues.
+     - not yet

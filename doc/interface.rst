@@ -1,0 +1,1483 @@
+Pintle-TSN interface specification
+==================================
+
+The hub (``ptl_hub``) is a store-and-forward switch with eleven ports. Ports 0 to 7 are endpoint links that run the hub's own link protocol over a 16-bit PCS interface, ports 8 and 9 are 10G Ethernet uplinks on XGMII, and port 10 is the host stream port on AXI4-Stream. Every frame is stored once in a shared buffer of 8,192 cells of 64 bytes, and a frame sent to several ports is read once per copy from the same cells. Software controls the hub through a 32-bit APB4 slave and one interrupt line.
+
+This document defines everything that can be seen at the ports and in the registers. A testbench and a reference model can be written from it alone. Numbers and codes come from the shared package ``ptl_pkg``, and the identifiers used here are those of the package.
+
+Conventions
+-----------
+
+Byte 0 of a bus word is bits 7 to 0 and goes first on every interface. Multi-byte fields in frames and blocks are big-endian unless stated otherwise. A byte with its K flag set is a control symbol. A cell is 64 bytes, and a packet or frame of L bytes occupies ceil(L/64) cells. All counters and sequence numbers wrap, and "a is after b" for sequence numbers means that (a - b) modulo the sequence space is between 1 and half the space minus 1.
+
+Ports
+-----
+
+Every input is sampled and every output driven on the rising edge of the clock given in the table. Resets are active low and asynchronous at the pins. Inside, each reset is released through a synchronizer in its own domain two clock edges after the pin rises.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 16 16 14 26
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Reset
+     - Description
+   * - ``core_clk``
+     - in
+     - 1
+     - 
+     - 
+     - Switching core clock, 320 MHz.
+   * - ``core_rst_n``
+     - in
+     - 1
+     - 
+     - 
+     - Core reset.
+   * - ``link_clk``
+     - in
+     - 8
+     - 
+     - 
+     - Link clock of endpoint i in bit i, 156.25 MHz.
+   * - ``link_rst_n``
+     - in
+     - 8
+     - 
+     - 
+     - Link reset of endpoint i.
+   * - ``link_pcs_up``
+     - in
+     - 8
+     - ``link_clk[i]``
+     - ``link_rst_n[i]``
+     - PCS of link i is locked and its data is valid.
+   * - ``link_rx_data``
+     - in
+     - 8 × 16
+     - ``link_clk[i]``
+     - ``link_rst_n[i]``
+     - Received link word, byte 0 in bits 7:0.
+   * - ``link_rx_k``
+     - in
+     - 8 × 2
+     - ``link_clk[i]``
+     - ``link_rst_n[i]``
+     - K flags of the received bytes.
+   * - ``link_tx_data``
+     - out
+     - 8 × 16
+     - ``link_clk[i]``
+     - ``link_rst_n[i]``
+     - Transmitted link word.
+   * - ``link_tx_k``
+     - out
+     - 8 × 2
+     - ``link_clk[i]``
+     - ``link_rst_n[i]``
+     - K flags of the transmitted bytes.
+   * - ``xgmii_clk``
+     - in
+     - 2
+     - 
+     - 
+     - XGMII clock of uplink j, 156.25 MHz, one 64-bit transfer per rising edge.
+   * - ``xgmii_rst_n``
+     - in
+     - 2
+     - 
+     - 
+     - Uplink reset.
+   * - ``xgmii_rxd``, ``xgmii_rxc``
+     - in
+     - 2 × 64, 2 × 8
+     - ``xgmii_clk[j]``
+     - ``xgmii_rst_n[j]``
+     - Receive data and control, lane 0 in bits 7:0 and ``rxc[0]``.
+   * - ``xgmii_txd``, ``xgmii_txc``
+     - out
+     - 2 × 64, 2 × 8
+     - ``xgmii_clk[j]``
+     - ``xgmii_rst_n[j]``
+     - Transmit data and control.
+   * - ``host_clk``
+     - in
+     - 1
+     - 
+     - 
+     - Host port clock, 156.25 MHz.
+   * - ``host_rst_n``
+     - in
+     - 1
+     - 
+     - 
+     - Host port reset.
+   * - ``s_axis_tdata``, ``s_axis_tkeep``, ``s_axis_tlast``
+     - in
+     - 64, 8, 1
+     - ``host_clk``
+     - ``host_rst_n``
+     - Frames from the host.
+   * - ``s_axis_tuser``
+     - in
+     - ``HOST_TUSER_IN_W``
+     - ``host_clk``
+     - ``host_rst_n``
+     - ``host_tuser_in_t``, sampled with the first beat of a frame.
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1, 1
+     - ``host_clk``
+     - ``host_rst_n``
+     - Handshake of the host-to-hub stream.
+   * - ``m_axis_tdata``, ``m_axis_tkeep``, ``m_axis_tlast``
+     - out
+     - 64, 8, 1
+     - ``host_clk``
+     - ``host_rst_n``
+     - Frames to the host.
+   * - ``m_axis_tuser``
+     - out
+     - ``HOST_TUSER_OUT_W``
+     - ``host_clk``
+     - ``host_rst_n``
+     - ``host_tuser_out_t`` on the first beat, zero on the others except the bad-frame flag.
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1, 1
+     - ``host_clk``
+     - ``host_rst_n``
+     - Handshake of the hub-to-host stream.
+   * - ``apb_clk``
+     - in
+     - 1
+     - 
+     - 
+     - APB clock, asynchronous to every other clock.
+   * - ``apb_rst_n``
+     - in
+     - 1
+     - 
+     - 
+     - APB reset.
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - ``apb_clk``
+     - ``apb_rst_n``
+     - APB4 control.
+   * - ``apb_paddr``
+     - in
+     - 16
+     - ``apb_clk``
+     - ``apb_rst_n``
+     - Byte address. Bits 1:0 are ignored.
+   * - ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
+     - in
+     - 32, 4, 3
+     - ``apb_clk``
+     - ``apb_rst_n``
+     - Write data, byte strobes, protection (ignored).
+   * - ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
+     - out
+     - 32, 1, 1
+     - ``apb_clk``
+     - ``apb_rst_n``
+     - Read data, ready, error.
+   * - ``irq``
+     - out
+     - 1
+     - ``apb_clk``
+     - ``apb_rst_n``
+     - Interrupt, high while an enabled error status bit is set.
+
+Clocks run up to 200 ppm apart from their nominal rates and have no phase relation. The PCS, XGMII PHY and host models hand over data in the clock of their port.
+
+Reset of one domain
+~~~~~~~~~~~~~~~~~~~
+
+Each reset affects only its own domain, and the rest of the hub keeps running. No port accepts a transfer (``s_axis_tready``, link credit, a received frame) while the logic behind it is in reset or initializing, and every crossing between two domains is emptied while either side is in reset. The table gives what is seen during each reset and at the first access after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Reset
+     - During the reset
+     - After it ends
+   * - ``core_rst_n``
+     - Every port sends idles (links ``K_IDLE``, uplinks idle columns) and drops what it receives without counting it. ``s_axis_tready`` and ``m_axis_tvalid`` are low. Links go down. APB reads return zero with ``apb_pslverr``, except ``STATUS``. Registers take their reset values.
+     - The init sweep takes at most 8,400 core cycles and writes every state RAM, fills the free lists, clears learned FDB entries, sets every VLAN to all ports and every stream to in-order mode. ``STATUS.init_done`` then rises and the first APB access after it completes normally. Ports come up only after ``init_done``, links re-sync without state, and a frame is accepted only if it starts after its port came up. Statistics read zero.
+   * - ``link_rst_n[i]``
+     - ``link_tx_data`` is ``K_IDLE`` in both bytes with ``link_tx_k`` 11. Received words are ignored. The core sees the port down. Frames being received from it are dropped as truncated, and copies being sent to it are dropped as port-down. Its queues are flushed after its hold-off.
+     - The link initializes without state (see Init and re-sync). Its first words are idles and then a control block start. Credit toward it is zero until the endpoint grants it.
+   * - ``xgmii_rst_n[j]``
+     - ``xgmii_txd`` carries idle columns (0x07 in every lane, ``txc`` all ones). Received data is ignored. The port is down as for a link.
+     - The first frame received is one whose start character arrives after the port is up. The transmitter starts with idles and a full deficit idle count.
+   * - ``host_rst_n``
+     - ``s_axis_tready`` and ``m_axis_tvalid`` are low. Frames in flight on the host port are dropped and released. Frames queued for the host stay queued.
+     - ``s_axis_tready`` rises once both sides of the crossing are out of reset and the core is up, and the first beat offered then is accepted as the start of a frame. ``m_axis_tvalid`` rises with the first beat of a whole frame.
+   * - ``apb_rst_n``
+     - An access in progress is abandoned, ``apb_pready`` is low and ``irq`` is low. Core registers keep their values.
+     - The first access completes normally. ``irq`` follows the error status again within four APB clocks.
+
+A core register access that is abandoned by an APB reset either takes effect completely or not at all.
+
+Endpoint link protocol
+----------------------
+
+Each endpoint link carries one 16-bit word and two K flags per link clock (156.25 MHz, 2.5 Gb/s) in each direction. Byte 0 is ``data[7:0]`` with flag ``k[0]`` and goes first, byte 1 is ``data[15:8]`` with ``k[1]``. The protocol is the same in both directions, so the hub and the endpoint each run one transmitter and one receiver. Whatever is said below about "the transmitter" and "the receiver" holds for either end.
+
+The link moves packets. A packet is one Ethernet frame without its FCS, from the destination address to the end of the payload. The hub accepts packets of 60 to ``max_frame`` minus 4 bytes from a link and sends packets of 60 to 1,518 bytes to it. A packet is carried in one or more link frames of at most 256 payload bytes. Link frames are numbered, protected by a CRC-32 and kept by the transmitter until acknowledged, and a lost or damaged link frame is sent again together with every later one (go-back-N). Between link frames the transmitter sends control blocks, which carry acknowledgements, credit and the init handshake.
+
+Symbols
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Code
+     - Use
+   * - ``K_IDLE``
+     - 0xBC
+     - Idle. Both bytes of a word with nothing else to send, and byte 1 after a terminator that falls in byte 0.
+   * - ``K_SLF``
+     - 0xFB
+     - Start of a link frame. Sent as both bytes of one word.
+   * - ``K_SCB``
+     - 0x5C
+     - Start of a control block. Sent as both bytes of one word.
+   * - ``K_END_LAST``
+     - 0xFD
+     - Terminator of the last link frame of a packet.
+   * - ``K_END_MORE``
+     - 0xF7
+     - Terminator of a link frame that more link frames of the same packet follow.
+   * - ``K_ABORT``
+     - 0xFE
+     - Terminator of a link frame whose packet is abandoned. The receiver drops the packet.
+
+A start word carries the same start symbol in both bytes. A word with a start symbol in one byte only, or a K byte in any place not listed here, is a framing error, and the receiver then discards bytes up to the next start word.
+
+Link frame
+~~~~~~~~~~
+
+A link frame is a start word followed by a byte stream packed two bytes per word: a 4-byte header, 0 to 256 payload bytes, a 4-byte CRC and a 1-byte terminator. If the terminator falls in byte 0 of a word, byte 1 is ``K_IDLE``. A link frame with P payload bytes therefore takes 1 + ceil((P + 9) / 2) words, which is 38 words for 64 bytes and 134 words for 256 bytes.
+
+The header is ``link_hdr_t``, sent from bit 31 down (byte 0 is bits 31 to 24).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:28
+     - ``version``
+     - Always 0. A link frame with another version is a framing error.
+   * - 27
+     - ``express``
+     - 1 for an express packet, 0 for a preemptable one.
+   * - 26:24
+     - ``tclass``
+     - Traffic class of the packet. Credit is charged to and returned for this class.
+   * - 23:12
+     - ``seq``
+     - Sequence number of the link frame.
+   * - 11:7
+     - ``frag``
+     - Index of the link frame within its packet, 0 for the first.
+   * - 6
+     - ``first``
+     - 1 on the first link frame of a packet, which must have ``frag`` 0.
+   * - 5:0
+     - ``rsvd``
+     - Sent as 0, ignored on receipt.
+
+The CRC is the Ethernet CRC-32 (zlib's ``crc32``) over the header bytes, the payload bytes and one extra byte equal to the terminator code, although the terminator itself is sent after the CRC. A terminator that is turned into another terminator on the way therefore fails the check. The CRC is sent low byte first. For example, an express link frame of class 7 with sequence number 5, ``frag`` 0 and ``first`` 1 has header 0x0F005040. With payload 11 22 33 44 and terminator ``K_END_LAST`` the CRC is 0x33B2BE4A, and the bytes after the start word are 0F 00 50 40 11 22 33 44 4A BE B2 33 FD, followed by ``K_IDLE`` in byte 1 of the last word.
+
+Every link frame of a packet except the last carries a multiple of 64 payload bytes, so a link frame boundary is always a cell boundary counted from the start of the packet. A link frame with no payload is allowed only with ``K_ABORT``.
+
+Control block
+~~~~~~~~~~~~~
+
+A control block is a start word of two ``K_SCB`` bytes, a 4-byte body (``link_cb_t``, bit 31 first) and a 2-byte check, 4 words in all with no terminator. The check is CRC-16/CCITT-FALSE over the body (Python ``binascii.crc_hqx(body, 0xFFFF)``), sent high byte first. For example, an ack of sequence number 0x123 has body 10 00 01 23 and check 0xB857. A block that fails its check, has an unknown type or is cut by a start word is dropped and counted, and nothing else happens.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:28
+     - ``cb_type``
+     - ``CB_ACK`` 1, ``CB_NAK`` 2, ``CB_CREDIT`` 3, ``CB_SYNC`` 4, ``CB_INIT`` 5.
+   * - 27
+     - ``flag``
+     - ``CB_INIT`` only: 1 if the sender kept its state. 0 otherwise.
+   * - 26:24
+     - ``tclass``
+     - Class of a ``CB_CREDIT`` or ``CB_SYNC``. 0 otherwise.
+   * - 23:16
+     - ``aux``
+     - ``CB_INIT`` only: bits 7:4 the peer epoch the sender has seen, bit 1 set when the sender is up, bit 0 set when bits 7:4 are valid. 0 otherwise.
+   * - 15:0
+     - ``value``
+     - Depends on the type, see below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Value
+   * - ``CB_ACK``
+     - Bits 11:0 give the sequence number of the newest link frame received in order. The ack covers it and every earlier one.
+   * - ``CB_NAK``
+     - Bits 11:0 give the sequence number the receiver expects. Every earlier link frame is acknowledged, and this one and every later one must be sent again.
+   * - ``CB_CREDIT``
+     - Credits returned to the class, as an increment of 1 to 65,535 cells.
+   * - ``CB_SYNC``
+     - The sender's cumulative count of credits granted to the class since the link came up, modulo 2^16.
+   * - ``CB_INIT``
+     - Bits 15:12 give the sender's init epoch, bits 11:0 its next expected sequence number.
+
+Control blocks are sent only between link frames, never inside one. The transmitter may send one control block before each link frame, and any number when it has no link frame to send. Pending blocks go in this order: ``CB_INIT``, ``CB_NAK``, ``CB_ACK``, ``CB_CREDIT`` (classes in turn), ``CB_SYNC`` (classes in turn). One pending ack is kept and updated to the newest value, and the credit returned to one class accumulates in one pending block until it is sent. Sending a ``CB_SYNC`` of a class clears that class's pending ``CB_CREDIT``, because the sync value already includes it. Sending both would count the same grant twice. Because a control block slot is allowed before every link frame, the scheduler counts 4 words for it in the projected time of every link frame, whether or not a block is sent (see Scheduling and gating). A block waits at most one link frame plus one slot, 138 words, when link frames run back to back.
+
+The transmitter starts no control block that would still be running when a pending start window opens, and it sends no block between the cut of a preemptable link frame and the express packet that caused the cut unless the express packet is not yet ready.
+
+Sequence numbers and acknowledgement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Sequence numbers are 12 bits wide in each direction, and express and preemptable link frames share one space. A number s is after ES when (s - ES) modulo 4,096 is 1 to 2,047, and before ES when it is 2,048 or more. The transmitter keeps the next sequence number (NS) and the oldest unacknowledged one (AS). It numbers each new link frame NS and then adds one. It may start a new link frame only if fewer than 64 link frames are outstanding and the replay RAM has room for the whole frame. Each stored frame takes its header, payload and CRC rounded up to a multiple of 8 bytes, so the 4,096-byte RAM holds at least 15 full-size link frames.
+
+The receiver keeps the next expected sequence number (ES) and handles each link frame as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link frame received
+     - Action
+   * - Good CRC, version 0, ``seq`` equal to ES
+     - Accepted. ES is incremented, the payload goes to reassembly, an ack of the frame's number becomes pending and the nak episode ends.
+   * - Good CRC, ``seq`` before ES
+     - A duplicate from a replay. Discarded, and an ack of ES minus 1 becomes pending.
+   * - Good CRC, ``seq`` after ES
+     - Discarded. A nak of ES is sent unless one was already sent in this episode.
+   * - Bad CRC, framing error, bad version, or more than 256 payload bytes
+     - Discarded and counted. A nak of ES is sent unless one was already sent in this episode.
+   * - Good frame with no room in the receive buffer
+     - Discarded like a bad frame, so the receiver sends a nak and the frame is replayed later. It can only happen while the core holds back the ingress path.
+
+A nak episode starts with the first discarded frame after an accepted one and ends when the next frame is accepted, so the receiver sends at most one nak per episode. The ack of a duplicate is needed because the ack of the original may have been lost, and without it the transmitter would replay the same frames until its replay limit.
+
+The transmitter handles acks and naks as follows. Values are compared modulo 4,096 against AS and NS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block received
+     - Action
+   * - ``CB_ACK`` v with v from AS to NS minus 1
+     - AS becomes v + 1, and the frames before it are freed. The replay count is cleared and the replay timer restarts if frames remain outstanding.
+   * - ``CB_ACK`` v with v equal to AS minus 1
+     - Nothing. It repeats an earlier ack.
+   * - ``CB_NAK`` v with v from AS to NS
+     - AS becomes v as for an ack of v minus 1. If v is not NS, a replay from v starts.
+   * - Any other ack or nak value
+     - Ignored and counted as a protocol error. It can only come from a damaged block that passed its check.
+
+Replay
+~~~~~~
+
+A replay resends the stored link frames from a given sequence number up to NS minus 1 in their original order, with their original headers, payload, CRC and terminators. The transmitter finishes the link frame in progress first. It sends no new link frame until the replay has caught up with NS. A replay consumes no credit and is not gated.
+
+The replay timer runs while frames are outstanding. It restarts whenever AS advances and whenever a replay starts, and when it reaches ``replay_timeout_ns`` (default 6,000 ns) a replay from AS starts. If an ack and the timer's expiry fall in the same link clock, the ack wins and the timer restarts. If a nak and the expiry meet, one replay starts.
+
+Acks and naks keep arriving during a replay. In every link clock the transmitter applies a received ack or nak first, then a timer expiry, and only then selects the next link frame, so a selection never uses a pointer that the same clock's ack has made stale. An ack that moves AS past the replay pointer moves the pointer to AS, and the replay ends if AS reaches NS. A nak during a replay restarts the replay from the nak's value after the frame in progress. Space freed by an ack can be reused at once. A new frame is written into the replay RAM only while it is sent for the first time, which is never during a replay, so it cannot overwrite a frame that a replay is still reading.
+
+The replay count counts the replays started since AS last advanced. When a replay would start with the count already equal to ``replay_limit`` (default 8), the transmitter instead starts a re-sync without state and raises ``ERR_REPLAY_LIMIT``.
+
+The replay RAM is protected by SECDED. A corrected word is counted and used. A word that cannot be corrected does not stop the link. The transmitter sends that sequence number again as a link frame with the original header, payload length and terminator position, with ``K_ABORT`` as terminator, zero bytes in place of the payload and a good CRC over what it sends. The header fields that matter (``express``, ``tclass``, ``frag``, ``first``) and the payload length are kept in flops outside the RAM for this reason. It raises ``ERR_REPLAY_ECC`` and carries on with the replay. A receiver that had already accepted the original frame sees the substitute as a duplicate and discards it. A receiver that had not treats it as any other aborted link frame, so both ends count the same cells. If the packet of that frame is still being sent for the first time, its remaining cells are not sent and are given back as credit, and once the replay has caught up the transmitter ends the packet with a link frame of no payload and ``K_ABORT``. The empty abort is needed because a receiver that had accepted the original frame still holds the start of the packet, and it would otherwise wait for the rest for ever.
+
+Packets and reassembly
+~~~~~~~~~~~~~~~~~~~~~~
+
+The receiver keeps one reassembly context for express packets and one for preemptable ones, and an accepted link frame goes to the context of its ``express`` bit. A link frame with ``first`` 1 starts a packet. If that context still holds an unfinished packet, the old packet is dropped as truncated. A link frame with ``first`` 0 must have the ``tclass`` of the open packet and ``frag`` one higher than the previous link frame, and every link frame but the last must carry a multiple of 64 bytes. A packet that breaks one of these rules is dropped as a framing error, and so are the following link frames of that context up to the next one with ``first`` 1. A packet that ends with ``K_ABORT`` is dropped and counted as truncated. A packet is complete at ``K_END_LAST``, and it is then checked for length (60 bytes to ``max_frame`` minus 4). These checks decide only the packet. The link frame has already been accepted by its sequence number, so a malformed packet never causes a replay.
+
+Preemption
+~~~~~~~~~~
+
+Express packets are never cut. Packets longer than 256 bytes still go as several link frames, but an express packet's link frames are sent one after the other with at most control blocks between them.
+
+A preemptable link frame in progress is ended early at its next 64-byte payload boundary, counted from the start of the packet, when an express packet is ready to start or a hold is in effect. An express packet is ready when its first word has reached the port and its start window, if it has one, is open. The cut link frame ends with ``K_END_MORE``, or with ``K_END_LAST`` if the boundary is the end of the packet. The express packets go out, and then the preemptable packet resumes in a new link frame with ``frag`` one higher and ``first`` 0, provided no hold is in effect. For example, a 1,000-byte preemptable packet cut after 128 bytes goes as fragments of 128, 256, 256, 256 and 104 bytes with ``frag`` 0 to 4, and the express packet sits between the first two.
+
+The egress data of a packet must reach the link without a gap inside a cell. If it runs dry at a cell boundary, the link frame ends there with ``K_END_MORE`` and the packet resumes when data is back. If it runs dry inside a cell, the packet is ended with ``K_ABORT`` and its unsent cells are given back. Neither is expected while the core runs.
+
+A preemptable packet must finish while its gate is open. The scheduler dispatches it only if all of it fits before its gate closes, but express packets, holds and replays can still delay it. If its gate closes while the packet is unfinished, the transmitter ends the link frame in progress at once with ``K_ABORT``, or, if the packet is suspended between link frames, sends a link frame of that packet with no payload and ``K_ABORT`` ahead of any other preemptable link frame. The abort link frame is not gated. The copy is then put back in its queue as described under Scheduling and gating, and it is sent again from its start in a later window.
+
+Credit
+~~~~~~
+
+A transmitter sends a packet only when it holds credit of the packet's class for every cell of it. For each class the transmitter keeps a cumulative granted count G and a cumulative consumed count C, both modulo 2^16, and the credit in hand is G minus C. A packet of L bytes needs ceil(L/64) credits, which are consumed when it is dispatched for its first transmission. Replays consume nothing.
+
+A link frame accepted in order occupies ceil(P/64) cells of the class in its header at the receiver, P being its payload length, whatever then happens to the packet. Because every link frame but the last of a packet carries whole cells, the receiver counts exactly the cells the transmitter sent. Link frames the link layer discards (bad, duplicate or out of order) occupy nothing. The receiver grants credit again when it frees the space, after the packet is delivered or dropped, and a grant is sent as ``CB_CREDIT``. Every sync period (``sync_period_ns``, default 10,000 ns) it also sends one ``CB_SYNC`` per class with its cumulative grant count. The hub grants credit to an endpoint according to its admission state, described under Flow control and admission.
+
+The transmitter updates its counts as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Update
+   * - Packet of n cells dispatched
+     - C increases by n. Dispatch requires G minus C to be at least n.
+   * - ``CB_CREDIT`` of v
+     - G increases by v. If G minus C would exceed the configured receive space of the class, G becomes C plus that space and ``ERR_CREDIT_OVER`` is raised.
+   * - ``CB_SYNC`` of v
+     - If v is before G (v minus G, as a signed 16-bit number, is negative) or v minus C is negative, the sync is ignored and ``ERR_CREDIT_UNDER`` is raised. If v minus C exceeds the receive space, G becomes C plus the space and ``ERR_CREDIT_OVER`` is raised. Otherwise G becomes v.
+   * - Packet of n cells ended by ``K_ABORT`` after k cells had at least one byte sent
+     - C decreases by n minus k (give-back).
+   * - Dispatched packet that misses its window or is flushed before its first byte
+     - C decreases by n.
+
+Give-back lowers the consumed count and never raises the granted count. A give-back added to G would be undone by the next sync, which carries only the grants the receiver made, and the credit would be lost for good. All events of one cycle that touch one class are applied together in that cycle, so a give-back and a dispatch never overwrite each other. The scheduler reads the credit in hand several cycles before the dispatch reaches C, so its check subtracts the cells of every dispatch of the same class that is still in its pipeline. Without that term two packets dispatched in consecutive cycles would both be checked against the same credit. A sync replaces G, and it repairs any returns that were lost on the way because the receiver counted them in its grant total. The receive space of each class is configured in the credit window and must be at most 32,767 cells.
+
+With these rules the cells in flight toward the receiver plus the cells it holds never exceed its advertised space. A credit-sync that arrives while the count is at zero with a packet waiting lets the packet go in the next cycle.
+
+Init and re-sync
+~~~~~~~~~~~~~~~~
+
+A link is down, initializing or up. It is down while ``link_pcs_up`` is low, while its own domain is in reset and while the core is not ready. It then sends idles and discards everything it receives. When the cause ends, or when a re-sync is forced, the link starts initializing with a new init epoch (the previous epoch plus 1, modulo 16).
+
+While initializing, the link sends no link frame and no control block other than ``CB_INIT``, and it discards received link frames and every other control block. It sends a ``CB_INIT`` every 1,024 link clocks and whenever it receives one from the peer. Each ``CB_INIT`` carries the sender's epoch and ES in ``value``, its kept-state flag in ``flag``, and in ``aux`` the peer epoch it has seen (bits 7:4, valid when bit 0 is set) and whether it is up (bit 1). A ``CB_INIT`` with ``aux`` bit 0 clear is a request and one with bit 0 set an acknowledge. The link records the epoch, ES and kept-state flag of the ``CB_INIT`` it receives, and it goes up when it receives an acknowledge that carries its own epoch, because the peer then holds its values and it holds the peer's.
+
+An up link answers a ``CB_INIT`` of the recorded peer epoch with a ``CB_INIT`` acknowledge when the sender is not up, so an acknowledge lost after the link went up is repaired by the peer's next request. It ignores one whose sender is up, so two up links never bounce blocks between them. A ``CB_INIT`` with a different peer epoch means that the peer has started a new re-sync, and the link starts one too.
+
+A side has kept its state if it was up before, its link domain and its core have not been reset since, and the re-sync was not forced by its own replay limit. The kept-state flag is fixed when the epoch starts and is sent unchanged in every ``CB_INIT`` of that epoch, also after the side went up. As soon as a side knows that the epoch will end in a restart (it started without state, or it received a ``CB_INIT`` of the peer with ``flag`` 0), it counts its state as lost, so a handshake that is cut short by another link loss never offers the old state again. When the link goes up, both sides decide the same way from the two flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flags
+     - Outcome
+   * - Both kept
+     - The transmitter frees every frame before the peer's ES and replays from it. The receiver keeps ES and its reassembly contexts. Credit counts continue, and each side sends a ``CB_SYNC`` for every class at once. If the peer's ES is not between AS and NS, the link raises ``ERR_REPLAY_LIMIT`` and starts a new re-sync without state.
+   * - Either lost
+     - NS, AS and ES restart at zero. Outstanding link frames are dropped and counted, and partly sent or received packets are dropped. A copy that loses link frames this way is counted as a port-down drop. G, C and the grant count restart at zero, and each receiver then grants its free receive space as it stands.
+
+A link frame or block sent by a side that has just gone up can reach a peer that is still initializing and be discarded. Replay, nak and the periodic sync repair this like any other loss.
+
+A re-sync is forced by the replay limit, by a peer ES outside the window, and by a ``CB_INIT`` of a new peer epoch. Loss of ``link_pcs_up`` takes the link down at once. The link's state is reported in the port status register, and each entry to the up state is counted.
+
+Uplinks
+-------
+
+The uplinks are 10G Ethernet MACs on 64-bit XGMII with the usual control characters (idle 0x07, start 0xFB, terminate 0xFD, error 0xFE, sequence 0x9C). Lane 0 is bits 7:0 with ``rxc[0]`` or ``txc[0]`` and goes first. Frames on the wire carry preamble, SFD and FCS. The hub stores a frame without its FCS and recomputes the FCS on transmit.
+
+Receive
+~~~~~~~
+
+A frame starts with the start character in lane 0 or lane 4, followed by six bytes 0x55 and the SFD 0xD5. Any other start column, or any control character other than terminate inside the frame, is a framing error. The receiver needs at least 5 bytes of gap between frames. The receive timestamp is the port time of the clock in which the start character arrives at the first input register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+     - Drop reason
+   * - Framing
+     - Bad start column or a control character inside the frame.
+     - ``DROP_FRAMING``
+   * - Runt
+     - Wire length with FCS (and with any R-tag) under 64 bytes.
+     - ``DROP_RUNT``
+   * - Oversize
+     - Wire length with FCS, less the R-tag if one was removed, over ``max_frame`` (default 1,522).
+     - ``DROP_OVERSIZE``
+   * - FCS
+     - CRC-32 over the frame does not match its FCS.
+     - ``DROP_CRC``
+
+When a frame breaks more than one rule, framing is reported first, then length, then FCS. An oversize frame is cut as soon as it crosses the limit, and the rest of it is discarded. Frames are only taken while the core is up. A frame that meets a full port FIFO at its start is discarded whole, and one that meets it later is cut, both counted as ``DROP_FIFO_OVERFLOW`` with ``ERR_FIFO_OVERFLOW``. Neither happens at line rate with the core running.
+
+R-tag
+~~~~~
+
+The R-tag carries the 802.1CB sequence number of a replicated stream on the uplinks. It is 6 bytes long: the EtherType from ``RTAG_CFG`` (default 0xF1C1), two reserved bytes sent as zero and ignored on receipt, and the 16-bit sequence number, all big-endian. It is placed right after the source address, or right after the 802.1Q tag if the frame carries one. For example, a tagged frame of stream sequence 0x1234 reads DA, SA, 81 00, TCI, F1 C1 00 00 12 34, and then the frame's own EtherType.
+
+The receiver removes an R-tag found at bytes 12 to 17, or at bytes 16 to 21 after an 802.1Q tag, and passes its sequence number to the core with the frame. A copy sent on an uplink carries an R-tag when its stream has sequence generation (with the number generated) or when the frame arrived with an R-tag (with the same number, so a frame passing along the ring keeps its number). The FCS covers the tag. Copies to the endpoint links and the host port never carry one.
+
+Transmit
+~~~~~~~~
+
+A frame starts in lane 0 or lane 4, whichever comes first after the gap. The transmitter keeps a deficit idle count, so every gap, counted from the terminate character to the next start, is 9 to 15 bytes and the average is exactly 12 bytes at full load. A frame shorter than 60 bytes is padded with zeros to 60 bytes before the R-tag is inserted. A poisoned copy is sent whole with its FCS inverted. If the egress data runs dry inside a frame (never expected), the frame is ended with an error character and a terminate, and ``ERR_FIFO_OVERFLOW`` is raised.
+
+A gated copy carries a start window. The frame starts on the first clock inside the window at which the gap allows it, and the transmit timestamp is the port time of that clock. A frame that cannot start before the window closes is discarded unsent and counted as ``DROP_LATE`` at the port.
+
+Fault signalling
+~~~~~~~~~~~~~~~~
+
+A local fault is the sequence ordered set 9C 00 00 01 in lane 0 or lane 4, a remote fault is 9C 00 00 02. Four ordered sets of one kind, each within 128 columns of the previous one, set that fault, and 128 columns without one clear it. While a local fault is received the transmitter sends remote fault ordered sets instead of idles. While a remote fault is received it sends idles only. No frame starts while either fault is present, a frame in progress is completed, and the port counts as down (``PORT_STATUS`` bits 3 and 4, ``ERR_PORT_DOWN`` on the change).
+
+Host port
+---------
+
+The host port carries frames without FCS on two 64-bit AXI4-Stream interfaces. ``tkeep`` must be contiguous from byte 0, all ones on every beat but the last, and not zero. A beat that breaks this rule ends its frame with a framing drop. Host frames of 1 to 1,518 bytes are taken, and a longer frame is cut at 1,518 bytes and dropped as oversize. A host frame shorter than 60 bytes is forwarded as it is, and an uplink pads it.
+
+The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the first clock of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space. The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``host_tuser_in_t`` field
+     - Meaning
+   * - ``directed``
+     - 1 sends the frame to ``dest_mask`` without a lookup. VLAN membership, learning and stream filtering are skipped, and thresholds still apply.
+   * - ``dest_mask``
+     - Network ports (0 to 9) of a directed frame.
+   * - ``class_valid``, ``tclass``
+     - 1 gives the frame this class instead of the one from its PCP.
+   * - ``ts_req``, ``ts_tag``
+     - Request a transmit timestamp for every copy of the frame, reported with this tag in the transmit timestamp FIFO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``host_tuser_out_t`` field
+     - Meaning
+   * - ``in_port``
+     - Ingress port of the frame.
+   * - ``tclass``
+     - Class of the frame.
+   * - ``ts``
+     - Receive timestamp, PTP seconds and nanoseconds of the start of the frame at its ingress port.
+   * - ``rsvd[0]``
+     - Bad-frame flag, set on the ``tlast`` beat of a poisoned copy or of a frame cut by a reset. The host must discard such a frame.
+
+The fields are valid on the first beat of a frame and zero on the others, except the bad-frame flag. A receive timestamp is restored from a compact stamp (two bits of seconds and the nanoseconds), so it is exact for frames that reach the host within one second of their arrival.
+
+Frame handling
+--------------
+
+Every frame goes through the same steps between its last byte in and its first byte out: classification, lookup, stream filter, replication and elimination, admission, queueing and scheduling. Frames from one ingress port and kind leave every egress queue in the order they arrived. Frames from different ports may pass each other.
+
+Classification and lookup
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame with TPID 0x8100 at bytes 12 and 13 is tagged, and its PCP and VID come from the tag. An untagged frame, or one with VID 0, takes the port's ``pvid``, and an untagged frame has PCP 0. The class is ``pcp_to_class`` of the PCP, unless the link header or the host sideband gives one. The class is express when its bit in ``express_classes`` of the ingress port is set. An express frame takes priority over preemptable ones at every shared resource of the core, whatever port it came from.
+
+The FDB is searched with the destination address and the VID. A hit gives the entry's port mask, and a miss floods the frame to every port. The result is then reduced to the members of the VID, less the ingress port and less disabled or down ports. A frame whose ingress port is not a member of its VID is dropped. A hit also gives the stream handle, if the entry has one. Streams are therefore identified by destination address and VID.
+
+A frame with a unicast, non-zero source address that is not dropped by a length, CRC or VLAN check is learned. Learning writes the source address and VID with the ingress port into the way that holds the key, or else into the lowest free way, or else over the learned way with the highest age. Static entries are never changed by learning. A sweep starts every aging period and adds one to the age of every learned entry, and an entry found at age 2 is removed. An entry that has not been learned again is therefore removed after two to three periods. Learning is best effort and may be skipped under load.
+
+Stream filter and meter
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame with a stream handle whose filter is enabled is checked in this order: block, gate, maximum SDU, meter. Block drops every frame of the stream (``DROP_FILTER``). A closed stream gate drops the frame (``DROP_GATE``). A frame longer than the maximum SDU (stored length, without FCS or tags) is dropped (``DROP_SDU``). The meter is a two-rate bucket pair in the MEF 10.3 style, colour blind and without coupling. Both buckets fill by their rate every microsecond up to their size, and a frame of L bytes is green if the committed bucket holds at least L (which then pays), yellow if the excess bucket does, and red otherwise. Red frames are dropped (``DROP_METER``), and yellow ones too when the filter's ``drop yellow`` bit is set. A frame dropped here changes no bucket.
+
+Replication and elimination
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a stream with generation, every admitted frame takes the stream's next 16-bit sequence number, and every copy to an uplink carries it in an R-tag. For a stream with recovery, frames arriving with a sequence number (from an R-tag) run the 802.1CB vector recovery algorithm with the stream's history length. Let d be the sequence number minus the last number passed, as a signed 16-bit value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - First frame after a reset of the stream's recovery
+     - Passed. It sets the last number and the history.
+   * - d at least the history length, or d at most minus the history length
+     - Dropped as ``DROP_ROGUE``.
+   * - 0 < d < history length
+     - Passed. The history shifts by d, and the numbers skipped are counted as lost.
+   * - -history length < d <= 0 and the history bit is set
+     - Dropped as ``DROP_DUPLICATE``.
+   * - -history length < d <= 0, bit clear, in-order mode
+     - Dropped as ``DROP_OUT_OF_ORDER``.
+   * - -history length < d <= 0, bit clear, in-order mode off
+     - Passed late and its history bit set, as in 802.1CB.
+
+When no frame of the stream has been passed for the reset timeout, the recovery state is reset and counted, and the next frame is passed as the first. Latent error detection compares, every test period, the frames discarded as duplicates with the frames passed, and counts an error when the difference exceeds the threshold.
+
+The stream state is updated only when at least one copy of the frame is admitted. A frame dropped for space therefore uses no sequence number and never makes its twin a duplicate. Frames of one stream see each other's updates in commit order, even in consecutive cycles.
+
+Flow control and admission
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each class of each port is a drop class or a hold class (``hold_classes``). A copy to a drop class is dropped for space (``DROP_NO_SPACE``) when its egress queue uses more cells than its egress reservation plus alpha times the free cells that are not promised. A hold class is never dropped for space at egress. It is held at ingress instead:
+
+* An endpoint link holds a class by credit. The hub grants credit to a hold class of endpoint p only while the cells of (p, class) in use plus the credit outstanding stay below its ingress reservation plus alpha times the unpromised free cells. Every grant promises its cells, and its descriptors at the port's fan-out, to that class, and drop classes and uplinks see only unpromised cells and descriptors. A drop class of an endpoint is granted its credit window (credit window, DATA3) whenever the cells come in, and its frames may be dropped for space.
+* The host port holds by lowering ``s_axis_tready``, also inside a frame.
+* The uplinks have no flow control. Their frames are admitted against their ingress reservation and the unpromised pool and dropped for space when both are used up.
+
+Thresholds are checked against counts that include every earlier frame except one committed in the cycle just before, so frames to one queue in consecutive cycles can pass a threshold by one frame. Descriptors are checked after cells, one copy at a time in ascending port order. A copy that finds no descriptor is dropped as ``DROP_NO_DESC``, or as ``DROP_FANOUT`` when it belongs to a credited frame whose promise is used up. A frame with no admitted copy is freed at once.
+
+When a port has been down for longer than its hold-off, its queues are flushed, one descriptor per cycle, and each copy is counted as ``DROP_PORT_DOWN`` at that port. A port that comes back before the hold-off keeps its queues.
+
+Drop reasons
+~~~~~~~~~~~~
+
+Every dropped frame or copy is counted once, by reason, at the port given here, and also per stream for the reasons marked so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 12 12
+
+   * - Reason
+     - Cause
+     - Port
+     - Stream
+   * - ``DROP_CRC``
+     - Uplink FCS error.
+     - ingress
+     - 
+   * - ``DROP_RUNT``
+     - Uplink frame under 64 bytes on the wire, or link packet under 60 bytes.
+     - ingress
+     - 
+   * - ``DROP_OVERSIZE``
+     - Frame over ``max_frame`` (link packet over ``max_frame`` minus 4, host frame over 1,518 bytes).
+     - ingress
+     - 
+   * - ``DROP_FRAMING``
+     - XGMII framing error, bad host ``tkeep``, link packet with a fragment, class or length error, or ended by ``K_ABORT``.
+     - ingress
+     - 
+   * - ``DROP_TRUNCATED``
+     - Frame cut because its port went down or was reset, or longer than 30 cells (1,920 bytes) as stored.
+     - ingress
+     - 
+   * - ``DROP_NO_ROUTE``
+     - No destination left after the lookup.
+     - ingress
+     - 
+   * - ``DROP_VLAN``
+     - Ingress port not a member of the frame's VID.
+     - ingress
+     - 
+   * - ``DROP_FILTER``
+     - Stream blocked, or frame received on a disabled port.
+     - ingress
+     - yes
+   * - ``DROP_GATE``
+     - Stream gate closed.
+     - ingress
+     - yes
+   * - ``DROP_SDU``
+     - Frame over the stream's maximum SDU.
+     - ingress
+     - yes
+   * - ``DROP_METER``
+     - Red frame, or yellow with drop yellow.
+     - ingress
+     - yes
+   * - ``DROP_DUPLICATE``
+     - Recovery found the sequence number already passed.
+     - ingress
+     - yes
+   * - ``DROP_ROGUE``
+     - Sequence number outside the history window.
+     - ingress
+     - yes
+   * - ``DROP_LATE``
+     - Copy that could not start in its window (uplink, host or express link copy).
+     - egress
+     - 
+   * - ``DROP_OUT_OF_ORDER``
+     - Recovery in in-order mode found a frame behind the last one passed.
+     - ingress
+     - yes
+   * - ``DROP_NO_SPACE``
+     - Ingress (uplink) or egress (drop class) over threshold.
+     - ingress for a frame, egress for a copy
+     - 
+   * - ``DROP_NO_DESC``
+     - No descriptor for the copy.
+     - egress
+     - 
+   * - ``DROP_FANOUT``
+     - Credited frame with more copies than its promise and the free pool cover.
+     - egress
+     - 
+   * - ``DROP_PORT_DOWN``
+     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, or link frames dropped at a re-sync without state.
+     - egress
+     - 
+   * - ``DROP_POISON``
+     - Copy sent aborted or with a bad FCS after an uncorrectable cell error.
+     - egress
+     - 
+   * - ``DROP_FIFO_OVERFLOW``
+     - Ingress port FIFO full.
+     - ingress
+     - 
+
+A frame that meets several reasons is counted once, under the first of: truncated, CRC, framing, runt or oversize, VLAN, no route, filter, gate, SDU, meter, rogue, duplicate, out of order, no space.
+
+Scheduling and gating
+---------------------
+
+Each port has eight queues, one per class. An endpoint link has two egress contexts (express and preemptable) and every other port one. Within a context the highest eligible class goes first (class 7 highest), and express contexts are served before the others. The host port uses strict priority only.
+
+Time
+~~~~
+
+The hub keeps two times. PTP time is the clock software steers with increment, rate and steps, and it is used for gate list base and swap times and for timestamps. Local time advances by exactly the same amount every core cycle but never steps. Projections, start windows and shaper credit run on local time, so a step of PTP time never moves a frame that is already dispatched and never stalls a port. Each port keeps a copy of both times, loaded every 16 core cycles and within 0.75 port clock of the core's times.
+
+Gate control lists
+~~~~~~~~~~~~~~~~~~
+
+Each network port has a list of up to 256 entries in each of two banks. An entry holds eight gate states, an operation and an interval. The operating list starts at its base time and repeats every cycle time. Entries run one after the other for their intervals, and the list is cut at the end of the cycle, so an entry may run short and entries past the cycle end are skipped. If the base time is in the past, the list starts at the base time plus the smallest number of whole cycles that is not in the past. With ``GCL_CTRL.enable`` clear every gate is open.
+
+Software writes the admin bank and its length, base and cycle, sets the swap time and writes ``GCL_CTRL.swap``. At the swap time the admin bank becomes the operating bank and starts from its own base time. A swap time less than 10 µs ahead of the present PTP time when ``swap`` is written is refused, ``swap`` clears and ``ERR_GCL_SWAP`` is raised. Writes to either bank are refused while a swap is armed. The look-ahead walker passes the swap time one horizon before it comes and from there on follows the new list, so a frame that would run across the swap time is checked against the old list up to the swap and the new one after it. A swap that lands inside a guard band is handled the same way.
+
+A frame of class c is eligible only if the gate of c is open from its projected start until its projected end plus ``GCL_GUARD``. A gate that stays open for longer than the look-ahead horizon (8 µs) counts as open for any frame.
+
+When PTP time steps, both gate walkers restart from the new time, and frames not yet dispatched get their windows from the new schedule. Frames already dispatched keep their windows in local time. They cover at most the fetch lead (400 ns), and the gating target is not measured in the 2 µs after a step.
+
+Dispatch and windows
+~~~~~~~~~~~~~~~~~~~~
+
+The scheduler keeps for each context the projected local time at which the port will have sent everything dispatched to it. It dispatches to a context while that projection is less than the fetch lead (400 ns) ahead of now, so several short frames can be in flight. A class is eligible when its queue is not empty, its gate fits the head frame as above, its CBS credit is not negative, the endpoint credit covers the head frame (link ports), and, for preemptable classes, no hold is in effect.
+
+The projected time of a frame on the wire is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Projected time
+   * - Endpoint link
+     - 6.4 ns per word, summed over the packet's link frames, each taking 1 + ceil((P + 9) / 2) words plus 4 words for the control block slot before it.
+   * - Uplink
+     - 0.8 ns per byte for max(L, 60) + 24 bytes (preamble, FCS and average gap). An R-tag is not counted, because it is only known once the descriptor is read, and the port's start reports correct the projection.
+   * - Host
+     - 6.4 ns per 8-byte beat.
+
+Because a control block slot is counted before every link frame, back-to-back short frames on a link always leave room for acks and credit returns, and a frame that is checked against its gate already pays for the blocks that may precede it.
+
+A dispatched copy carries a start window. It opens at the projected start, or at the gate's opening if that is later, and closes at the latest start that still lets the frame end (plus guard band) before the gate closes. An ungated copy has a window with no close. The port starts the frame on the first port clock whose local time is inside the window and reports the start. A copy that cannot start in its window (a replay or an express frame held the link, or a fault) is handled as follows:
+
+* On an uplink, the host port or a link's express context it is discarded unsent and counted as ``DROP_LATE``.
+* On a link's preemptable context it is put back at the head of its queue, keeping its buffer reference, and sent later in a new window.
+
+A preemptable packet is dispatched only if all of it, at its projected time, fits before its gate closes. If express packets, holds or replays delay it past its gate's close, the link aborts it as described under Preemption, and it is put back at the head of its queue in the same way. Its credit is given back for the cells not sent, and it consumes its credit again when it is dispatched again.
+
+When a link puts a preemptable copy back, it also discards every later copy already dispatched to its preemptable context, and reports each as put back. The scheduler stops dispatching to that context, waits until every copy it dispatched there has been reported, puts the reported copies back in their original order ahead of everything else in their queues, and then resumes. The first copy dispatched after that carries the resume flag in its metadata word, and the link discards words of that context until it sees it. Copies that can be put back are released only when their port reports them sent.
+
+Preemption hold and release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A set-and-hold entry asserts hold at its start time, and a set-and-release entry releases it. Hold reaches a link with a time tag, as windows do. While hold is in effect the link cuts a preemptable packet in progress at its next 64-byte boundary and starts no preemptable link frame, so express traffic finds the link free. Hold has no effect on uplinks and the host port.
+
+Credit-based shaper
+~~~~~~~~~~~~~~~~~~~
+
+Each network port has two shapers, each on one class. The shaper follows 802.1Qav on the projected timeline. Credit, in bits, grows at the idle slope while the class has a frame waiting or credit below zero, and a frame is charged at dispatch by its projected time multiplied by the send slope (idle slope minus port rate). Credit is limited to hiCredit and loCredit, and it is set to zero when the queue empties with credit above zero. A class is eligible only when its credit is zero or more. The gate of a shaped class freezes its credit while closed.
+
+Buffer and memory errors
+------------------------
+
+The buffer holds 8,192 cells and 8,192 copy descriptors. A frame is stored once as a chain of cells, and each copy of it holds a reference. The frame's cells return to the free list after its last copy has been read and sent, or dropped. When traffic has stopped for 2 µs every cell and every descriptor is free again, and ``FREE_CELLS`` and ``FREE_DESC`` both read 8,192.
+
+Every RAM of the buffer and the queues carries SECDED, and the tables carry parity at least. A corrected error is counted (statistics 0x2C0 onward) and has no other effect. An uncorrectable error is handled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - RAM
+     - Outcome of an uncorrectable error
+     - Error
+   * - Cell data
+     - The copy being read is poisoned. An endpoint link ends the link frame in progress with ``K_ABORT`` and a good CRC and gives back the cells not sent, an uplink sends the frame with an inverted FCS, and the host port sets the bad-frame flag. The rest of the chain is still walked and every cell is freed. Every other copy of the same frame meets the same error and ends the same way.
+     - ``ERR_CELL_ECC``, index = cell
+   * - Cell link
+     - The free walk takes the next pointer stored with the cell's data instead.
+     - ``ERR_LINK_ECC``
+   * - Copy descriptor
+     - The copy is sent without R-tag or timestamp request and released through the head cell kept in the queue link entry.
+     - ``ERR_DESC_ECC``, index = descriptor
+   * - Queue link
+     - Each next-descriptor index is stored twice, in the queue link RAM and in a second RAM with its own SECDED code. When the first copy fails, the second is used, so the rest of the queue is kept. Only when both fail is the rest of the queue lost, and its descriptors and cells are then recovered by the leak audit.
+     - ``ERR_QLINK_ECC``, index = descriptor
+   * - Frame state
+     - The frame is quarantined and never freed, so a wrong reference count can never free cells still in use.
+     - ``ERR_FRAME_ECC``
+   * - Cell owner
+     - The audit skips the cell in this sweep and reads it again in the next.
+     - ``ERR_OWNER_ECC``
+   * - Replay RAM
+     - See Replay.
+     - ``ERR_REPLAY_ECC``
+   * - FDB and VLAN (parity)
+     - An FDB way that fails parity is a miss in lookups, reads back with ``WSTATUS.ecc`` and is cleared by the next aging or flush sweep of its set. A VLAN entry that fails parity counts every port as a member.
+     - counted
+
+The leak audit reads the cell owner RAM in spare cycles and finishes a sweep in at most 0.2 ms. A cell that is marked allocated while its frame is not live, building or freeing with the same generation is a candidate. A candidate seen again with the same owner in the next sweep is freed, counted and reported as ``ERR_LEAK``. Cells held by an ingress context as spares are owned by that context and never taken by the audit. A context that stays idle for 1 µs returns its spare.
+
+Performance targets
+-------------------
+
+The targets below are measured by the testbench at the ports, with the definitions given here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Target
+     - Measured as
+     - Limit
+   * - Express latency, idle link
+     - From the clock edge at which the last byte of an express frame is presented at its ingress port (XGMII column with the terminate, link word with the terminator, ``tlast`` beat accepted) to the clock edge at which the start word of its first link frame appears on ``link_tx_data`` of an endpoint link that has nothing else to send. Measured with background load on the other ports, for a single copy and for the eighth copy of a frame sent to all eight links, with credit in hand and the gate open.
+     - 160 core cycles (500 ns)
+   * - Express latency behind a preemptable frame
+     - As above, with a preemptable packet being sent on the egress link when the express frame arrives.
+     - 160 core cycles plus 128 link byte times (909.6 ns)
+   * - Gate closed
+     - For every first transmission of a gated class, from its start word or start character to its last terminator or last byte. Control blocks, replays and abort link frames are exempt.
+     - Never while the class's gate is closed (PTP time of the port)
+   * - Gate accuracy
+     - For a frame waiting when its gate opens, with the port otherwise idle, the port time of the clock that carries its start minus the scheduled start (the gate opening, or the end of the previous frame if later).
+     - 0 to 2 port clocks (12.8 ns)
+   * - Saturation
+     - All ten network ports loaded with random 64 to 1,522-byte frames, 30% sent to two or more ports, over at least 10,000 frames per port. Lossless classes are hold classes.
+     - No hold-class frame lost, each port at least 99% of what its gates and shapers allow
+   * - Recovery
+     - Link bit error rate 1e-5, 5% of credit returns dropped, one ring direction cut mid-run.
+     - Every stream delivers each frame exactly once and in order, every cell free at the end
+
+"What its gates and shapers allow" is the sum of the projected times of the frames offered, as defined under Scheduling and gating, limited by open gate time and the shaper's idle slope. An endpoint link therefore counts its control block slots as used. The gate accuracy target is not measured for frames whose window opens during a replay, within 2 µs of a PTP step, or within one maximum frame of a swap.
+
+Requests that meet
+------------------
+
+Where two requests can meet on one address or resource, the outcome is fixed as below. Where the table says the order is free, the testbench must accept either outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - Error event and W1C of the same ``ERR_STATUS`` bit in one cycle
+     - The bit stays set.
+   * - New error and the write that clears ``ERR_FIRST.valid``
+     - The new error is captured.
+   * - Two errors in one cycle with the capture empty
+     - The one from the lower source is captured. Which source is lower is free.
+   * - ``TIME_NS`` read and a step or rate change in the same cycle
+     - The read latches the time either before or after the change, never a mix. The order is free.
+   * - ``STAT_LO`` read and an increment of the same counter
+     - The read returns the count before or after the increment (order free), and ``STAT_HI`` always matches it.
+   * - ``TXTS_INFO`` read and a new stamp with the FIFO full
+     - The pop is done first, so the stamp is kept.
+   * - Window command while the window is busy
+     - The command is dropped and ``WSTATUS.error`` is set.
+   * - Window write and a hardware update of the same entry (learning, aging, meter, stream state)
+     - Applied in the order they reach the table. A window write replaces the whole entry. The order is free when both arrive in one cycle.
+   * - Learning and a static entry of the same key
+     - A static entry is never changed by learning. A window insert replaces a learned entry of the same key.
+   * - Gate list write and an armed swap
+     - The write is refused with ``error``.
+   * - Port configuration change during a frame
+     - The frame is handled under the old or the new setting, never a mix. It takes effect at the next frame boundary.
+   * - Enqueue and dequeue of the same queue in one cycle
+     - The dequeue goes first and the enqueue waits one cycle.
+   * - Flush of a down port and a dequeue of the same queue
+     - The dequeue goes first.
+   * - Frames from two ingress contexts committed close together
+     - Their order is free. Each context's own frames keep their order, and recovery sees frames in commit order.
+   * - Two frames of one stream committed in consecutive cycles
+     - The second sees the first's update of the stream and meter state.
+   * - Credit dispatch, give-back, return and sync of one class in one cycle
+     - A link passes one credit event per cycle, so a return and a sync never meet. Whatever event arrives is applied in the same cycle as a dispatch, and C takes the dispatch and a give-back in one write.
+   * - Scheduler credit check and dispatches of the same class still in flight
+     - The check subtracts the cells of every dispatch of that class not yet written into C.
+   * - Ack and replay timer expiry in one link clock
+     - The ack wins and the timer restarts.
+   * - Nak and replay timer expiry in one link clock
+     - One replay starts, from the nak's value.
+   * - Ack or nak during a replay
+     - See Replay. The replay pointer never points at a freed frame.
+   * - New frame write and replay read of the replay RAM
+     - Never at once. No new frame is written until the replay has caught up.
+   * - Cell write and cell read of the same cell
+     - Never at once. A copy is queued only after the last cell of its frame has been written.
+   * - Free walk and leak audit on the same cell
+     - The audit sees the cell either allocated or free. A cell is only taken after two sweeps see it dead with the same owner.
+   * - Port reset and a copy being sent to it
+     - The copy is dropped as port-down and released.
+   * - Control block and a pending start window
+     - The block is not started if it would still run when the window opens.
+   * - Express packet and a preemptable link frame in progress
+     - The preemptable link frame is cut at its next 64-byte boundary.
+
+Registers
+---------
+
+Software sees the hub as 64 KiB of 32-bit registers on the APB4 slave. Addresses are byte addresses, and every register is word aligned. A write changes only the bytes whose ``apb_pstrb`` bit is set, and ``apb_pprot`` is ignored. An access to an address not listed here completes with ``apb_pslverr`` asserted, reads as zero and changes nothing. Most accesses cross to the core clock and back, so ``apb_pready`` stays low for a few cycles of both clocks. An access that gets no answer from its unit within 1,023 core cycles completes with ``apb_pslverr``. While the core is in reset or running its init sweep, reads return zero and writes are dropped, both with ``apb_pslverr``, except for ``STATUS``, which always answers.
+
+Access types are RO (read only), RW, W1C (write 1 to clear), W1S (write 1 to set or start), WO (reads as zero) and RC (reading has a side effect, given in the table). Reset values are those after a core reset. Fields not listed read as zero and must be written as zero.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 6 12 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x50544C01
+     - [31:8] 0x50544C ("PTL"), [7:0] version 1.
+   * - 0x0004
+     - ``STATUS``
+     - RO
+     - 0x00000000
+     - [0] ``init_done``, set when the init sweep after core reset has finished. [1] ``audit_busy``, a leak audit sweep is running.
+   * - 0x0008
+     - ``FREE_CELLS``
+     - RO
+     - 0x00000000
+     - [13:0] cells not held by a frame or by a context spare. It reads 8,192 after the init sweep and whenever no traffic has passed for 2 µs.
+   * - 0x000C
+     - ``FREE_DESC``
+     - RO
+     - 0x00000000
+     - [13:0] descriptors on the free list. It reads 8,192 after the init sweep and whenever every queue is empty.
+   * - 0x0010
+     - ``PORT_UP``
+     - RO
+     - 0x00000000
+     - [10:0] one bit per port, set while the port is out of reset, initialized and (for a link) up.
+   * - 0x0020
+     - ``RTAG_CFG``
+     - RW
+     - 0x0000F1C1
+     - [15:0] ``rtag_ethertype``, EtherType of the R-tag on the uplinks.
+   * - 0x0024
+     - ``MAX_FRAME``
+     - RW
+     - 0x000005F2
+     - [11:0] ``max_frame``, longest frame in bytes with FCS and without R-tag (default 1,522). Values above 1,924 act as 1,924.
+   * - 0x0028
+     - ``SYNC_PERIOD``
+     - RW
+     - 0x00002710
+     - [29:0] ``sync_period_ns``, credit-sync period of the endpoint links in ns (default 10,000).
+   * - 0x002C
+     - ``REPLAY_CFG``
+     - RW
+     - 0x00081770
+     - [15:0] ``replay_timeout_ns`` (default 6,000). [19:16] ``replay_limit`` (default 8).
+   * - 0x0030
+     - ``AUDIT_CFG``
+     - RW
+     - 0x00000001
+     - [0] enable the background leak audit.
+   * - 0x0034
+     - ``AGE_CFG``
+     - RW
+     - 0x00003A98
+     - [15:0] aging period in units of 10 ms (default 150 s). A learned entry not hit for two periods is removed. 0 stops aging.
+   * - 0x0038
+     - ``SCRATCH``
+     - RW
+     - 0x00000000
+     - [31:0] no function.
+
+Interrupts and first error
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every error event sets the sticky bit of its kind in ``ERR_STATUS``. ``irq`` is high while any bit of ``ERR_STATUS`` that is also set in ``ERR_ENABLE`` is set. It is a level output in the APB clock domain. The first error after the capture was cleared fills ``ERR_FIRST`` and ``ERR_FIRST_INDEX``, which then hold until software writes 1 to ``ERR_FIRST.valid``. Bit k of ``ERR_STATUS`` belongs to the error kind with code k in ``err_kind_e``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 6 12 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0040
+     - ``ERR_STATUS``
+     - W1C
+     - 0x00000000
+     - [1] replay limit, [2] replay RAM uncorrectable, [3] credit over-return, [4] credit underflow, [5] cell ECC, [6] descriptor ECC, [7] cell link ECC, [8] frame state ECC, [9] leak, [10] ingress FIFO overflow, [11] port down, [12] gate list swap refused, [13] queue link ECC, [14] cell owner ECC.
+   * - 0x0044
+     - ``ERR_ENABLE``
+     - RW
+     - 0x00000000
+     - [14:1] interrupt enable per bit of ``ERR_STATUS``.
+   * - 0x0048
+     - ``ERR_FIRST``
+     - RO, W1C
+     - 0x00000000
+     - [31] ``valid`` (W1C, clearing it re-arms the capture). [11:8] port. [4:0] kind.
+   * - 0x004C
+     - ``ERR_FIRST_INDEX``
+     - RO
+     - 0x00000000
+     - [15:0] index of the first error: cell, descriptor, queue, sequence number or stream, depending on the kind.
+   * - 0x0050
+     - ``ERR_SET``
+     - WO
+     - 
+     - [14:1] writing 1 sets the bit in ``ERR_STATUS`` as an error of that kind would, without first-error capture.
+
+If an error event and a W1C write to the same bit meet in one cycle, the bit stays set.
+
+Time base
+~~~~~~~~~
+
+The PTP clock adds ``INCR_NS``.``INCR_FRAC`` plus the signed ``RATE_ADJ`` to its time every core cycle, carrying the fraction into nanoseconds and the nanoseconds into seconds at 10^9. Local time has the same format and advances by exactly the same amount, but steps are never applied to it. A read of ``TIME_NS`` latches the PTP time and the local time of that cycle, and the other time registers return the latched values, so software reads ``TIME_NS`` first.
+
+A step is loaded into the ``STEP_*`` registers and started by writing ``STEP_CTRL.go``. In offset mode the signed step is added to the PTP time, in absolute mode the PTP time is set to the step value with fraction zero. ``go`` reads 1 until the step has been applied, which takes at most 8 core cycles. Writes to the ``STEP_*`` registers while ``go`` is set are dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 6 12 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0080
+     - ``TIME_NS``
+     - RC
+     - 0x00000000
+     - [29:0] nanoseconds of PTP time. Reading latches the rest of both times.
+   * - 0x0084
+     - ``TIME_SEC_LO``
+     - RO
+     - 0x00000000
+     - [31:0] latched seconds, low word.
+   * - 0x0088
+     - ``TIME_SEC_HI``
+     - RO
+     - 0x00000000
+     - [15:0] latched seconds, high bits.
+   * - 0x008C
+     - ``TIME_FRAC``
+     - RO
+     - 0x00000000
+     - [31:0] latched fraction of a nanosecond.
+   * - 0x0090
+     - ``INCR_NS``
+     - RW
+     - 0x00000003
+     - [3:0] whole nanoseconds added per core cycle.
+   * - 0x0094
+     - ``INCR_FRAC``
+     - RW
+     - 0x20000000
+     - [31:0] fraction added per core cycle, in units of 2^-32 ns (3.125 ns in all by default).
+   * - 0x0098
+     - ``RATE_ADJ``
+     - RW
+     - 0x00000000
+     - [31:0] signed correction added to the increment every cycle, in units of 2^-32 ns.
+   * - 0x00A0
+     - ``STEP_NS``
+     - RW
+     - 0x00000000
+     - [29:0] nanoseconds of the step. [31] negative (offset mode only).
+   * - 0x00A4
+     - ``STEP_SEC_LO``
+     - RW
+     - 0x00000000
+     - [31:0] seconds of the step, low word.
+   * - 0x00A8
+     - ``STEP_SEC_HI``
+     - RW
+     - 0x00000000
+     - [15:0] seconds of the step, high bits.
+   * - 0x00AC
+     - ``STEP_CTRL``
+     - W1S
+     - 0x00000000
+     - [0] ``go``, reads 1 while the step is pending. [1] ``absolute``, 1 sets the time, 0 adds the offset.
+   * - 0x00B0
+     - ``LOCAL_NS``
+     - RO
+     - 0x00000000
+     - [29:0] latched nanoseconds of local time.
+   * - 0x00B4
+     - ``LOCAL_SEC_LO``
+     - RO
+     - 0x00000000
+     - [31:0] latched seconds of local time, low word.
+
+Transmit timestamps
+~~~~~~~~~~~~~~~~~~~
+
+A frame sent with a timestamp request is stamped with the PTP time at which its first byte leaves the port (the start character on XGMII, the start word on a link, the first beat on the host port). The stamp goes into a 16-entry FIFO with the port number and the request's tag. A stamp that finds the FIFO full is dropped and sets ``TXTS_STATUS.overflow``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 6 12 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00C0
+     - ``TXTS_STATUS``
+     - RO, W1C
+     - 0x00000000
+     - [4:0] entries in the FIFO. [16] ``overflow`` (W1C).
+   * - 0x00C4
+     - ``TXTS_INFO``
+     - RC
+     - 0x00000000
+     - [31] valid. [11:8] port. [7:0] tag. Reading pops the head entry into ``TXTS_NS`` and ``TXTS_SEC``. With the FIFO empty it reads 0 and pops nothing.
+   * - 0x00C8
+     - ``TXTS_NS``
+     - RO
+     - 0x00000000
+     - [29:0] nanoseconds of the popped entry.
+   * - 0x00CC
+     - ``TXTS_SEC``
+     - RO
+     - 0x00000000
+     - [31:0] seconds of the popped entry, low word.
+
+Port registers
+~~~~~~~~~~~~~~
+
+Each port p (0 to 10) has a block at 0x0400 + 0x40 × p. The first four registers hold ``port_cfg_t``. A change reaches the port within 64 core cycles and 64 port clocks. It is applied at a frame boundary, so no frame is handled under a mix of old and new settings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 6 12 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - ``PORT_CTRL``
+     - RW
+     - 0x00010001
+     - [0] ``enable``. A disabled port drops what it receives (counted as filter drops at the port) and is taken out of every destination set. [27:16] ``pvid``, VID of untagged frames (default 1).
+   * - +0x04
+     - ``PORT_PCP_MAP``
+     - RW
+     - 0x00FAC688
+     - [23:0] ``pcp_to_class``, class of PCP n in bits 3n+2 to 3n (default class equals PCP). Untagged frames use PCP 0.
+   * - +0x08
+     - ``PORT_CLASS_MODE``
+     - RW
+     - 0x00000000
+     - [7:0] ``express_classes``, classes sent as express on an endpoint link and given express priority in the core. [15:8] ``hold_classes``, classes that are held back instead of dropped (see Flow control).
+   * - +0x0C
+     - ``PORT_HOLDOFF``
+     - RW
+     - 0x00000064
+     - [15:0] ``down_holdoff_us``, time a port may be down before its queues are flushed (default 100 µs).
+   * - +0x10
+     - ``PORT_STATUS``
+     - RO
+     - 0x00000000
+     - [0] up. [2:1] link state, 0 down, 1 initializing, 2 up (links). [3] local fault received, [4] remote fault received (uplinks). [5] preemption hold in effect. [6] queues flushed since the port went down.
+   * - +0x14
+     - ``PORT_FANOUT``
+     - RW
+     - 0x22222222
+     - [4c+3:4c] descriptors promised per credit cell of class c (default 2). Used on endpoint ports only.
+
+Gate control registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each network port p (0 to 9) has a block at 0x0800 + 0x40 × p. Times are PTP times. The list entries themselves are written through the gate control list window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 6 12 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - ``GCL_CTRL``
+     - RW
+     - 0x00000000
+     - [0] ``enable``. With it clear every gate is open. [1] ``swap`` (W1S), arms the swap at ``GCL_SWAP_*`` and reads 1 until the swap has been applied. [4] ``oper_bank`` (RO), bank in use.
+   * - +0x04
+     - ``GCL_ADMIN_LEN``
+     - RW
+     - 0x00000001
+     - [8:0] entries of the admin list, 1 to 256.
+   * - +0x08
+     - ``GCL_ADMIN_BASE_NS``
+     - RW
+     - 0x00000000
+     - [29:0] base time of the admin list, nanoseconds.
+   * - +0x0C
+     - ``GCL_ADMIN_BASE_SEC``
+     - RW
+     - 0x00000000
+     - [31:0] base time of the admin list, seconds (low word).
+   * - +0x10
+     - ``GCL_ADMIN_CYCLE``
+     - RW
+     - 0x000F4240
+     - [29:0] cycle time in ns (default 1 ms).
+   * - +0x14
+     - ``GCL_SWAP_NS``
+     - RW
+     - 0x00000000
+     - [29:0] swap time, nanoseconds.
+   * - +0x18
+     - ``GCL_SWAP_SEC``
+     - RW
+     - 0x00000000
+     - [31:0] swap time, seconds (low word).
+   * - +0x1C
+     - ``GCL_GUARD``
+     - RW
+     - 0x00000000
+     - [15:0] guard band in ns. A frame must end this long before its gate closes.
+   * - +0x20
+     - ``GCL_OPER_LEN``
+     - RO
+     - 0x00000001
+     - [8:0] entries of the operating list.
+   * - +0x24
+     - ``GCL_OPER_CYCLE``
+     - RO
+     - 0x000F4240
+     - [29:0] cycle time of the operating list.
+
+Table windows
+~~~~~~~~~~~~~
+
+Large tables are reached through windows of 0x40 bytes. Software writes the data registers, then ``CMD`` with an operation and an index, and polls ``WSTATUS.busy``. A read fills the data registers when ``busy`` clears. A write to ``CMD`` while ``busy`` is set is dropped and sets ``WSTATUS.error``. Data registers keep their values between operations. Hardware updates of the same entry (learning, aging, meter buckets, stream state) and window writes are applied in the order they reach the table, and a window write always replaces the whole entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 6 12 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - ``CMD``
+     - WO
+     - 
+     - [15:0] index. [19:16] operation: 0 read, 1 write, 2 insert by key, 3 delete by key, 4 flush. Operations 2 to 4 exist only where the window says so.
+   * - +0x04
+     - ``WSTATUS``
+     - RO
+     - 0x00000000
+     - [0] ``busy``. [1] ``error`` (bad index, busy, or key not found or table full), cleared by the next accepted command. [2] ``ecc``, the entry read had an uncorrectable error. [17:16] way chosen or found by the last insert or delete.
+   * - +0x10 to +0x2C
+     - ``DATA0`` to ``DATA7``
+     - RW
+     - 0x00000000
+     - Entry fields, as given for each window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Base
+     - Window
+     - Index
+     - Entry
+   * - 0x1000
+     - FDB
+     - {set[9:0], way[1:0]}
+     - DATA0 MAC[31:0]. DATA1 [15:0] MAC[47:32], [27:16] VID. DATA2 [10:0] port mask, [25:16] stream, [26] stream valid, [28] valid, [29] static, [30] flood to mask (multicast). DATA3 [7:0] age (RO). Insert and delete take the key from DATA0 and DATA1. Flush removes every learned entry.
+   * - 0x1040
+     - VLAN
+     - VID
+     - DATA0 [10:0] member ports. The init sweep sets every VID to all ports.
+   * - 0x1080
+     - Stream (FRER)
+     - stream
+     - DATA0 [0] generation, [1] recovery, [2] in-order mode (set by the init sweep), [3] latent error detection, [9:4] history length 1 to 32, [31:16] reset timeout in µs. DATA1 [15:0] generation sequence (RW), [31:16] recovery sequence (RO). DATA2 [31:0] history bits (RO). DATA3 [15:0] latent error threshold, [31:16] latent test period in ms. A write clears the recovery state.
+   * - 0x10C0
+     - Stream filter (PSFP)
+     - stream
+     - DATA0 [0] filter enable, [1] block (drop every frame of the stream), [2] gate open, [3] meter enable, [4] drop yellow, [15:8] meter, [26:16] maximum SDU in bytes (0 disables the check).
+   * - 0x1100
+     - Meter
+     - meter
+     - DATA0 [23:0] CIR, DATA1 [23:0] CBS in bytes, DATA2 [23:0] EIR, DATA3 [23:0] EBS in bytes. Rates are in units of 1/16 byte per µs. DATA4 [23:0] committed bucket (RO), DATA5 [23:0] excess bucket (RO). A write fills both buckets.
+   * - 0x1140
+     - Gate control list
+     - {port[3:0], bank, entry[7:0]}
+     - DATA0 [7:0] gate states, one bit per class, 1 open. [9:8] operation, 0 set, 1 set-and-hold, 2 set-and-release. DATA1 [31:0] interval in ns. A write to the operating bank is refused with ``error``.
+   * - 0x1180
+     - Credit-based shaper
+     - {port[3:0], shaper}
+     - DATA0 [0] enable, [3:1] class. DATA1 [31:0] idle slope in kb/s. DATA2 [31:0] hiCredit in bits, signed. DATA3 [31:0] loCredit in bits, signed. The send slope is the idle slope minus the port rate.
+   * - 0x11C0
+     - Credit
+     - {link[2:0], class[2:0]}
+     - DATA0 [15:0] receive space of the endpoint (clamp limit) in cells, RW. DATA1 [15:0] G, [31:16] C toward the endpoint, RO. DATA2 [15:0] hub grant count, RO. DATA3 [13:0] credit window the hub grants to a drop class, RW (default 32).
+   * - 0x1200
+     - Thresholds
+     - {port[3:0], class[2:0]}
+     - DATA0 [13:0] ingress reservation in cells, [19:16] ingress alpha exponent. DATA1 [13:0] egress reservation, [19:16] egress alpha exponent. Alpha is 2 to the power (exponent minus 8).
+
+The FDB set of a key is ``binascii.crc_hqx(mac + vid, 0xFFFF) & 0x3FF``, with the six MAC bytes in wire order followed by the VID as two bytes, high byte first. Insert writes the key into the way that already holds it, or else the lowest free way, and sets ``error`` if all four are taken by other keys.
+
+Statistics
+~~~~~~~~~~
+
+Counters are 64 bits wide, count from zero after a core reset, wrap at 2^64 and are never cleared by a read. Reading ``STAT_LO`` returns the low word of the selected counter and latches its high word in the same RAM read, so ``STAT_HI`` read next gives the matching high word even if the counter has since carried. ``STAT_LO`` holds ``apb_pready`` low until the read is done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 6 12 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x1400
+     - ``STAT_SEL``
+     - RW
+     - 0x00000000
+     - [15:0] counter index. [31] auto-increment, adds one to the index after each ``STAT_HI`` read.
+   * - 0x1404
+     - ``STAT_LO``
+     - RC
+     - 0x00000000
+     - [31:0] low word of the selected counter. Reading latches the high word.
+   * - 0x1408
+     - ``STAT_HI``
+     - RO
+     - 0x00000000
+     - [31:0] high word latched by the last ``STAT_LO`` read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Counter
+   * - 64p + 0, + 1
+     - Frames and bytes received on port p (bytes as stored, without FCS).
+   * - 64p + 2, + 3
+     - Frames and bytes sent on port p.
+   * - 64p + 4
+     - Link frames or frames received with a bad CRC or FCS.
+   * - 64p + 5
+     - Link framing errors (bad symbol, version, length).
+   * - 64p + 6
+     - Link frames discarded as out of sequence or duplicate.
+   * - 64p + 7
+     - Control blocks dropped for a bad check or unknown type.
+   * - 64p + 8, + 9
+     - Naks sent, naks received.
+   * - 64p + 10, + 11
+     - Replays started by the timer, link frames resent.
+   * - 64p + 12
+     - Link up events.
+   * - 64p + 13
+     - Link frames dropped unacknowledged at a re-sync without state.
+   * - 64p + 14
+     - Ack or nak values out of range (protocol errors).
+   * - 64p + 15
+     - Replay RAM words corrected.
+   * - 64p + 16
+     - Credit clamps and ignored syncs.
+   * - 64p + 17
+     - Window misses.
+   * - 64p + 18
+     - Preemptable packets aborted at gate close.
+   * - 64p + 19
+     - Preemption cuts.
+   * - 64p + 32 + r
+     - Drops of reason r (``drop_reason_e``), counted at the port given under Drop reasons.
+   * - 0x2C0 + 0 to 9
+     - Cell ECC corrected, cell ECC fatal, descriptor ECC corrected, descriptor ECC fatal, queue link corrected, queue link fatal, cell link fatal, frame state fatal, leaked cells freed, audit sweeps.
+   * - 0x1000 + 16s + 0 to 12
+     - Stream s: frames matched, frames passed, filter drops, gate drops, SDU drops, meter red drops, meter yellow frames, duplicates, rogue frames, out-of-order drops, lost sequence numbers, recovery resets, latent errors.
+
+Protocol model results
+----------------------
+
+The link retry and credit protocol is checked in Murphi with three models in ``dv/protocol``. They run in rumur, and each finishes in under three minutes on eight threads, also on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Model
+     - Contents
+     - Size and result
+   * - ``ptl_link_msg.m``
+     - Message model of the hub transmitter and the endpoint receiver: go-back-N with ack, nak, replay timer, replay limit and replay RAM capacity, poison abort, gate-close abort with requeue, replay RAM errors, credit returns, credit-sync, give-back, init and re-sync with and without kept state, link loss and endpoint reset. The channel may lose any control block and corrupt any link frame. A block a state does not expect, an ack or nak out of range, a clamp or an ignored sync is an error.
+     - Sequence space 6, 2 frames outstanding, receive space 2 cells, replay limit 1, 3 packets of 1 or 2 cells, 2 blocks per channel, and any 2 faults (a lost block, a corrupted frame, a premature timer, an abort, a replay RAM error, a link loss or an endpoint reset). 19.0 million states in one to two minutes, no error. The drain property (every packet delivered once and in order, every credit back) runs with 2 packets: 6.6 million states in one and a half to two and a half minutes, no error.
+   * - ``ptl_credit_pipe.m``
+     - The scheduler's credit counters of one endpoint cycle by cycle: check in stage 1, dispatch in stage 2, C written in stage 3, one credit event per cycle from the port (return, sync, give-back), a port queue that sends one cell per cycle and may abort, and an endpoint that frees cells and may lose its blocks.
+     - 2 classes, 4 packets, receive space 2 per class, 2 lost blocks, 1 abort. 382,341 states in about 90 s with the drain property, no error. With the in-flight term removed it fails (case 5 below).
+   * - ``ptl_replay_pipe.m``
+     - The transmitter's replay pointers cycle by cycle: ack or nak first, then the timer, then frame selection, then the word on the wire, with the replay RAM read one clock ahead of the wire, the side table, the write pointer and a receiver that acks and naks.
+     - 6 frames of 1 or 2 words, 3 outstanding, 4 RAM slots, 3 faults. 37,035 states, no error.
+
+The models leave out the following. The message model has a single class, because classes have separate counters and the blocks of one class stay in order, and the pipeline model checks two classes side by side. The reverse direction is the same protocol, and the hub's grants from admission are covered by the endpoint's free choice of when it grants. Preemption is modelled only through aborts and requeue, because a cut changes no sequence or credit rule. Control block checks that pass a damaged block are not modelled, since the protocol only counts and ignores their effects. Epochs are 2 bits wide instead of 4, and counts and sequence numbers wrap at the small sizes given above, which exercises wrap at every step.
+
+Directed cases
+~~~~~~~~~~~~~~
+
+Each rule the models forced is covered by a directed test. The stimulus is given from the endpoint BFM's side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 50 44
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - 1
+     - Endpoint grants 2 cells of class c with a ``CB_CREDIT`` pending and sends a ``CB_SYNC`` of the new total first. Then it sends no ``CB_CREDIT`` for those cells. As a negative check, the BFM also sends the stale ``CB_CREDIT`` after the sync.
+     - The hub's G equals the sync value. The stale return in the negative check is clamped with ``ERR_CREDIT_OVER``, and credit in hand never exceeds the space.
+   * - 2
+     - Endpoint resets while the hub kept its state. In the new epoch the endpoint sends ``CB_INIT`` with ``flag`` 0, goes up on the hub's acknowledge, and its next ``CB_INIT`` (answer to a repeated hub request) still carries ``flag`` 0.
+     - The hub restarts at zero (NS, AS, ES, G and C), drops its unacked link frames as port-down and counts them.
+   * - 3
+     - Hub reaches its replay limit (nak every replay). The endpoint answers the hub's ``CB_INIT`` (``flag`` 0), the hub goes up, and the link is lost before the endpoint receives the hub's acknowledge. The PCS comes back.
+     - In the new epoch the endpoint sends ``flag`` 0 and both sides restart at zero. No ``ERR_REPLAY_LIMIT`` follows from a peer ES outside the window.
+   * - 4
+     - The hub's ``CB_INIT`` acknowledge to the endpoint is dropped after the endpoint went up and the hub did not. The endpoint BFM keeps repeating its requests.
+     - The hub answers each request whose ``aux`` bit 1 is clear, the endpoint goes up, and neither side sends further ``CB_INIT`` after both are up.
+   * - 5
+     - With 2 credits in hand for class c, a 1-cell packet and then a 2-cell packet of class c are queued in consecutive core cycles, and no return arrives.
+     - Only the 1-cell packet is dispatched. The 2-cell packet waits for one more credit, and the endpoint never sees more than its space.
+   * - 6
+     - During a replay after a timer expiry, the endpoint sends an ack that covers the frame at the replay pointer and the next one.
+     - The transmitter skips the acknowledged frames and continues from the first unacknowledged one. No acknowledged link frame is resent after the ack has been taken.
+   * - 7
+     - Force an uncorrectable replay RAM word in the first link frame of a 3-fragment preemptable packet that the endpoint has already accepted, drop the ack, let the timer expire while the second fragment is not yet sent.
+     - The substitute frame goes out with ``K_ABORT``, zero payload and a good CRC, then an empty ``K_ABORT`` continuation after the replay. The endpoint drops the packet, the hub gives back the unsent cells, raises ``ERR_REPLAY_ECC`` and keeps the link up. Credit balances when traffic stops.
+   * - 8
+     - As case 7, but the endpoint has not accepted the original frame.
+     - The endpoint accepts the substitute in sequence, drops the packet and frees its cells. The credit balances in the same way.
+   * - 9
+     - Drop the ack of a link frame the endpoint accepted and let the timer expire.
+     - The endpoint discards the replayed duplicate and acks ES minus 1, and the hub frees the frame without reaching its replay limit.
+
