@@ -24,7 +24,17 @@ module ptl_eqm_chk
     input logic     [NUM_QUEUES-1:0]              queue_busy,
     input logic     [NUM_QUEUES-1:0][COUNT_W-1:0] queue_count,
     input logic                                   refill_valid_s3,
-    input queue_t                                 refill_queue_s3
+    input queue_t                                 refill_queue_s3,
+    input qentry_t                                refill_entry_s3,
+    input logic                                   refill_lost_s3,
+    input logic                                   refill_recovered_s3,
+    input qentry_t                                link_first_entry,
+    input logic                                   link_first_fatal,
+    input qentry_t                                link_copy_entry,
+    input logic                                   link_copy_fatal,
+    input logic                                   eqm_stats_ecc_recovered,
+    input logic                                   eqm_stats_ecc_lost,
+    input logic                                   eqm_irq_err_valid
 );
 
   default clocking cb @(posedge clk);
@@ -66,6 +76,34 @@ module ptl_eqm_chk
   refill_of_busy :
   assert property (refill_valid_s3 |-> queue_busy[refill_queue_s3])
   else $error("ptl_eqm_chk: refill of queue %0d that is not busy", refill_queue_s3);
+
+  // Second link copy
+  first_copy_when_clean :
+  assert property (refill_valid_s3 && !link_first_fatal |-> refill_entry_s3 == link_first_entry)
+  else $error("ptl_eqm_chk: refill of queue %0d ignored a clean first link entry", refill_queue_s3);
+
+  second_copy_when_first_fails :
+  assert property (refill_valid_s3 && link_first_fatal && !link_copy_fatal |->
+                   refill_recovered_s3 && (refill_entry_s3 == link_copy_entry))
+  else
+    $error("ptl_eqm_chk: refill of queue %0d did not take the second link entry", refill_queue_s3);
+
+  lost_only_when_both_fail :
+  assert property (refill_valid_s3 && refill_lost_s3 |-> link_first_fatal && link_copy_fatal)
+  else $error("ptl_eqm_chk: queue %0d cut while a link entry was readable", refill_queue_s3);
+
+  cut_leaves_at_most_one :
+  assert property (refill_valid_s3 && refill_lost_s3 |=> (queue_count[$past(
+      refill_queue_s3
+  )] <= COUNT_W'(1)) && !queue_busy[$past(
+      refill_queue_s3
+  )])
+  else
+    $error("ptl_eqm_chk: queue %0d not cut after both link entries failed", $past(refill_queue_s3));
+
+  recovery_reported :
+  assert property (eqm_stats_ecc_recovered || eqm_stats_ecc_lost |-> eqm_irq_err_valid)
+  else $error("ptl_eqm_chk: second link copy used without an error report");
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     busy_not_empty :

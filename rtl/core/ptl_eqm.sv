@@ -1,9 +1,10 @@
 // Egress queue manager. Each of the 88 queues keeps its head entry, tail
 // descriptor and count in flops, and the queue link RAM holds, at the index of
-// every queued descriptor, the entry that follows it. A dequeue hands out the
-// cached head at once and refills it from the link RAM a few cycles later,
-// with the queue marked busy meanwhile. Queues of a port that is down are
-// hidden from the scheduler and flushed one descriptor at a time.
+// every queued descriptor, the entry that follows it. A second link RAM keeps
+// the same entry under its own code, and a refill takes it whenever the first
+// one fails, so one bad word never cuts a queue. A dequeue hands out the cached
+// head at once and refills it a few cycles later, with the queue marked busy
+// meanwhile. Queues of a port that is down are flushed one descriptor at a time.
 module ptl_eqm
   import ptl_pkg::*;
 #(
@@ -41,6 +42,8 @@ module ptl_eqm
     output logic      eqm_stats_drop_valid,
     output drop_evt_t eqm_stats_drop,
     output logic      eqm_stats_ecc_corrected,
+    output logic      eqm_stats_ecc_recovered,
+    output logic      eqm_stats_ecc_lost,
     output logic      eqm_irq_err_valid,
     output err_evt_t  eqm_irq_err
 );
@@ -182,27 +185,43 @@ module ptl_eqm
                     && !(deq_fire && deq_needs_ram && enq_needs_ram);
   assign enq_pop = enq_fire;
 
-  // Refill result, written back to the head cache
+  // Refill result, written back to the head cache. A refill whose link
+  // entries both failed ends the queue at its head.
   logic    refill_valid_s3;
   queue_t  refill_queue_s3;
   qentry_t refill_entry_s3;
+  logic    refill_lost_s3;
+  logic    [NUM_QUEUES-1:0] queue_refill;
+  logic    [NUM_QUEUES-1:0] queue_cut;
+  logic    [NUM_QUEUES-1:0] queue_enq;
 
-  // Queue state updates
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      queue_refill[q] = refill_valid_s3 && (refill_queue_s3 == queue_t'(q));
+      queue_cut[q]    = queue_refill[q] && refill_lost_s3;
+      queue_enq[q]    = enq_fire && (enq_queue == queue_t'(q));
+    end
+  end
+
+  // Queue state updates. An enqueue that meets the cut of its own queue
+  // becomes the only entry, because its link write went behind the lost part.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_count <= '0;
       queue_busy  <= '0;
     end else begin
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-        if (deq_fire && (deq_queue == queue_t'(q))) begin
+        if (queue_cut[q]) begin
+          queue_count[q] <= queue_enq[q] ? count_t'(1) : '0;
+        end else if (deq_fire && (deq_queue == queue_t'(q))) begin
           queue_count[q] <= queue_count[q] - 1'b1;
-        end else if (enq_fire && (enq_queue == queue_t'(q))) begin
+        end else if (queue_enq[q]) begin
           queue_count[q] <= queue_count[q] + 1'b1;
         end
 
         if (deq_fire && (deq_queue == queue_t'(q)) && deq_needs_ram) begin
           queue_busy[q] <= 1'b1;
-        end else if (refill_valid_s3 && (refill_queue_s3 == queue_t'(q))) begin
+        end else if (queue_refill[q]) begin
           queue_busy[q] <= 1'b0;
         end
       end
@@ -211,13 +230,13 @@ module ptl_eqm
 
   always_ff @(posedge clk) begin
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-      if (enq_fire && (enq_queue == queue_t'(q)) && !enq_needs_ram) begin
+      if (queue_enq[q] && (!enq_needs_ram || queue_cut[q])) begin
         queue_head[q] <= enq_head.entry;
-      end else if (refill_valid_s3 && (refill_queue_s3 == queue_t'(q))) begin
+      end else if (queue_refill[q] && !refill_lost_s3) begin
         queue_head[q] <= refill_entry_s3;
       end
 
-      if (enq_fire && (enq_queue == queue_t'(q))) begin
+      if (queue_enq[q]) begin
         queue_tail[q] <= enq_head.entry.desc;
       end
     end
@@ -255,6 +274,7 @@ module ptl_eqm
 
   logic [LINK_CODE_W-1:0] ram_wdata;
   logic [LINK_CODE_W-1:0] ram_rdata;
+  logic [LINK_CODE_W-1:0] copy_rdata;
 
   ptl_secded_enc #(
       .DATA_W(LINK_W)
@@ -263,6 +283,7 @@ module ptl_eqm
       .code(ram_wdata)
   );
 
+  // Both link RAMs see every command
   ptl_ram_1rw #(
       .DEPTH(DESC_DEPTH),
       .WIDTH(LINK_CODE_W)
@@ -275,8 +296,21 @@ module ptl_eqm
       .rdata(ram_rdata)
   );
 
-  // Read data is registered before the decoder
+  ptl_ram_1rw #(
+      .DEPTH(DESC_DEPTH),
+      .WIDTH(LINK_CODE_W)
+  ) u_copy_ram (
+      .clk  (clk),
+      .en   (ram_cmd_valid_s1),
+      .we   (ram_cmd_write_s1),
+      .addr (ram_cmd_addr_s1),
+      .wdata(ram_wdata),
+      .rdata(copy_rdata)
+  );
+
+  // Read data is registered before the decoders
   logic [LINK_CODE_W-1:0] ram_code_s3;
+  logic [LINK_CODE_W-1:0] copy_code_s3;
   logic [     ADDR_W-1:0] ram_addr_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -296,22 +330,43 @@ module ptl_eqm
     end
     if (ram_read_s2) begin
       ram_code_s3     <= ram_rdata;
+      copy_code_s3    <= copy_rdata;
       refill_queue_s3 <= ram_queue_s2;
       ram_addr_s3     <= ram_addr_s2;
     end
   end
 
-  logic refill_corrected;
-  logic refill_fatal;
+  qentry_t link_first_entry;
+  logic    link_first_corrected;
+  logic    link_first_fatal;
+  qentry_t link_copy_entry;
+  logic    link_copy_corrected;
+  logic    link_copy_fatal;
 
   ptl_secded_dec #(
       .DATA_W(LINK_W)
   ) u_link_dec (
       .code     (ram_code_s3),
-      .data     (refill_entry_s3),
-      .corrected(refill_corrected),
-      .fatal    (refill_fatal)
+      .data     (link_first_entry),
+      .corrected(link_first_corrected),
+      .fatal    (link_first_fatal)
   );
+
+  ptl_secded_dec #(
+      .DATA_W(LINK_W)
+  ) u_copy_dec (
+      .code     (copy_code_s3),
+      .data     (link_copy_entry),
+      .corrected(link_copy_corrected),
+      .fatal    (link_copy_fatal)
+  );
+
+  // Copy selection
+  logic refill_recovered_s3;
+
+  assign refill_entry_s3     = link_first_fatal ? link_copy_entry : link_first_entry;
+  assign refill_recovered_s3 = link_first_fatal && !link_copy_fatal;
+  assign refill_lost_s3      = link_first_fatal && link_copy_fatal;
 
   // Dequeue result to the scheduler
   always_ff @(posedge clk or negedge rst_n) begin
@@ -369,16 +424,21 @@ module ptl_eqm
 
   assign eqm_sched_busy = queue_busy;
 
-  // Counters and errors
+  // Counters and errors. A failure of either copy raises the error, so a
+  // copy that went bad while the first one still reads clean is seen too.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eqm_stats_drop_valid    <= 1'b0;
       eqm_stats_ecc_corrected <= 1'b0;
+      eqm_stats_ecc_recovered <= 1'b0;
+      eqm_stats_ecc_lost      <= 1'b0;
       eqm_irq_err_valid       <= 1'b0;
     end else begin
       eqm_stats_drop_valid    <= flush_fire;
-      eqm_stats_ecc_corrected <= refill_valid_s3 && refill_corrected;
-      eqm_irq_err_valid       <= refill_valid_s3 && refill_fatal;
+      eqm_stats_ecc_corrected <= refill_valid_s3 && (link_first_corrected || link_copy_corrected);
+      eqm_stats_ecc_recovered <= refill_valid_s3 && refill_recovered_s3;
+      eqm_stats_ecc_lost      <= refill_valid_s3 && refill_lost_s3;
+      eqm_irq_err_valid       <= refill_valid_s3 && (link_first_fatal || link_copy_fatal);
     end
   end
 
@@ -389,7 +449,7 @@ module ptl_eqm
       eqm_stats_drop.stream_valid <= 1'b0;
       eqm_stats_drop.stream       <= '0;
     end
-    if (refill_valid_s3 && refill_fatal) begin
+    if (refill_valid_s3 && (link_first_fatal || link_copy_fatal)) begin
       eqm_irq_err.kind  <= ERR_QLINK_ECC;
       eqm_irq_err.port  <= port_t'(refill_queue_s3[QUEUE_W-1:CLASS_W]);
       eqm_irq_err.index <= 16'(ram_addr_s3);

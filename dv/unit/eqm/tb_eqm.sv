@@ -32,6 +32,8 @@ module tb;
   logic                       drop_valid;
   drop_evt_t                  drop;
   logic                       ecc_corrected;
+  logic                       ecc_recovered;
+  logic                       ecc_lost;
   logic                       err_valid;
   err_evt_t                   err;
 
@@ -59,6 +61,8 @@ module tb;
       .eqm_stats_drop_valid   (drop_valid),
       .eqm_stats_drop         (drop),
       .eqm_stats_ecc_corrected(ecc_corrected),
+      .eqm_stats_ecc_recovered(ecc_recovered),
+      .eqm_stats_ecc_lost     (ecc_lost),
       .eqm_irq_err_valid      (err_valid),
       .eqm_irq_err            (err)
   );
@@ -79,20 +83,72 @@ module tb;
   int unsigned     flush_count = 0;
   int unsigned     drop_count = 0;
   int unsigned     corrected_count = 0;
+  int unsigned     recovered_count = 0;
+  int unsigned     lost_count = 0;
   int unsigned     err_count = 0;
   int unsigned     errors = 0;
 
+  // Link RAM faults. While injection is on, both RAM outputs are forced from
+  // a testbench copy of each read, with two bits flipped for the marked
+  // descriptors. The product has no way to do this.
+  localparam int unsigned LINK_CODE_W = $bits(qentry_t) + 7;
+
+  typedef logic [LINK_CODE_W-1:0] link_code_t;
+
+  bit         damage_first[DEPTH];
+  bit         damage_copy [DEPTH];
+  link_code_t first_rdata;
+  link_code_t copy_rdata;
+
+  function automatic link_code_t double_flip(input int unsigned address);
+    int unsigned low;
+    int unsigned high;
+    link_code_t  mask;
+    low = address % LINK_CODE_W;
+    high = (low + 1 + (address / 7) % (LINK_CODE_W - 1)) % LINK_CODE_W;
+    mask = '0;
+    mask[low] = 1'b1;
+    mask[high] = 1'b1;
+    return mask;
+  endfunction
+
+  always @(posedge clk) begin
+    if (dut.u_link_ram.en && !dut.u_link_ram.we) begin
+      automatic int unsigned address = dut.u_link_ram.addr;
+      first_rdata <= dut.u_link_ram.g_flops.mem[address] ^ (damage_first[address] ? double_flip(
+          address
+      ) : '0);
+      copy_rdata <= dut.u_copy_ram.g_flops.mem[address] ^ (damage_copy[address] ? double_flip(
+          address + 5
+      ) : '0);
+    end
+  end
+
+  task automatic inject_on();
+    force dut.u_link_ram.rdata = first_rdata;
+    force dut.u_copy_ram.rdata = copy_rdata;
+  endtask
+
+  task automatic inject_off();
+    release dut.u_link_ram.rdata;
+    release dut.u_copy_ram.rdata;
+    for (int d = 0; d < DEPTH; d++) begin
+      damage_first[d] = 1'b0;
+      damage_copy[d]  = 1'b0;
+    end
+  endtask
+
   // Stimulus controls
-  int unsigned     enq_percent = 0;
-  int unsigned     deq_percent = 0;
-  int unsigned     flush_percent = 100;
-  int              only_queue = -1;
-  int              avoid_port = -1;
-  bit              deq_enable = 1'b0;
-  int              deq_limit = -1;
+  int unsigned enq_percent = 0;
+  int unsigned deq_percent = 0;
+  int unsigned flush_percent = 100;
+  int          only_queue = -1;
+  int          avoid_port = -1;
+  bit          deq_enable = 1'b0;
+  int          deq_limit = -1;
 
   // Handshake seen at the last edge, for holding the enqueue payload
-  logic            enq_ready_seen = 1'b0;
+  logic        enq_ready_seen = 1'b0;
   always @(posedge clk) enq_ready_seen <= enq_valid && enq_ready;
 
   function automatic int unsigned popcount_model();
@@ -106,7 +162,19 @@ module tb;
     $error("%0t: %s", $realtime, message);
   endtask
 
-  // Monitor on the clock edge, with the values start_count the edge
+  // A flush taken before the port came back up may still leave the small
+  // flush buffer for a few cycles
+  localparam int unsigned FLUSH_DRAIN_CYCLES = 8;
+
+  int unsigned up_cycles[NUM_PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      up_cycles[p] = port_down[p] ? 0 : up_cycles[p] + 1;
+    end
+  end
+
+  // Monitor on the clock edge, with the values before the edge
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
@@ -170,7 +238,7 @@ module tb;
       if (flush_valid && flush_ready) begin
         automatic queue_t  q = queue_of(flush.eg_port, flush.tclass);
         automatic qentry_t front;
-        if (!port_down[flush.eg_port]) begin
+        if (up_cycles[flush.eg_port] > FLUSH_DRAIN_CYCLES) begin
           fail($sformatf("flush of port %0d that is up", flush.eg_port));
         end
         if (model[q].size() == 0) begin
@@ -204,6 +272,8 @@ module tb;
         drop_count++;
       end
       if (ecc_corrected) corrected_count++;
+      if (ecc_recovered) recovered_count++;
+      if (ecc_lost) lost_count++;
       if (err_valid) begin
         if (err.kind !== ERR_QLINK_ECC) fail("wrong error kind");
         err_count++;
@@ -266,6 +336,13 @@ module tb;
     flush_ready = ($urandom_range(99) < flush_percent);
   end
 
+  // Port state changes just after an edge, before the driver picks a queue
+  task automatic set_down(input port_mask_t value);
+    @(posedge clk);
+    #0.5;
+    port_down = value;
+  endtask
+
   task automatic run(input int unsigned cycles);
     repeat (cycles) @(posedge clk);
     #2;
@@ -319,10 +396,9 @@ module tb;
     run(20000);
 
     // Port-down flush while traffic goes on elsewhere
-    enq_percent  = 60;
-    deq_percent  = 40;
-    port_down[2] = 1'b1;
-    port_down[9] = 1'b1;
+    enq_percent = 60;
+    deq_percent = 40;
+    set_down(port_mask_t'((1 << 2) | (1 << 9)));
     run(3000);
     avoid_port = 2;
     flush_percent = 70;
@@ -340,7 +416,7 @@ module tb;
       // Enqueues to port 9 continue, so only port 2 must be empty now
       if (held != 0) fail($sformatf("%0d copies of port 2 left after the flush", held));
     end
-    port_down = '0;
+    set_down('0);
     avoid_port = -1;
     flush_percent = 100;
     run(2000);
@@ -393,7 +469,8 @@ module tb;
       wait_idle();
     end
 
-    // Queue link SECDED: one flip is corrected, two are reported
+    // Queue link SECDED: one flip is corrected, two in the first RAM are
+    // reported and the second RAM keeps the queue whole
     begin
       automatic desc_idx_t first;
       deq_enable  = 1'b0;
@@ -407,15 +484,117 @@ module tb;
       first = model[5][1].desc;
       dut.u_link_ram.g_flops.mem[first][0] = ~dut.u_link_ram.g_flops.mem[first][0];
       dut.u_link_ram.g_flops.mem[first][9] = ~dut.u_link_ram.g_flops.mem[first][9];
-      // Two dequeues read both damaged entries. The third head is garbage,
-      // so it is left in the queue.
-      deq_limit = 2;
       deq_enable = 1'b1;
       deq_percent = 100;
-      run(20);
-      deq_enable = 1'b0;
+      wait_idle();
+      run(10);
       if (corrected_count != 1) fail($sformatf("corrected %0d, expected 1", corrected_count));
       if (err_count != 1) fail($sformatf("uncorrectable %0d, expected 1", err_count));
+      if (recovered_count != 1) fail($sformatf("recovered %0d, expected 1", recovered_count));
+    end
+
+    // Double-bit errors in every first link entry of a queue of 203 copies.
+    // Every copy must still leave in order, first by dequeue and then again
+    // by the port-down flush.
+    for (int pass = 0; pass < 2; pass++) begin
+      automatic queue_t      target = queue_of(3, 6);
+      automatic int unsigned err_before = err_count;
+      automatic int unsigned recovered_before = recovered_count;
+      automatic int unsigned flush_before = flush_count;
+      automatic int unsigned deq_before = deq_count;
+      automatic int unsigned length;
+      deq_enable  = 1'b0;
+      only_queue  = int'(target);
+      enq_percent = 100;
+      while (model[target].size() < 203) @(posedge clk);
+      enq_percent = 0;
+      run(4);
+      length = model[target].size();
+      for (int i = 0; i < length; i++) damage_first[model[target][i].desc] = 1'b1;
+      inject_on();
+      if (pass == 0) begin
+        deq_enable  = 1'b1;
+        deq_percent = 100;
+      end else begin
+        flush_percent = 100;
+        set_down(port_mask_t'(1 << 3));
+      end
+      wait_idle();
+      run(10);
+      inject_off();
+      set_down('0);
+      if (pass == 0 && deq_count - deq_before != length) begin
+        fail($sformatf(
+             "%0d dequeues past the damaged links, expected %0d", deq_count - deq_before, length));
+      end
+      if (pass == 1 && flush_count - flush_before != length) begin
+        fail($sformatf(
+             "%0d flushes past the damaged links, expected %0d", flush_count - flush_before, length
+             ));
+      end
+      if (recovered_count - recovered_before != length - 1 ||
+          err_count - err_before != length - 1) begin
+        fail($sformatf(
+             "pass %0d: recovered %0d, errors %0d, expected %0d each",
+             pass,
+             recovered_count - recovered_before,
+             err_count - err_before,
+             length - 1
+             ));
+      end
+      if (lost_count != 0) fail("queue cut while the second copy was good");
+      $display("damaged first links, pass %0d: %0d copies, %0d recovered", pass, length,
+               recovered_count - recovered_before);
+    end
+
+    // A bad second copy behind a clean first one is reported and changes
+    // nothing. Both copies of one link failing end the queue at that copy,
+    // and new enqueues start it again.
+    begin
+      automatic queue_t target = queue_of(7, 2);
+      automatic int unsigned err_before = err_count;
+      automatic int unsigned recovered_before = recovered_count;
+      deq_enable  = 1'b0;
+      only_queue  = int'(target);
+      enq_percent = 100;
+      while (model[target].size() < 6) @(posedge clk);
+      enq_percent = 0;
+      run(4);
+      damage_copy[model[target][0].desc]  = 1'b1;
+      damage_first[model[target][2].desc] = 1'b1;
+      damage_copy[model[target][2].desc]  = 1'b1;
+      inject_on();
+      deq_limit   = 3;
+      deq_enable  = 1'b1;
+      deq_percent = 100;
+      run(30);
+      deq_enable = 1'b0;
+      inject_off();
+      if (lost_count != 1 || err_count - err_before != 2 || recovered_count != recovered_before) begin
+        fail($sformatf(
+             "bad second copies: lost %0d, errors %0d, recovered %0d",
+             lost_count,
+             err_count - err_before,
+             recovered_count - recovered_before
+             ));
+      end
+      if (dut.queue_count[target] != 0 || nonempty[target]) begin
+        fail($sformatf(
+             "queue still holds %0d after both link copies failed", dut.queue_count[target]));
+      end
+      // The three copies behind the failed link are gone for good
+      while (model[target].size() != 0) begin
+        desc_busy[model[target].pop_front().desc] = 1'b0;
+      end
+      enq_percent = 100;
+      while (model[target].size() < 5) @(posedge clk);
+      enq_percent = 0;
+      run(4);
+      deq_limit   = -1;
+      deq_enable  = 1'b1;
+      deq_percent = 100;
+      wait_idle();
+      only_queue = -1;
     end
 
     if (errors == 0 && deq_count > 10000 && flush_count > 100) begin
