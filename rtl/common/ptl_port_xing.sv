@@ -1,8 +1,8 @@
 // Clock crossing between one port and the switching core. Frame words cross
 // in one ingress and NUM_EG egress FIFOs, events cross in a small FIFO each
 // way, port configuration crosses by a toggle handshake that repeats while
-// the core runs, and the port gets its own copy of the PTP time. Every FIFO
-// is empty while either side is in reset.
+// the core runs, and the port gets its own copies of the PTP time and the
+// local time. Every FIFO is empty while either side is in reset.
 module ptl_port_xing
   import ptl_pkg::*;
 #(
@@ -32,6 +32,7 @@ module ptl_port_xing
     output logic                                xing_core_evt_ready,
     input  ptp_time_t                           timebase_xing_time,
     input  logic                                timebase_xing_step,
+    input  ptp_time_t                           timebase_xing_local_time,
     input  logic                                core_xing_init_done,
     output logic                                xing_core_port_up,
     input  port_cfg_t                           core_xing_cfg,
@@ -53,6 +54,7 @@ module ptl_port_xing
     input  logic                   port_xing_evt_ready,
     output tod_t                   xing_port_time,
     output ctime_t                 xing_port_ctime,
+    output ctime_t                 xing_port_local_ctime,
     output logic                   xing_port_core_up,
     output port_cfg_t              xing_port_cfg
 );
@@ -229,14 +231,16 @@ module ptl_port_xing
       .CORE_PERIOD_PS (CORE_PERIOD_PS),
       .TIME_LAG_CYCLES(TIME_LAG_CYCLES)
   ) time_copy (
-      .core_clk  (core_clk),
-      .core_rst_n(core_rst_n),
-      .core_time (timebase_xing_time),
-      .core_step (timebase_xing_step),
-      .port_clk  (port_clk),
-      .port_rst_n(port_rst_n),
-      .port_time (xing_port_time),
-      .port_ctime(xing_port_ctime)
+      .core_clk        (core_clk),
+      .core_rst_n      (core_rst_n),
+      .core_time       (timebase_xing_time),
+      .core_step       (timebase_xing_step),
+      .core_local_time (timebase_xing_local_time),
+      .port_clk        (port_clk),
+      .port_rst_n      (port_rst_n),
+      .port_time       (xing_port_time),
+      .port_ctime      (xing_port_ctime),
+      .port_local_ctime(xing_port_local_ctime)
   );
 
 endmodule

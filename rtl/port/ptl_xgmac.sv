@@ -2,7 +2,8 @@
 // domain. Receive checks framing and FCS, strips the FCS and any R-tag, and
 // pushes each frame behind a metadata word into the ingress crossing.
 // Transmit pads, inserts the R-tag, appends the FCS and starts frames in lane
-// 0 or 4 under their start windows, and the port events report the rest.
+// 0 or 4 under their start windows. Windows, start and miss reports run on
+// local time, and timestamps on PTP time.
 module ptl_xgmac
   import ptl_pkg::*;
 (
@@ -38,6 +39,7 @@ module ptl_xgmac
     // Time, status and configuration
     input tod_t        xing_port_time,
     input ctime_t      xing_port_ctime,
+    input ctime_t      xing_port_local_ctime,
     input logic        xing_port_core_up,
     input port_cfg_t   xing_port_cfg,
     input global_cfg_t global_cfg
@@ -171,7 +173,7 @@ module ptl_xgmac
       .in_ctrl      (fcs_ctrl),
       .in_next_valid(fcs_next_valid),
       .in_ready     (fcs_ready),
-      .port_time    (xing_port_time),
+      .local_ctime  (xing_port_local_ctime),
       .link_fault   (link_fault),
       .xgmii_txd    (xgmii_txd),
       .xgmii_txc    (xgmii_txc),
@@ -217,14 +219,17 @@ module ptl_xgmac
     frame_evt.value    = xing_port_ctime;
   end
 
+  // Start and miss reports feed the projections, so they carry local time
   always_ff @(posedge clk) begin
     if (tx_miss) begin
-      miss_evt      <= frame_evt;
-      miss_evt.kind <= EVT_MISS;
+      miss_evt       <= frame_evt;
+      miss_evt.kind  <= EVT_MISS;
+      miss_evt.value <= xing_port_local_ctime;
     end
     if (tx_started) begin
-      started_evt      <= frame_evt;
-      started_evt.kind <= EVT_STARTED;
+      started_evt       <= frame_evt;
+      started_evt.kind  <= EVT_STARTED;
+      started_evt.value <= xing_port_local_ctime;
     end
     if (tx_tstamp) begin
       tstamp_evt      <= frame_evt;
@@ -320,8 +325,9 @@ module ptl_xgmac
   /* verilator lint_off UNUSED */
   // Inputs kept for a uniform port interface
   logic unused_inputs;
-  assign unused_inputs = ^{xing_port_evt_valid, xing_port_evt, xing_port_cfg, global_cfg.sync_period_ns,
-                           global_cfg.replay_timeout_ns, global_cfg.replay_limit};
+  assign unused_inputs = ^{xing_port_evt_valid, xing_port_evt, xing_port_cfg, xing_port_time,
+                           global_cfg.sync_period_ns, global_cfg.replay_timeout_ns,
+                           global_cfg.replay_limit};
   /* verilator lint_on UNUSED */
 
 endmodule

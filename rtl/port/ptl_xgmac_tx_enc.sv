@@ -1,6 +1,6 @@
 // Transmit line encoder. A frame waits with its metadata until its window is
-// open, the gap is long enough and two of its words are buffered, and then
-// goes out without a break. The deficit idle count lets a start move to lane
+// open on local time, the gap is long enough and two of its words are
+// buffered, and then goes out without a break. The deficit idle count lets a start move to lane
 // 0 or 4 by up to three bytes, so the gap averages 12 bytes. A lane-4 frame
 // runs half a word late through a carry register.
 module ptl_xgmac_tx_enc
@@ -18,7 +18,7 @@ module ptl_xgmac_tx_enc
     input  logic     [          7:0] in_ctrl,
     input  logic                     in_next_valid,
     output logic                     in_ready,
-    input  tod_t                     port_time,
+    input  ctime_t                   local_ctime,
     input  logic     [          1:0] link_fault,
     output logic     [WORD_BITS-1:0] xgmii_txd,
     output logic     [          7:0] xgmii_txc,
@@ -74,7 +74,8 @@ module ptl_xgmac_tx_enc
   logic              window_inside_q;
   logic              window_closed_q;
 
-  assign now_linear = port_time.sec[0] ? 31'(port_time.ns) + NS_SEC : 31'(port_time.ns);
+  assign now_linear = local_ctime[NS_W] ? 31'(local_ctime[NS_W-1:0]) + NS_SEC
+                                        : 31'(local_ctime[NS_W-1:0]);
   assign since_open = {1'b0, now_linear} - {1'b0, open_linear};
   assign since_open_wrapped = since_open[31] ? since_open + NS_TWO_SEC : since_open;
   assign span_ns = {meta.win_span, 6'd0};

@@ -3,4 +3,5 @@
 tb_stream_pair.sv
 tb_time_ref.sv
 tb_time_check.sv
+tb_ctime_check.sv
 tb_ptl_port_xing.sv

@@ -48,15 +48,22 @@ module tb;
   logic                                port_xing_evt_ready;
   tod_t                                port_time;
   ctime_t                              port_ctime;
+  ctime_t                              port_local_ctime;
   logic                                xing_port_core_up;
   port_cfg_t                           port_cfg;
 
   longint                              value_ps;
+  ptp_time_t                           local_time;
+  longint                              local_ps;
   realtime                             edge_ps;
   int                                  time_errors;
   int                                  time_samples;
   longint                              worst_early_ps;
   longint                              worst_late_ps;
+  int                                  local_errors;
+  int                                  local_samples;
+  longint                              local_early_ps;
+  longint                              local_late_ps;
   int                                  stream_errors       [NUM_STREAMS];
   int                                  stream_received     [NUM_STREAMS];
   int                                  wr_percent;
@@ -68,44 +75,46 @@ module tb;
       .IN_ADDR_W(5),
       .EG_ADDR_W(EG_ADDR_W)
   ) dut (
-      .core_clk           (core_clk),
-      .core_rst_n         (core_rst_n),
-      .xing_ingress_valid (xing_ingress_valid),
-      .xing_ingress_word  (xing_ingress_word),
-      .ingress_xing_ready (ingress_xing_ready),
-      .egress_xing_valid  (egress_xing_valid),
-      .egress_xing_word   (egress_xing_word),
-      .xing_egress_ready  (xing_egress_ready),
-      .xing_egress_free   (xing_egress_free),
-      .xing_core_evt_valid(xing_core_evt_valid),
-      .xing_core_evt      (xing_core_evt),
-      .core_xing_evt_ready(core_xing_evt_ready),
-      .core_xing_evt_valid(core_xing_evt_valid),
-      .core_xing_evt      (core_xing_evt),
-      .xing_core_evt_ready(xing_core_evt_ready),
-      .timebase_xing_time (core_time),
-      .timebase_xing_step (core_step),
-      .core_xing_init_done(init_done),
-      .xing_core_port_up  (xing_core_port_up),
-      .core_xing_cfg      (core_cfg),
-      .port_clk           (port_clk),
-      .port_rst_n         (port_rst_n),
-      .port_xing_in_valid (port_xing_in_valid),
-      .port_xing_in_word  (port_xing_in_word),
-      .xing_port_in_ready (xing_port_in_ready),
-      .xing_port_eg_valid (xing_port_eg_valid),
-      .xing_port_eg_word  (xing_port_eg_word),
-      .port_xing_eg_ready (port_xing_eg_ready),
-      .port_xing_evt_valid(port_xing_evt_valid),
-      .port_xing_evt      (port_xing_evt),
-      .xing_port_evt_ready(xing_port_evt_ready),
-      .xing_port_evt_valid(xing_port_evt_valid),
-      .xing_port_evt      (xing_port_evt),
-      .port_xing_evt_ready(port_xing_evt_ready),
-      .xing_port_time     (port_time),
-      .xing_port_ctime    (port_ctime),
-      .xing_port_core_up  (xing_port_core_up),
-      .xing_port_cfg      (port_cfg)
+      .core_clk                (core_clk),
+      .core_rst_n              (core_rst_n),
+      .xing_ingress_valid      (xing_ingress_valid),
+      .xing_ingress_word       (xing_ingress_word),
+      .ingress_xing_ready      (ingress_xing_ready),
+      .egress_xing_valid       (egress_xing_valid),
+      .egress_xing_word        (egress_xing_word),
+      .xing_egress_ready       (xing_egress_ready),
+      .xing_egress_free        (xing_egress_free),
+      .xing_core_evt_valid     (xing_core_evt_valid),
+      .xing_core_evt           (xing_core_evt),
+      .core_xing_evt_ready     (core_xing_evt_ready),
+      .core_xing_evt_valid     (core_xing_evt_valid),
+      .core_xing_evt           (core_xing_evt),
+      .xing_core_evt_ready     (xing_core_evt_ready),
+      .timebase_xing_time      (core_time),
+      .timebase_xing_step      (core_step),
+      .timebase_xing_local_time(local_time),
+      .core_xing_init_done     (init_done),
+      .xing_core_port_up       (xing_core_port_up),
+      .core_xing_cfg           (core_cfg),
+      .port_clk                (port_clk),
+      .port_rst_n              (port_rst_n),
+      .port_xing_in_valid      (port_xing_in_valid),
+      .port_xing_in_word       (port_xing_in_word),
+      .xing_port_in_ready      (xing_port_in_ready),
+      .xing_port_eg_valid      (xing_port_eg_valid),
+      .xing_port_eg_word       (xing_port_eg_word),
+      .port_xing_eg_ready      (port_xing_eg_ready),
+      .port_xing_evt_valid     (port_xing_evt_valid),
+      .port_xing_evt           (port_xing_evt),
+      .xing_port_evt_ready     (xing_port_evt_ready),
+      .xing_port_evt_valid     (xing_port_evt_valid),
+      .xing_port_evt           (xing_port_evt),
+      .port_xing_evt_ready     (port_xing_evt_ready),
+      .xing_port_time          (port_time),
+      .xing_port_ctime         (port_ctime),
+      .xing_port_local_ctime   (port_local_ctime),
+      .xing_port_core_up       (xing_port_core_up),
+      .xing_port_cfg           (port_cfg)
   );
 
   initial begin
@@ -205,6 +214,8 @@ module tb;
       .core_time (core_time),
       .core_step (core_step),
       .value_ps  (value_ps),
+      .local_time(local_time),
+      .local_ps  (local_ps),
       .edge_ps   (edge_ps)
   );
 
@@ -220,6 +231,19 @@ module tb;
       .samples       (time_samples),
       .worst_early_ps(worst_early_ps),
       .worst_late_ps (worst_late_ps)
+  );
+
+  tb_ctime_check local_check (
+      .port_clk      (port_clk),
+      .port_rst_n    (port_rst_n),
+      .core_rst_n    (core_rst_n),
+      .port_ctime    (port_local_ctime),
+      .value_ps      (local_ps),
+      .edge_ps       (edge_ps),
+      .errors        (local_errors),
+      .samples       (local_samples),
+      .worst_early_ps(local_early_ps),
+      .worst_late_ps (local_late_ps)
   );
 
   // Configuration reaches the port within 64 core cycles and 64 port clocks
@@ -320,7 +344,7 @@ module tb;
     rd_percent = 100;
     #2us;
 
-    total = errors + time_errors;
+    total = errors + time_errors + local_errors;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       total += stream_errors[s];
       if (stream_received[s] < 500) begin
@@ -330,9 +354,11 @@ module tb;
     end
     $display("time copy: %0d samples, error %0d to %0d ps", time_samples, worst_early_ps,
              worst_late_ps);
-    if (time_samples < 5000) begin
+    $display("local time copy: %0d samples, error %0d to %0d ps", local_samples, local_early_ps,
+             local_late_ps);
+    if (time_samples < 5000 || local_samples < 5000) begin
       total++;
-      $error("only %0d time samples", time_samples);
+      $error("only %0d and %0d time samples", time_samples, local_samples);
     end
     if (total == 0) begin
       $display("PASS tb_ptl_port_xing");

@@ -1,4 +1,5 @@
 -F ../../../rtl/common/common.f
 tb_time_ref.sv
 tb_time_check.sv
+tb_ctime_check.sv
 tb_ptl_time_copy.sv

@@ -1,4 +1,5 @@
-// Port time copies with the port clock 200 ppm slow and fast, across steps and resets
+// Port time copies with the port clock 200 ppm slow and fast, across steps and
+// resets. The local copy must run on through every step.
 module tb;
 
   timeunit 1ns; timeprecision 1ps;
@@ -16,14 +17,21 @@ module tb;
   ptp_time_t                  core_time;
   logic                       core_step;
   longint                     value_ps;
+  ptp_time_t                  local_time;
+  longint                     local_ps;
   realtime                    edge_ps;
   tod_t      [NUM_COPIES-1:0] port_time;
   ctime_t    [NUM_COPIES-1:0] port_ctime;
-  int                         errors        [NUM_COPIES];
-  int                         samples       [NUM_COPIES];
-  longint                     worst_early_ps[NUM_COPIES];
-  longint                     worst_late_ps [NUM_COPIES];
+  ctime_t    [NUM_COPIES-1:0] port_local_ctime;
+  int                         errors           [NUM_COPIES];
+  int                         samples          [NUM_COPIES];
+  longint                     worst_early_ps   [NUM_COPIES];
+  longint                     worst_late_ps    [NUM_COPIES];
   int                         ctime_errors;
+  int                         local_errors     [NUM_COPIES];
+  int                         local_samples    [NUM_COPIES];
+  longint                     local_early_ps   [NUM_COPIES];
+  longint                     local_late_ps    [NUM_COPIES];
 
   tb_time_ref time_ref (
       .core_clk  (core_clk),
@@ -31,6 +39,8 @@ module tb;
       .core_time (core_time),
       .core_step (core_step),
       .value_ps  (value_ps),
+      .local_time(local_time),
+      .local_ps  (local_ps),
       .edge_ps   (edge_ps)
   );
 
@@ -47,14 +57,29 @@ module tb;
     end
 
     ptl_time_copy dut (
-        .core_clk  (core_clk),
-        .core_rst_n(core_rst_n),
-        .core_time (core_time),
-        .core_step (core_step),
-        .port_clk  (port_clk[c]),
-        .port_rst_n(port_rst_n[c]),
-        .port_time (port_time[c]),
-        .port_ctime(port_ctime[c])
+        .core_clk        (core_clk),
+        .core_rst_n      (core_rst_n),
+        .core_time       (core_time),
+        .core_step       (core_step),
+        .core_local_time (local_time),
+        .port_clk        (port_clk[c]),
+        .port_rst_n      (port_rst_n[c]),
+        .port_time       (port_time[c]),
+        .port_ctime      (port_ctime[c]),
+        .port_local_ctime(port_local_ctime[c])
+    );
+
+    tb_ctime_check local_check (
+        .port_clk      (port_clk[c]),
+        .port_rst_n    (port_rst_n[c]),
+        .core_rst_n    (core_rst_n),
+        .port_ctime    (port_local_ctime[c]),
+        .value_ps      (local_ps),
+        .edge_ps       (edge_ps),
+        .errors        (local_errors[c]),
+        .samples       (local_samples[c]),
+        .worst_early_ps(local_early_ps[c]),
+        .worst_late_ps (local_late_ps[c])
     );
 
     tb_time_check check (
@@ -114,10 +139,12 @@ module tb;
     for (int c = 0; c < NUM_COPIES; c++) begin
       $display("copy %0d: port period %.5f ns, %0d samples, error %0d to %0d ps", c,
                PORT_PERIOD[c], samples[c], worst_early_ps[c], worst_late_ps[c]);
-      total_errors += errors[c];
-      if (samples[c] < 15000) begin
+      $display("copy %0d: local time %0d samples, error %0d to %0d ps", c, local_samples[c],
+               local_early_ps[c], local_late_ps[c]);
+      total_errors += errors[c] + local_errors[c];
+      if (samples[c] < 15000 || local_samples[c] < 15000) begin
         total_errors++;
-        $error("copy %0d: only %0d samples", c, samples[c]);
+        $error("copy %0d: only %0d and %0d samples", c, samples[c], local_samples[c]);
       end
     end
     if (total_errors == 0) begin

@@ -15,7 +15,7 @@ module tb;
 
   // Frames as the testbench sees them
   class frame_c;
-    byte unsigned        data       [$];
+    byte unsigned        data           [$];
     word_err_e           err;
     bit                  rtag;
     bit           [15:0] seq;
@@ -25,6 +25,7 @@ module tb;
     int                  start_lane;
     int                  ipg;
     longint              start_ps;
+    longint              start_local_ps;
     in_meta_t            meta;
   endclass
 
@@ -40,6 +41,7 @@ module tb;
   logic                            clk;
   logic                            rst_n;
   longint unsigned                 now_ps;
+  longint unsigned                 local_ps;
   longint unsigned                 cycle;
 
   logic            [WORD_BITS-1:0] xgmii_rxd;
@@ -60,6 +62,7 @@ module tb;
   logic                            port_xing_evt_ready;
   tod_t                            xing_port_time;
   ctime_t                          xing_port_ctime;
+  ctime_t                          xing_port_local_ctime;
   logic                            xing_port_core_up;
   port_cfg_t                       xing_port_cfg;
   global_cfg_t                     global_cfg;
@@ -70,29 +73,30 @@ module tb;
   end
 
   ptl_xgmac dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .xgmii_rxd          (xgmii_rxd),
-      .xgmii_rxc          (xgmii_rxc),
-      .xgmii_txd          (xgmii_txd),
-      .xgmii_txc          (xgmii_txc),
-      .port_xing_in_valid (port_xing_in_valid),
-      .port_xing_in_word  (port_xing_in_word),
-      .xing_port_in_ready (xing_port_in_ready),
-      .xing_port_eg_valid (xing_port_eg_valid),
-      .xing_port_eg_word  (xing_port_eg_word),
-      .port_xing_eg_ready (port_xing_eg_ready),
-      .port_xing_evt_valid(port_xing_evt_valid),
-      .port_xing_evt      (port_xing_evt),
-      .xing_port_evt_ready(xing_port_evt_ready),
-      .xing_port_evt_valid(xing_port_evt_valid),
-      .xing_port_evt      (xing_port_evt),
-      .port_xing_evt_ready(port_xing_evt_ready),
-      .xing_port_time     (xing_port_time),
-      .xing_port_ctime    (xing_port_ctime),
-      .xing_port_core_up  (xing_port_core_up),
-      .xing_port_cfg      (xing_port_cfg),
-      .global_cfg         (global_cfg)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .xgmii_rxd            (xgmii_rxd),
+      .xgmii_rxc            (xgmii_rxc),
+      .xgmii_txd            (xgmii_txd),
+      .xgmii_txc            (xgmii_txc),
+      .port_xing_in_valid   (port_xing_in_valid),
+      .port_xing_in_word    (port_xing_in_word),
+      .xing_port_in_ready   (xing_port_in_ready),
+      .xing_port_eg_valid   (xing_port_eg_valid),
+      .xing_port_eg_word    (xing_port_eg_word),
+      .port_xing_eg_ready   (port_xing_eg_ready),
+      .port_xing_evt_valid  (port_xing_evt_valid),
+      .port_xing_evt        (port_xing_evt),
+      .xing_port_evt_ready  (xing_port_evt_ready),
+      .xing_port_evt_valid  (xing_port_evt_valid),
+      .xing_port_evt        (xing_port_evt),
+      .port_xing_evt_ready  (port_xing_evt_ready),
+      .xing_port_time       (xing_port_time),
+      .xing_port_ctime      (xing_port_ctime),
+      .xing_port_local_ctime(xing_port_local_ctime),
+      .xing_port_core_up    (xing_port_core_up),
+      .xing_port_cfg        (xing_port_cfg),
+      .global_cfg           (global_cfg)
   );
 
   // Reference CRC-32, bit by bit from the reflected polynomial
@@ -346,12 +350,13 @@ module tb;
       data = xgmii_txd[8*lane+:8];
       if (!mon_in_frame) begin
         if (ctrl && data == 8'hFB) begin
-          mon_frame            = new();
-          mon_frame.start_lane = lane;
-          mon_frame.ipg        = mon_ipg;
-          mon_frame.start_ps   = now_ps;
-          mon_preamble         = 1;
-          mon_in_frame         = 1'b1;
+          mon_frame                = new();
+          mon_frame.start_lane     = lane;
+          mon_frame.ipg            = mon_ipg;
+          mon_frame.start_ps       = now_ps;
+          mon_frame.start_local_ps = local_ps;
+          mon_preamble             = 1;
+          mon_in_frame             = 1'b1;
         end else begin
           if (mon_ipg < 1000) mon_ipg++;
         end
@@ -424,6 +429,8 @@ module tb;
     xing_port_time.sec = 48'(now_ps / PS_PER_SEC);
     xing_port_time.ns  = 30'((now_ps / PS_PER_NS) % 1_000_000_000);
     xing_port_ctime    = ctime_of(now_ps);
+    local_ps = local_ps + PERIOD_PS;
+    xing_port_local_ctime = ctime_of(local_ps);
 
     // Receive line
     xgmii_rxd = {8{8'h07}};
@@ -650,7 +657,10 @@ module tb;
     if (ref_crc32(bytes) != 32'hCBF4_3926) `TB_ERROR(("reference CRC-32 is wrong"));
 
 
+    // PTP time drives the stamps and local time the windows. They start
+    // apart by a fraction of a second, so a mix-up cannot pass.
     now_ps                    = 64'd5 * PS_PER_SEC + 64'd999_000_000 * PS_PER_NS;
+    local_ps                  = 64'd2 * PS_PER_SEC + 64'd345_678_901 * PS_PER_NS;
     cycle                     = 0;
     rst_n                     = 1'b0;
     xing_port_core_up         = 1'b0;
@@ -899,9 +909,10 @@ module tb;
              "Transmit: start windows, including one across a second boundary");
     events.delete();
     for (int k = 0; k < 3; k++) begin
-      if (k == 2) now_ps = (now_ps / PS_PER_SEC + 1) * PS_PER_SEC - 64'd1_000 * PS_PER_NS;
+      // The testbench moves local time close to a second boundary while idle
+      if (k == 2) local_ps = (local_ps / PS_PER_SEC + 1) * PS_PER_SEC - 64'd1_000 * PS_PER_NS;
       wait_cycles(2);
-      open_ps = now_ps + 64'd2_000 * PS_PER_NS + 64'($urandom_range(0, 999)) * PS_PER_NS;
+      open_ps = local_ps + 64'd2_000 * PS_PER_NS + 64'($urandom_range(0, 999)) * PS_PER_NS;
       make_frame(bytes, 200, 1'b0, 1'b0, 16'h0, 16'h0);
       meta = plain_meta();
       meta.gated = 1'b1;
@@ -911,11 +922,17 @@ module tb;
       meta.seq_or_tag = 16'h00A5;
       tx_push(bytes, meta, 1'b0, 1'b1);
       wait_tx_idle();
-      frame = tx_received[0];
-      // The monitor samples half a clock after the clock that launched /S/
-      start_ns = longint'((frame.start_ps - PERIOD_PS) / PS_PER_NS) - longint'(open_ps / PS_PER_NS);
-      if (start_ns < 0 || start_ns > 13)
-        `TB_ERROR(("window %0d: start %0d ns after the opening", k, start_ns));
+      if (tx_received.size() == 0) begin
+        `TB_ERROR(("window %0d: frame not sent", k));
+        frame = new();
+      end else begin
+        frame = tx_received[0];
+        // The monitor samples half a clock after the clock that launched /S/
+        start_ns = longint'((frame.start_local_ps - PERIOD_PS) / PS_PER_NS) -
+            longint'(open_ps / PS_PER_NS);
+        if (start_ns < 0 || start_ns > 13)
+          `TB_ERROR(("window %0d: start %0d ns after the opening", k, start_ns));
+      end
       check_tx("transmit window");
       if (count_events(EVT_STARTED) != 1 || count_events(EVT_TX_TSTAMP) != 1) begin
         `TB_ERROR(("window %0d: started %0d, timestamps %0d", k, count_events(EVT_STARTED
@@ -928,9 +945,78 @@ module tb;
           if (diff < 0 || diff > 13)
             `TB_ERROR(("window %0d: started event %0d ns after the opening", k, diff));
         end
-        if (events[i].kind == EVT_TX_TSTAMP && events[i].code != 8'hA5)
-          `TB_ERROR(("window %0d: timestamp tag", k));
+        if (events[i].kind == EVT_TX_TSTAMP) begin
+          if (events[i].code != 8'hA5) `TB_ERROR(("window %0d: timestamp tag", k));
+          if (events[i].value != ctime_of(frame.start_ps - PERIOD_PS))
+            `TB_ERROR(("window %0d: timestamp is not PTP time of the start", k));
+        end
       end
+      events.delete();
+    end
+
+    // Transmit: PTP steps in mid-traffic, forward and then backward. Every
+    // window start stays on local time and every stamp follows PTP time.
+    $display("%0t phase: %s", $time, "Transmit: PTP steps in mid-traffic leave the windows alone");
+    events.delete();
+    begin
+      longint unsigned base_ps;
+      longint unsigned opens[$];
+      longint unsigned starts[$];
+      longint unsigned stamps[$];
+      int started_index;
+      int stamp_index;
+      base_ps = local_ps;
+      for (int k = 0; k < 6; k++) begin
+        open_ps = base_ps + 64'(3_000 * (k + 1) + $urandom_range(0, 999)) * PS_PER_NS;
+        opens.push_back(open_ps);
+        make_frame(bytes, 200, 1'b0, 1'b0, 16'h0, 16'h0);
+        meta = plain_meta();
+        meta.gated = 1'b1;
+        meta.win_open = {
+          1'((open_ps / PS_PER_SEC) % 2), 30'((open_ps / PS_PER_NS) % 1_000_000_000)
+        };
+        meta.win_span = 10'd8;
+        meta.ts_req = 1'b1;
+        meta.seq_or_tag = 16'(8'hB0 + k);
+        tx_push(bytes, meta, 1'b0, 1'b1);
+      end
+      while (local_ps < base_ps + 64'd5_500 * PS_PER_NS) @(negedge clk);
+      now_ps = now_ps + 64'd400_000_123 * PS_PER_NS;
+      while (local_ps < base_ps + 64'd11_500 * PS_PER_NS) @(negedge clk);
+      now_ps = now_ps - 64'd1_300_000_456 * PS_PER_NS;
+      wait_tx_idle();
+      if (tx_received.size() != 6) begin
+        `TB_ERROR(("steps: %0d frames sent, expected 6", tx_received.size()));
+      end else begin
+        for (int k = 0; k < 6; k++) begin
+          start_ns = longint'((tx_received[k].start_local_ps - PERIOD_PS) / PS_PER_NS) -
+              longint'(opens[k] / PS_PER_NS);
+          if (start_ns < 0 || start_ns > 13)
+            `TB_ERROR(("steps: frame %0d starts %0d ns after its opening", k, start_ns));
+          starts.push_back(tx_received[k].start_local_ps - PERIOD_PS);
+          stamps.push_back(tx_received[k].start_ps - PERIOD_PS);
+        end
+      end
+      check_tx("transmit across steps");
+      started_index = 0;
+      stamp_index   = 0;
+      foreach (events[i]) begin
+        if (events[i].kind == EVT_STARTED) begin
+          if (started_index < starts.size() && events[i].value != ctime_of(starts[started_index]))
+            `TB_ERROR(("steps: started event %0d is not local time of the start", started_index));
+          started_index++;
+        end else if (events[i].kind == EVT_TX_TSTAMP) begin
+          if (stamp_index < stamps.size() && (events[i].value != ctime_of(
+                  stamps[stamp_index]
+              ) || events[i].code != 8'(8'hB0 + stamp_index)))
+            `TB_ERROR(("steps: timestamp %0d is not PTP time of the start", stamp_index));
+          stamp_index++;
+        end else begin
+          `TB_ERROR(("steps: unexpected event %s", events[i].kind.name()));
+        end
+      end
+      if (started_index != 6 || stamp_index != 6)
+        `TB_ERROR(("steps: %0d started and %0d timestamp events", started_index, stamp_index));
       events.delete();
     end
 
@@ -940,7 +1026,7 @@ module tb;
     make_frame(bytes, 100, 1'b0, 1'b0, 16'h0, 16'h0);
     meta          = plain_meta();
     meta.gated    = 1'b1;
-    open_ps       = now_ps - 64'd10_000 * PS_PER_NS;
+    open_ps       = local_ps - 64'd10_000 * PS_PER_NS;
     meta.win_open = {1'((open_ps / PS_PER_SEC) % 2), 30'((open_ps / PS_PER_NS) % 1_000_000_000)};
     meta.win_span = 10'd2;
     tx_push(bytes, meta, 1'b0, 1'b0);
