@@ -40,6 +40,21 @@ module ptl_regs_chk
   assert property (@(posedge apb_clk) disable iff (!apb_rst_n) apb_pslverr |-> apb_pready)
   else $error("ptl_regs_chk: pslverr without pready");
 
+  // No answer until the synchronizers have refilled after an APB reset
+  logic [1:0] refill_edges;
+
+  always_ff @(posedge apb_clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      refill_edges <= '0;
+    end else if (refill_edges != 2'd3) begin
+      refill_edges <= refill_edges + 1'b1;
+    end
+  end
+
+  quiet_after_reset :
+  assert property (@(posedge apb_clk) disable iff (!apb_rst_n) refill_edges != 2'd3 |-> !apb_pready)
+  else $error("ptl_regs_chk: answer before the crossing refilled after an APB reset");
+
   // Four-phase request and acknowledge
   request_after_release :
   assert property (@(posedge apb_clk) disable iff (!apb_rst_n) $rose(apb_req) |-> !apb_ack)

@@ -163,10 +163,12 @@ module ptl_regs
 
   apb_state_e       apb_state;
   logic             apb_access;
+  logic             apb_take;
   logic       [1:0] apb_settle;
 
 
   assign apb_access = apb_psel && apb_penable && !apb_pready;
+  assign apb_take   = apb_access && apb_settle == '0;
 
   ptl_sync #(
       .WIDTH(3)
@@ -177,9 +179,10 @@ module ptl_regs
       .q    ({apb_ack, apb_core_ready, apb_audit_busy})
   );
 
-  // After an APB reset we wait until the acknowledge synchronizer shows the
-  // core side again, and keep the request low long enough for the core to
-  // see that any access it still holds was dropped
+  // After an APB reset the synchronizers read zero until they refill, which
+  // would look like a core in reset. We hold any access with pready low until
+  // they show the core side again, which also keeps the request low long
+  // enough for the core to see that an access it still holds was dropped.
   always_ff @(posedge apb_clk or negedge apb_rst_n) begin
     if (!apb_rst_n) begin
       apb_settle <= '1;
@@ -200,17 +203,17 @@ module ptl_regs
       apb_pslverr <= 1'b0;
       case (apb_state)
         APB_IDLE: begin
-          if (apb_access && apb_paddr == STATUS) begin
+          if (apb_take && apb_paddr == STATUS) begin
             apb_pready  <= 1'b1;
             apb_pslverr <= 1'b0;
             apb_prdata  <= apb_pwrite ? '0 : {30'b0, apb_audit_busy, apb_core_ready};
             apb_state   <= APB_DONE;
-          end else if (apb_access && !apb_core_ready) begin
+          end else if (apb_take && !apb_core_ready) begin
             apb_pready  <= 1'b1;
             apb_pslverr <= 1'b1;
             apb_prdata  <= '0;
             apb_state   <= APB_DONE;
-          end else if (apb_access && !apb_ack && apb_settle == '0) begin
+          end else if (apb_take && !apb_ack) begin
             apb_req   <= 1'b1;
             apb_state <= APB_WAIT;
           end

@@ -192,6 +192,131 @@ module tb;
     end
   endtask
 
+  // Access started from a reset release, so that the setup phase is the
+  // first APB edge after it
+  task automatic apb_from_release(input logic write, input logic [15:0] addr,
+                                  input logic [31:0] wdata, output logic [31:0] rdata,
+                                  output logic slverr);
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = write;
+    apb_paddr   = addr;
+    apb_pwdata  = wdata;
+    apb_pstrb   = write ? 4'hF : 4'h0;
+    @(posedge apb_clk);
+    apb_penable <= 1'b1;
+    for (int wait_cycles = 0;; wait_cycles++) begin
+      @(posedge apb_clk);
+      if (apb_pready) break;
+      if (wait_cycles > 2000) $fatal(1, "no pready at %h after the APB reset", addr);
+    end
+    rdata  = apb_prdata;
+    slverr = apb_pslverr;
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+  endtask
+
+  // Access that an APB reset may cut short. It is left in flight after the
+  // given number of edges, or ends normally if the slave answers first.
+  task automatic open_access(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
+                             input int edges, output logic done);
+    done = 1'b0;
+    @(posedge apb_clk);
+    apb_psel    <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= write;
+    apb_paddr   <= addr;
+    apb_pwdata  <= wdata;
+    apb_pstrb   <= write ? 4'hF : 4'h0;
+    @(posedge apb_clk);
+    apb_penable <= 1'b1;
+    for (int n = 0; n < edges; n++) begin
+      @(posedge apb_clk);
+      if (apb_pready) begin
+        done = 1'b1;
+        apb_psel    <= 1'b0;
+        apb_penable <= 1'b0;
+        break;
+      end
+    end
+  endtask
+
+  // APB resets of 100 to 500 ns in mid-traffic with the core running. The
+  // first access after each starts on the first edge after the release.
+  task automatic apb_reset_rounds(input int rounds);
+    logic [31:0] rdata;
+    logic        slverr;
+    logic        done;
+    logic [31:0] scratch_old;
+    logic [31:0] scratch_new;
+    logic [15:0] addr;
+    logic        write;
+    logic [15:0] first_addr;
+    for (int round = 0; round < rounds; round++) begin
+      scratch_old = local_model[16'h0038];
+      scratch_new = scratch_old;
+      case ($urandom_range(
+          4
+      ))
+        0: begin
+          addr  = 16'h0038;
+          write = 1'b1;
+        end
+        1: begin
+          addr  = 16'h1200;
+          write = 1'b0;
+        end
+        2: begin
+          addr  = 16'h0084;
+          write = 1'b0;
+        end
+        3: begin
+          addr  = 16'h0000;
+          write = 1'b0;
+        end
+        default: begin
+          addr  = 16'h0004;
+          write = 1'b0;
+        end
+      endcase
+      if (write) scratch_new = $urandom();
+      open_access(write, addr, scratch_new, $urandom_range(12), done);
+      if (done && write) scratch_old = scratch_new;
+
+      // Reset between edges, the bus dropped with it
+      #($urandom_range(1, 9) * 1ns);
+      apb_rst_n   = 1'b0;
+      apb_psel    = 1'b0;
+      apb_penable = 1'b0;
+      #($urandom_range(100, 500) * 1ns + $urandom_range(0, 999) * 1ps);
+      apb_rst_n  = 1'b1;
+
+      // An abandoned write lands whole or not at all
+      first_addr = ($urandom_range(3) == 0) ? 16'h0038 : 16'h0000;
+      apb_from_release(1'b0, first_addr, '0, rdata, slverr);
+      if (first_addr == 16'h0000 && (slverr !== 1'b0 || rdata !== 32'h5054_4C01)) begin
+        errors++;
+        $error("ID right after APB reset round %0d: %h err %b", round, rdata, slverr);
+      end
+      if (first_addr == 16'h0038 &&
+          (slverr !== 1'b0 || (rdata !== scratch_old && rdata !== scratch_new))) begin
+        errors++;
+        $error("SCRATCH right after APB reset round %0d: %h err %b, expected %h or %h", round,
+               rdata, slverr, scratch_old, scratch_new);
+      end
+      if (first_addr == 16'h0000) begin
+        apb(1'b0, 16'h0038, '0, '0, rdata, slverr);
+        if (slverr !== 1'b0 || (rdata !== scratch_old && rdata !== scratch_new)) begin
+          errors++;
+          $error("SCRATCH after APB reset round %0d: %h err %b, expected %h or %h", round, rdata,
+                 slverr, scratch_old, scratch_new);
+        end
+      end
+      local_model[16'h0038] = rdata;
+      expect_read(16'h0000, 32'h5054_4C01);
+    end
+  endtask
+
   // Local registers: address, reset value, writable bits
   typedef struct {
     logic [15:0] addr;
@@ -402,6 +527,12 @@ module tb;
     expect_write(16'h1208, 32'h1234_5678, 4'hF);
     expect_read(16'h1208, 32'h1234_5678);
     expect_read(16'h0000, 32'h5054_4C01);
+    check_locals();
+    check_outputs();
+    unit_traffic(10);
+
+    // First access after each of many APB resets
+    apb_reset_rounds(60);
     check_locals();
     check_outputs();
     unit_traffic(10);
