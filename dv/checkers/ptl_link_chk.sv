@@ -1,0 +1,164 @@
+// Assertions for ptl_link, bound into every instance
+module ptl_link_chk
+  import ptl_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             xing_port_core_up,
+    input logic             port_xing_in_valid,
+    input xword_t           port_xing_in_word,
+    input logic             xing_port_in_ready,
+    input logic             port_xing_evt_valid,
+    input port_evt_t        port_xing_evt,
+    input logic             xing_port_evt_ready,
+    input logic      [15:0] pcs_tx_data,
+    input logic      [ 1:0] pcs_tx_k,
+    input logic             rx_buf_wr_en,
+    input logic             rx_check_valid,
+    input logic             rx_frame_valid,
+    input logic             rx_job_space_at_accept,
+    input logic      [16:0] source_valid,
+    input logic      [16:0] pending_valid,
+    input logic      [16:0] pending_take,
+    input logic             link_up,
+    input logic             new_start,
+    input logic             new_end,
+    input logic             replay_pending,
+    input logic             replay_take,
+    input logic      [11:0] outstanding,
+    input logic             fetch_pop,
+    input logic             fetch_valid,
+    input logic             block_start,
+    input logic             init_pending
+);
+
+  function automatic logic known_k(input logic [7:0] code);
+    return (code == K_IDLE) || (code == K_SLF) || (code == K_SCB) || (code == K_END_LAST) ||
+           (code == K_END_MORE) || (code == K_ABORT);
+  endfunction
+
+  // Ingress words hold until taken, unless the core went down
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_xing_in_valid && !xing_port_in_ready && xing_port_core_up |=>
+      !xing_port_core_up || (port_xing_in_valid && $stable(
+      port_xing_in_word
+  )));
+
+  a_evt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_xing_evt_valid && !xing_port_evt_ready |=>
+      port_xing_evt_valid && $stable(
+      port_xing_evt
+  ));
+
+  // Ingress packets per kind: metadata word, data words, one eof
+  logic [1:0] in_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_open <= '0;
+    end else if (!xing_port_core_up) begin
+      in_open <= '0;
+    end else if (port_xing_in_valid && xing_port_in_ready) begin
+      in_open[port_xing_in_word.express] <= port_xing_in_word.sof ||
+          (in_open[port_xing_in_word.express] && !port_xing_in_word.eof);
+    end
+  end
+
+  a_in_sof_outside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_xing_in_valid && xing_port_in_ready && port_xing_in_word.sof |->
+      !in_open[port_xing_in_word.express] && !port_xing_in_word.eof);
+
+  a_in_data_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_xing_in_valid && xing_port_in_ready && !port_xing_in_word.sof |->
+      in_open[port_xing_in_word.express]);
+
+  // Only known control symbols leave the transmitter
+  a_tx_symbols :
+  assert property (@(posedge clk) disable iff (!rst_n) (!pcs_tx_k[0] || known_k(
+      pcs_tx_data[7:0]
+  )) && (!pcs_tx_k[1] || known_k(
+      pcs_tx_data[15:8]
+  )));
+
+  // The receive buffer is never written while a check moves its pointer
+  a_rx_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_check_valid |-> !rx_buf_wr_en);
+
+  a_rx_job_space :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_frame_valid |-> rx_job_space_at_accept);
+
+  // No event other than a statistics count is overwritten before it is queued
+  a_evt_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (source_valid[11:0] & pending_valid[11:0] & ~pending_take[11:0]) == '0);
+
+  // Go-back-N store: no new frame while a replay runs, never 64 outstanding
+  a_new_not_in_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) new_start |-> !replay_pending && link_up);
+
+  a_replay_only_up :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_take |-> link_up);
+
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 12'd64);
+
+  // Every new frame is recorded exactly once before the next one starts
+  logic frame_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open <= 1'b0;
+    end else if (new_start) begin
+      frame_open <= 1'b1;
+    end else if (new_end) begin
+      frame_open <= 1'b0;
+    end
+  end
+
+  a_record_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (new_start |-> !frame_open) and (new_end |-> frame_open));
+
+  a_fetch_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_pop |-> fetch_valid);
+
+  // Only CB_INIT goes out while the link is not up
+  a_init_only :
+  assert property (@(posedge clk) disable iff (!rst_n) block_start && !link_up |-> init_pending);
+
+endmodule
+
+bind ptl_link ptl_link_chk u_ptl_link_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .xing_port_core_up     (core_up_q),
+    .port_xing_in_valid    (port_xing_in_valid),
+    .port_xing_in_word     (port_xing_in_word),
+    .xing_port_in_ready    (xing_port_in_ready),
+    .port_xing_evt_valid   (port_xing_evt_valid),
+    .port_xing_evt         (port_xing_evt),
+    .xing_port_evt_ready   (xing_port_evt_ready),
+    .pcs_tx_data           (pcs_tx_data),
+    .pcs_tx_k              (pcs_tx_k),
+    .rx_buf_wr_en          (rx_buf_wr_en),
+    .rx_check_valid        (u_rx.check_valid),
+    .rx_frame_valid        (rx_frame_valid),
+    .rx_job_space_at_accept(rx_job_space),
+    .source_valid          (source_valid),
+    .pending_valid         (pending_valid),
+    .pending_take          (pending_take),
+    .link_up               (link_up),
+    .new_start             (new_start),
+    .new_end               (new_end),
+    .replay_pending        (replay_pending),
+    .replay_take           (replay_take),
+    .outstanding           (u_replay.outstanding),
+    .fetch_pop             (fetch_pop),
+    .fetch_valid           (fetch_valid),
+    .block_start           (u_tx.block_start),
+    .init_pending          (init_pending)
+);

@@ -1,0 +1,983 @@
+// Two endpoint links back to back through a PCS channel model
+
+module tb;
+  import ptl_pkg::*;
+
+  localparam int unsigned MAX_PACKETS = 4096;
+  localparam int unsigned CHANNEL_SLOTS = 4096;
+  localparam real CLK_PERIOD = 6.4;
+
+  // Run settings
+  int unsigned packets;
+  int unsigned seed;
+  int unsigned ber_ppm;
+  int unsigned ready_pct;
+  int unsigned poison_pct;
+  int unsigned gap_pct;
+  int unsigned express_pct;
+  int unsigned link_drops;
+  bit          lossy;
+  bit          short_packets;
+  string       test_name;
+
+  logic        clk;
+  logic        rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_PERIOD / 2) clk = ~clk;
+  end
+
+  // Reference CRCs, bit at a time
+  function automatic logic [31:0] ref_crc32_byte(input logic [31:0] state, input logic [7:0] data);
+    logic [31:0] crc;
+    crc = state ^ {24'd0, data};
+    for (int i = 0; i < 8; i++) begin
+      crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [15:0] ref_crc16_byte(input logic [15:0] state, input logic [7:0] data);
+    logic [15:0] crc;
+    crc = state ^ {data, 8'd0};
+    for (int i = 0; i < 8; i++) begin
+      crc = crc[15] ? (crc << 1) ^ 16'h1021 : crc << 1;
+    end
+    return crc;
+  endfunction
+
+  // Packet contents follow from direction, kind, id and byte index
+  function automatic logic [7:0] packet_byte(input int dir, input int kind, input int id,
+                                             input int index);
+    logic [31:0] mix;
+    if (index < 2) begin
+      return 8'(id >> (8 * index));
+    end
+    if (index == 2) begin
+      return 8'(dir * 2 + kind);
+    end
+    mix = 32'(id) * 32'h9E37_79B1 ^ 32'(index) * 32'h85EB_CA6B ^ 32'(dir * 2 + kind) * 32'hC2B2_AE35;
+    mix = mix ^ (mix >> 15);
+    return mix[7:0] ^ mix[23:16];
+  endfunction
+
+  // Packet records, by direction (0 from A to B) and kind (0 express)
+  int unsigned              pkt_len        [2][2] [MAX_PACKETS];
+  logic        [ 2:0]       pkt_class      [2][2] [MAX_PACKETS];
+  bit                       pkt_poison     [2][2] [MAX_PACKETS];
+  bit                       pkt_gated      [2][2] [MAX_PACKETS];
+  longint                   pkt_open       [2][2] [MAX_PACKETS];
+  longint                   pkt_present    [2][2] [MAX_PACKETS];
+  int unsigned              express_gap;
+  int unsigned              gated_pct;
+  int unsigned              sent_count     [2][2];
+  int                       last_id        [2][2];
+  int unsigned              good_count     [2][2];
+  int unsigned              bad_count      [2][2];
+  int unsigned              expect_good    [2][2];
+  int unsigned              errors;
+
+  // DUT side signals, index 0 is link A
+  logic        [ 1:0]       pcs_up;
+  logic        [ 1:0][15:0] tx_data;
+  logic        [ 1:0][ 1:0] tx_k;
+  logic        [ 1:0][15:0] rx_data;
+  logic        [ 1:0][ 1:0] rx_k;
+  logic        [ 1:0]       in_valid;
+  xword_t      [ 1:0]       in_word;
+  logic        [ 1:0]       in_ready;
+  logic        [ 1:0][ 1:0] eg_valid;
+  xword_t      [ 1:0][ 1:0] eg_word;
+  logic        [ 1:0][ 1:0] eg_ready;
+  logic        [ 1:0]       evt_out_valid;
+  port_evt_t   [ 1:0]       evt_out;
+  logic        [ 1:0]       evt_out_ready;
+  logic        [ 1:0]       evt_in_valid;
+  port_evt_t   [ 1:0]       evt_in;
+  logic        [ 1:0]       evt_in_ready;
+  tod_t                     port_time;
+  ctime_t                   port_ctime;
+  logic                     core_up;
+  global_cfg_t              global_cfg;
+
+  logic        [ 3:0]       replay_limit;
+  logic        [15:0]       replay_timeout;
+  logic        [ 1:0]       link_reset;
+
+  assign global_cfg = '{
+          rtag_ethertype: RTAG_ETHERTYPE_DEFAULT,
+          max_frame: 12'd1522,
+          sync_period_ns: 30'd10000,
+          replay_timeout_ns: replay_timeout,
+          replay_limit: replay_limit
+      };
+
+  for (genvar l = 0; l < 2; l++) begin : g_link
+    ptl_link u_link (
+        .clk                  (clk),
+        .rst_n                (rst_n && !link_reset[l]),
+        .pcs_up               (pcs_up[l]),
+        .pcs_rx_data          (rx_data[l]),
+        .pcs_rx_k             (rx_k[l]),
+        .pcs_tx_data          (tx_data[l]),
+        .pcs_tx_k             (tx_k[l]),
+        .port_xing_in_valid   (in_valid[l]),
+        .port_xing_in_word    (in_word[l]),
+        .xing_port_in_ready   (in_ready[l]),
+        .xing_port_eg_valid   (eg_valid[l]),
+        .xing_port_eg_word    (eg_word[l]),
+        .port_xing_eg_ready   (eg_ready[l]),
+        .port_xing_evt_valid  (evt_out_valid[l]),
+        .port_xing_evt        (evt_out[l]),
+        .xing_port_evt_ready  (evt_out_ready[l]),
+        .xing_port_evt_valid  (evt_in_valid[l]),
+        .xing_port_evt        (evt_in[l]),
+        .port_xing_evt_ready  (evt_in_ready[l]),
+        .xing_port_ctime      (port_ctime),
+        .xing_port_local_ctime(port_ctime),
+        .xing_port_core_up    (core_up),
+        .global_cfg           (global_cfg)
+    );
+  end
+
+  // Port time, 6.4 ns a clock on average
+  int unsigned time_phase;
+  longint      now_ns;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_ns     <= 0;
+      time_phase <= 0;
+    end else begin
+      now_ns     <= now_ns + ((time_phase % 5 == 2 || time_phase % 5 == 4) ? 7 : 6);
+      time_phase <= time_phase + 1;
+    end
+  end
+
+  assign port_time.sec = SEC_W'(now_ns / NS_PER_SEC);
+  assign port_time.ns = NS_W'(now_ns % NS_PER_SEC);
+  assign port_ctime = {port_time.sec[1:0], port_time.ns};
+
+  // PCS channel with bit errors and a delay of channel_delay clocks, one per direction
+  logic        [17:0] channel       [2] [CHANNEL_SLOTS];
+  logic        [17:0] channel_out   [2];
+  int unsigned        channel_at;
+  int unsigned        channel_delay;
+  int unsigned        flips         [2];
+  bit                 channel_up;
+
+  always @(posedge clk) begin
+    for (int d = 0; d < 2; d++) begin
+      logic [17:0] symbol;
+      symbol = {tx_k[d], tx_data[d]};
+      if (ber_ppm != 0 && ($urandom % 1_000_000) < ber_ppm) begin
+        symbol[$urandom%18] ^= 1'b1;
+        flips[d]++;
+      end
+      channel[d][channel_at] <= symbol;
+      channel_out[d] <= channel[d][(channel_at+CHANNEL_SLOTS-channel_delay)%CHANNEL_SLOTS];
+    end
+    channel_at <= (channel_at + 1) % CHANNEL_SLOTS;
+  end
+
+  // Link A receives what B sends
+  assign {rx_k[0], rx_data[0]} = channel_out[1];
+  assign {rx_k[1], rx_data[1]} = channel_out[0];
+  assign pcs_up = {channel_up, channel_up};
+
+  // Egress drivers, one per link and kind
+  int unsigned drv_id      [2] [2];
+  int unsigned drv_word    [2] [2];
+  bit          drv_busy    [2] [2];
+  bit          traffic_on;
+  longint      drv_ready_ns[2];
+
+  function automatic xword_t make_word(input int dir, input int kind, input int id, input int w);
+    xword_t   word;
+    eg_meta_t meta;
+    int       len;
+    word = '0;
+    len = int'(pkt_len[dir][kind][id]);
+    word.express = (kind == 0);
+    if (w == 0) begin
+      meta = '0;
+      meta.tclass = pkt_class[dir][kind][id];
+      meta.express = (kind == 0);
+      meta.gated = pkt_gated[dir][kind][id];
+      meta.win_open = {
+        1'(pkt_open[dir][kind][id] / NS_PER_SEC), NS_W'(pkt_open[dir][kind][id] % NS_PER_SEC)
+      };
+      meta.win_span = WIN_SPAN_W'(span);
+      word.data = WORD_BITS'(meta);
+      word.sof = 1'b1;
+      return word;
+    end
+    for (int b = 0; b < 8; b++) begin
+      if (8 * (w - 1) + b < len) begin
+        word.data[8*b+:8] = packet_byte(dir, kind, id, 8 * (w - 1) + b);
+      end
+    end
+    if (8 * w >= len) begin
+      word.eof   = 1'b1;
+      word.bytes = 3'(len % 8);
+      word.err   = pkt_poison[dir][kind][id] ? WERR_CRC : WERR_NONE;
+    end
+    return word;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eg_valid <= '0;
+      eg_word  <= '0;
+      for (int l = 0; l < 2; l++) begin
+        for (int k = 0; k < 2; k++) begin
+          drv_id[l][k]   = 0;
+          drv_word[l][k] = 0;
+          drv_busy[l][k] = 0;
+        end
+      end
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        for (int k = 0; k < 2; k++) begin
+          bit advance;
+          advance = !eg_valid[l][k] || eg_ready[l][k];
+          if (advance) begin
+            if (eg_valid[l][k] && eg_word[l][k].eof) begin
+              drv_busy[l][k] = 0;
+              drv_id[l][k]++;
+              if (k == 0) begin
+                drv_ready_ns[l] = now_ns + longint'(express_gap) * 64 / 10;
+              end
+            end
+            eg_valid[l][k] <= 1'b0;
+            if (!drv_busy[l][k] && traffic_on && drv_id[l][k] < sent_count[l][k] &&
+                ($urandom % 100) >= gap_pct && (k == 1 || now_ns >= drv_ready_ns[l])) begin
+              drv_busy[l][k] = 1;
+              drv_word[l][k] = 0;
+              pkt_present[l][k][drv_id[l][k]] = now_ns;
+              if (pkt_gated[l][k][drv_id[l][k]]) begin
+                pkt_open[l][k][drv_id[l][k]] = now_ns + 200 + longint'($urandom % 3000);
+              end
+            end
+            // Gaps only fall on cell boundaries, as the core delivers whole cells
+            if (drv_busy[l][k] && ((drv_word[l][k] % 8) != 1 || ($urandom % 100) >= gap_pct)) begin
+              eg_valid[l][k] <= 1'b1;
+              eg_word[l][k]  <= make_word(l, k, int'(drv_id[l][k]), int'(drv_word[l][k]));
+              drv_word[l][k]++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Ingress monitors
+  int         mon_id   [2][2];
+  int         mon_index[2][2];
+  bit         mon_open [2][2];
+  bit         mon_bad  [2][2];
+  logic [2:0] mon_class[2][2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_ready <= '0;
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        in_ready[l] <= ($urandom % 100) < ready_pct;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < 2; l++) begin
+        if (in_valid[l] && in_ready[l]) begin
+          check_word(l, in_word[l]);
+        end
+      end
+    end
+  end
+
+  task automatic fail(input string text);
+    errors++;
+    $error("%s", text);
+  endtask
+
+  task automatic check_word(input int link, input xword_t word);
+    int dir;
+    int kind;
+    in_meta_t meta;
+    dir  = 1 - link;
+    kind = word.express ? 0 : 1;
+    if (word.sof) begin
+      if (mon_open[dir][kind]) begin
+        fail($sformatf("link %0d kind %0d: start word inside an open packet", link, kind));
+      end
+      meta = in_meta_t'(word.data);
+      mon_open[dir][kind]  = 1;
+      mon_bad[dir][kind]   = 0;
+      mon_index[dir][kind] = 0;
+      mon_id[dir][kind]    = -1;
+      mon_class[dir][kind] = meta.tclass;
+      if (!meta.class_valid) begin
+        fail("metadata word without class");
+      end
+      return;
+    end
+    if (!mon_open[dir][kind]) begin
+      if (word.eof && word.err != WERR_NONE) begin
+        fail($sformatf("link %0d kind %0d: error end with no open packet", link, kind));
+      end else begin
+        fail($sformatf("link %0d kind %0d: data word with no open packet", link, kind));
+      end
+      return;
+    end
+    if (word.eof && word.err != WERR_NONE) begin
+      mon_open[dir][kind] = 0;
+      bad_count[dir][kind]++;
+      if (mon_id[dir][kind] >= 0 && !pkt_poison[dir][kind][mon_id[dir][kind]] && !lossy) begin
+        fail($sformatf("link %0d kind %0d: packet %0d dropped", link, kind, mon_id[dir][kind]));
+      end
+      if (mon_id[dir][kind] >= 0) begin
+        last_id[dir][kind] = mon_id[dir][kind];
+      end
+      return;
+    end
+    for (int b = 0; b < 8; b++) begin
+      int index;
+      index = mon_index[dir][kind] + b;
+      if (word.eof && word.bytes != 0 && b >= int'(word.bytes)) begin
+        break;
+      end
+      if (index == 1) begin
+        mon_id[dir][kind] = int'({word.data[8*b+:8], word.data[7:0]});
+        if (mon_id[dir][kind] >= int'(sent_count[dir][kind])) begin
+          fail($sformatf("link %0d kind %0d: unknown packet id %0d", link, kind, mon_id[dir][kind]
+               ));
+          mon_id[dir][kind]  = -1;
+          mon_bad[dir][kind] = 1;
+        end else if (mon_id[dir][kind] <= last_id[dir][kind]) begin
+          fail($sformatf(
+               "link %0d kind %0d: packet %0d after %0d",
+               link,
+               kind,
+               mon_id[dir][kind],
+               last_id[dir][kind]
+               ));
+        end else if (!lossy) begin
+          for (int skipped = last_id[dir][kind] + 1; skipped < mon_id[dir][kind]; skipped++) begin
+            if (!pkt_poison[dir][kind][skipped]) begin
+              fail($sformatf("link %0d kind %0d: packet %0d missing", link, kind, skipped));
+            end
+          end
+        end
+      end
+      if (index >= 2 && mon_id[dir][kind] >= 0 && !mon_bad[dir][kind]) begin
+        if (word.data[8*b+:8] != packet_byte(dir, kind, mon_id[dir][kind], index)) begin
+          fail($sformatf(
+               "link %0d kind %0d: packet %0d byte %0d is %02x",
+               link,
+               kind,
+               mon_id[dir][kind],
+               index,
+               word.data[8*b+:8]
+               ));
+          mon_bad[dir][kind] = 1;
+        end
+      end
+    end
+    mon_index[dir][kind] += word.eof ? ((word.bytes == 0) ? 8 : int'(word.bytes)) : 8;
+    if (word.eof) begin
+      int id;
+      id = mon_id[dir][kind];
+      mon_open[dir][kind] = 0;
+      if (id < 0) begin
+        return;
+      end
+      last_id[dir][kind] = id;
+      if (pkt_poison[dir][kind][id]) begin
+        fail($sformatf("link %0d kind %0d: poisoned packet %0d delivered", link, kind, id));
+      end else if (mon_index[dir][kind] != int'(pkt_len[dir][kind][id])) begin
+        fail($sformatf(
+             "link %0d kind %0d: packet %0d has %0d bytes, sent %0d",
+             link,
+             kind,
+             id,
+             mon_index[dir][kind],
+             pkt_len[dir][kind][id]
+             ));
+      end else if (mon_class[dir][kind] != pkt_class[dir][kind][id]) begin
+        fail($sformatf(
+             "link %0d kind %0d: packet %0d class %0d", link, kind, id, mon_class[dir][kind]));
+      end else if (!mon_bad[dir][kind]) begin
+        good_count[dir][kind]++;
+      end
+    end
+  endtask
+
+  // Wire monitors check every link frame and block each transmitter sends
+  typedef enum {
+    W_IDLE,
+    W_FRAME,
+    W_BLOCK
+  } wire_state_e;
+
+  wire_state_e       wire_state      [2];
+  logic        [7:0] wire_bytes      [2] [$];
+  int unsigned       wire_frames     [2];
+  int unsigned       wire_blocks     [2];
+  int unsigned       wire_cuts       [2];
+  int unsigned       wire_closes     [2];
+  longint            wire_start_ns   [2];
+  longint            wire_end_ns     [2];
+  longint            wire_prev_end_ns[2];
+  longint            express_end_ns  [2];
+  int                wire_first_id   [2] [2];
+  longint            latency_max     [2];
+  longint            gate_delay_max  [2];
+  int unsigned       gate_checked    [2];
+  bit                latency_check;
+  bit                gate_check;
+
+  function automatic bit is_terminator(input logic [7:0] code);
+    return code == K_END_LAST || code == K_END_MORE || code == K_ABORT;
+  endfunction
+
+  task automatic wire_end_frame(input int link, input logic [7:0] term);
+    logic      [31:0] crc;
+    logic      [31:0] sent_crc;
+    int               count;
+    link_hdr_t        hdr;
+    int               payload;
+    count = wire_bytes[link].size();
+    if (count < 8) begin
+      fail($sformatf("link %0d sent a short link frame", link));
+      return;
+    end
+    crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < count - 4; i++) begin
+      crc = ref_crc32_byte(crc, wire_bytes[link][i]);
+    end
+    crc = ~ref_crc32_byte(crc, term);
+    sent_crc = {
+      wire_bytes[link][count-1],
+      wire_bytes[link][count-2],
+      wire_bytes[link][count-3],
+      wire_bytes[link][count-4]
+    };
+    if (crc != sent_crc) begin
+      fail($sformatf("link %0d sent CRC %08x, reference %08x", link, sent_crc, crc));
+    end
+    hdr = {wire_bytes[link][0], wire_bytes[link][1], wire_bytes[link][2], wire_bytes[link][3]};
+    payload = count - 8;
+    if (hdr.version != 0 || hdr.rsvd != 0 || payload > 256) begin
+      fail($sformatf("link %0d sent a bad header %08x", link, hdr));
+    end
+    if (term == K_END_MORE && (payload % 64) != 0) begin
+      fail($sformatf("link %0d cut a link frame after %0d bytes", link, payload));
+    end
+    if (hdr.first != (hdr.frag == 0)) begin
+      fail($sformatf("link %0d sent frag %0d with first %0d", link, hdr.frag, hdr.first));
+    end
+    if (term == K_END_MORE && payload < 256) begin
+      wire_cuts[link]++;
+    end
+    wire_frames[link]++;
+    if (payload == 0 && term == K_ABORT && !hdr.first) begin
+      wire_closes[link]++;
+    end
+    if (hdr.first && payload >= 3) begin
+      int kind;
+      int id;
+      kind = hdr.express ? 0 : 1;
+      id   = int'({wire_bytes[link][5], wire_bytes[link][4]});
+      if (id > wire_first_id[link][kind] && id < int'(sent_count[link][kind])) begin
+        wire_first_id[link][kind] = id;
+        if (pkt_gated[link][kind][id]) begin
+          longint delay;
+          delay = wire_start_ns[link] - pkt_open[link][kind][id];
+          gate_checked[link]++;
+          if (delay < -1) begin
+            fail($sformatf("link %0d packet %0d started %0d ns before its window", link, id, -delay
+                 ));
+          end
+          // Accuracy counts only where the link was free when the window opened
+          if (delay > gate_delay_max[link] && wire_prev_end_ns[link] < pkt_open[link][kind][id]) begin
+            gate_delay_max[link] = delay;
+          end
+        end
+        if (kind == 0) begin
+          longint latency;
+          longint since;
+          since = pkt_present[link][kind][id];
+          if (express_end_ns[link] > since) since = express_end_ns[link];
+          latency = wire_start_ns[link] - since;
+          if (pkt_gated[link][kind][id] && pkt_open[link][kind][id] > since) begin
+            latency = wire_start_ns[link] - pkt_open[link][kind][id];
+          end
+          if (latency > latency_max[link]) latency_max[link] = latency;
+        end
+      end
+    end
+    if (hdr.express) begin
+      express_end_ns[link] = now_ns;
+    end
+    wire_end_ns[link] = now_ns;
+  endtask
+
+  // Deepest replay window seen
+  int unsigned outstanding_max[2];
+  int unsigned space_stalls[2];
+
+  always @(posedge clk) begin
+    if (32'(g_link[0].u_link.u_replay.outstanding) > outstanding_max[0]) begin
+      outstanding_max[0] = 32'(g_link[0].u_link.u_replay.outstanding);
+    end
+    if (32'(g_link[1].u_link.u_replay.outstanding) > outstanding_max[1]) begin
+      outstanding_max[1] = 32'(g_link[1].u_link.u_replay.outstanding);
+    end
+    if (g_link[0].u_link.link_up && !g_link[0].u_link.u_replay.replaying &&
+        !g_link[0].u_link.new_allowed) begin
+      space_stalls[0]++;
+    end
+    if (g_link[1].u_link.link_up && !g_link[1].u_link.u_replay.replaying &&
+        !g_link[1].u_link.new_allowed) begin
+      space_stalls[1]++;
+    end
+  end
+
+  // A link that leaves the up state cuts its frame in progress
+  logic [1:0] sender_up;
+  assign sender_up = {g_link[1].u_link.link_up, g_link[0].u_link.link_up};
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < 2; l++) begin
+        logic [7:0] b0;
+        logic [7:0] b1;
+        b0 = tx_data[l][7:0];
+        b1 = tx_data[l][15:8];
+        case (wire_state[l])
+          W_IDLE: begin
+            if (tx_k[l] == 2'b11 && b0 == K_SLF && b1 == K_SLF) begin
+              wire_state[l] = W_FRAME;
+              wire_start_ns[l] = now_ns;
+              wire_prev_end_ns[l] = wire_end_ns[l];
+              wire_bytes[l].delete();
+            end else if (tx_k[l] == 2'b11 && b0 == K_SCB && b1 == K_SCB) begin
+              wire_state[l] = W_BLOCK;
+              wire_bytes[l].delete();
+            end else if (!(tx_k[l] == 2'b11 && b0 == K_IDLE && b1 == K_IDLE) && channel_up) begin
+              fail($sformatf("link %0d sent %01x:%04x between frames", l, tx_k[l], tx_data[l]));
+            end
+          end
+          W_FRAME: begin
+            if (tx_k[l] == 2'b00) begin
+              wire_bytes[l].push_back(b0);
+              wire_bytes[l].push_back(b1);
+            end else if (tx_k[l] == 2'b10 && is_terminator(b1)) begin
+              wire_bytes[l].push_back(b0);
+              wire_end_frame(l, b1);
+              wire_state[l] = W_IDLE;
+            end else if (tx_k[l] == 2'b11 && is_terminator(b0) && b1 == K_IDLE) begin
+              wire_end_frame(l, b0);
+              wire_state[l] = W_IDLE;
+            end else begin
+              if (channel_up && sender_up[l]) begin
+                fail($sformatf("link %0d sent %01x:%04x inside a link frame", l, tx_k[l], tx_data[l]
+                     ));
+              end
+              wire_state[l] = W_IDLE;
+            end
+          end
+          W_BLOCK: begin
+            if (tx_k[l] != 2'b00) begin
+              if (channel_up && sender_up[l] && !link_reset[l]) begin
+                fail($sformatf("link %0d sent a K symbol inside a block", l));
+              end
+              wire_state[l] = W_IDLE;
+            end else begin
+              wire_bytes[l].push_back(b0);
+              wire_bytes[l].push_back(b1);
+              if (wire_bytes[l].size() == 6) begin
+                logic [15:0] crc;
+                crc = 16'hFFFF;
+                for (int i = 0; i < 4; i++) begin
+                  crc = ref_crc16_byte(crc, wire_bytes[l][i]);
+                end
+                if (crc != {wire_bytes[l][4], wire_bytes[l][5]}) begin
+                  fail($sformatf(
+                       "link %0d sent block check %02x%02x, reference %04x",
+                       l,
+                       wire_bytes[l][4],
+                       wire_bytes[l][5],
+                       crc
+                       ));
+                end
+                wire_blocks[l]++;
+                wire_end_ns[l] = now_ns;
+                wire_state[l]  = W_IDLE;
+              end
+            end
+          end
+          default: wire_state[l] = W_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // Credit events from the core of A, expected out of the core side of B
+  int unsigned grant_sent    [2] [8];
+  int unsigned grant_seen    [2] [8];
+  int unsigned sync_sent     [2] [8];
+  int          sync_seen     [2] [8];
+  int unsigned return_seen   [2] [8];
+  int unsigned return_expect [2] [8];
+  int unsigned started_seen  [2];
+  int unsigned giveback_seen [2] [8];
+  int unsigned ecc_errors    [2];
+  int unsigned limit_errors  [2];
+  int unsigned restarts      [2];
+  int unsigned corrected     [2];
+  int unsigned hold_events   [2];
+  int unsigned misses        [2];
+  int unsigned hold_pct;
+  int unsigned span;
+  int unsigned link_up_events[2];
+  bit          link_is_up    [2];
+  bit          events_on;
+
+  assign evt_out_ready = 2'b11;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_in_valid <= '0;
+      evt_in       <= '0;
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        evt_in_valid[l] <= 1'b0;
+        if (events_on && ($urandom % 1000) < 5) begin
+          port_evt_t event_word;
+          event_word        = '0;
+          event_word.tclass = 3'($urandom);
+          if (hold_pct != 0 && ($urandom % 100) < hold_pct) begin
+            event_word.kind  = EVT_HOLD;
+            // Holds alternate with releases, so traffic always drains
+            event_word.value = 32'(hold_events[l] % 2 == 0);
+            hold_events[l]++;
+          end else if ($urandom % 2) begin
+            event_word.kind  = EVT_CREDIT_GRANT;
+            event_word.value = 32'($urandom % 40 + 1);
+            grant_sent[l][event_word.tclass] += event_word.value;
+          end else begin
+            event_word.kind = EVT_CREDIT_SYNC;
+            sync_sent[l][event_word.tclass] += 3;
+            event_word.value = 32'(sync_sent[l][event_word.tclass] % 65536);
+          end
+          evt_in_valid[l] <= 1'b1;
+          evt_in[l]       <= event_word;
+        end
+      end
+      for (int l = 0; l < 2; l++) begin
+        if (evt_out_valid[l]) begin
+          case (evt_out[l].kind)
+            EVT_CREDIT_GRANT: grant_seen[1-l][evt_out[l].tclass] += evt_out[l].value;
+            EVT_CREDIT_SYNC: begin
+              if (int'(evt_out[l].value) <= sync_seen[1-l][evt_out[l].tclass] && !lossy) begin
+                fail($sformatf(
+                     "link %0d: sync %0d after %0d",
+                     l,
+                     evt_out[l].value,
+                     sync_seen[1-l][evt_out[l].tclass]
+                     ));
+              end
+              sync_seen[1-l][evt_out[l].tclass] = int'(evt_out[l].value);
+            end
+            EVT_CREDIT_RETURN: return_seen[1-l][evt_out[l].tclass] += evt_out[l].value;
+            EVT_STARTED: started_seen[l]++;
+            EVT_MISS: misses[l]++;
+            EVT_CREDIT_GIVEBACK: giveback_seen[l][evt_out[l].tclass] += evt_out[l].value;
+            EVT_ERROR: begin
+              if (evt_out[l].code == 8'(ERR_REPLAY_ECC)) ecc_errors[l]++;
+              if (evt_out[l].code == 8'(ERR_REPLAY_LIMIT)) limit_errors[l]++;
+            end
+            EVT_RESYNC: if (traffic_on) restarts[l]++;
+            EVT_STAT: if (evt_out[l].code == 8'd15) corrected[l]++;
+            EVT_LINK_STATE: begin
+              link_is_up[l] = evt_out[l].value[0];
+              if (evt_out[l].value[0]) link_up_events[l]++;
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // Replay RAM upsets near the newest stored words, one or two bits a word
+  int unsigned ram_flips;
+  int unsigned resets;
+  bit          ram_double;
+  int unsigned ram_flips_done;
+
+  task automatic flip_ram(input int link);
+    int unsigned address;
+    logic [71:0] mask;
+    mask = '0;
+    mask[$urandom%72] = 1'b1;
+    if (ram_double) begin
+      int unsigned second;
+      second = $urandom % 71;
+      if (mask[second]) second = 71;
+      mask[second] = 1'b1;
+    end
+    if (link == 0) begin
+      address = (32'(g_link[0].u_link.u_replay.wr_ptr) - 1 - $urandom % 40) % 512;
+      g_link[0].u_link.u_replay.u_ram.g_flops.mem[address] ^= mask;
+    end else begin
+      address = (32'(g_link[1].u_link.u_replay.wr_ptr) - 1 - $urandom % 40) % 512;
+      g_link[1].u_link.u_replay.u_ram.g_flops.mem[address] ^= mask;
+    end
+    ram_flips_done++;
+  endtask
+
+  // Stimulus
+  task automatic make_packets();
+    for (int d = 0; d < 2; d++) begin
+      for (int k = 0; k < 2; k++) begin
+        sent_count[d][k]  = 0;
+        last_id[d][k]     = -1;
+        good_count[d][k]  = 0;
+        bad_count[d][k]   = 0;
+        expect_good[d][k] = 0;
+      end
+    end
+    for (int d = 0; d < 2; d++) begin
+      for (int n = 0; n < int'(packets); n++) begin
+        int kind;
+        int id;
+        int len;
+        kind = (($urandom % 100) < express_pct) ? 0 : 1;
+        id   = int'(sent_count[d][kind]);
+        if (short_packets) begin
+          len = 60 + int'($urandom % 200);
+        end else begin
+          case ($urandom % 4)
+            0: len = 60 + int'($urandom % 8);
+            1: len = 60 + int'($urandom % 400);
+            2: len = 1500 + int'($urandom % 19);
+            default: len = 60 + int'($urandom % 1459);
+          endcase
+        end
+        if (kind == 0 && len > 600) begin
+          len = 60 + len % 540;
+        end
+        pkt_len[d][kind][id]    = len;
+        pkt_class[d][kind][id]  = 3'($urandom);
+        pkt_poison[d][kind][id] = ($urandom % 100) < poison_pct;
+        pkt_gated[d][kind][id]  = ($urandom % 100) < gated_pct;
+        pkt_open[d][kind][id]   = 0;
+        if (!pkt_poison[d][kind][id]) begin
+          expect_good[d][kind]++;
+        end
+        return_expect[d][pkt_class[d][kind][id]] += (len + 63) / 64;
+        sent_count[d][kind]++;
+      end
+    end
+  endtask
+
+  function automatic bit all_done();
+    for (int d = 0; d < 2; d++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (drv_id[d][k] < sent_count[d][k]) return 0;
+        if (!lossy && good_count[d][k] < expect_good[d][k]) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  task automatic self_check_reference();
+    logic [31:0] crc;
+    logic [15:0] check;
+    logic [ 7:0] example[9] = '{8'h0F, 8'h00, 8'h50, 8'h40, 8'h11, 8'h22, 8'h33, 8'h44, 8'hFD};
+    logic [ 7:0] block  [4] = '{8'h10, 8'h00, 8'h01, 8'h23};
+    crc = 32'hFFFF_FFFF;
+    foreach (example[i]) crc = ref_crc32_byte(crc, example[i]);
+    if (~crc != 32'h33B2_BE4A) begin
+      $fatal(1, "reference CRC-32 gives %08x", ~crc);
+    end
+    check = 16'hFFFF;
+    foreach (block[i]) check = ref_crc16_byte(check, block[i]);
+    if (check != 16'hB857) begin
+      $fatal(1, "reference CRC-16 gives %04x", check);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "link";
+    if (!$value$plusargs("packets=%d", packets)) packets = 300;
+    if (!$value$plusargs("ber_ppm=%d", ber_ppm)) ber_ppm = 0;
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 90;
+    if (!$value$plusargs("poison_pct=%d", poison_pct)) poison_pct = 3;
+    if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 20;
+    if (!$value$plusargs("express_pct=%d", express_pct)) express_pct = 30;
+    if (!$value$plusargs("link_drops=%d", link_drops)) link_drops = 0;
+    if (!$value$plusargs("express_gap=%d", express_gap)) express_gap = 0;
+    if (!$value$plusargs("gated_pct=%d", gated_pct)) gated_pct = 0;
+    lossy = $test$plusargs("lossy");
+    if (!$value$plusargs("ram_flips=%d", ram_flips)) ram_flips = 0;
+    if (!$value$plusargs("channel_delay=%d", channel_delay)) channel_delay = 12;
+    if (!$value$plusargs("replay_timeout=%d", replay_timeout)) replay_timeout = 16'd6000;
+    channel_at = 0;
+    foreach (channel[d, i]) channel[d][i] = {2'b11, K_IDLE, K_IDLE};
+    if (!$value$plusargs("hold_pct=%d", hold_pct)) hold_pct = 0;
+    if (!$value$plusargs("span=%d", span)) span = 1023;
+    if (!$value$plusargs("replay_limit=%d", replay_limit)) replay_limit = 4'd8;
+    if (!$value$plusargs("resets=%d", resets)) resets = 0;
+    link_reset = '0;
+    ram_double = $test$plusargs("ram_double");
+    ram_flips_done = 0;
+    latency_check = $test$plusargs("latency_check");
+    gate_check = $test$plusargs("gate_check");
+    foreach (wire_first_id[l, k]) wire_first_id[l][k] = -1;
+    short_packets = $test$plusargs("short");
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    self_check_reference();
+
+    errors     = 0;
+    events_on  = 0;
+    traffic_on = 0;
+    channel_up = 0;
+    core_up    = 0;
+    rst_n      = 0;
+    make_packets();
+    repeat (5) @(posedge clk);
+    rst_n = 1;
+    repeat (5) @(posedge clk);
+    core_up    = 1;
+    channel_up = 1;
+    while (!(link_is_up[0] && link_is_up[1])) @(posedge clk);
+    repeat (20) @(posedge clk);
+    events_on  = 1;
+    traffic_on = 1;
+
+    fork
+      begin
+        for (int i = 0; i < int'(ram_flips); i++) begin
+          repeat (500 + $urandom % 3000) @(negedge clk);
+          flip_ram(int'($urandom % 2));
+        end
+      end
+      begin
+        for (int i = 0; i < int'(resets); i++) begin
+          int unsigned which;
+          repeat (3000 + $urandom % 6000) @(negedge clk);
+          which = $urandom % 3;
+          if (which < 2) begin
+            link_reset[which] = 1'b1;
+          end else begin
+            core_up = 1'b0;
+          end
+          repeat (20 + $urandom % 100) @(negedge clk);
+          // The ingress side of a reset port starts over
+          for (int k = 0; k < 2; k++) begin
+            if (which != 1) mon_open[1][k] = 0;
+            if (which != 0) mon_open[0][k] = 0;
+          end
+          link_reset = '0;
+          core_up    = 1'b1;
+        end
+      end
+      begin
+        for (int i = 0; i < int'(link_drops); i++) begin
+          repeat (2000 + $urandom % 4000) @(posedge clk);
+          channel_up = 0;
+          repeat (50 + $urandom % 200) @(posedge clk);
+          channel_up = 1;
+        end
+      end
+      begin
+        int cycles;
+        cycles = 0;
+        while (!all_done() && cycles < 2_000_000) begin
+          @(posedge clk);
+          cycles++;
+        end
+        if (!all_done()) begin
+          fail("traffic did not finish");
+        end
+      end
+    join
+
+    events_on = 0;
+    repeat (3000) @(posedge clk);
+
+    for (int d = 0; d < 2; d++) begin
+      for (int k = 0; k < 2; k++) begin
+        $display("dir %0d kind %0d: sent %0d, good %0d of %0d, dropped %0d", d, k,
+                 sent_count[d][k], good_count[d][k], expect_good[d][k], bad_count[d][k]);
+        if (!lossy && good_count[d][k] != expect_good[d][k]) begin
+          fail($sformatf(
+               "dir %0d kind %0d delivered %0d of %0d", d, k, good_count[d][k], expect_good[d][k]));
+        end
+      end
+      $display("link %0d: %0d link frames, %0d blocks, %0d cuts, %0d bit flips", d, wire_frames[d],
+               wire_blocks[d], wire_cuts[d], flips[d]);
+      $display("link %0d: %0d empty abort frames", d, wire_closes[d]);
+      $display("link %0d: %0d replay RAM errors, %0d corrected, %0d replay limits, %0d restarts",
+               d, ecc_errors[d], corrected[d], limit_errors[d], restarts[d]);
+      $display(
+          "link %0d: %0d hold events, %0d window misses, up to %0d frames outstanding, %0d clocks full",
+          d, hold_events[d], misses[d], outstanding_max[d], space_stalls[d]);
+      if (!lossy && misses[d] != 0) begin
+        fail($sformatf("link %0d missed %0d windows", d, misses[d]));
+      end
+      $display("link %0d: express start latency up to %0d ns, %0d gated starts up to %0d ns late",
+               d, latency_max[d], gate_checked[d], gate_delay_max[d]);
+      // 128 link byte times behind a preemptable frame
+      if (latency_check && latency_max[d] > 409) begin
+        fail($sformatf("link %0d: express start latency %0d ns", d, latency_max[d]));
+      end
+      // Two port clocks
+      if (gate_check && gate_delay_max[d] > 12) begin
+        fail($sformatf("link %0d: gated start %0d ns late", d, gate_delay_max[d]));
+      end
+      for (int c = 0; c < 8; c++) begin
+        // Blocks are not resent, and a sync drops the credit waiting behind it,
+        // so grants can only fall short and syncs match only on a clean channel
+        if (grant_seen[d][c] > grant_sent[d][c]) begin
+          fail($sformatf(
+               "dir %0d class %0d: grants %0d, sent %0d", d, c, grant_seen[d][c], grant_sent[d][c]
+               ));
+        end
+        if (!lossy && link_drops == 0 && ber_ppm == 0 && sync_sent[d][c] != 0 &&
+            sync_seen[d][c] != int'(sync_sent[d][c] % 65536)) begin
+          fail($sformatf(
+               "dir %0d class %0d: sync %0d, sent %0d", d, c, sync_seen[d][c], sync_sent[d][c]));
+        end
+        // Both ends count the same cells unless a re-sync restarted the counts
+        if (restarts[0] == 0 && restarts[1] == 0 &&
+            return_seen[d][c] + giveback_seen[d][c] != return_expect[d][c]) begin
+          fail($sformatf(
+               "dir %0d class %0d: %0d cells returned, %0d given back, %0d sent",
+               d,
+               c,
+               return_seen[d][c],
+               giveback_seen[d][c],
+               return_expect[d][c]
+               ));
+        end
+      end
+    end
+
+    if (errors != 0) begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+-F ../../../rtl/port/link.f
+-F ../../checkers/common_chk.f
+../../checkers/ptl_link_chk.sv
+tb_link_pkg.sv
+tb_link_rx.sv

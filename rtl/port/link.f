@@ -1,0 +1,9 @@
+-F ../common/common.f
+ptl_link_rx.sv
+ptl_link_rx_deliver.sv
+ptl_link_init.sv
+ptl_link_replay.sv
+ptl_link_tx_ctx.sv
+ptl_link_tx_blocks.sv
+ptl_link_tx.sv
+ptl_link.sv

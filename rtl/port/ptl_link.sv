@@ -1,0 +1,588 @@
+// Endpoint link layer of one endpoint port. The receiver checks link frames
+// and control blocks and hands accepted payload to reassembly, which feeds the
+// ingress word stream. The transmitter frames the two egress streams and sends
+// the control blocks asked for by the receiver and by core events. Events to
+// the core queue in a small FIFO, each source holding one event meanwhile.
+module ptl_link
+  import ptl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic        pcs_up,
+    input  logic [15:0] pcs_rx_data,
+    input  logic [ 1:0] pcs_rx_k,
+    output logic [15:0] pcs_tx_data,
+    output logic [ 1:0] pcs_tx_k,
+
+    output logic   port_xing_in_valid,
+    output xword_t port_xing_in_word,
+    input  logic   xing_port_in_ready,
+
+    input  logic   [1:0] xing_port_eg_valid,
+    input  xword_t [1:0] xing_port_eg_word,
+    output logic   [1:0] port_xing_eg_ready,
+
+    output logic      port_xing_evt_valid,
+    output port_evt_t port_xing_evt,
+    input  logic      xing_port_evt_ready,
+
+    input  logic      xing_port_evt_valid,
+    // Core events carry a class and a value, never a code or express flag
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  port_evt_t xing_port_evt,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      port_xing_evt_ready,
+
+    input ctime_t      xing_port_ctime,
+    input ctime_t      xing_port_local_ctime,
+    input logic        xing_port_core_up,
+    input global_cfg_t global_cfg
+);
+
+  localparam int unsigned BUF_DEPTH = 64;
+  localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
+  localparam int unsigned NUM_SOURCES = 17;
+  localparam int unsigned EVT_DEPTH = 8;
+
+  // Link states as reported to the core
+  localparam logic [1:0] LINK_DOWN = 2'd0;
+  localparam logic [1:0] LINK_UP = 2'd2;
+
+  // Statistics codes, the counter offsets of the port
+  localparam logic [7:0] STAT_CRC = 8'd4;
+  localparam logic [7:0] STAT_FRAMING = 8'd5;
+  localparam logic [7:0] STAT_SEQUENCE = 8'd6;
+  localparam logic [7:0] STAT_BLOCK = 8'd7;
+  localparam logic [7:0] STAT_NAK_SENT = 8'd8;
+  localparam logic [7:0] STAT_NAK_RECEIVED = 8'd9;
+  localparam logic [7:0] STAT_TIMER_REPLAY = 8'd10;
+  localparam logic [7:0] STAT_RESENT = 8'd11;
+  localparam logic [7:0] STAT_LINK_UP = 8'd12;
+  localparam logic [7:0] STAT_DROPPED = 8'd13;
+  localparam logic [7:0] STAT_PROTOCOL = 8'd14;
+  localparam logic [7:0] STAT_CORRECTED = 8'd15;
+  localparam logic [7:0] STAT_MISS = 8'd17;
+  localparam logic [7:0] STAT_CUT = 8'd19;
+
+  // Link state
+  logic                      pcs_up_q;
+  logic                      link_active;
+  logic                      core_up_q;
+  logic     [           1:0] link_state;
+  logic     [           1:0] link_state_q;
+  logic                      link_up;
+  logic                      init_pending;
+  link_cb_t                  init_block;
+  logic                      init_taken;
+  logic                      up_kept;
+  logic                      up_restart;
+  logic     [LINK_SEQ_W-1:0] peer_seq;
+  logic                      force_resync;
+  logic                      kept_at_up;
+
+  // The PCS runs on the link clock, so its lock flag is registered together
+  // with the received word instead of being synchronized
+  logic     [          15:0] pcs_rx_data_q;
+  logic     [           1:0] pcs_rx_k_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pcs_up_q <= 1'b0;
+    end else begin
+      pcs_up_q <= pcs_up;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pcs_rx_data_q <= pcs_rx_data;
+    pcs_rx_k_q    <= pcs_rx_k;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_up_q    <= 1'b0;
+      link_state_q <= LINK_DOWN;
+      kept_at_up   <= 1'b0;
+    end else begin
+      core_up_q    <= xing_port_core_up;
+      link_state_q <= link_state;
+      if (up_kept || up_restart) begin
+        kept_at_up <= up_kept;
+      end
+    end
+  end
+
+  assign link_active = pcs_up_q && core_up_q;
+
+  // Receiver
+  logic                       rx_buf_wr_en;
+  logic      [BUF_ADDR_W-1:0] rx_buf_wr_addr;
+  logic      [          63:0] rx_buf_wr_data;
+  logic      [  BUF_ADDR_W:0] rx_buf_rd_ptr;
+  logic                       rx_job_space;
+  logic                       rx_frame_valid;
+  link_hdr_t                  rx_frame_hdr;
+  logic      [           7:0] rx_frame_term;
+  logic      [           8:0] rx_frame_bytes;
+  ctime_t                     rx_frame_ts;
+  logic      [LINK_SEQ_W-1:0] rx_expected_seq;
+  logic                       rx_cb_valid;
+  link_cb_t                   rx_cb;
+  logic                       rx_ack_req;
+  logic      [LINK_SEQ_W-1:0] rx_ack_seq;
+  logic                       rx_nak_req;
+  logic      [LINK_SEQ_W-1:0] rx_nak_seq;
+  logic                       rx_err_crc;
+  logic                       rx_err_framing;
+  logic                       rx_err_seq;
+  logic                       rx_err_overflow;
+  logic                       rx_err_cb;
+
+  ptl_link_rx #(
+      .BUF_DEPTH(BUF_DEPTH)
+  ) u_rx (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .link_active    (link_active),
+      .frames_enable  (link_up),
+      .seq_load       (up_restart),
+      .seq_load_value ('0),
+      .pcs_rx_data    (pcs_rx_data_q),
+      .pcs_rx_k       (pcs_rx_k_q),
+      .port_ctime     (xing_port_ctime),
+      .rx_buf_wr_en   (rx_buf_wr_en),
+      .rx_buf_wr_addr (rx_buf_wr_addr),
+      .rx_buf_wr_data (rx_buf_wr_data),
+      .rx_buf_rd_ptr  (rx_buf_rd_ptr),
+      .rx_job_space   (rx_job_space),
+      .rx_frame_valid (rx_frame_valid),
+      .rx_frame_hdr   (rx_frame_hdr),
+      .rx_frame_term  (rx_frame_term),
+      .rx_frame_bytes (rx_frame_bytes),
+      .rx_frame_ts    (rx_frame_ts),
+      .rx_expected_seq(rx_expected_seq),
+      .rx_cb_valid    (rx_cb_valid),
+      .rx_cb          (rx_cb),
+      .rx_ack_req     (rx_ack_req),
+      .rx_ack_seq     (rx_ack_seq),
+      .rx_nak_req     (rx_nak_req),
+      .rx_nak_seq     (rx_nak_seq),
+      .rx_err_crc     (rx_err_crc),
+      .rx_err_framing (rx_err_framing),
+      .rx_err_seq     (rx_err_seq),
+      .rx_err_overflow(rx_err_overflow),
+      .rx_err_cb      (rx_err_cb)
+  );
+
+  ptl_link_rx_deliver #(
+      .BUF_DEPTH(BUF_DEPTH)
+  ) u_deliver (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (!core_up_q),
+      .reassembly_reset  (up_restart),
+      .max_frame         (global_cfg.max_frame),
+      .rx_buf_wr_en      (rx_buf_wr_en),
+      .rx_buf_wr_addr    (rx_buf_wr_addr),
+      .rx_buf_wr_data    (rx_buf_wr_data),
+      .rx_buf_rd_ptr     (rx_buf_rd_ptr),
+      .rx_job_space      (rx_job_space),
+      .rx_frame_valid    (rx_frame_valid),
+      .rx_frame_hdr      (rx_frame_hdr),
+      .rx_frame_term     (rx_frame_term),
+      .rx_frame_bytes    (rx_frame_bytes),
+      .rx_frame_ts       (rx_frame_ts),
+      .port_xing_in_valid(port_xing_in_valid),
+      .port_xing_in_word (port_xing_in_word),
+      .xing_port_in_ready(xing_port_in_ready)
+  );
+
+  // Init handshake
+  ptl_link_init u_init (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .link_active (link_active),
+      .core_up     (core_up_q),
+      .force_resync(force_resync),
+      .block_valid (rx_cb_valid),
+      .block       (rx_cb),
+      .expected_seq(rx_expected_seq),
+      .init_taken  (init_taken),
+      .link_state  (link_state),
+      .link_up     (link_up),
+      .init_pending(init_pending),
+      .init_block  (init_block),
+      .up_kept     (up_kept),
+      .up_restart  (up_restart),
+      .peer_seq    (peer_seq)
+  );
+
+  // Core events toward the link
+  logic hold;
+  logic grant_valid;
+  logic sync_valid;
+
+  assign port_xing_evt_ready = 1'b1;
+  assign grant_valid = xing_port_evt_valid && (xing_port_evt.kind == EVT_CREDIT_GRANT);
+  assign sync_valid = xing_port_evt_valid && (xing_port_evt.kind == EVT_CREDIT_SYNC);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold <= 1'b0;
+    end else if (xing_port_evt_valid && (xing_port_evt.kind == EVT_HOLD)) begin
+      hold <= xing_port_evt.value[0];
+    end
+  end
+
+  // Replay store
+  logic                       new_start;
+  logic                       new_word_valid;
+  logic      [ WORD_BITS-1:0] new_word;
+  logic                       new_end;
+  link_hdr_t                  new_hdr;
+  logic      [          31:0] new_crc;
+  logic      [           8:0] new_bytes;
+  logic      [           1:0] new_term;
+  logic                       new_stored;
+  logic      [           3:0] new_packet;
+  logic                       new_allowed;
+  logic      [LINK_SEQ_W-1:0] next_seq;
+  logic                       replay_pending;
+  link_hdr_t                  replay_hdr;
+  logic      [           8:0] replay_bytes;
+  logic      [           1:0] replay_term;
+  logic                       replay_stored;
+  logic      [           3:0] replay_packet;
+  logic                       replay_take;
+  logic                       replay_spoiled;
+  logic      [LINK_SEQ_W-1:0] spoiled_seq;
+  logic                       fetch_valid;
+  logic      [ WORD_BITS-1:0] fetch_word;
+  logic                       fetch_fatal;
+  logic      [           2:0] fetch_count;
+  logic                       fetch_pop;
+  logic                       ack_valid;
+  logic                       nak_valid;
+  logic                       limit_resync;
+  logic                       resume_outside;
+  logic                       stat_timer_replay;
+  logic                       stat_protocol;
+  logic                       stat_corrected;
+  logic                       ecc_fatal;
+  logic      [LINK_SEQ_W-1:0] ecc_fatal_seq;
+  logic      [           6:0] dropped_frames;
+  logic                       dropped_valid;
+
+  assign ack_valid    = rx_cb_valid && (rx_cb.cb_type == CB_ACK) && link_up;
+  assign nak_valid    = rx_cb_valid && (rx_cb.cb_type == CB_NAK) && link_up;
+  assign force_resync = limit_resync || resume_outside;
+
+  ptl_link_replay u_replay (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .global_cfg       (global_cfg),
+      .link_up          (link_up),
+      .restart          (up_restart),
+      .resume           (up_kept),
+      .resume_seq       (peer_seq),
+      .new_start        (new_start),
+      .new_word_valid   (new_word_valid),
+      .new_word         (new_word),
+      .new_end          (new_end),
+      .new_hdr          (new_hdr),
+      .new_crc          (new_crc),
+      .new_bytes        (new_bytes),
+      .new_term         (new_term),
+      .new_stored       (new_stored),
+      .new_packet       (new_packet),
+      .new_allowed      (new_allowed),
+      .next_seq         (next_seq),
+      .replay_pending   (replay_pending),
+      .replay_hdr       (replay_hdr),
+      .replay_bytes     (replay_bytes),
+      .replay_term      (replay_term),
+      .replay_stored    (replay_stored),
+      .replay_packet    (replay_packet),
+      .replay_take      (replay_take),
+      .replay_spoiled   (replay_spoiled),
+      .spoiled_seq      (spoiled_seq),
+      .fetch_valid      (fetch_valid),
+      .fetch_word       (fetch_word),
+      .fetch_fatal      (fetch_fatal),
+      .fetch_count      (fetch_count),
+      .fetch_pop        (fetch_pop),
+      .ack_valid        (ack_valid),
+      .ack_seq          (rx_cb.value[LINK_SEQ_W-1:0]),
+      .nak_valid        (nak_valid),
+      .nak_seq          (rx_cb.value[LINK_SEQ_W-1:0]),
+      .limit_resync     (limit_resync),
+      .resume_outside   (resume_outside),
+      .stat_timer_replay(stat_timer_replay),
+      .stat_protocol    (stat_protocol),
+      .stat_corrected   (stat_corrected),
+      .ecc_fatal        (ecc_fatal),
+      .ecc_fatal_seq    (ecc_fatal_seq),
+      .dropped_frames   (dropped_frames),
+      .dropped_valid    (dropped_valid)
+  );
+
+  // Transmitter
+  logic                         started_valid;
+  logic                         started_express;
+  class_t                       started_class;
+  logic                         started_ts_req;
+  logic   [7:0]                 started_ts_tag;
+  ctime_t                       started_time;
+  ctime_t                       started_local_time;
+  logic   [1:0]                 giveback_valid;
+  class_t [1:0]                 giveback_class;
+  logic   [1:0][CELL_CNT_W-1:0] giveback_cells;
+  logic   [1:0]                 miss_valid;
+  logic                         cut_event;
+  logic                         resend_event;
+
+  ptl_link_tx u_tx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .link_active       (link_active),
+      .link_up           (link_up),
+      .restart           (up_restart),
+      .hold              (hold),
+      .port_local_ctime  (xing_port_local_ctime),
+      .port_ctime        (xing_port_ctime),
+      .eg_valid          (xing_port_eg_valid),
+      .eg_word           (xing_port_eg_word),
+      .eg_ready          (port_xing_eg_ready),
+      .ack_req           (rx_ack_req),
+      .ack_seq           (rx_ack_seq),
+      .nak_req           (rx_nak_req),
+      .nak_seq           (rx_nak_seq),
+      .init_pending      (init_pending),
+      .init_block        (init_block),
+      .init_taken        (init_taken),
+      .grant_valid       (grant_valid),
+      .grant_class       (xing_port_evt.tclass),
+      .grant_value       (xing_port_evt.value[CREDIT_W-1:0]),
+      .sync_valid        (sync_valid),
+      .sync_class        (xing_port_evt.tclass),
+      .sync_value        (xing_port_evt.value[CREDIT_W-1:0]),
+      .new_start         (new_start),
+      .new_word_valid    (new_word_valid),
+      .new_word          (new_word),
+      .new_end           (new_end),
+      .new_hdr           (new_hdr),
+      .new_crc           (new_crc),
+      .new_bytes         (new_bytes),
+      .new_term          (new_term),
+      .new_stored        (new_stored),
+      .new_packet        (new_packet),
+      .new_allowed       (new_allowed),
+      .next_seq          (next_seq),
+      .replay_pending    (replay_pending),
+      .replay_hdr        (replay_hdr),
+      .replay_bytes      (replay_bytes),
+      .replay_term       (replay_term),
+      .replay_stored     (replay_stored),
+      .replay_packet     (replay_packet),
+      .replay_take       (replay_take),
+      .replay_spoiled    (replay_spoiled),
+      .spoiled_seq       (spoiled_seq),
+      .fetch_valid       (fetch_valid),
+      .fetch_word        (fetch_word),
+      .fetch_fatal       (fetch_fatal),
+      .fetch_count       (fetch_count),
+      .fetch_pop         (fetch_pop),
+      .pcs_tx_data       (pcs_tx_data),
+      .pcs_tx_k          (pcs_tx_k),
+      .started_valid     (started_valid),
+      .started_express   (started_express),
+      .started_class     (started_class),
+      .started_ts_req    (started_ts_req),
+      .started_ts_tag    (started_ts_tag),
+      .started_time      (started_time),
+      .started_local_time(started_local_time),
+      .giveback_valid    (giveback_valid),
+      .giveback_class    (giveback_class),
+      .giveback_cells    (giveback_cells),
+      .miss_valid        (miss_valid),
+      .cut_event         (cut_event),
+      .resend_event      (resend_event)
+  );
+
+  // Event sources, lowest index first
+  logic      [NUM_SOURCES-1:0] source_valid;
+  port_evt_t [NUM_SOURCES-1:0] source_evt;
+  logic      [NUM_SOURCES-1:0] pending_valid;
+  port_evt_t [NUM_SOURCES-1:0] pending_evt;
+  logic      [NUM_SOURCES-1:0] pending_take;
+  logic      [            7:0] frame_stat;
+  logic      [            5:0] frame_cells;
+
+  assign frame_cells = 6'((rx_frame_bytes + 9'd63) >> 6);
+  assign frame_stat  = rx_err_crc ? STAT_CRC : (rx_err_framing ? STAT_FRAMING : STAT_SEQUENCE);
+
+  always_comb begin
+    source_valid        = '0;
+    source_evt          = '0;
+
+    source_valid[0]     = link_state != link_state_q;
+    source_evt[0].kind  = EVT_LINK_STATE;
+    source_evt[0].value = {28'd0, kept_at_up, link_state, link_state == LINK_UP};
+
+    // Credit counts restart at zero after a re-sync without state
+    source_valid[1]     = up_restart;
+    source_evt[1].kind  = EVT_RESYNC;
+
+    for (int c = 0; c < 2; c++) begin
+      source_valid[2+c]       = giveback_valid[c];
+      source_evt[2+c].kind    = EVT_CREDIT_GIVEBACK;
+      source_evt[2+c].express = (c == 0);
+      source_evt[2+c].tclass  = giveback_class[c];
+      source_evt[2+c].value   = 32'(giveback_cells[c]);
+    end
+
+    // Cells of every accepted link frame, whatever becomes of the packet
+    source_valid[4]       = rx_frame_valid && (frame_cells != '0);
+    source_evt[4].kind    = EVT_CREDIT_RETURN;
+    source_evt[4].express = rx_frame_hdr.express;
+    source_evt[4].tclass  = rx_frame_hdr.tclass;
+    source_evt[4].value   = 32'(frame_cells);
+
+    source_valid[5]       = rx_cb_valid && (rx_cb.cb_type == CB_CREDIT) && link_up;
+    source_evt[5].kind    = EVT_CREDIT_GRANT;
+    source_evt[5].tclass  = rx_cb.tclass;
+    source_evt[5].value   = 32'(rx_cb.value);
+
+    source_valid[6]       = rx_cb_valid && (rx_cb.cb_type == CB_SYNC) && link_up;
+    source_evt[6].kind    = EVT_CREDIT_SYNC;
+    source_evt[6].tclass  = rx_cb.tclass;
+    source_evt[6].value   = 32'(rx_cb.value);
+
+    source_valid[7]       = started_valid;
+    source_evt[7].kind    = EVT_STARTED;
+    source_evt[7].express = started_express;
+    source_evt[7].tclass  = started_class;
+    source_evt[7].value   = started_local_time;
+
+    source_valid[8]       = started_valid && started_ts_req;
+    source_evt[8].kind    = EVT_TX_TSTAMP;
+    source_evt[8].express = started_express;
+    source_evt[8].tclass  = started_class;
+    source_evt[8].code    = started_ts_tag;
+    source_evt[8].value   = started_time;
+
+    for (int c = 0; c < 2; c++) begin
+      source_valid[9+c]       = miss_valid[c];
+      source_evt[9+c].kind    = EVT_MISS;
+      source_evt[9+c].express = (c == 0);
+      source_evt[9+c].value   = xing_port_local_ctime;
+    end
+
+    source_valid[11] = limit_resync || resume_outside || ecc_fatal;
+    source_evt[11].kind = EVT_ERROR;
+    source_evt[11].code = 8'(ecc_fatal ? ERR_REPLAY_ECC : ERR_REPLAY_LIMIT);
+    source_evt[11].value = 32'(ecc_fatal ? ecc_fatal_seq : peer_seq);
+
+    source_valid[12] = rx_err_crc || rx_err_framing || rx_err_seq || rx_err_overflow;
+    source_evt[12].kind = EVT_STAT;
+    source_evt[12].code = frame_stat;
+    source_evt[12].value = 32'd1;
+
+    source_valid[13] = rx_err_cb || rx_nak_req;
+    source_evt[13].kind = EVT_STAT;
+    source_evt[13].code = rx_err_cb ? STAT_BLOCK : STAT_NAK_SENT;
+    source_evt[13].value = 32'd1;
+
+    source_valid[14] = nak_valid || stat_protocol;
+    source_evt[14].kind = EVT_STAT;
+    source_evt[14].code = stat_protocol ? STAT_PROTOCOL : STAT_NAK_RECEIVED;
+    source_evt[14].value = 32'd1;
+
+    source_valid[15] = stat_timer_replay || resend_event;
+    source_evt[15].kind = EVT_STAT;
+    source_evt[15].code = stat_timer_replay ? STAT_TIMER_REPLAY : STAT_RESENT;
+    source_evt[15].value = 32'd1;
+
+    source_valid[16]     = dropped_valid || stat_corrected || cut_event || (miss_valid != '0) ||
+                           ((link_state == LINK_UP) && (link_state_q != LINK_UP));
+    source_evt[16].kind = EVT_STAT;
+    source_evt[16].value = 32'd1;
+    if (dropped_valid) begin
+      source_evt[16].code  = STAT_DROPPED;
+      source_evt[16].value = 32'(dropped_frames);
+    end else if (stat_corrected) begin
+      source_evt[16].code = STAT_CORRECTED;
+    end else if (cut_event) begin
+      source_evt[16].code = STAT_CUT;
+    end else if (miss_valid != '0) begin
+      source_evt[16].code = STAT_MISS;
+    end else begin
+      source_evt[16].code = STAT_LINK_UP;
+    end
+  end
+
+  // Queue toward the core
+  logic                                evt_full;
+  logic                                evt_empty;
+  logic                                evt_push;
+  port_evt_t                           evt_push_data;
+  // The queue is pushed only when not full, so its count is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire       [$clog2(EVT_DEPTH+1)-1:0] evt_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    pending_take  = '0;
+    evt_push_data = '0;
+    for (int i = int'(NUM_SOURCES) - 1; i >= 0; i--) begin
+      if (pending_valid[i]) begin
+        pending_take = '0;
+        pending_take[i] = !evt_full;
+        evt_push_data = pending_evt[i];
+      end
+    end
+  end
+
+  assign evt_push = (pending_valid != '0) && !evt_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid <= '0;
+    end else begin
+      for (int i = 0; i < int'(NUM_SOURCES); i++) begin
+        if (source_valid[i]) begin
+          pending_valid[i] <= 1'b1;
+        end else if (pending_take[i]) begin
+          pending_valid[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < int'(NUM_SOURCES); i++) begin
+      if (source_valid[i]) begin
+        pending_evt[i] <= source_evt[i];
+      end
+    end
+  end
+
+  ptl_fifo #(
+      .WIDTH($bits(port_evt_t)),
+      .DEPTH(EVT_DEPTH)
+  ) u_evt_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (evt_push),
+      .push_data(evt_push_data),
+      .full     (evt_full),
+      .pop      (port_xing_evt_valid && xing_port_evt_ready),
+      .pop_data (port_xing_evt),
+      .empty    (evt_empty),
+      .count    (evt_count)
+  );
+
+  assign port_xing_evt_valid = !evt_empty;
+
+endmodule

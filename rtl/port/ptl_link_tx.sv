@@ -1,0 +1,760 @@
+// Endpoint link transmit framing. Between link frames a symbol state machine
+// picks one control block, a replayed frame, an empty abort frame that closes
+// an abandoned packet, or the next new frame (express first), and then walks
+// header, payload, CRC and terminator two bytes per clock. CRC bytes are
+// filled in one stage later from the running CRC, which by then covers every
+// byte in front of them, and a last register drives the PCS.
+module ptl_link_tx
+  import ptl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic   link_active,
+    input logic   link_up,
+    input logic   restart,
+    input logic   hold,
+    input ctime_t port_local_ctime,
+    input ctime_t port_ctime,
+
+    input  logic   [1:0] eg_valid,
+    input  xword_t [1:0] eg_word,
+    output logic   [1:0] eg_ready,
+
+    input  logic                      ack_req,
+    input  logic     [LINK_SEQ_W-1:0] ack_seq,
+    input  logic                      nak_req,
+    input  logic     [LINK_SEQ_W-1:0] nak_seq,
+    input  logic                      init_pending,
+    input  link_cb_t                  init_block,
+    output logic                      init_taken,
+    input  logic                      grant_valid,
+    input  class_t                    grant_class,
+    input  logic     [  CREDIT_W-1:0] grant_value,
+    input  logic                      sync_valid,
+    input  class_t                    sync_class,
+    input  logic     [  CREDIT_W-1:0] sync_value,
+
+    // Replay store
+    output logic                       new_start,
+    output logic                       new_word_valid,
+    output logic      [ WORD_BITS-1:0] new_word,
+    output logic                       new_end,
+    output link_hdr_t                  new_hdr,
+    output logic      [          31:0] new_crc,
+    output logic      [           8:0] new_bytes,
+    output logic      [           1:0] new_term,
+    output logic                       new_stored,
+    output logic      [           3:0] new_packet,
+    input  logic                       new_allowed,
+    input  logic      [LINK_SEQ_W-1:0] next_seq,
+    input  logic                       replay_pending,
+    input  link_hdr_t                  replay_hdr,
+    input  logic      [           8:0] replay_bytes,
+    input  logic      [           1:0] replay_term,
+    input  logic                       replay_stored,
+    input  logic      [           3:0] replay_packet,
+    output logic                       replay_take,
+    output logic                       replay_spoiled,
+    output logic      [LINK_SEQ_W-1:0] spoiled_seq,
+    input  logic                       fetch_valid,
+    input  logic      [ WORD_BITS-1:0] fetch_word,
+    input  logic                       fetch_fatal,
+    input  logic      [           2:0] fetch_count,
+    output logic                       fetch_pop,
+
+    output logic [15:0] pcs_tx_data,
+    output logic [ 1:0] pcs_tx_k,
+
+    output logic                         started_valid,
+    output logic                         started_express,
+    output class_t                       started_class,
+    output logic                         started_ts_req,
+    output logic   [7:0]                 started_ts_tag,
+    output ctime_t                       started_time,
+    output ctime_t                       started_local_time,
+    output logic   [1:0]                 giveback_valid,
+    output class_t [1:0]                 giveback_class,
+    output logic   [1:0][CELL_CNT_W-1:0] giveback_cells,
+    output logic   [1:0]                 miss_valid,
+    output logic                         cut_event,
+    output logic                         resend_event
+);
+
+  // Terminator codes in the replay store
+  localparam logic [1:0] TERM_LAST = 2'd0;
+  localparam logic [1:0] TERM_MORE = 2'd1;
+  localparam logic [1:0] TERM_ABORT = 2'd2;
+
+  typedef enum logic [3:0] {
+    TX_IDLE,
+    TX_BLOCK1,
+    TX_BLOCK2,
+    TX_BLOCK3,
+    TX_RWAIT,
+    TX_HDR0,
+    TX_HDR1,
+    TX_PAY,
+    TX_TAIL
+  } tx_state_e;
+
+  typedef enum logic [1:0] {
+    KIND_NEW,
+    KIND_REPLAY,
+    KIND_KILL
+  } frame_kind_e;
+
+  typedef struct packed {
+    logic       k;
+    logic [7:0] code;
+    logic       crc_take;
+    logic       crc_emit;
+    logic [1:0] crc_index;
+  } lane_t;
+
+  function automatic lane_t lane_k(input logic [7:0] code);
+    lane_t lane;
+    lane      = '0;
+    lane.k    = 1'b1;
+    lane.code = code;
+    return lane;
+  endfunction
+
+  function automatic lane_t lane_data(input logic [7:0] code, input logic take);
+    lane_t lane;
+    lane          = '0;
+    lane.code     = code;
+    lane.crc_take = take;
+    return lane;
+  endfunction
+
+  function automatic lane_t lane_tail(input logic [2:0] position, input logic [7:0] terminator);
+    lane_t lane;
+    lane = '0;
+    if (position < 3'd4) begin
+      lane.crc_emit  = 1'b1;
+      lane.crc_index = position[1:0];
+    end else if (position == 3'd4) begin
+      lane = lane_k(terminator);
+    end else begin
+      lane = lane_k(K_IDLE);
+    end
+    return lane;
+  endfunction
+
+  function automatic logic [7:0] term_code(input logic [1:0] stored_term);
+    return (stored_term == TERM_MORE) ? K_END_MORE :
+           ((stored_term == TERM_LAST) ? K_END_LAST : K_ABORT);
+  endfunction
+
+  function automatic logic [1:0] term_kind(input logic [7:0] code);
+    return (code == K_END_MORE) ? TERM_MORE : ((code == K_END_LAST) ? TERM_LAST : TERM_ABORT);
+  endfunction
+
+  // Packet contexts, index 0 express and 1 preemptable
+  logic   [1:0]                  ctx_pop;
+  logic   [1:0]                  ctx_start;
+  logic   [1:0]                  ctx_end;
+  logic   [1:0]                  ctx_abandon;
+  logic   [1:0]                  ctx_kill_sent;
+  logic   [1:0]                  ctx_active;
+  logic   [1:0]                  ready;
+  logic   [1:0]                  head_data;
+  logic   [1:0]                  window_soon;
+  class_t [1:0]                  ctx_class;
+  logic   [1:0][LINK_FRAG_W-1:0] ctx_frag;
+  logic   [1:0][            3:0] ctx_packet;
+  logic   [1:0]                  kill_pending;
+  logic   [1:0]                  ctx_ts_req;
+  logic   [1:0][            7:0] ctx_ts_tag;
+  logic                          packet_end;
+  logic                          underrun_abort;
+  logic   [8:0]                  pay_count_n;
+  logic                          abandon_kill;
+  logic   [1:0]                  abandon_now;
+
+  for (genvar c = 0; c < 2; c++) begin : g_ctx
+    ptl_link_tx_ctx u_ctx (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .link_up         (link_up),
+        .restart         (restart),
+        .port_local_ctime(port_local_ctime),
+        .eg_valid        (eg_valid[c]),
+        .eg_word         (eg_word[c]),
+        .eg_ready        (eg_ready[c]),
+        .pop_data        (ctx_pop[c]),
+        .frame_start     (ctx_start[c]),
+        .frame_end       (ctx_end[c]),
+        .frame_bytes     (pay_count_n),
+        .packet_end      (packet_end),
+        .abandon         (ctx_abandon[c]),
+        .abandon_kill    (abandon_kill),
+        .kill_sent       (ctx_kill_sent[c]),
+        .active          (ctx_active[c]),
+        .ready           (ready[c]),
+        .head_data       (head_data[c]),
+        .window_soon     (window_soon[c]),
+        .tclass          (ctx_class[c]),
+        .frag            (ctx_frag[c]),
+        .packet          (ctx_packet[c]),
+        .kill_pending    (kill_pending[c]),
+        .ts_req          (ctx_ts_req[c]),
+        .ts_tag          (ctx_ts_tag[c]),
+        .giveback_valid  (giveback_valid[c]),
+        .giveback_cells  (giveback_cells[c]),
+        .miss_valid      (miss_valid[c])
+    );
+    assign giveback_class[c] = ctx_class[c];
+  end
+
+  // Control block requests
+  logic     any_block;
+  logic     block_start;
+  link_cb_t block_choice;
+
+  ptl_link_tx_blocks u_blocks (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .link_up     (link_up),
+      .ack_req     (ack_req),
+      .ack_seq     (ack_seq),
+      .nak_req     (nak_req),
+      .nak_seq     (nak_seq),
+      .init_pending(init_pending),
+      .init_block  (init_block),
+      .init_taken  (init_taken),
+      .grant_valid (grant_valid),
+      .grant_class (grant_class),
+      .grant_value (grant_value),
+      .sync_valid  (sync_valid),
+      .sync_class  (sync_class),
+      .sync_value  (sync_value),
+      .block_start (block_start),
+      .any_block   (any_block),
+      .block_choice(block_choice)
+  );
+
+  // Symbol state machine
+  tx_state_e          state;
+  tx_state_e          state_n;
+  frame_kind_e        kind;
+  frame_kind_e        kind_n;
+  logic               current;
+  logic               current_n;
+  link_hdr_t          hdr;
+  link_hdr_t          hdr_n;
+  link_cb_t           block;
+  link_cb_t           block_n;
+  logic        [63:0] pay_data;
+  logic        [ 3:0] pay_bytes;
+  logic               pay_eof;
+  logic               pay_err;
+  logic        [ 1:0] pay_lane;
+  logic        [ 8:0] pay_count;
+  logic        [ 8:0] pay_limit;
+  logic        [ 8:0] pay_limit_n;
+  logic        [ 2:0] tail_position;
+  logic        [ 7:0] term;
+  logic               slot_used;
+  logic               cut_pending;
+  lane_t       [ 1:0] lanes_n;
+  logic               crc_reset_n;
+  logic               load_egress;
+  logic               load_fetch;
+  logic               frame_start;
+  logic               frame_end;
+  logic        [ 1:0] pay_lane_n;
+  logic        [ 2:0] tail_position_n;
+  logic        [ 7:0] term_n;
+  logic               start_express;
+  logic               block_clear;
+  logic        [ 3:0] pay_remaining;
+  logic        [15:0] block_crc;
+  logic               replay_bad;
+  logic               replay_bad_n;
+  logic        [31:0] stored_crc;
+  logic        [ 7:0] replay_code;
+  logic        [ 3:0] fetch_bytes;
+  logic               in_frame;
+  logic               recorded;
+  logic               kill_choice;
+
+  assign start_express = ready[0];
+  assign block_clear = init_pending || (window_soon == 2'b00);
+  assign pay_remaining = pay_bytes - {1'b0, pay_lane, 1'b0};
+  assign kill_choice = !kill_pending[0];
+  assign replay_code = term_code(replay_term);
+  assign fetch_bytes = ((pay_limit_n - pay_count_n) >= 9'd8) ? 4'd8 : 4'(pay_limit_n - pay_count_n);
+
+  ptl_crc16 #(
+      .BYTES(4)
+  ) u_block_crc (
+      .crc_in (16'hFFFF),
+      .data   ({block[7:0], block[15:8], block[23:16], block[31:24]}),
+      .nbytes (3'd4),
+      .crc_out(block_crc)
+  );
+
+  always_comb begin
+    state_n         = state;
+    kind_n          = kind;
+    current_n       = current;
+    hdr_n           = hdr;
+    block_n         = block;
+    lanes_n[0]      = lane_k(K_IDLE);
+    lanes_n[1]      = lane_k(K_IDLE);
+    crc_reset_n     = 1'b0;
+    load_egress     = 1'b0;
+    load_fetch      = 1'b0;
+    frame_start     = 1'b0;
+    frame_end       = 1'b0;
+    packet_end      = 1'b0;
+    underrun_abort  = 1'b0;
+    block_start     = 1'b0;
+    replay_take     = 1'b0;
+    pay_count_n     = pay_count;
+    pay_limit_n     = pay_limit;
+    pay_lane_n      = pay_lane;
+    tail_position_n = tail_position;
+    term_n          = term;
+    replay_bad_n    = replay_bad;
+    cut_event       = 1'b0;
+
+    case (state)
+      TX_IDLE: begin
+        if (link_active) begin
+          if (any_block && block_clear && !slot_used && !(cut_pending && start_express)) begin
+            block_start = 1'b1;
+          end else if (link_up && replay_pending) begin
+            replay_take = 1'b1;
+            kind_n      = KIND_REPLAY;
+          end else if (link_up && new_allowed && (kill_pending != 2'b00)) begin
+            frame_start = 1'b1;
+            kind_n      = KIND_KILL;
+            current_n   = kill_choice;
+          end else if (link_up && new_allowed && (ready[0] || (ready[1] && !hold))) begin
+            frame_start = 1'b1;
+            kind_n      = KIND_NEW;
+            current_n   = !ready[0];
+          end else if (any_block && block_clear) begin
+            block_start = 1'b1;
+          end
+        end
+        if (block_start) begin
+          lanes_n[0] = lane_k(K_SCB);
+          lanes_n[1] = lane_k(K_SCB);
+          block_n    = block_choice;
+          state_n    = TX_BLOCK1;
+        end else if (replay_take) begin
+          hdr_n        = replay_hdr;
+          pay_limit_n  = replay_bytes;
+          term_n       = replay_code;
+          replay_bad_n = 1'b0;
+          state_n      = TX_RWAIT;
+        end else if (frame_start) begin
+          lanes_n[0]    = lane_k(K_SLF);
+          lanes_n[1]    = lane_k(K_SLF);
+          crc_reset_n   = 1'b1;
+          load_egress   = (kind_n == KIND_NEW);
+          pay_count_n   = '0;
+          pay_lane_n    = '0;
+          pay_limit_n   = 9'(LINK_MAX_PAYLOAD);
+          hdr_n         = '0;
+          hdr_n.express = !current_n;
+          hdr_n.tclass  = ctx_class[current_n];
+          hdr_n.seq     = next_seq;
+          hdr_n.frag    = ctx_frag[current_n];
+          hdr_n.first   = (ctx_frag[current_n] == '0) && (kind_n == KIND_NEW);
+          term_n        = K_ABORT;
+          state_n       = TX_HDR0;
+        end
+      end
+
+      TX_BLOCK1: begin
+        lanes_n[0] = lane_data(block[31:24], 1'b0);
+        lanes_n[1] = lane_data(block[23:16], 1'b0);
+        state_n    = TX_BLOCK2;
+      end
+      TX_BLOCK2: begin
+        lanes_n[0] = lane_data(block[15:8], 1'b0);
+        lanes_n[1] = lane_data(block[7:0], 1'b0);
+        state_n    = TX_BLOCK3;
+      end
+      TX_BLOCK3: begin
+        lanes_n[0] = lane_data(block_crc[15:8], 1'b0);
+        lanes_n[1] = lane_data(block_crc[7:0], 1'b0);
+        state_n    = TX_IDLE;
+      end
+
+      // Word 0 of the stored frame, then the first payload word, must be at hand
+      TX_RWAIT: begin
+        if (fetch_valid && ((pay_limit == '0) || (fetch_count >= 3'd2))) begin
+          lanes_n[0]  = lane_k(K_SLF);
+          lanes_n[1]  = lane_k(K_SLF);
+          crc_reset_n = 1'b1;
+          pay_count_n = '0;
+          pay_lane_n  = '0;
+          if (fetch_fatal) begin
+            replay_bad_n = 1'b1;
+          end
+          state_n = TX_HDR0;
+        end
+      end
+
+      TX_HDR0: begin
+        lanes_n[0] = lane_data(hdr[31:24], 1'b1);
+        lanes_n[1] = lane_data(hdr[23:16], 1'b1);
+        state_n    = TX_HDR1;
+      end
+      TX_HDR1: begin
+        lanes_n[0] = lane_data(hdr[15:8], 1'b1);
+        lanes_n[1] = lane_data(hdr[7:0], 1'b1);
+        if (kind == KIND_REPLAY && pay_limit != '0) begin
+          load_fetch = 1'b1;
+          state_n    = TX_PAY;
+        end else if (kind == KIND_NEW) begin
+          state_n = TX_PAY;
+        end else begin
+          frame_end       = 1'b1;
+          packet_end      = (kind == KIND_KILL);
+          tail_position_n = 3'd0;
+          state_n         = TX_TAIL;
+          if (kind == KIND_REPLAY && replay_bad) begin
+            term_n = K_ABORT;
+          end
+        end
+      end
+
+      TX_PAY: begin
+        if (pay_remaining >= 4'd2) begin
+          lanes_n[0]  = lane_data(pay_data[{pay_lane, 4'd0}+:8], 1'b1);
+          lanes_n[1]  = lane_data(pay_data[{pay_lane, 4'd8}+:8], 1'b1);
+          pay_count_n = pay_count + 9'd2;
+          pay_lane_n  = pay_lane + 1'b1;
+          if (pay_remaining == 4'd2) begin
+            if (kind == KIND_REPLAY) begin
+              if (pay_count_n == pay_limit) begin
+                frame_end = 1'b1;
+                term_n    = replay_bad ? K_ABORT : term;
+              end else begin
+                load_fetch = 1'b1;
+                pay_lane_n = '0;
+              end
+            end else if (pay_eof) begin
+              frame_end  = 1'b1;
+              packet_end = 1'b1;
+              term_n     = pay_err ? K_ABORT : K_END_LAST;
+            end else if (pay_count_n == 9'(LINK_MAX_PAYLOAD)) begin
+              frame_end = 1'b1;
+              term_n    = K_END_MORE;
+            end else if ((pay_count_n[5:0] == 6'd0) && current && (start_express || hold)) begin
+              frame_end = 1'b1;
+              term_n    = K_END_MORE;
+              cut_event = 1'b1;
+            end else if (head_data[current]) begin
+              load_egress = 1'b1;
+              pay_lane_n  = '0;
+            end else if (pay_count_n[5:0] == 6'd0) begin
+              frame_end = 1'b1;
+              term_n    = K_END_MORE;
+            end else begin
+              // The egress stream ran dry inside a cell, which a working
+              // core never lets happen. End the packet rather than stall.
+              frame_end      = 1'b1;
+              packet_end     = 1'b1;
+              underrun_abort = 1'b1;
+              term_n         = K_ABORT;
+            end
+          end
+          if (frame_end) begin
+            tail_position_n = 3'd0;
+            state_n         = TX_TAIL;
+          end
+        end else begin
+          lanes_n[0]  = lane_data(pay_data[{pay_lane, 4'd0}+:8], 1'b1);
+          pay_count_n = pay_count + 9'd1;
+          frame_end   = 1'b1;
+          if (kind == KIND_REPLAY) begin
+            term_n = replay_bad ? K_ABORT : term;
+          end else begin
+            packet_end = 1'b1;
+            term_n     = pay_err ? K_ABORT : K_END_LAST;
+          end
+          lanes_n[1]      = lane_tail(3'd0, term_n);
+          tail_position_n = 3'd1;
+          state_n         = TX_TAIL;
+        end
+      end
+
+      TX_TAIL: begin
+        lanes_n[0]      = lane_tail(tail_position, term);
+        lanes_n[1]      = lane_tail(tail_position + 3'd1, term);
+        tail_position_n = tail_position + 3'd2;
+        if (tail_position >= 3'd3) begin
+          state_n = TX_IDLE;
+        end
+      end
+
+      default: state_n = TX_IDLE;
+    endcase
+
+    // A bad word read back spoils the rest of the payload
+    if (load_fetch && fetch_fatal) begin
+      replay_bad_n = 1'b1;
+      if (frame_end) begin
+        term_n = K_ABORT;
+      end
+    end
+
+    if (!link_active || (!link_up && !(state inside {TX_IDLE, TX_BLOCK1, TX_BLOCK2, TX_BLOCK3}))) begin
+      state_n        = TX_IDLE;
+      lanes_n[0]     = lane_k(K_IDLE);
+      lanes_n[1]     = lane_k(K_IDLE);
+      block_start    = 1'b0;
+      frame_start    = 1'b0;
+      replay_take    = 1'b0;
+      load_egress    = 1'b0;
+      load_fetch     = 1'b0;
+      frame_end      = 1'b0;
+      packet_end     = 1'b0;
+      underrun_abort = 1'b0;
+      cut_event      = 1'b0;
+    end
+  end
+
+  logic       spoil_end;
+  logic       spoil_hits;
+  logic [3:0] replay_packet_q;
+  logic       replay_stored_q;
+
+  assign in_frame = (state inside {TX_HDR0, TX_HDR1, TX_PAY, TX_TAIL}) && (kind != KIND_REPLAY);
+
+  // Context handshakes
+  always_comb begin
+    ctx_pop       = '0;
+    ctx_start     = '0;
+    ctx_end       = '0;
+    ctx_kill_sent = '0;
+    abandon_now   = '0;
+    abandon_kill  = 1'b0;
+    if (load_egress) begin
+      ctx_pop[current_n] = 1'b1;
+    end
+    if (frame_start && kind_n == KIND_NEW) begin
+      ctx_start[current_n] = 1'b1;
+    end
+    if (frame_end && kind == KIND_NEW) begin
+      ctx_end[current] = 1'b1;
+    end
+    if (frame_end && kind == KIND_KILL) begin
+      ctx_kill_sent[current] = 1'b1;
+    end
+    if (underrun_abort) begin
+      abandon_now[current] = 1'b1;
+    end
+    // Losing the link abandons every packet; one cut between its link frames is
+    // closed later by an empty abort frame, the one cut inside a frame by that
+    // frame's abort record
+    if (!link_up) begin
+      for (int c = 0; c < 2; c++) begin
+        abandon_now[c] = ctx_active[c];
+      end
+    end
+    abandon_kill = !link_up || spoil_end;
+  end
+
+  // A packet whose stored frame turned bad is abandoned and closed by an empty abort frame
+
+  assign spoil_end  = (state == TX_TAIL) && (tail_position >= 3'd3) && (kind == KIND_REPLAY) &&
+                      replay_bad && link_active;
+  assign spoil_hits = ctx_active[!hdr.express] && (ctx_packet[!hdr.express] == replay_packet_q);
+
+  always_comb begin
+    ctx_abandon = abandon_now;
+    if (spoil_end && spoil_hits) begin
+      ctx_abandon[!hdr.express] = 1'b1;
+    end
+  end
+
+  assign replay_spoiled = spoil_end;
+  assign spoiled_seq    = hdr.seq;
+  assign resend_event   = replay_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state         <= TX_IDLE;
+      kind          <= KIND_NEW;
+      current       <= 1'b0;
+      pay_count     <= '0;
+      pay_limit     <= '0;
+      pay_lane      <= '0;
+      tail_position <= '0;
+      term          <= K_END_LAST;
+      slot_used     <= 1'b0;
+      cut_pending   <= 1'b0;
+      replay_bad    <= 1'b0;
+      recorded      <= 1'b0;
+    end else begin
+      state         <= state_n;
+      kind          <= kind_n;
+      current       <= current_n;
+      pay_count     <= pay_count_n;
+      pay_limit     <= pay_limit_n;
+      pay_lane      <= pay_lane_n;
+      tail_position <= tail_position_n;
+      term          <= term_n;
+      replay_bad    <= replay_bad_n;
+      if (block_start) begin
+        slot_used <= 1'b1;
+      end else if (frame_start || replay_take) begin
+        slot_used <= 1'b0;
+      end
+      if (cut_event) begin
+        cut_pending <= 1'b1;
+      end else if (frame_start || replay_take || !link_active) begin
+        cut_pending <= 1'b0;
+      end
+      if (frame_start) begin
+        recorded <= 1'b0;
+      end else if (new_end) begin
+        recorded <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hdr   <= hdr_n;
+    block <= block_n;
+    if (replay_take) begin
+      replay_packet_q <= replay_packet;
+    end
+    if (state == TX_RWAIT && state_n == TX_HDR0) begin
+      stored_crc <= fetch_word[63:32];
+    end
+    if (load_egress) begin
+      pay_data <= eg_word[current_n].data;
+      pay_eof <= eg_word[current_n].eof;
+      pay_err <= eg_word[current_n].eof && (eg_word[current_n].err != WERR_NONE);
+      pay_bytes <= (eg_word[current_n].eof && (eg_word[current_n].bytes != 3'd0)) ?
+                   {1'b0, eg_word[current_n].bytes} : 4'd8;
+    end else if (load_fetch) begin
+      pay_data  <= (fetch_fatal || replay_bad) ? '0 : fetch_word;
+      pay_eof   <= 1'b0;
+      pay_err   <= 1'b0;
+      pay_bytes <= fetch_bytes;
+    end
+  end
+
+  assign fetch_pop      = ((state == TX_RWAIT) && (state_n == TX_HDR0)) || load_fetch;
+
+  // Replay store writes
+  assign new_start      = frame_start;
+  assign new_word_valid = load_egress;
+  assign new_word       = eg_word[current_n].data;
+
+  // Stage A symbols with their running CRC
+  lane_t [ 1:0] lanes;
+  logic  [31:0] crc_state;
+  logic  [31:0] crc_next;
+  logic  [ 1:0] take_count;
+  logic         lanes_stored;
+
+  assign take_count = lanes_n[1].crc_take ? 2'd2 : (lanes_n[0].crc_take ? 2'd1 : 2'd0);
+
+  ptl_crc32 #(
+      .BYTES(2)
+  ) u_crc_frame (
+      .crc_in (crc_state),
+      .data   ({lanes_n[1].code, lanes_n[0].code}),
+      .nbytes (take_count),
+      .crc_out(crc_next)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lanes        <= {lane_k(K_IDLE), lane_k(K_IDLE)};
+      crc_state    <= 32'hFFFF_FFFF;
+      lanes_stored <= 1'b0;
+    end else begin
+      lanes        <= lanes_n;
+      lanes_stored <= (kind == KIND_REPLAY) && !replay_bad_n && replay_stored_q;
+      if (crc_reset_n) begin
+        crc_state <= 32'hFFFF_FFFF;
+      end else begin
+        crc_state <= crc_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_stored_q <= 1'b0;
+    end else if (replay_take) begin
+      replay_stored_q <= replay_stored;
+    end
+  end
+
+  // CRC fill and PCS register
+  logic [31:0] crc_final;
+  logic [31:0] crc_sent;
+
+  ptl_crc32 #(
+      .BYTES(1)
+  ) u_crc_term (
+      .crc_in (crc_state),
+      .data   (term),
+      .nbytes (1'b1),
+      .crc_out(crc_final)
+  );
+
+  // A clean replay sends the CRC it stored, so a RAM error that SECDED missed
+  // still fails the receiver's check
+  assign crc_sent = lanes_stored ? stored_crc : ~crc_final;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pcs_tx_data <= {K_IDLE, K_IDLE};
+      pcs_tx_k    <= 2'b11;
+    end else begin
+      for (int i = 0; i < 2; i++) begin
+        pcs_tx_k[i] <= lanes[i].k;
+        pcs_tx_data[8*i+:8] <= lanes[i].crc_emit ? crc_sent[{lanes[i].crc_index, 3'd0}+:8] :
+                                                   lanes[i].code;
+      end
+    end
+  end
+
+  // Frame record at its first CRC byte, or at once when the link drops inside it
+  logic crc_first;
+  assign crc_first = (lanes[0].crc_emit && lanes[0].crc_index == 2'd0) ||
+                     (lanes[1].crc_emit && lanes[1].crc_index == 2'd0);
+
+  always_comb begin
+    new_end    = 1'b0;
+    new_hdr    = hdr;
+    new_crc    = crc_sent;
+    new_bytes  = pay_count;
+    new_term   = term_kind(term);
+    new_stored = 1'b1;
+    new_packet = ctx_packet[current];
+    if (crc_first && (kind != KIND_REPLAY) && !recorded && link_up && link_active) begin
+      new_end = 1'b1;
+    end else if ((!link_up || !link_active) && in_frame && !recorded) begin
+      new_end    = 1'b1;
+      new_bytes  = '0;
+      new_term   = TERM_ABORT;
+      new_stored = 1'b0;
+    end
+  end
+
+  // Start reports, first transmission only
+  assign started_valid   = frame_start && (kind_n == KIND_NEW) && hdr_n.first;
+  assign started_express = hdr_n.express;
+  assign started_class   = hdr_n.tclass;
+  assign started_ts_req  = ctx_ts_req[current_n];
+  assign started_ts_tag  = ctx_ts_tag[current_n];
+  assign started_time    = port_ctime;
+  assign started_local_time = port_local_ctime;
+
+endmodule

@@ -1,0 +1,206 @@
+// One egress packet context of the link transmitter (express or preemptable).
+// It takes the metadata word of the next packet, tracks its start window,
+// fragment index and byte counts, and drains the rest of a packet that is
+// abandoned, then reports the cells that never went out.
+module ptl_link_tx_ctx
+  import ptl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic   link_up,
+    input logic   restart,
+    input ctime_t port_local_ctime,
+
+    input  logic   eg_valid,
+    // The poison flag and kind of a word are read by the transmitter
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  xword_t eg_word,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic   eg_ready,
+
+    // Transmitter side
+    input  logic                     pop_data,
+    input  logic                     frame_start,
+    input  logic                     frame_end,
+    input  logic   [            8:0] frame_bytes,
+    input  logic                     packet_end,
+    input  logic                     abandon,
+    input  logic                     abandon_kill,
+    input  logic                     kill_sent,
+    output logic                     active,
+    output logic                     ready,
+    output logic                     head_data,
+    output logic                     window_soon,
+    output class_t                   tclass,
+    output logic   [LINK_FRAG_W-1:0] frag,
+    output logic   [            3:0] packet,
+    output logic                     kill_pending,
+    output logic                     ts_req,
+    output logic   [            7:0] ts_tag,
+
+    output logic                  giveback_valid,
+    output logic [CELL_CNT_W-1:0] giveback_cells,
+    output logic                  miss_valid
+);
+
+  localparam int unsigned NS_PER_2SEC = 2 * NS_PER_SEC;
+  // Start word reaches the PCS three link clocks after the start decision
+  localparam int unsigned START_LEAD_NS = 19;
+  // A block started this close before a window opens would delay the frame
+  localparam int unsigned BLOCK_GUARD_NS = 32;
+
+  typedef logic [NS_W:0] linear_t;
+
+  logic                      discard;
+  logic                      eof_seen;
+  logic                      silent;
+  logic                      gated;
+  logic     [        NS_W:0] win_open;
+  logic     [WIN_SPAN_W-1:0] win_span;
+  logic     [     LEN_W-1:0] total;
+  logic     [     LEN_W-1:0] sent;
+  logic                      window_open;
+  logic                      window_missed;
+  logic                      started;
+  logic                      pop_meta;
+  logic                      pop_discard;
+  logic                      discard_end;
+  // R-tag and express flags of the metadata word do not apply to a link
+  /* verilator lint_off UNUSEDSIGNAL */
+  eg_meta_t                  head_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign head_meta   = eg_meta_t'(eg_word.data);
+  assign head_data   = eg_valid && !eg_word.sof;
+  assign pop_meta    = eg_valid && eg_word.sof && !active && !discard && !kill_pending;
+  assign pop_discard = head_data && (discard ? !eof_seen : !active);
+  assign discard_end = discard && (eof_seen || (eg_valid && (eg_word.sof || eg_word.eof)));
+  assign eg_ready    = pop_data || pop_meta || pop_discard;
+  assign ready       = active && head_data && (window_open || (frag != '0)) && !window_missed;
+
+  // Start window on a linear time of two seconds
+  function automatic linear_t linear_time(input logic sec_bit, input logic [NS_W-1:0] ns);
+    return sec_bit ? linear_t'(ns) + linear_t'(NS_PER_SEC) : linear_t'(ns);
+  endfunction
+
+  linear_t now_linear;
+  linear_t open_linear;
+  linear_t difference;
+  linear_t delta;
+  linear_t span_ns;
+
+  assign now_linear = linear_time(
+      port_local_ctime[NS_W], port_local_ctime[NS_W-1:0]
+  ) + linear_t'(START_LEAD_NS);
+  assign open_linear = linear_time(win_open[NS_W], win_open[NS_W-1:0]);
+  assign difference = now_linear - open_linear;
+  assign delta = (now_linear >= open_linear) ? difference : difference + linear_t'(NS_PER_2SEC);
+  assign span_ns = linear_t'({win_span, 6'd0});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_open   <= 1'b0;
+      window_missed <= 1'b0;
+      window_soon   <= 1'b0;
+    end else if (pop_meta) begin
+      window_open   <= !head_meta.gated;
+      window_missed <= 1'b0;
+      window_soon   <= 1'b0;
+    end else begin
+      window_open <= !gated || (delta < linear_t'(NS_PER_SEC));
+      window_missed <= gated && active && !started && (win_span != '1) &&
+                       (delta >= span_ns) && (delta < linear_t'(NS_PER_SEC));
+      window_soon <= gated && active && !started &&
+                     (delta >= linear_t'(NS_PER_2SEC - BLOCK_GUARD_NS));
+    end
+  end
+
+  assign miss_valid = window_missed && active && !started;
+
+  // Packet state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active       <= 1'b0;
+      discard      <= 1'b0;
+      eof_seen     <= 1'b0;
+      silent       <= 1'b0;
+      kill_pending <= 1'b0;
+      gated        <= 1'b0;
+      win_open     <= '0;
+      win_span     <= '0;
+      tclass       <= '0;
+      frag         <= '0;
+      packet       <= '0;
+      total        <= '0;
+      sent         <= '0;
+      ts_req       <= 1'b0;
+      ts_tag       <= '0;
+      started      <= 1'b0;
+    end else begin
+      if (pop_meta) begin
+        active   <= link_up;
+        discard  <= !link_up;
+        eof_seen <= 1'b0;
+        silent   <= 1'b0;
+        gated    <= head_meta.gated;
+        win_open <= head_meta.win_open;
+        win_span <= head_meta.win_span;
+        tclass   <= head_meta.tclass;
+        frag     <= '0;
+        packet   <= packet + 1'b1;
+        total    <= '0;
+        sent     <= '0;
+        ts_req   <= head_meta.ts_req;
+        ts_tag   <= head_meta.seq_or_tag[7:0];
+        started  <= 1'b0;
+      end else if (active && (abandon || miss_valid)) begin
+        active       <= 1'b0;
+        discard      <= 1'b1;
+        kill_pending <= abandon && abandon_kill && (frag != '0);
+      end else if (discard_end) begin
+        discard  <= 1'b0;
+        eof_seen <= 1'b0;
+      end
+
+      if (pop_data || (pop_discard && discard)) begin
+        total <= total + LEN_W'((eg_word.eof && eg_word.bytes != 3'd0) ? eg_word.bytes : 4'd8);
+      end
+      if (pop_data && eg_word.eof) begin
+        eof_seen <= 1'b1;
+      end
+
+      if (frame_start) begin
+        ts_req  <= 1'b0;
+        started <= 1'b1;
+      end
+      if (frame_end) begin
+        frag <= frag + 1'b1;
+        sent <= sent + LEN_W'(frame_bytes);
+        if (packet_end) begin
+          active <= 1'b0;
+        end
+      end
+
+      if (kill_sent) begin
+        kill_pending <= 1'b0;
+        frag         <= frag + 1'b1;
+      end
+
+      // Credits restart with a re-sync without state, so nothing is given back
+      if (restart) begin
+        kill_pending <= 1'b0;
+        silent       <= 1'b1;
+      end
+    end
+  end
+
+  // Give-back of cells that never went out
+  logic [LEN_W-1:0] total_final;
+
+  assign total_final = total + ((pop_discard && discard && eg_word.eof) ?
+                       LEN_W'((eg_word.bytes != 3'd0) ? eg_word.bytes : 4'd8) : '0);
+  assign giveback_cells = cells_of(total_final) - cells_of(sent);
+  assign giveback_valid = discard_end && !silent && (giveback_cells != '0);
+
+endmodule
