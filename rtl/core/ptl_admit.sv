@@ -1,11 +1,14 @@
 // Commit pipeline. A frame is checked in the first stage: bad or routeless
-// frames are dropped whole, and every destination is tested in parallel
-// against the dynamic threshold of its egress (port, class) and against the
-// free descriptors. The copy stage then hands out one destination a cycle,
-// writing a copy descriptor and enqueueing it, or counting the dropped copy,
-// with the frame's reference count set on its first step.
+// frames and frames the stream units refused are dropped whole, and every
+// destination is tested in parallel against the dynamic threshold of its
+// egress (port, class) and against the free descriptors. The copy stage then
+// hands out one destination a cycle, writing a copy descriptor and
+// enqueueing it, or counting the dropped copy, with the frame's reference
+// count set on its first step. FRER learns for every frame whether any copy
+// was admitted, as it leaves the first stage.
 module ptl_admit
   import ptl_pkg::*;
+  import ptl_stream_pkg::*;
 #(
     parameter int unsigned DESC_MARGIN = 4,
     parameter int unsigned OUT_DEPTH   = 2
@@ -21,10 +24,15 @@ module ptl_admit
     input logic [NUM_CLASSES-1:0][CELL_W:0] cfg_admit_in_reserve,
     input logic [NUM_CLASSES-1:0][     3:0] cfg_admit_in_alpha,
 
-    // Frames from the ingress contexts
-    input  logic    ingress_admit_commit_valid,
-    input  commit_t ingress_admit_commit,
-    output logic    admit_ingress_commit_ready,
+    // Frames from the stream units, with their stream verdict
+    input  logic         frer_admit_commit_valid,
+    input  commit_t      frer_admit_commit,
+    input  stream_side_t frer_admit_side,
+    output logic         admit_frer_commit_ready,
+
+    // One report per frame, in commit order
+    output logic admit_frer_done_valid,
+    output logic admit_frer_done_admitted,
 
     // Free descriptors and buffer counts
     input  logic                 bufmgr_admit_desc_valid,
@@ -118,19 +126,22 @@ module ptl_admit
   logic    frame_advance_s1;
   logic    copy_take;
 
-  assign admit_ingress_commit_ready = !frame_valid_s1 || frame_advance_s1;
+  stream_side_t side_s1;
+
+  assign admit_frer_commit_ready = !frame_valid_s1 || frame_advance_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_valid_s1 <= 1'b0;
-    end else if (admit_ingress_commit_ready) begin
-      frame_valid_s1 <= ingress_admit_commit_valid;
+    end else if (admit_frer_commit_ready) begin
+      frame_valid_s1 <= frer_admit_commit_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (admit_ingress_commit_ready && ingress_admit_commit_valid) begin
-      frame_s1 <= ingress_admit_commit;
+    if (admit_frer_commit_ready && frer_admit_commit_valid) begin
+      frame_s1 <= frer_admit_commit;
+      side_s1  <= frer_admit_side;
     end
   end
 
@@ -172,6 +183,8 @@ module ptl_admit
       frame_reason_s1 = DROP_VLAN;
     end else if (dest_s1 == '0) begin
       frame_reason_s1 = DROP_NO_ROUTE;
+    end else if (side_s1.reason != DROP_NONE) begin
+      frame_reason_s1 = side_s1.reason;
     end else if (uplink_s1
                  && (thr_t'(in_use[in_queue_s1]) + thr_t'(frame_s1.cells) > in_threshold[class_s1])) begin
       frame_reason_s1 = DROP_NO_SPACE;
@@ -225,6 +238,17 @@ module ptl_admit
     admitted_s1 = rank;
   end
 
+  // Admission report to FRER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_frer_done_valid    <= 1'b0;
+      admit_frer_done_admitted <= 1'b0;
+    end else begin
+      admit_frer_done_valid    <= frame_advance_s1;
+      admit_frer_done_admitted <= frame_advance_s1 && (admitted_s1 != '0);
+    end
+  end
+
   // Stage 2: one destination a cycle
   logic                         frame_valid_s2;
   logic                         first_step_s2;
@@ -237,6 +261,8 @@ module ptl_admit
   // Lookup and parse fields other than those copied out are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   commit_t                      frame_s2;
+  // The early drop flag is only used by the stream units
+  stream_side_t                 side_s2;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         learn_s2;
 
@@ -312,6 +338,7 @@ module ptl_admit
   always_ff @(posedge clk) begin
     if (copy_take && frame_valid_s1) begin
       frame_s2 <= frame_s1;
+      side_s2 <= side_s1;
       class_s2 <= class_s1;
       frame_reason_s2 <= frame_reason_s1;
       desc_reason_s2 <= credited_s1 ? DROP_FANOUT : DROP_NO_DESC;
@@ -377,6 +404,12 @@ module ptl_admit
     descwr.desc.ts = frame_s2.meta.ts;
     descwr.desc.rtag_seq = frame_s2.meta.seq_or_tag;
     descwr.desc.rtag_valid = frame_s2.meta.rtag_valid;
+    // A stream's R-tag goes only on copies to the uplinks
+    if (side_s2.rtag_set) begin
+      descwr.desc.rtag_seq = side_s2.rtag_seq;
+      descwr.desc.rtag_valid = (step_port >= port_t'(UPLINK_PORT_BASE))
+                               && (step_port < port_t'(HOST_PORT));
+    end
     descwr.desc.express = frame_s2.parse.express;
     descwr.desc.tclass = class_s2;
     descwr.desc.in_port = frame_s2.in_port;
@@ -413,7 +446,7 @@ module ptl_admit
   always_comb begin
     copy_enq                = '0;
     copy_enq.first          = first_step_s2;
-    copy_enq.enq.qid      = queue_of(step_port, class_s2);
+    copy_enq.enq.qid        = queue_of(step_port, class_s2);
     copy_enq.enq.entry.desc = bufmgr_admit_desc;
     copy_enq.enq.entry.len  = frame_s2.len;
     copy_enq.enq.entry.head = frame_s2.head;
@@ -512,8 +545,8 @@ module ptl_admit
 
   always_ff @(posedge clk) begin
     if (step_drop) begin
-      admit_stats_drop.stream_valid <= frame_s2.fdb.stream_valid;
-      admit_stats_drop.stream       <= frame_s2.fdb.stream;
+      admit_stats_drop.stream_valid <= side_s2.stream_valid;
+      admit_stats_drop.stream       <= side_s2.stream;
       if (frame_reason_s2 != DROP_NONE) begin
         admit_stats_drop.reason <= frame_reason_s2;
         admit_stats_drop.port   <= frame_s2.in_port;

@@ -3,6 +3,7 @@
 
 module tb;
   import ptl_pkg::*;
+  import ptl_stream_pkg::*;
 
   localparam realtime PERIOD = 3.125ns;
   localparam int unsigned EG_RESERVE = 64;
@@ -13,42 +14,45 @@ module tb;
   always #(PERIOD / 2) clk = ~clk;
 
   // DUT connections
-  port_cfg_t [  NUM_PORTS-1:0]           port_cfg;
-  logic                                  commit_valid;
-  commit_t                               commit;
-  logic                                  commit_ready;
-  logic                                  desc_valid;
-  desc_idx_t                             desc_free;
-  logic                                  desc_pop;
-  logic      [       CELL_W:0]           free_cells;
-  logic      [       DESC_W:0]           free_desc;
-  logic      [       CELL_W:0]           promised_cells;
-  logic      [       DESC_W:0]           promised_desc;
-  logic                                  descwr_valid;
-  desc_idx_t                             descwr_idx;
-  desc_t                                 descwr;
-  logic                                  descwr_ready;
-  logic                                  ref_valid;
-  ref_set_t                              ref_set;
-  logic                                  ref_ready;
-  logic                                  enq_valid;
-  enq_t                                  enq;
-  logic                                  enq_ready;
-  logic                                  learn_valid;
-  learn_t                                learn;
-  logic                                  learn_ready;
-  logic                                  drop_valid;
-  drop_evt_t                             drop;
-  logic                                  release_valid;
-  release_t                              release_in;
-  logic                                  release_ready;
-  logic                                  freed_valid;
-  freed_t                                freed;
+  port_cfg_t    [  NUM_PORTS-1:0]           port_cfg;
+  logic                                     commit_valid;
+  commit_t                                  commit;
+  stream_side_t                             side;
+  logic                                     commit_ready;
+  logic                                     done_valid;
+  logic                                     done_admitted;
+  logic                                     desc_valid;
+  desc_idx_t                                desc_free;
+  logic                                     desc_pop;
+  logic         [       CELL_W:0]           free_cells;
+  logic         [       DESC_W:0]           free_desc;
+  logic         [       CELL_W:0]           promised_cells;
+  logic         [       DESC_W:0]           promised_desc;
+  logic                                     descwr_valid;
+  desc_idx_t                                descwr_idx;
+  desc_t                                    descwr;
+  logic                                     descwr_ready;
+  logic                                     ref_valid;
+  ref_set_t                                 ref_set;
+  logic                                     ref_ready;
+  logic                                     enq_valid;
+  enq_t                                     enq;
+  logic                                     enq_ready;
+  logic                                     learn_valid;
+  learn_t                                   learn;
+  logic                                     learn_ready;
+  logic                                     drop_valid;
+  drop_evt_t                                drop;
+  logic                                     release_valid;
+  release_t                                 release_in;
+  logic                                     release_ready;
+  logic                                     freed_valid;
+  freed_t                                   freed;
 
-  logic      [NUM_CLASSES-1:0][CELL_W:0] eg_reserve;
-  logic      [NUM_CLASSES-1:0][     3:0] eg_alpha;
-  logic      [NUM_CLASSES-1:0][CELL_W:0] in_reserve;
-  logic      [NUM_CLASSES-1:0][     3:0] in_alpha;
+  logic         [NUM_CLASSES-1:0][CELL_W:0] eg_reserve;
+  logic         [NUM_CLASSES-1:0][     3:0] eg_alpha;
+  logic         [NUM_CLASSES-1:0][CELL_W:0] in_reserve;
+  logic         [NUM_CLASSES-1:0][     3:0] in_alpha;
 
   ptl_admit dut (
       .clk                        (clk),
@@ -58,9 +62,12 @@ module tb;
       .cfg_admit_eg_alpha         (eg_alpha),
       .cfg_admit_in_reserve       (in_reserve),
       .cfg_admit_in_alpha         (in_alpha),
-      .ingress_admit_commit_valid (commit_valid),
-      .ingress_admit_commit       (commit),
-      .admit_ingress_commit_ready (commit_ready),
+      .frer_admit_commit_valid    (commit_valid),
+      .frer_admit_commit          (commit),
+      .frer_admit_side            (side),
+      .admit_frer_commit_ready    (commit_ready),
+      .admit_frer_done_valid      (done_valid),
+      .admit_frer_done_admitted   (done_admitted),
       .bufmgr_admit_desc_valid    (desc_valid),
       .bufmgr_admit_desc          (desc_free),
       .admit_bufmgr_desc_pop      (desc_pop),
@@ -99,6 +106,7 @@ module tb;
   desc_t expect_desc[$];
   drop_evt_t expect_drop[$];
   learn_t expect_learn[$];
+  bit expect_done[$];
   int unsigned model_eg_use[NUM_QUEUES];
   int unsigned model_in_use[NUM_QUEUES];
   int unsigned desc_taken = 0;
@@ -132,7 +140,7 @@ module tb;
   endtask
 
   // Reference decision for one frame, in commit order
-  function automatic void model_frame(input commit_t c);
+  function automatic void model_frame(input commit_t c, input stream_side_t sd);
     class_t cls = c.meta.class_valid ? c.meta.tclass : c.parse.tclass;
     port_mask_t dest = c.meta.directed ? port_mask_t'(c.meta.dest_mask) : c.fdb.dest_mask;
     drop_reason_e reason = DROP_NONE;
@@ -154,6 +162,7 @@ module tb;
     else if (c.err == WERR_LENGTH) reason = (c.len < 60) ? DROP_RUNT : DROP_OVERSIZE;
     else if (!c.meta.directed && !c.fdb.vlan_member) reason = DROP_VLAN;
     else if (dest == '0) reason = DROP_NO_ROUTE;
+    else if (sd.reason != DROP_NONE) reason = sd.reason;
     else if (uplink && model_in_use[queue_of(
             c.in_port, cls
         )] + c.cells > IN_RESERVE + free_pool) begin
@@ -166,8 +175,8 @@ module tb;
     desc_avail = credited ? free_desc : desc_pool;
     desc_avail = (desc_avail > 4) ? desc_avail - 4 : 0;
 
-    d.stream_valid = c.fdb.stream_valid;
-    d.stream = c.fdb.stream;
+    d.stream_valid = sd.stream_valid;
+    d.stream = sd.stream;
     if (reason != DROP_NONE) begin
       d.reason = reason;
       d.port   = c.in_port;
@@ -199,6 +208,10 @@ module tb;
             ds.ts = c.meta.ts;
             ds.rtag_seq = c.meta.seq_or_tag;
             ds.rtag_valid = c.meta.rtag_valid;
+            if (sd.rtag_set) begin
+              ds.rtag_seq   = sd.rtag_seq;
+              ds.rtag_valid = (p == 8) || (p == 9);
+            end
             ds.express = c.parse.express;
             ds.tclass = cls;
             ds.in_port = c.in_port;
@@ -214,6 +227,8 @@ module tb;
         end
       end
     end
+
+    expect_done.push_back(admitted != 0);
 
     r.head = c.head;
     r.count = REFCNT_W'(admitted);
@@ -237,7 +252,17 @@ module tb;
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
-      if (commit_valid && commit_ready) model_frame(commit);
+      if (commit_valid && commit_ready) model_frame(commit, side);
+
+      if (done_valid) begin
+        if (expect_done.size() == 0) fail("admission report without a frame");
+        else begin
+          automatic bit admitted = expect_done.pop_front();
+          if (done_admitted !== admitted) begin
+            fail($sformatf("admission report %0d, expected %0d", done_admitted, admitted));
+          end
+        end
+      end
 
       if (desc_pop) begin
         if (desc_list.size() == 0) fail("descriptor taken from an empty list");
@@ -399,6 +424,30 @@ module tb;
     return c;
   endfunction
 
+  // Stream verdicts as the filter and FRER would give them
+  localparam drop_reason_e STREAM_REASONS[7] = '{
+      DROP_FILTER,
+      DROP_GATE,
+      DROP_SDU,
+      DROP_METER,
+      DROP_ROGUE,
+      DROP_DUPLICATE,
+      DROP_OUT_OF_ORDER
+  };
+
+  function automatic stream_side_t random_side(input commit_t c);
+    stream_side_t sd = '0;
+    sd.stream_valid = c.fdb.stream_valid && !c.meta.directed;
+    sd.stream = c.fdb.stream;
+    sd.early_drop = $urandom_range(1);
+    if (!threshold_mode && $urandom_range(7) == 0) begin
+      sd.reason = STREAM_REASONS[$urandom_range(6)];
+    end
+    sd.rtag_set = sd.stream_valid && $urandom_range(1);
+    sd.rtag_seq = 16'($urandom());
+    return sd;
+  endfunction
+
   always @(posedge clk) begin
     #1;
     if (!commit_valid || commit_taken) begin
@@ -407,6 +456,7 @@ module tb;
         gap_left--;
       end else if ($urandom_range(99) < commit_percent) begin
         commit = random_commit();
+        side = random_side(commit);
         commit_valid = 1'b1;
         gap_left = gap;
       end
@@ -455,6 +505,7 @@ module tb;
     expect_desc.delete();
     expect_drop.delete();
     expect_learn.delete();
+    expect_done.delete();
     pending_release.delete();
     pending_freed.delete();
     desc_written.delete();
@@ -489,6 +540,7 @@ module tb;
   initial begin
     commit_valid = 1'b0;
     commit = '0;
+    side = '0;
     release_valid = 1'b0;
     release_in = '0;
     freed_valid = 1'b0;

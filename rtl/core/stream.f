@@ -1,0 +1,5 @@
+ptl_stream_pkg.sv
+ptl_psfp_window.sv
+ptl_psfp.sv
+ptl_frer.sv
+ptl_frer_count.sv
