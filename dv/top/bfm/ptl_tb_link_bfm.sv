@@ -1,0 +1,941 @@
+// Endpoint link far side with framing, init, replay, acks, credits and error injection
+`timescale 1ns / 1ps
+
+module ptl_tb_link_bfm
+  import ptl_pkg::*;
+  import ptl_tb_pkg::*;
+#(
+    parameter int PORT = 0,
+    parameter int SLOT = PORT
+) (
+    input  logic        clk,
+    input  logic        peer_rst_n,
+    input  logic        pcs_up,
+    output logic [15:0] tx_data,
+    output logic [ 1:0] tx_k,
+    input  logic [15:0] rx_data,
+    input  logic [ 1:0] rx_k
+);
+
+  localparam int MAX_LF_BYTES = 4 + LINK_MAX_PAYLOAD + 4;
+  localparam int MAX_OUTSTANDING = 63;
+  localparam int INIT_INTERVAL = 1024;
+
+  typedef enum int {
+    LS_DOWN,
+    LS_INIT,
+    LS_UP
+  } link_state_e;
+
+  // Link state and init handshake
+  link_state_e        state;
+  logic        [ 3:0] my_epoch;
+  logic        [ 3:0] peer_epoch;
+  bit                 peer_seen;
+  logic        [11:0] peer_es;
+  bit                 peer_kept;
+  bit                 kept_state;
+  bit                 init_flag;
+  bit                 init_reply;
+  int unsigned        init_timer;
+
+  // Transmit state
+  tb_frame            express_q      [          $];
+  tb_frame            preempt_q      [          $];
+  tb_frame            current;
+  link_unit           replay_q       [          $];
+  int                 replay_index;
+  int unsigned        replay_bytes;
+  int unsigned        replay_timer;
+  int unsigned        replay_count;
+  logic        [11:0] tx_seq;
+  logic        [15:0] hub_granted    [NUM_CLASSES];
+  logic        [15:0] hub_consumed   [NUM_CLASSES];
+  bit                 cb_since_frame;
+
+  // Receive state
+  logic        [11:0] rx_expected;
+  bit                 nak_sent;
+  bit                 ack_pending;
+  logic        [11:0] ack_value;
+  bit                 nak_pending;
+  logic        [11:0] nak_value;
+  bytes_t             assembly       [          2];
+  bit                 assembly_active[          2];
+  bit                 assembly_broken[          2];
+  int unsigned        assembly_frag  [          2];
+  int unsigned        assembly_class [          2];
+  realtime            assembly_start [          2];
+  logic        [15:0] rx_granted     [NUM_CLASSES];
+  logic        [15:0] rx_received    [NUM_CLASSES];
+  int unsigned        credit_pending [NUM_CLASSES];
+  bit                 sync_pending   [NUM_CLASSES];
+  int unsigned        credit_class_q [          $];
+  int unsigned        credit_value_q [          $];
+  longint             credit_due_q   [          $];
+  int unsigned        sync_timer;
+  longint             cycle;
+
+  // Progress of each partly sent packet, by identity
+  tb_frame            progress_frame [          $];
+  int                 progress_offset[          $];
+  int unsigned        progress_frag  [          $];
+
+  // Helpers
+  function automatic bit rx_strict();
+    return link_rx_ber_ppm[PORT] == 0 && !link_expect_resync;
+  endfunction
+  function automatic link_hdr_t hdr_of(input bytes_t body);
+    return link_hdr_t'({body[0], body[1], body[2], body[3]});
+  endfunction
+
+  function automatic int unsigned cells_of_bytes(input int unsigned length);
+    return (length + CELL_BYTES - 1) / CELL_BYTES;
+  endfunction
+
+  function automatic int seq_distance(input logic [11:0] from, input logic [11:0] to);
+    logic [11:0] diff;
+    diff = to - from;
+    return int'(diff);
+  endfunction
+
+  function automatic logic [11:0] oldest_unacked();
+    return replay_q.size() != 0 ? replay_q[0].seq : tx_seq;
+  endfunction
+
+  function automatic void update_outstanding();
+    link_outstanding[SLOT] = express_q.size() + preempt_q.size() + replay_q.size() +
+        (current != null ? 1 : 0) + tx_queue[SLOT].size();
+  endfunction
+
+  function automatic bit has_progress(input tb_frame frame);
+    foreach (progress_frame[i]) if (progress_frame[i] == frame) return 1;
+    return 0;
+  endfunction
+
+  function automatic int offset_of(input tb_frame frame);
+    foreach (progress_frame[i]) if (progress_frame[i] == frame) return progress_offset[i];
+    return 0;
+  endfunction
+
+  function automatic int unsigned fragment_of(input tb_frame frame);
+    foreach (progress_frame[i]) if (progress_frame[i] == frame) return progress_frag[i];
+    return 0;
+  endfunction
+
+  function automatic void set_progress(input tb_frame frame, input int offset,
+                                       input int unsigned frag);
+    foreach (progress_frame[i]) begin
+      if (progress_frame[i] == frame) begin
+        progress_offset[i] = offset;
+        progress_frag[i]   = frag;
+        return;
+      end
+    end
+    progress_frame.push_back(frame);
+    progress_offset.push_back(offset);
+    progress_frag.push_back(frag);
+  endfunction
+
+  function automatic void clear_progress(input tb_frame frame);
+    foreach (progress_frame[i]) begin
+      if (progress_frame[i] == frame) begin
+        progress_frame.delete(i);
+        progress_offset.delete(i);
+        progress_frag.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void retire_before(input logic [11:0] seq);
+    while (replay_q.size() != 0 && replay_q[0].seq != seq && seq_distance(
+        replay_q[0].seq, seq
+    ) <= seq_distance(
+        replay_q[0].seq, tx_seq
+    )) begin
+      replay_bytes -= replay_q[0].stored_bytes;
+      void'(replay_q.pop_front());
+      if (replay_index > 0) replay_index--;
+      replay_timer = 0;
+      replay_count = 0;
+    end
+    if (replay_q.size() == 0 || replay_index >= replay_q.size()) replay_index = -1;
+  endfunction
+
+  // Every packet that still has unacked link frames, or is partly sent, may
+  // or may not have reached the hub, so it goes to the scoreboard as optional.
+  // A partly sent packet is sent again whole.
+  function automatic void drop_transmit_state();
+    foreach (replay_q[i]) lost_queue[SLOT].push_back(replay_q[i].packet);
+    if (current != null) begin
+      lost_queue[SLOT].push_back(current);
+      if (current.express) express_q.push_front(current);
+      else preempt_q.push_front(current);
+    end
+    progress_frame.delete();
+    progress_offset.delete();
+    progress_frag.delete();
+    replay_q.delete();
+    replay_index = -1;
+    replay_bytes = 0;
+    replay_count = 0;
+    current = null;
+    tx_seq = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      hub_granted[c]  = 0;
+      hub_consumed[c] = 0;
+    end
+  endfunction
+
+  function automatic void reset_receive_state();
+    rx_expected = 0;
+    nak_sent = 0;
+    nak_pending = 0;
+    ack_pending = 0;
+    for (int k = 0; k < 2; k++) begin
+      assembly[k].delete();
+      assembly_active[k] = 0;
+      assembly_broken[k] = 0;
+    end
+    credit_class_q.delete();
+    credit_value_q.delete();
+    credit_due_q.delete();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      rx_received[c] = 0;
+      rx_granted[c] = 16'(link_rx_space[PORT]);
+      credit_pending[c] = link_rx_space[PORT];
+      sync_pending[c] = 0;
+    end
+  endfunction
+
+  // The kept-state flag describes the start of an init episode and holds
+  // through it, even after this side has gone up.
+  function automatic void start_init();
+    state = LS_INIT;
+    init_flag = kept_state;
+    my_epoch++;
+    peer_seen   = 0;
+    init_timer  = 0;
+    init_reply  = 0;
+    ack_pending = 0;
+    nak_pending = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) sync_pending[c] = 0;
+  endfunction
+
+  function automatic void go_up();
+    if (init_flag && peer_kept) begin
+      if (seq_distance(oldest_unacked(), peer_es) > seq_distance(oldest_unacked(), tx_seq)) begin
+        tb_error($sformatf(
+                 "link %0d: hub resumes at %0d outside %0d to %0d",
+                 PORT,
+                 peer_es,
+                 oldest_unacked(),
+                 tx_seq
+                 ));
+        kept_state = 0;
+        start_init();
+        return;
+      end
+      retire_before(peer_es);
+      replay_index = replay_q.size() != 0 ? 0 : -1;
+      for (int c = 0; c < NUM_CLASSES; c++) sync_pending[c] = 1;
+    end else begin
+      drop_transmit_state();
+      reset_receive_state();
+    end
+    state = LS_UP;
+    kept_state = 1;
+    replay_timer = 0;
+    link_resyncs[PORT]++;
+  endfunction
+
+  // Control blocks from the hub
+  function automatic void handle_init(input link_cb_t cb);
+    bit carries_mine;
+    carries_mine = cb.aux[0] && cb.aux[7:4] == my_epoch;
+    // A request of the recorded epoch that has seen none of ours can only
+    // come from a peer that lost its epoch count in a reset, so we take it
+    // as a new re-sync. Answering it as a repeat would leave the two ends
+    // with different sequence state.
+    if (state == LS_UP) begin
+      if (peer_seen && cb.value[15:12] == peer_epoch && (cb.aux[0] || !link_epoch_fix)) begin
+        if (!carries_mine) init_reply = 1;
+        return;
+      end
+      start_init();
+    end
+    peer_epoch = cb.value[15:12];
+    peer_es = cb.value[11:0];
+    peer_kept = cb.flag;
+    peer_seen = 1;
+    init_reply = 1;
+    if (carries_mine) go_up();
+  endfunction
+
+  function automatic void handle_cb(input bytes_t body);
+    link_cb_t        cb;
+    logic     [15:0] check;
+    bytes_t          payload;
+    logic     [15:0] hand;
+    payload = body[0:3];
+    check   = crc16_bytes(payload);
+    if ({body[4], body[5]} != check) begin
+      link_crc_errors[PORT]++;
+      if (rx_strict())
+        tb_error($sformatf("link %0d: control block check failed %s", PORT, hex_of(body)));
+      return;
+    end
+    cb = link_cb_t'({body[0], body[1], body[2], body[3]});
+    if (link_trace)
+      $display(
+          "%t link %0d rx %s flag %0d class %0d aux %02x value %04x",
+          $realtime,
+          PORT,
+          cb.cb_type.name(),
+          cb.flag,
+          cb.tclass,
+          cb.aux,
+          cb.value
+      );
+    if (cb.cb_type == CB_INIT) begin
+      handle_init(cb);
+      return;
+    end
+    if (state != LS_UP) return;
+    case (cb.cb_type)
+      CB_ACK: begin
+        if (seq_distance(oldest_unacked(), cb.value[11:0]) < seq_distance(oldest_unacked(), tx_seq))
+          retire_before(cb.value[11:0] + 12'd1);
+        else if (cb.value[11:0] != oldest_unacked() - 12'd1)
+          tb_error($sformatf(
+                   "link %0d: ack of %0d outside %0d to %0d",
+                   PORT,
+                   cb.value[11:0],
+                   oldest_unacked(),
+                   tx_seq
+                   ));
+      end
+      CB_NAK: begin
+        link_naks_seen[PORT]++;
+        if (seq_distance(
+                oldest_unacked(), cb.value[11:0]
+            ) <= seq_distance(
+                oldest_unacked(), tx_seq
+            )) begin
+          retire_before(cb.value[11:0]);
+          if (replay_q.size() != 0) begin
+            replay_index = 0;
+            replay_timer = 0;
+            replay_count++;
+            link_replays[PORT]++;
+          end
+        end else begin
+          tb_error($sformatf(
+                   "link %0d: nak of %0d outside %0d to %0d",
+                   PORT,
+                   cb.value[11:0],
+                   oldest_unacked(),
+                   tx_seq
+                   ));
+        end
+      end
+      CB_CREDIT: hub_granted[cb.tclass] += cb.value;
+      CB_SYNC: begin
+        hand = cb.value - hub_granted[cb.tclass];
+        if (!hand[15] && !(16'(cb.value - hub_consumed[cb.tclass]) >> 15))
+          hub_granted[cb.tclass] = cb.value;
+        else link_credit_errors[PORT]++;
+      end
+      default:   tb_error($sformatf("link %0d: unknown control block type %0d", PORT, cb.cb_type));
+    endcase
+  endfunction
+
+  // Link frames from the hub
+  function automatic void finish_packet(input int kind, input bit aborted);
+    tb_frame frame;
+    if (aborted) begin
+      link_aborts[PORT]++;
+    end else if (assembly[kind].size() < MIN_FRAME_BYTES) begin
+      tb_error($sformatf("link %0d: packet of %0d bytes", PORT, assembly[kind].size()));
+    end else begin
+      frame = new();
+      frame.data = assembly[kind];
+      frame.out_port = PORT;
+      frame.tclass = assembly_class[kind];
+      frame.express = kind == 0;
+      frame.t_first = assembly_start[kind];
+      frame.t_last = $realtime;
+      void'(get_tag(frame.data, frame.id));
+      rx_queue[SLOT].push_back(frame);
+    end
+    assembly[kind].delete();
+    assembly_active[kind] = 0;
+  endfunction
+
+  function automatic void accept_frame(input bytes_t body, input byte unsigned term,
+                                       input realtime start);
+    link_hdr_t   hdr;
+    int          kind;
+    int unsigned cells;
+    hdr   = hdr_of(body);
+    kind  = hdr.express ? 0 : 1;
+
+    // Credit for the cells of every accepted link frame
+    cells = cells_of_bytes(body.size() - 4);
+    rx_received[hdr.tclass] += 16'(cells);
+    if (16'(rx_granted[hdr.tclass] - rx_received[hdr.tclass]) >> 15)
+      tb_error($sformatf(
+               "link %0d: class %0d received %0d cells against %0d granted",
+               PORT,
+               hdr.tclass,
+               rx_received[hdr.tclass],
+               rx_granted[hdr.tclass]
+               ));
+    if (cells != 0) begin
+      credit_class_q.push_back(hdr.tclass);
+      credit_value_q.push_back(cells);
+      credit_due_q.push_back(cycle + link_return_delay[PORT]);
+    end
+
+    // Reassembly
+    if (hdr.first) begin
+      if (assembly_active[kind])
+        tb_error($sformatf("link %0d: first fragment while a packet is open", PORT));
+      if (hdr.frag != 0)
+        tb_error($sformatf("link %0d: first fragment with index %0d", PORT, hdr.frag));
+      assembly[kind].delete();
+      assembly_active[kind] = 1;
+      assembly_broken[kind] = 0;
+      assembly_frag[kind]   = 0;
+      assembly_class[kind]  = hdr.tclass;
+      assembly_start[kind]  = start;
+    end else begin
+      if (!assembly_active[kind]) begin
+        if (!assembly_broken[kind])
+          tb_error($sformatf("link %0d: fragment %0d with no open packet", PORT, hdr.frag));
+        return;
+      end
+      if (hdr.frag != LINK_FRAG_W'(assembly_frag[kind] + 1))
+        tb_error($sformatf("link %0d: fragment %0d after %0d", PORT, hdr.frag, assembly_frag[kind]
+                 ));
+      if (hdr.tclass != assembly_class[kind])
+        tb_error($sformatf("link %0d: class changed inside a packet", PORT));
+      assembly_frag[kind] = hdr.frag;
+    end
+    if (body.size() == 4 && term != K_ABORT)
+      tb_error($sformatf("link %0d: empty link frame without abort", PORT));
+    for (int i = 4; i < body.size(); i++) assembly[kind].push_back(body[i]);
+    if (!hdr.express && term == K_END_MORE && body.size() - 4 < LINK_MAX_PAYLOAD)
+      link_cuts_seen[PORT]++;
+    if (term == K_END_MORE && assembly[kind].size() % CELL_BYTES != 0)
+      tb_error($sformatf(
+               "link %0d: fragment ends at %0d, off a 64-byte boundary", PORT, assembly[kind].size()
+               ));
+    if (hdr.express && term == K_END_MORE && (body.size() - 4) != LINK_MAX_PAYLOAD)
+      tb_error($sformatf("link %0d: express packet cut after %0d bytes", PORT, assembly[kind].size()
+               ));
+    if (assembly[kind].size() > MAX_FRAME_BYTES) begin
+      tb_error($sformatf("link %0d: packet grows past %0d bytes", PORT, MAX_FRAME_BYTES));
+      assembly_active[kind] = 0;
+      assembly_broken[kind] = 1;
+      return;
+    end
+    if (term == K_END_LAST) finish_packet(kind, 0);
+    else if (term == K_ABORT) finish_packet(kind, 1);
+  endfunction
+
+  function automatic void note_bad_frame(input string text);
+    link_crc_errors[PORT]++;
+    if (rx_strict()) tb_error($sformatf("link %0d: %s", PORT, text));
+    if (!nak_sent) begin
+      nak_pending = 1;
+      nak_value = rx_expected;
+      nak_sent = 1;
+    end
+  endfunction
+
+  function automatic void handle_frame(input bytes_t bytes, input byte unsigned term,
+                                       input realtime start);
+    bytes_t           covered;
+    bytes_t           body;
+    logic      [31:0] crc;
+    logic      [31:0] sent;
+    link_hdr_t        hdr;
+    int               distance;
+    if (state != LS_UP) return;
+    if (bytes.size() < 8) begin
+      note_bad_frame($sformatf("link frame of %0d bytes", bytes.size()));
+      return;
+    end
+    body = bytes[0:bytes.size()-5];
+    covered = body;
+    covered.push_back(term);
+    crc = crc32_bytes(covered);
+    sent = {
+      bytes[bytes.size()-1], bytes[bytes.size()-2], bytes[bytes.size()-3], bytes[bytes.size()-4]
+    };
+    if (crc != sent) begin
+      note_bad_frame($sformatf(
+                     "bad link CRC %08x, expected %08x, on %s", sent, crc, hex_of(bytes, 16)));
+      return;
+    end
+    hdr = hdr_of(body);
+    if (hdr.version != 0 || body.size() - 4 > LINK_MAX_PAYLOAD) begin
+      note_bad_frame($sformatf("link frame header %08x with %0d bytes", hdr, body.size() - 4));
+      return;
+    end
+    distance = seq_distance(rx_expected, hdr.seq);
+    if (distance == 0) begin
+      rx_expected++;
+      nak_sent = 0;
+      ack_pending = 1;
+      ack_value = hdr.seq;
+      accept_frame(body, term, start);
+    end else if (distance >= 2048) begin
+      ack_pending = 1;
+      ack_value   = rx_expected - 1;
+    end else if (!nak_sent) begin
+      nak_pending = 1;
+      nak_value = rx_expected;
+      nak_sent = 1;
+    end
+  endfunction
+
+  // Receive word parser
+  typedef enum int {
+    RX_IDLE,
+    RX_FRAME,
+    RX_CB
+  } rx_state_e;
+
+  rx_state_e        rx_state;
+  bit               rx_aligned;
+  bytes_t           rx_bytes;
+  realtime          rx_start;
+  logic      [15:0] rx_word;
+
+  // Inputs are sampled on the falling edge, half a clock away from the
+  // edge that changes them, so no simulator ordering can shift a word.
+  initial begin
+    rx_state = RX_IDLE;
+    forever begin
+      @(negedge clk);
+      if (!pcs_up || state == LS_DOWN || peer_rst_n !== 1'b1) begin
+        rx_state   = RX_IDLE;
+        rx_aligned = 0;
+        continue;
+      end
+      rx_word = rx_data;
+      if (link_trace && !(rx_k == 2'b11 && rx_word == {K_IDLE, K_IDLE}))
+        $display("%t link %0d rx word %04x k %b", $realtime, PORT, rx_word, rx_k);
+      if (link_rx_ber_ppm[PORT] != 0 && rand_ppm(16 * link_rx_ber_ppm[PORT]))
+        rx_word[rand32()%16] ^= 1'b1;
+      if (rx_state != RX_IDLE && rx_k == 2'b11 && rx_word[7:0] == rx_word[15:8] &&
+          rx_word[7:0] inside {K_SLF, K_SCB}) begin
+        if (rx_strict()) tb_error($sformatf("link %0d: start word inside a block", PORT));
+        if (rx_state == RX_FRAME && state == LS_UP && !nak_sent) begin
+          nak_pending = 1;
+          nak_value = rx_expected;
+          nak_sent = 1;
+        end
+        rx_state = RX_IDLE;
+      end
+      case (rx_state)
+        RX_IDLE: begin
+          if (rx_k == 2'b11 && rx_word == {K_SLF, K_SLF}) begin
+            rx_aligned = 1;
+            rx_state   = RX_FRAME;
+            rx_bytes.delete();
+            rx_start = $realtime;
+          end else if (rx_k == 2'b11 && rx_word == {K_SCB, K_SCB}) begin
+            rx_aligned = 1;
+            rx_state   = RX_CB;
+            rx_bytes.delete();
+          end else if (rx_k == 2'b11 && rx_word == {K_IDLE, K_IDLE}) begin
+            rx_aligned = 1;
+          end else begin
+            // Right after a start the peer may be inside a block
+            if (rx_strict() && rx_aligned)
+              tb_error($sformatf("link %0d: word %04x k %b between blocks", PORT, rx_word, rx_k));
+          end
+        end
+        RX_CB: begin
+          if (rx_k != 0) begin
+            if (rx_strict())
+              tb_error($sformatf("link %0d: control symbol inside a control block", PORT));
+            rx_state = RX_IDLE;
+          end else begin
+            rx_bytes.push_back(rx_word[7:0]);
+            rx_bytes.push_back(rx_word[15:8]);
+            if (rx_bytes.size() == 6) begin
+              handle_cb(rx_bytes);
+              rx_state = RX_IDLE;
+            end
+          end
+        end
+        RX_FRAME: begin
+          for (int lane = 0; lane < 2; lane++) begin
+            if (rx_state != RX_FRAME) break;
+            if (rx_k[lane]) begin
+              if (rx_word[8*lane+:8] inside {K_END_LAST, K_END_MORE, K_ABORT}) begin
+                handle_frame(rx_bytes, rx_word[8*lane+:8], rx_start);
+                if (lane == 0 && !(rx_k[1] && rx_word[15:8] == K_IDLE) && rx_strict())
+                  tb_error($sformatf("link %0d: terminator in byte 0 not followed by idle", PORT));
+              end else if (state == LS_UP) begin
+                note_bad_frame($sformatf(
+                               "control symbol %02x inside a link frame", rx_word[8*lane+:8]));
+              end
+              rx_state = RX_IDLE;
+            end else begin
+              rx_bytes.push_back(rx_word[8*lane+:8]);
+              if (rx_bytes.size() > MAX_LF_BYTES + 1) begin
+                if (state == LS_UP) note_bad_frame("link frame runs past its maximum");
+                rx_state = RX_IDLE;
+              end
+            end
+          end
+        end
+        default: rx_state = RX_IDLE;
+      endcase
+    end
+  end
+
+  // Transmit word helpers
+  byte unsigned pend_byte[$];
+  bit           pend_k   [$];
+
+  task automatic put_word(input logic [15:0] data, input logic [1:0] k, input bit may_err);
+    logic [15:0] word;
+    int          bit_index;
+    word = data;
+    if (may_err && link_ber_ppm[PORT] != 0 && rand_ppm(16 * link_ber_ppm[PORT])) begin
+      bit_index = rand32() % 16;
+      if (!k[bit_index/8]) word[bit_index] ^= 1'b1;
+    end
+    // A link frame cut by link loss is sent again by replay
+    if (!pcs_up) begin
+      word = {K_IDLE, K_IDLE};
+      k = 2'b11;
+    end
+    @(posedge clk);
+    tx_data <= word;
+    tx_k <= k;
+  endtask
+
+  task automatic push_byte(input byte unsigned value, input bit k);
+    pend_byte.push_back(value);
+    pend_k.push_back(k);
+    if (pend_byte.size() >= 2) begin
+      put_word({pend_byte[1], pend_byte[0]}, {pend_k[1], pend_k[0]}, 1);
+      pend_byte.delete();
+      pend_k.delete();
+    end
+  endtask
+
+  task automatic finish_unit(input bytes_t body, input byte unsigned term);
+    bytes_t        covered;
+    logic   [31:0] crc;
+    covered = body;
+    covered.push_back(term);
+    crc = crc32_bytes(covered);
+    for (int i = 0; i < 4; i++) push_byte(crc[8*i+:8], 0);
+    push_byte(term, 1);
+    if (pend_byte.size() != 0) push_byte(K_IDLE, 1);
+  endtask
+
+  task automatic send_stored(input link_unit unit);
+    put_word({K_SLF, K_SLF}, 2'b11, 0);
+    foreach (unit.body[i]) push_byte(unit.body[i], 0);
+    finish_unit(unit.body, unit.term);
+  endtask
+
+  task automatic send_cb(input cb_type_e kind, input bit flag, input int unsigned tclass,
+                         input logic [7:0] aux, input logic [15:0] value);
+    link_cb_t        cb;
+    bytes_t          body;
+    logic     [31:0] raw;
+    logic     [15:0] check;
+    cb.cb_type = kind;
+    cb.flag = flag;
+    cb.tclass = class_t'(tclass);
+    cb.aux = aux;
+    cb.value = value;
+    raw = cb;
+    if (link_trace)
+      $display(
+          "%t link %0d tx %s flag %0d class %0d aux %02x value %04x",
+          $realtime,
+          PORT,
+          kind.name(),
+          flag,
+          tclass,
+          aux,
+          value
+      );
+    for (int i = 3; i >= 0; i--) body.push_back(raw[8*i+:8]);
+    check = crc16_bytes(body);
+    body.push_back(check[15:8]);
+    body.push_back(check[7:0]);
+    if (rand_pct(link_ctrl_err_pct[PORT])) body[rand32()%6] ^= 8'(1 << (rand32() % 8));
+    put_word({K_SCB, K_SCB}, 2'b11, 0);
+    for (int i = 0; i < 6; i += 2) put_word({body[i+1], body[i]}, 2'b00, 1);
+  endtask
+
+  function automatic bit credit_covers(input tb_frame frame);
+    if (!link_obey_credit[PORT] || has_progress(frame)) return 1;
+    return 16'(hub_granted[frame.tclass] - hub_consumed[frame.tclass]) >= cells_of_bytes(
+        frame.data.size()
+    );
+  endfunction
+
+  function automatic void take_new_packets();
+    tb_frame frame;
+    while (tx_queue[SLOT].size() != 0) begin
+      frame = tx_queue[SLOT].pop_front();
+      if (frame.express) express_q.push_back(frame);
+      else preempt_q.push_back(frame);
+    end
+  endfunction
+
+  function automatic bit express_ready();
+    take_new_packets();
+    return express_q.size() != 0 && credit_covers(express_q[0]);
+  endfunction
+
+  function automatic bit preempt_ready();
+    return preempt_q.size() != 0 && credit_covers(preempt_q[0]);
+  endfunction
+
+  function automatic bit window_open();
+    return replay_q.size() < MAX_OUTSTANDING &&
+        replay_bytes + ((4 + LINK_MAX_PAYLOAD + 4 + 7) / 8) * 8 <= LINK_REPLAY_BYTES;
+  endfunction
+
+  // Send the next link frame of new data. At each 64-byte boundary of a
+  // preemptable packet we look for a ready express packet and cut there.
+  task automatic send_new_unit();
+    link_hdr_t        hdr;
+    link_unit         unit;
+    bytes_t           body;
+    int               limit;
+    int               position;
+    bit               cut;
+    logic      [31:0] raw;
+
+    if (express_ready() && (current == null || !current.express)) begin
+      if (current != null) preempt_q.push_front(current);
+      current = express_q.pop_front();
+    end else if (current == null) begin
+      current = preempt_q.pop_front();
+    end
+
+    unit = new();
+    unit.packet = current;
+    hdr = '0;
+    hdr.express = current.express;
+    hdr.tclass = class_t'(current.tclass);
+    hdr.seq = tx_seq;
+    if (!has_progress(current)) begin
+      hdr.first = 1;
+      hdr.frag  = 0;
+      hub_consumed[current.tclass] += 16'(cells_of_bytes(current.data.size()));
+      current.t_first = $realtime;
+    end else begin
+      hdr.frag = LINK_FRAG_W'(fragment_of(current) + 1);
+    end
+    raw = hdr;
+    for (int i = 3; i >= 0; i--) body.push_back(raw[8*i+:8]);
+
+    put_word({K_SLF, K_SLF}, 2'b11, 0);
+    foreach (body[i]) push_byte(body[i], 0);
+    position = offset_of(current);
+    limit = position + LINK_MAX_PAYLOAD;
+    if (limit > current.data.size()) limit = current.data.size();
+    cut = 0;
+    for (int p = position; p < limit; p++) begin
+      if (p != position && p % CELL_BYTES == 0 && !current.express && link_preempt_cut[PORT] &&
+          express_ready()) begin
+        cut   = 1;
+        limit = p;
+        break;
+      end
+      body.push_back(current.data[p]);
+      push_byte(current.data[p], 0);
+    end
+
+    unit.body = body;
+    unit.seq = tx_seq;
+    unit.term = limit >= current.data.size() ? K_END_LAST : K_END_MORE;
+    unit.stored_bytes = ((body.size() + 4 + 7) / 8) * 8;
+    finish_unit(body, unit.term);
+    tx_seq++;
+    replay_q.push_back(unit);
+    replay_bytes += unit.stored_bytes;
+    if (unit.term == K_END_LAST) begin
+      current.t_last = $realtime;
+      clear_progress(current);
+      current = null;
+    end else begin
+      set_progress(current, limit, hdr.frag);
+      if (cut) begin
+        preempt_q.push_front(current);
+        current = null;
+      end
+    end
+  endtask
+
+  // Pick and send one control block in the order the protocol gives
+  task automatic send_next_cb(output bit sent);
+    sent = 1;
+    if (init_reply || (state == LS_INIT && init_timer == 0)) begin
+      init_reply = 0;
+      init_timer = INIT_INTERVAL;
+      send_cb(CB_INIT, init_flag, 0, {peer_epoch, 3'b000, peer_seen}, {my_epoch, rx_expected});
+      return;
+    end
+    if (state != LS_UP) begin
+      sent = 0;
+      return;
+    end
+    if (nak_pending) begin
+      nak_pending = 0;
+      link_naks_sent[PORT]++;
+      send_cb(CB_NAK, 0, 0, 0, 16'(nak_value));
+      return;
+    end
+    if (ack_pending) begin
+      ack_pending = 0;
+      if (!rand_pct(link_drop_ack_pct[PORT])) send_cb(CB_ACK, 0, 0, 0, 16'(ack_value));
+      else put_word({K_IDLE, K_IDLE}, 2'b11, 0);
+      return;
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (credit_pending[c] != 0) begin
+        int unsigned value;
+        value = credit_pending[c] > 65535 ? 65535 : credit_pending[c];
+        credit_pending[c] -= value;
+        if (!rand_pct(link_drop_credit_pct[PORT])) send_cb(CB_CREDIT, 0, c, 0, 16'(value));
+        else put_word({K_IDLE, K_IDLE}, 2'b11, 0);
+        return;
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (sync_pending[c]) begin
+        sync_pending[c] = 0;
+        send_cb(CB_SYNC, 0, c, 0, rx_granted[c]);
+        return;
+      end
+    end
+    sent = 0;
+  endtask
+
+  // Transmit loop
+  initial begin
+    tx_data = {K_IDLE, K_IDLE};
+    tx_k = 2'b11;
+    state = LS_DOWN;
+    my_epoch = 0;
+    peer_epoch = 0;
+    peer_seen = 0;
+    kept_state = 0;
+    init_reply = 0;
+    init_timer = 0;
+    current = null;
+    replay_index = -1;
+    replay_bytes = 0;
+    replay_timer = 0;
+    replay_count = 0;
+    tx_seq = 0;
+    sync_timer = 0;
+    cycle = 0;
+    cb_since_frame = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      hub_granted[c]  = 0;
+      hub_consumed[c] = 0;
+    end
+    reset_receive_state();
+
+    forever begin
+      bit sent;
+      take_new_packets();
+      update_outstanding();
+      link_up[SLOT] = state == LS_UP;
+
+      if (!pcs_up) begin
+        state = LS_DOWN;
+        pend_byte.delete();
+        pend_k.delete();
+        put_word({K_IDLE, K_IDLE}, 2'b11, 0);
+        continue;
+      end
+      if (state == LS_DOWN) start_init();
+
+      // Grants for received cells that have come due
+      while (credit_due_q.size() != 0 && credit_due_q[0] <= cycle && state == LS_UP) begin
+        int unsigned tclass;
+        int unsigned value;
+        tclass = credit_class_q.pop_front();
+        value  = credit_value_q.pop_front();
+        void'(credit_due_q.pop_front());
+        rx_granted[tclass] += 16'(value);
+        credit_pending[tclass] += value;
+      end
+
+      // Periodic sync of every class
+      if (state == LS_UP && sync_timer >= link_sync_period[PORT]) begin
+        sync_timer = 0;
+        for (int c = 0; c < NUM_CLASSES; c++) sync_pending[c] = 1;
+      end
+
+      // Replay timer and limit
+      if (state == LS_UP && replay_q.size() != 0 && replay_timer > link_replay_timeout[PORT]) begin
+        replay_timer = 0;
+        if (replay_count >= link_replay_limit[PORT]) begin
+          kept_state = 0;
+          start_init();
+        end else begin
+          replay_index = 0;
+          replay_count++;
+          link_replays[PORT]++;
+        end
+      end
+
+      // One control block before each link frame, any number when idle
+      sent = 0;
+      if (!cb_since_frame || state != LS_UP || !data_ready()) begin
+        send_next_cb(sent);
+        cb_since_frame = sent;
+      end
+      if (sent) continue;
+
+      if (state == LS_UP && replay_index >= 0 && replay_index < replay_q.size()) begin
+        send_stored(replay_q[replay_index]);
+        replay_index++;
+        if (replay_index >= replay_q.size()) replay_index = -1;
+        cb_since_frame = 0;
+      end else if (state == LS_UP && data_ready()) begin
+        send_new_unit();
+        cb_since_frame = 0;
+      end else begin
+        put_word({K_IDLE, K_IDLE}, 2'b11, 0);
+      end
+    end
+  end
+
+  function automatic bit data_ready();
+    if (replay_index >= 0) return 1;
+    if (!window_open()) return 0;
+    return current != null || express_ready() || preempt_ready();
+  endfunction
+
+  // Timers count link clocks
+  always @(posedge clk) begin
+    cycle++;
+    if (state == LS_UP) sync_timer++;
+    if (state == LS_INIT && init_timer != 0) init_timer--;
+    if (replay_q.size() != 0) replay_timer++;
+    else replay_timer = 0;
+  end
+
+endmodule

@@ -1,0 +1,681 @@
+// Hub top-level tests, included into tb_hub
+
+int unsigned test_frames;
+
+task automatic unicast_sweep(input int unsigned length);
+  for (int from = 0; from < NUM_PORTS; from ++) begin
+    for (int to = 0; to < NUM_PORTS; to++) begin
+      if (to != from && active_ports[from] && active_ports[to])
+        void'(send(
+            make_frame(from, station_mac(to, rand_range(0, 3)), length, 3'(rand_range(0, 5)))
+        ));
+    end
+  end
+  drain();
+endtask
+
+// Learning, flooding and unicast between every pair of ports
+task automatic test_smoke();
+  learn_stations();
+  unicast_sweep(60);
+  unicast_sweep(rand_range(61, 1518));
+endtask
+
+// Static unicast and multicast entries written through the FDB window
+task automatic test_static_fdb();
+  mac_t    silent;
+  tb_frame frame;
+  int      home;
+  learn_stations();
+
+  // Stations that never send are reached only through their static entry
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (active_ports[p]) fdb_insert(station_mac(p, 8), 12'd1, port_mask_t'(1) << p, 0);
+  for (int from = 0; from < NUM_PORTS; from ++) begin
+    if (!active_ports[from]) continue;
+    for (int n = 0; n < 4; n++)
+    void'(send(make_frame(from, station_mac(random_port(from), 8), rand_range(60, 600), 3'd1)));
+  end
+  drain();
+
+  // A static entry is not moved by learning
+  home   = random_port();
+  silent = station_mac(home, 9);
+  fdb_insert(silent, 12'd1, port_mask_t'(1) << home, 0);
+  frame = new();
+  frame.id = next_id++;
+  frame.in_port = random_port(home);
+  frame.data = build_frame(48'hFFFF_FFFF_FFFF, silent, 1, 3'd0, 12'd1, 80, frame.id);
+  void'(send(frame));
+  drain();
+  void'(send(make_frame(random_port(home), silent, 100, 3'd0)));
+
+  // Groups reach exactly their member ports, never the ingress port
+  program_groups(8);
+  for (int g = 0; g < 8; g++)
+    for (int from = 0; from < NUM_PORTS; from ++)
+      if (active_ports[from] && rand_pct(50))
+        void'(send(make_frame(from, group_mac(g), rand_range(60, 1518), 3'd2)));
+  drain();
+endtask
+
+// VLAN membership limits flooding, and a non-member port drops
+task automatic test_vlan();
+  port_mask_t members;
+  tb_frame    frame;
+  learn_stations();
+  do members = port_mask_t'(rand32()) & active_ports; while ($countones(members) < 2);
+  vlan_write(12'd5, members);
+  for (int from = 0; from < NUM_PORTS; from ++) begin
+    if (!active_ports[from]) continue;
+    frame = new();
+    frame.id = next_id++;
+    frame.in_port = from;
+    frame.data = build_frame(48'hFFFF_FFFF_FFFF, station_mac(from, 0), 1, 3'd2, 12'd5,
+                             rand_range(60, 300), frame.id);
+    void'(send(frame));
+    frame = new();
+    frame.id = next_id++;
+    frame.in_port = from;
+    frame.data = build_frame(station_mac(random_port(), 7), station_mac(from, 1), 1, 3'd2, 12'd5,
+                             200, frame.id);
+    void'(send(frame));
+  end
+  drain();
+endtask
+
+// Frames from the host sent to a port set chosen by the host
+task automatic test_directed();
+  tb_frame frame;
+  learn_stations();
+  for (int n = 0; n < 40; n++) begin
+    frame = make_frame(HOST_PORT, station_mac(random_port(), 0), rand_range(60, 1518), 3'd0);
+    frame.directed = 1;
+    do frame.dest_mask = rand32() & active_ports[NUM_NET_PORTS-1:0]; while (frame.dest_mask == 0);
+    frame.class_valid = 1;
+    frame.tclass = rand_range(0, 5);
+    void'(send(frame));
+  end
+  drain();
+endtask
+
+// Random sizes on every port, 30% replicated to two or more ports
+task automatic test_random_traffic(input int unsigned load_mbps);
+  learn_stations();
+  program_groups(8);
+  all_traffic(test_frames, load_mbps, 60, 1518, 30, 8'h3F);
+endtask
+
+task automatic test_backpressure();
+  axis_stall_pct = 50;
+  axis_idle_pct  = 20;
+  for (int i = 0; i < NUM_LINKS; i++) link_return_delay[i] = rand_range(100, 600);
+  test_random_traffic(1500);
+endtask
+
+// Knobs that must be set before the hub is configured
+task automatic setup_test(input string name);
+  if (name == "backpressure") for (int i = 0; i < NUM_LINKS; i++) link_rx_space[i] = 24;
+endtask
+
+// Bad FCS, error characters, truncation, runts and oversize on the uplinks
+task automatic test_fcs_errors();
+  int          port;
+  tb_frame     frame;
+  int unsigned kind;
+  int unsigned length;
+  learn_stations();
+  for (int n = 0; n < 100; n++) begin
+    kind = rand_range(0, 9);
+    port = UPLINK_PORT_BASE + rand_range(0, 1);
+
+    // Truncated frames stay long enough that only their FCS is wrong
+    case (kind)
+      2: length = rand_range(200, 1518);
+      3: length = rand_range(36, 59);
+      4: length = rand_range(1519, 1530);
+      7: length = rand_range(30, 59);
+      default: length = rand_range(60, 1518);
+    endcase
+
+    // Runts and oversize packets of the links and the host port, and short
+    // host frames, which an uplink pads
+    if (kind == 7 || kind == 8) port = active_ports[0] ? rand_range(0, NUM_LINKS - 1) : HOST_PORT;
+    if (kind == 8) length = rand_range(1519, 1530);
+    if (kind == 9) begin
+      port   = HOST_PORT;
+      length = rand_range(30, 59);
+      frame  = make_frame(port, station_mac(UPLINK_PORT_BASE + rand_range(0, 1), 0), length, 3'd0);
+    end else begin
+      frame = make_frame(port, station_mac(random_port(port), 0), length, 3'd0);
+    end
+    frame.bad_fcs = kind == 0;
+    frame.error_char = kind == 1;
+    frame.aborted = kind == 2;
+    void'(send(frame));
+    if (rand_pct(30)) drain();
+  end
+  drain();
+endtask
+
+// Bit errors, damaged control blocks and lost acks and credits on the links
+task automatic test_link_errors();
+  allowed_errors = 32'(1 << ERR_CREDIT_OVER) | 32'(1 << ERR_CREDIT_UNDER) | 32'(1 << ERR_REPLAY_LIMIT);
+  for (int i = 0; i < NUM_LINKS; i++) begin
+    link_ber_ppm[i] = 10;
+    link_rx_ber_ppm[i] = 10;
+    link_ctrl_err_pct[i] = 2;
+    link_drop_ack_pct[i] = 5;
+    link_drop_credit_pct[i] = 5;
+  end
+  test_random_traffic(800);
+endtask
+
+// Reset of one domain alone in mid-traffic
+typedef enum int {
+  RESET_LINK,
+  RESET_UPLINK,
+  RESET_HOST,
+  RESET_APB,
+  RESET_CORE
+} reset_kind_e;
+
+task automatic reset_one(input reset_kind_e kind, input int index);
+  logic [31:0] data;
+  bit          error;
+  case (kind)
+    RESET_LINK: begin
+      port_disturbed[index] = 1;
+      board.make_port_optional(index);
+      link_rst_n[index] = 0;
+      #(rand_range(1000, 3000));
+      link_rst_n[index] = 1;
+      wait_ports_up();
+      #5000;
+      port_disturbed[index] = 0;
+    end
+    RESET_UPLINK: begin
+      port_disturbed[UPLINK_PORT_BASE+index] = 1;
+      board.make_port_optional(UPLINK_PORT_BASE + index);
+      xgmii_rst_n[index] = 0;
+      #(rand_range(1000, 3000));
+      xgmii_rst_n[index] = 1;
+      wait_ports_up();
+      #5000;
+      port_disturbed[UPLINK_PORT_BASE+index] = 0;
+    end
+    RESET_HOST: begin
+      port_disturbed[HOST_PORT] = 1;
+      board.make_port_optional(HOST_PORT);
+      host_rst_n = 0;
+      #(rand_range(1000, 3000));
+      host_rst_n = 1;
+      wait_ports_up();
+      #5000;
+      port_disturbed[HOST_PORT] = 0;
+    end
+    RESET_APB: begin
+      reg_write(REG_SCRATCH, 32'hA5C3_0F96);
+      fork
+        begin
+          #(rand_range(20, 200));
+          apb_rst_n = 0;
+          #(rand_range(100, 500));
+          apb_rst_n = 1;
+        end
+      join_none
+      u_apb.access_after_reset(0, REG_ID, 0, data, error);
+      if (error || data != ID_VALUE)
+        tb_error($sformatf("ID in the first access after APB reset: %08x error %0d", data, error));
+      reg_expect(REG_SCRATCH, 32'hA5C3_0F96, "SCRATCH across APB reset");
+    end
+    RESET_CORE: begin
+      traffic_stop = 1;
+      for (int p = 0; p < NUM_PORTS; p++) port_disturbed[p] = 1;
+      board.make_all_optional();
+      core_rst_n  = 0;
+      link_pcs_up = '0;
+      #(rand_range(200, 1000));
+      fork
+        #1 core_rst_n = 1;
+      join_none
+      @(posedge core_rst_n);
+      @(posedge apb_clk);
+      u_apb.access(0, REG_STATUS, 0, data, error);
+      if (error) tb_error("STATUS answered with pslverr right after core reset");
+      u_apb.access(0, REG_SCRATCH, 0, data, error);
+      if (!data[STATUS_INIT_DONE] && !error)
+        tb_error("SCRATCH answered without pslverr during the init sweep");
+      wait_init_done();
+      configure_links();
+      link_pcs_up = active_ports[NUM_LINKS-1:0];
+      wait_ports_up();
+      model.reset();
+      model.port_up = active_ports;
+      if (active_ports != '1) vlan_write(12'd1, active_ports);
+      #5000;
+    end
+    default: ;
+  endcase
+endtask
+
+task automatic test_reset(input reset_kind_e kind, input int index);
+  link_expect_resync = 1;
+  allowed_errors = 32'(1 << ERR_PORT_DOWN);
+  check_tx_stats = 0;
+  learn_stations();
+  program_groups(4);
+  fork
+    all_traffic(test_frames, 800, 60, 1518, 30, 8'h3F);
+    begin
+      #(rand_range(15_000, 30_000));
+      reset_one(kind, index);
+    end
+  join
+  if (kind == RESET_CORE) begin
+    // Learned entries are gone, so we learn again before a last round
+    drain();
+    board.make_all_optional();
+    for (int p = 0; p < NUM_PORTS; p++) port_disturbed[p] = 0;
+    traffic_stop = 0;
+    learn_stations();
+    program_groups(4);
+    unicast_sweep(rand_range(60, 1518));
+    all_traffic(test_frames / 2, 800, 60, 1518, 30, 8'h3F);
+  end else begin
+    drain();
+    unicast_sweep(rand_range(60, 1518));
+  end
+endtask
+
+// Express latency on idle endpoint ports, single copy and eighth copy of
+// an eight-way fan-out, and behind a preemptable frame
+task automatic check_probe(input int unsigned id, input int unsigned copies, input real limit_ns,
+                           input string what);
+  realtime worst;
+  realtime start;
+  start = $realtime;
+  while (probe_copies[id] < copies && $realtime - start < 50_000) #50;
+  if (probe_copies[id] < copies) begin
+    tb_error($sformatf("%s: %0d of %0d copies seen", what, probe_copies[id], copies));
+    return;
+  end
+  worst = probe_worst[id];
+  $display("latency %s: %0.1f ns, %0.1f core cycles (limit %0.1f ns)", what, worst,
+           worst / CORE_PERIOD_NS, limit_ns);
+  if (worst > limit_ns) tb_error($sformatf("%s: %0.1f ns exceeds %0.1f ns", what, worst, limit_ns));
+endtask
+
+task automatic probe(input tb_frame frame);
+  probe_frame[frame.id]  = frame;
+  probe_copies[frame.id] = 0;
+  probe_worst[frame.id]  = 0;
+endtask
+
+task automatic test_latency_express();
+  real        limit;
+  tb_frame    frame;
+  tb_frame    long_frame;
+  port_mask_t all_links;
+  limit = LATENCY_TARGET_CYCLES * CORE_PERIOD_NS;
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h00);
+  learn_stations();
+  all_links = port_mask_t'((1 << NUM_LINKS) - 1);
+  fdb_insert(group_mac(100), 12'd1, all_links, 1);
+
+  // Single copies between idle ports
+  for (int n = 0; n < 6; n++) begin
+    int from;
+    int to;
+    from = n < 3 ? rand_range(0, NUM_LINKS - 1) : UPLINK_PORT_BASE + rand_range(0, 1);
+    do to = rand_range(0, NUM_LINKS - 1); while (to == from);
+    frame = make_frame(from, station_mac(to, 0), 60, 3'd7);
+    probe(frame);
+    void'(send(frame));
+    drain();
+    check_probe(frame.id, 1, limit, $sformatf("express %0d to %0d", from, to));
+  end
+
+  // Eighth copy of an eight-way fan-out, with the other uplink loaded
+  fork
+    for (int n = 0; n < 60; n++) begin
+      void'(send(
+          make_frame(UPLINK_PORT_BASE + 1, station_mac(HOST_PORT, 0), rand_range(60, 1518), 3'd0)
+      ));
+      #(rand_range(200, 1200));
+    end
+  join_none
+  for (int n = 0; n < 4; n++) begin
+    #(rand_range(3000, 8000));
+    frame = make_frame(UPLINK_PORT_BASE, group_mac(100), 60, 3'd7);
+    probe(frame);
+    void'(send(frame));
+    check_probe(frame.id, NUM_LINKS, limit, "eighth copy of eight");
+  end
+  wait fork;
+  drain();
+
+  // Behind a preemptable frame already on the link
+  for (int n = 0; n < 3; n++) begin
+    int to;
+    to = rand_range(0, NUM_LINKS - 1);
+    long_frame = make_frame(UPLINK_PORT_BASE + 1, station_mac(to, 1), 1518, 3'd0);
+    void'(send(long_frame));
+    while (long_frame.t_last == 0) #20;
+    #(rand_range(900, 2000));
+    frame = make_frame(UPLINK_PORT_BASE, station_mac(to, 2), 60, 3'd7);
+    probe(frame);
+    void'(send(frame));
+    check_probe(frame.id, 1, limit + 128 * LINK_BYTE_NS, "express behind preemptable");
+    drain();
+  end
+  if (sum(link_cuts_seen) == 0) tb_error("no preemption cut was seen on the links");
+endtask
+
+// Back-to-back 64-byte frames at full rate on the uplinks and the host port
+task automatic rate_check(input int port, input int unsigned frames, input real frame_ns,
+                          input string what);
+  real measured;
+  if (egress_count[port] < frames) begin
+    tb_error($sformatf("%s: %0d of %0d frames left port %0d", what, egress_count[port], frames, port
+             ));
+    return;
+  end
+  measured = (egress_last[port] - egress_first[port]) / real'(egress_count[port] - 1);
+  $display("rate %s: %0.2f ns a frame, line rate %0.2f ns (%0.1f%%)", what, measured, frame_ns,
+           100.0 * frame_ns / measured);
+  if (measured > frame_ns / 0.99)
+    tb_error($sformatf("%s: %0.2f ns a frame is below 99%% of line rate", what, measured));
+endtask
+
+// Host ingress rate over a burst of back-to-back 64-byte frames
+task automatic host_burst(input int unsigned frames, input bit to_links);
+  realtime     start;
+  real         frame_ns;
+  int          target;
+  int unsigned base;
+  base = u_axis_source.frames_sent;
+  for (int n = 0; n < frames; n++) begin
+    target = to_links ? n % NUM_LINKS : UPLINK_PORT_BASE + n % NUM_UPLINKS;
+    void'(send(make_frame(HOST_PORT, station_mac(target, n % 4), 60, 3'd0)));
+  end
+  while (u_axis_source.frames_sent == base) #1;
+  start = $realtime;
+  wait (tx_queue[HOST_PORT].size() == 0);
+  frame_ns = ($realtime - start) / real'(frames - 1);
+  // The host port takes eight beats and one idle clock per 64-byte frame
+  $display("rate host ingress: %0.2f ns a frame, line rate %0.2f ns (%0.1f%%)", frame_ns, 9 * 6.4,
+           100.0 * 9 * 6.4 / frame_ns);
+  if (frame_ns > 9 * 6.4 / 0.99 * 1.0002)
+    tb_error($sformatf("host ingress: %0.2f ns a frame is below 99%% of line rate", frame_ns));
+endtask
+
+task automatic test_line_rate();
+  int unsigned frames;
+  frames = test_frames * 10;
+  learn_stations();
+  for (int p = 0; p < NUM_PORTS; p++) egress_count[p] = 0;
+
+  // Uplinks into each other, host into the links
+  for (int n = 0; n < frames; n++) begin
+    void'(send(make_frame(UPLINK_PORT_BASE, station_mac(UPLINK_PORT_BASE + 1, n % 4), 60, 3'd0)));
+    void'(send(make_frame(UPLINK_PORT_BASE + 1, station_mac(UPLINK_PORT_BASE, n % 4), 60, 3'd0)));
+  end
+  if (active_ports[0]) host_burst(frames, 1);
+  drain();
+  rate_check(UPLINK_PORT_BASE, frames, 84 * 0.8, "uplink 8 egress");
+  rate_check(UPLINK_PORT_BASE + 1, frames, 84 * 0.8, "uplink 9 egress");
+
+  // Uplink into the host port
+  egress_count[HOST_PORT] = 0;
+  for (int n = 0; n < frames; n++)
+    void'(send(make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, n % 4), 60, 3'd0)));
+  drain();
+  rate_check(HOST_PORT, frames, 84 * 0.8, "host egress behind uplink 8");
+
+  // Without links the host sends to both uplinks in turn
+  if (!active_ports[0]) begin
+    host_burst(frames, 0);
+    drain();
+  end
+endtask
+
+// Express classes 6 and 7 mixed into random traffic, so preemptable
+// packets are cut and reassembled in both directions
+task automatic test_express_mix();
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'hC0, 8'h00);
+  learn_stations();
+  program_groups(8);
+  all_traffic(test_frames, 1000, 60, 1518, 30, 8'hFF);
+  if (sum(link_cuts_seen) == 0) tb_error("no preemption cut was seen on the links");
+endtask
+
+// One uplink cut in mid-traffic, first shorter and then longer than the
+// port-down hold-off, after which its queues must have been flushed
+task automatic cut_uplink(input int index, input int unsigned length_ns);
+  logic [31:0] status;
+  int          port;
+  port = UPLINK_PORT_BASE + index;
+  port_disturbed[port] = 1;
+  board.make_port_optional(port);
+  xgmii_cut[index] = 1;
+  #(length_ns / 2);
+  reg_read(port_reg(port, PORT_STATUS), status);
+  if (!status[3])
+    tb_error($sformatf(
+             "uplink %0d: PORT_STATUS %08x shows no local fault during a cut", index, status));
+  #(length_ns / 2);
+  xgmii_cut[index] = 0;
+  #5000;
+  reg_read(port_reg(port, PORT_STATUS), status);
+  if (status[3])
+    tb_error($sformatf("uplink %0d: PORT_STATUS %08x still shows a local fault", index, status));
+  port_disturbed[port] = 0;
+endtask
+
+task automatic test_uplink_cut();
+  int index;
+  allowed_errors = 32'(1 << ERR_PORT_DOWN);
+  check_tx_stats = 0;
+  index = rand_range(0, NUM_UPLINKS - 1);
+  learn_stations();
+  program_groups(4);
+  fork
+    all_traffic(test_frames, 800, 60, 1518, 30, 8'h3F);
+    begin
+      #(rand_range(10_000, 20_000));
+      cut_uplink(index, 20_000);
+      #(rand_range(5_000, 10_000));
+      cut_uplink(index, 150_000);
+    end
+  join
+  drain();
+  unicast_sweep(rand_range(60, 1518));
+endtask
+
+// PCS loss shorter than the hold-off: both ends keep their state, so the
+// link resumes by replay and nothing may be lost
+task automatic test_link_down();
+  int link;
+  allowed_errors = 32'(1 << ERR_PORT_DOWN);
+  check_tx_stats = 0;
+  link_expect_resync = 1;
+  learn_stations();
+  program_groups(4);
+  fork
+    all_traffic(test_frames, 1000, 60, 1518, 30, 8'h3F);
+    for (int n = 0; n < 3; n++) begin
+      #(rand_range(10_000, 20_000));
+      link = rand_range(0, NUM_LINKS - 1);
+      port_disturbed[link] = 1;
+      board.make_egress_optional(link);
+      link_pcs_up[link] = 0;
+      #(rand_range(500, 5_000));
+      link_pcs_up[link] = 1;
+      wait_ports_up();
+      #2000;
+      port_disturbed[link] = 0;
+    end
+  join
+  drain();
+endtask
+
+// Acks lost for longer than the replay limit allows: the hub re-syncs
+// without state and raises the replay limit error
+task automatic test_replay_limit();
+  int          link;
+  logic [31:0] status;
+  allowed_errors = 32'(1 << ERR_REPLAY_LIMIT) | 32'(1 << ERR_PORT_DOWN);
+  link_expect_resync = 1;
+  check_tx_stats = 0;
+  learn_stations();
+  link = rand_range(0, NUM_LINKS - 1);
+  fork
+    all_traffic(test_frames, 800, 60, 1518, 0, 8'h3F);
+    begin
+      #(rand_range(10_000, 20_000));
+      port_disturbed[link] = 1;
+      board.make_port_optional(link);
+      link_drop_ack_pct[link] = 100;
+      #100_000;
+      link_drop_ack_pct[link] = 0;
+      wait_ports_up();
+      #10_000;
+      port_disturbed[link] = 0;
+    end
+  join
+  drain();
+  reg_read(REG_ERR_STATUS, status);
+  if (!status[ERR_REPLAY_LIMIT])
+    tb_error($sformatf("ERR_STATUS %08x without the replay limit error", status));
+  unicast_sweep(rand_range(60, 1518));
+endtask
+
+// Sequence generation toward both uplinks, and elimination of the twin
+// copies that come back on them
+task automatic test_frer();
+  mac_t    ring_listener;
+  mac_t    local_listener;
+  mac_t    ring_talker;
+  tb_frame frame;
+  tb_frame twin;
+  ring_listener = 48'h0200_0000_5500;
+  local_listener = station_mac(3, 5);
+  ring_talker = 48'h0200_0000_6600;
+  learn_stations();
+  stream_write(5, 1, 0, 1, 8);
+  fdb_insert(ring_listener, 12'd1, port_mask_t'(3) << UPLINK_PORT_BASE, 0, 5);
+  stream_write(6, 0, 1, 1, 8);
+  fdb_insert(local_listener, 12'd1, port_mask_t'(1) << 3, 0, 6);
+
+  // Generation: both uplinks carry each frame with the same sequence number
+  for (int n = 0; n < test_frames; n++) begin
+    void'(send(make_frame(2, ring_listener, rand_range(60, 1500), 3'd5)));
+    if (rand_pct(30)) #(rand_range(100, 2000));
+  end
+  drain();
+
+  // Recovery: each frame arrives on both uplinks, some on one only, and
+  // leaves once, in order and without its R-tag
+  for (int n = 0; n < test_frames; n++) begin
+    int first;
+    frame = new();
+    frame.id = next_id++;
+    frame.data = insert_rtag(
+        build_frame(
+            local_listener, ring_talker, 1, 3'd5, 12'd1, rand_range(60, 1500), frame.id
+        ),
+        16'(n + 100)
+    );
+    first = UPLINK_PORT_BASE + rand_range(0, 1);
+    frame.in_port = first;
+    twin = frame.copy();
+    twin.in_port = first == UPLINK_PORT_BASE ? UPLINK_PORT_BASE + 1 : UPLINK_PORT_BASE;
+    void'(send(frame, 0, UPLINK_PORT_BASE));
+    if (!rand_pct(10)) begin
+      copy_c copies[$];
+      if (model.predict(twin, copies) != DROP_DUPLICATE)
+        tb_error("model passes the twin of a frame");
+      tx_queue[twin.in_port].push_back(twin);
+    end
+
+    // Both copies land before the next frame starts, because in-order mode
+    // would rightly drop a copy that a later frame overtook
+    #(rand_range(3000, 4000));
+  end
+  drain();
+endtask
+
+// Every port offered its full rate with hold classes, so nothing from a
+// link or the host may be lost. Egress use is printed.
+task automatic test_saturation();
+  realtime start;
+  real     span;
+  uplink_lossy = 1;
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h00, 8'h3F);
+  learn_stations();
+  program_groups(8);
+  for (int p = 0; p < NUM_PORTS; p++) egress_count[p] = 0;
+  start = $realtime;
+  all_traffic(test_frames * 5, 0, 60, 1518, 30, 8'h3F);
+  drain();
+  span = $realtime - start;
+  for (int p = 0; p < NUM_PORTS; p++)
+    $display("saturation: port %0d sent %0d frames, %0d bytes, %0.1f%% of its line over %0.1f us", p,
+             board.sent_frames[p], board.sent_bytes[p],
+             100.0 * real'(board.sent_bytes[p] * 8) / (span * real'(line_rate_mbps(p)) / 1000.0), span / 1000.0);
+endtask
+
+// Frames of the corpus from their own ports
+task automatic test_corpus();
+  tb_frame corpus[$];
+  string   cases;
+  if ($value$plusargs("cases=%s", cases)) begin
+    void'(check_link_corpus({cases, "/link_checks.hex"}));
+    load_eth_corpus({cases, "/eth_frames.hex"}, corpus);
+  end else begin
+    void'(check_link_corpus(repo_path("dv/tests/cases/hub/link_checks.hex")));
+    load_eth_corpus(repo_path("dv/tests/cases/hub/eth_frames.hex"), corpus);
+  end
+  learn_stations();
+  foreach (corpus[i]) begin
+    // A frame moved off an inactive port takes a source address of its new
+    // port, so learning stays the same whatever order the ports run in
+    if (!active_ports[corpus[i].in_port]) begin
+      corpus[i].in_port  = random_port();
+      corpus[i].data[10] = 8'(corpus[i].in_port);
+    end
+    void'(send(corpus[i]));
+    if (rand_pct(20)) drain();
+  end
+  drain();
+endtask
+
+task automatic run_test(input string name);
+  if (!$value$plusargs("frames=%d", test_frames)) test_frames = 40;
+  case (name)
+    "smoke": test_smoke();
+    "corpus": test_corpus();
+    "static_fdb": test_static_fdb();
+    "vlan": test_vlan();
+    "directed": test_directed();
+    "random_traffic": test_random_traffic(1000);
+    "backpressure": test_backpressure();
+    "fcs_errors": test_fcs_errors();
+    "link_errors": test_link_errors();
+    "reset_link": test_reset(RESET_LINK, rand_range(0, NUM_LINKS - 1));
+    "reset_uplink": test_reset(RESET_UPLINK, rand_range(0, NUM_UPLINKS - 1));
+    "reset_host": test_reset(RESET_HOST, 0);
+    "reset_apb": test_reset(RESET_APB, 0);
+    "reset_core": test_reset(RESET_CORE, 0);
+    "latency_express": test_latency_express();
+    "line_rate": test_line_rate();
+    "express_mix": test_express_mix();
+    "uplink_cut": test_uplink_cut();
+    "link_down": test_link_down();
+    "replay_limit": test_replay_limit();
+    "frer": test_frer();
+    "saturation": test_saturation();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+endtask
