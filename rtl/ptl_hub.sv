@@ -886,7 +886,8 @@ module ptl_hub
   err_evt_t  egress_irq_desc_err;
 
   ptl_egress #(
-      .FREE_W(FREE_W)
+      .FREE_W     (FREE_W),
+      .EARLY_WORDS(6)
   ) u_egress (
       .clk                        (core_clk),
       .rst_n                      (core_rst_sync_n),
