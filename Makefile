@@ -26,7 +26,7 @@ lint-verilator: tool-check
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -F $(RTL_F)
 
 lint-slang: tool-check
-	$(SLANG) --top $(TOP) -F $(RTL_F) -Weverything -Wno-unused-but-set-net \
+	$(SLANG) --top $(TOP) -F $(RTL_F) -Wextra -Werror \
 	  --error-limit 50
 
 # Self-checking unit and top-level tests

@@ -50,4 +50,5 @@ core/ptl_irq.sv
 core/ptl_stats_bank.sv
 core/ptl_stats.sv
 core/ptl_port_events.sv
+core/ptl_count_sampler.sv
 ptl_hub.sv

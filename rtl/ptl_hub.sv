@@ -64,7 +64,7 @@ module ptl_hub
   localparam int unsigned EG_ADDR_W = 5;
   localparam int unsigned FREE_W = EG_ADDR_W + 1;
   localparam int unsigned NUM_DROP_SRC = 3;
-  localparam int unsigned NUM_COUNT_SRC = 9;
+  localparam int unsigned NUM_COUNT_SRC = 10;
   localparam int unsigned NUM_ERR_SRC = 5;
   localparam int unsigned REG_UNITS = 10;
   localparam int unsigned UNIT_IRQ = 0;
@@ -161,7 +161,10 @@ module ptl_hub
     ctime_t          xing_port_ctime;
     ctime_t          xing_port_local_ctime;
     logic            xing_port_core_up;
+    // Links take no port settings yet
+    /* verilator lint_off UNUSEDSIGNAL */
     port_cfg_t       xing_port_cfg;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     ptl_rst_sync u_rst_sync (
         .clk      (link_clk[i]),
@@ -216,29 +219,29 @@ module ptl_hub
     );
 
     ptl_link u_link (
-        .clk                (link_clk[i]),
-        .rst_n              (link_rst_sync_n[i]),
-        .pcs_up             (link_pcs_up[i]),
-        .pcs_rx_data        (link_rx_data[i]),
-        .pcs_rx_k           (link_rx_k[i]),
-        .pcs_tx_data        (link_tx_data[i]),
-        .pcs_tx_k           (link_tx_k[i]),
-        .port_xing_in_valid (port_xing_in_valid),
-        .port_xing_in_word  (port_xing_in_word),
-        .xing_port_in_ready (xing_port_in_ready),
-        .xing_port_eg_valid (xing_port_eg_valid),
-        .xing_port_eg_word  (xing_port_eg_word),
-        .port_xing_eg_ready (port_xing_eg_ready),
-        .port_xing_evt_valid(port_xing_evt_valid),
-        .port_xing_evt      (port_xing_evt),
-        .xing_port_evt_ready(xing_port_evt_ready),
-        .xing_port_evt_valid(xing_port_evt_valid),
-        .xing_port_evt      (xing_port_evt),
-        .port_xing_evt_ready(port_xing_evt_ready),
+        .clk                  (link_clk[i]),
+        .rst_n                (link_rst_sync_n[i]),
+        .pcs_up               (link_pcs_up[i]),
+        .pcs_rx_data          (link_rx_data[i]),
+        .pcs_rx_k             (link_rx_k[i]),
+        .pcs_tx_data          (link_tx_data[i]),
+        .pcs_tx_k             (link_tx_k[i]),
+        .port_xing_in_valid   (port_xing_in_valid),
+        .port_xing_in_word    (port_xing_in_word),
+        .xing_port_in_ready   (xing_port_in_ready),
+        .xing_port_eg_valid   (xing_port_eg_valid),
+        .xing_port_eg_word    (xing_port_eg_word),
+        .port_xing_eg_ready   (port_xing_eg_ready),
+        .port_xing_evt_valid  (port_xing_evt_valid),
+        .port_xing_evt        (port_xing_evt),
+        .xing_port_evt_ready  (xing_port_evt_ready),
+        .xing_port_evt_valid  (xing_port_evt_valid),
+        .xing_port_evt        (xing_port_evt),
+        .port_xing_evt_ready  (port_xing_evt_ready),
         .xing_port_local_ctime(xing_port_local_ctime),
-        .xing_port_ctime    (xing_port_ctime),
-        .xing_port_core_up  (xing_port_core_up),
-        .global_cfg         (regs_global_cfg)
+        .xing_port_ctime      (xing_port_ctime),
+        .xing_port_core_up    (xing_port_core_up),
+        .global_cfg           (regs_global_cfg)
     );
   end
 
@@ -581,51 +584,51 @@ module ptl_hub
   );
 
   // Commit and admission
-  logic                 bufmgr_admit_desc_valid;
-  desc_idx_t            bufmgr_admit_desc;
-  logic                 admit_bufmgr_desc_pop;
-  logic      [CELL_W:0] bufmgr_admit_free_cells;
-  logic      [DESC_W:0] bufmgr_admit_free_desc;
-  logic                 admit_bufmgr_descwr_valid;
-  desc_idx_t            admit_bufmgr_descwr_idx;
-  desc_t                admit_bufmgr_descwr;
-  logic                 bufmgr_admit_descwr_ready;
-  logic                 admit_bufmgr_ref_valid;
-  ref_set_t             admit_bufmgr_ref;
-  logic                 bufmgr_admit_ref_ready;
-  logic                 bufmgr_admit_freed_valid;
-  freed_t               bufmgr_admit_freed;
-  logic                 admit_eqm_enq_valid;
-  enq_t                 admit_eqm_enq;
-  logic                 eqm_admit_enq_ready;
-  logic                 admit_stats_drop_valid;
-  drop_evt_t            admit_stats_drop;
-  logic                 egress_bufmgr_release_valid;
-  release_t             egress_bufmgr_release;
-  logic                 bufmgr_egress_release_ready;
+  logic                    bufmgr_admit_desc_valid;
+  desc_idx_t               bufmgr_admit_desc;
+  logic                    admit_bufmgr_desc_pop;
+  logic         [CELL_W:0] bufmgr_admit_free_cells;
+  logic         [DESC_W:0] bufmgr_admit_free_desc;
+  logic                    admit_bufmgr_descwr_valid;
+  desc_idx_t               admit_bufmgr_descwr_idx;
+  desc_t                   admit_bufmgr_descwr;
+  logic                    bufmgr_admit_descwr_ready;
+  logic                    admit_bufmgr_ref_valid;
+  ref_set_t                admit_bufmgr_ref;
+  logic                    bufmgr_admit_ref_ready;
+  logic                    bufmgr_admit_freed_valid;
+  freed_t                  bufmgr_admit_freed;
+  logic                    admit_eqm_enq_valid;
+  enq_t                    admit_eqm_enq;
+  logic                    eqm_admit_enq_ready;
+  logic                    admit_stats_drop_valid;
+  drop_evt_t               admit_stats_drop;
+  logic                    egress_bufmgr_release_valid;
+  release_t                egress_bufmgr_release;
+  logic                    bufmgr_egress_release_ready;
 
   // Stream filter and FRER
-  logic         psfp_frer_commit_valid;
-  commit_t      psfp_frer_commit;
-  stream_side_t psfp_frer_side;
-  logic         frer_psfp_commit_ready;
-  logic         frer_admit_commit_valid;
-  commit_t      frer_admit_commit;
-  stream_side_t frer_admit_side;
-  logic         admit_frer_commit_ready;
-  logic         admit_frer_done_valid;
-  logic         admit_frer_done_admitted;
-  logic         psfp_count_valid;
-  psfp_count_t  psfp_count;
-  logic         count_psfp_ready;
-  logic         frer_count_valid;
-  frer_count_t  frer_count;
-  logic         count_frer_ready;
-  logic         stream_stats_count_valid;
-  logic  [15:0] stream_stats_count_index;
-  logic  [15:0] stream_stats_count_amount;
-  logic         psfp_init_done;
-  logic         frer_init_done;
+  logic                    psfp_frer_commit_valid;
+  commit_t                 psfp_frer_commit;
+  stream_side_t            psfp_frer_side;
+  logic                    frer_psfp_commit_ready;
+  logic                    frer_admit_commit_valid;
+  commit_t                 frer_admit_commit;
+  stream_side_t            frer_admit_side;
+  logic                    admit_frer_commit_ready;
+  logic                    admit_frer_done_valid;
+  logic                    admit_frer_done_admitted;
+  logic                    psfp_count_valid;
+  psfp_count_t             psfp_count;
+  logic                    count_psfp_ready;
+  logic                    frer_count_valid;
+  frer_count_t             frer_count;
+  logic                    count_frer_ready;
+  logic                    stream_stats_count_valid;
+  logic         [    15:0] stream_stats_count_index;
+  logic         [    15:0] stream_stats_count_amount;
+  logic                    psfp_init_done;
+  logic                    frer_init_done;
 
   ptl_psfp u_psfp (
       .clk                      (core_clk),
@@ -927,12 +930,41 @@ module ptl_hub
       .egress_irq_desc_err        (egress_irq_desc_err)
   );
 
+  // Slow counters of the buffer manager and the FDB
+  logic        sampler_stats_count_valid;
+  logic [15:0] sampler_stats_count_index;
+  logic [15:0] sampler_stats_count_amount;
+
+  ptl_count_sampler #(
+      .NUM_PULSE    (3),
+      .NUM_RUNNING  (4),
+      .PULSE_INDEX  ({16'h02CE, 16'h02CD, 16'h02CC}),
+      .RUNNING_INDEX({16'h02C9, 16'h02C8, 16'h02C1, 16'h02C0})
+  ) u_count_sampler (
+      .clk(core_clk),
+      .rst_n(core_rst_sync_n),
+      .pulse({fdb_parity_error, fdb_learn_drop_set, fdb_learn_drop_queue}),
+      .running({
+        bufmgr_regs_audit_sweeps,
+        bufmgr_regs_leak_cells,
+        bufmgr_regs_ecc_fatal,
+        bufmgr_regs_ecc_corrected
+      }),
+      .sampler_stats_count_valid(sampler_stats_count_valid),
+      .sampler_stats_count_index(sampler_stats_count_index),
+      .sampler_stats_count_amount(sampler_stats_count_amount)
+  );
+
   // Statistics sources
   logic  [NUM_COUNT_SRC-1:0]       count_valid;
   logic  [NUM_COUNT_SRC-1:0][15:0] count_index;
   logic  [NUM_COUNT_SRC-1:0][15:0] count_amount;
   logic                            stats_init_done;
+  // Every statistics queue is sized for the hub's event rates, so the
+  // overflow flag is only watched by the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                            stats_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
   port_t                           dispatch_port;
 
   always_comb begin
@@ -970,6 +1002,10 @@ module ptl_hub
     count_valid[8]  = stream_stats_count_valid;
     count_index[8]  = stream_stats_count_index;
     count_amount[8] = stream_stats_count_amount;
+
+    count_valid[9]  = sampler_stats_count_valid;
+    count_index[9]  = sampler_stats_count_index;
+    count_amount[9] = sampler_stats_count_amount;
   end
 
   ptl_stats #(
@@ -1050,8 +1086,7 @@ module ptl_hub
 
   // Windows of features not built yet answer with an error
   for (genvar u = 0; u < REG_UNITS; u++) begin : g_no_unit
-    if (u == UNIT_SCHED || u == UNIT_CREDIT || u == UNIT_ADMIT)
-    begin : g_absent
+    if (u == UNIT_SCHED || u == UNIT_CREDIT || u == UNIT_ADMIT) begin : g_absent
       always_ff @(posedge core_clk or negedge core_rst_sync_n) begin
         if (!core_rst_sync_n) begin
           unit_regs_rsp[u] <= '0;

@@ -490,6 +490,27 @@ package ptl_pkg;
     return CELL_CNT_W'((len + len_t'(CELL_BYTES - 1)) >> 6);
   endfunction
 
+  // Register write with byte strobes: merged value, and the bits written.
+  // The caller has already decoded valid, write and the address.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [REG_DATA_W-1:0] reg_merge(input logic [REG_DATA_W-1:0] old_value,
+                                                      input reg_req_t req);
+    logic [REG_DATA_W-1:0] merged;
+    for (int unsigned b = 0; b < REG_DATA_W / 8; b++) begin
+      merged[8*b+:8] = req.wstrb[b] ? req.wdata[8*b+:8] : old_value[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic logic [REG_DATA_W-1:0] reg_wbits(input reg_req_t req);
+    logic [REG_DATA_W-1:0] bits;
+    for (int unsigned b = 0; b < REG_DATA_W / 8; b++) begin
+      bits[8*b+:8] = req.wstrb[b] ? req.wdata[8*b+:8] : 8'd0;
+    end
+    return bits;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic queue_t queue_of(input port_t port, input class_t tclass);
     return queue_t'({port, tclass});
   endfunction

@@ -60,11 +60,13 @@ module ptl_irq
 
   assign reg_write = reg_req.valid && reg_req.write;
   assign reg_read = reg_req.valid && !reg_req.write;
-  assign clear_bits  = (reg_write && reg_req.addr == ERR_STATUS) ?
-      reg_req.wdata[NUM_ERR_KINDS-1:0] & KIND_MASK : '0;
-  assign set_bits    = (reg_write && reg_req.addr == ERR_SET) ?
-      reg_req.wdata[NUM_ERR_KINDS-1:0] & KIND_MASK : '0;
-  assign first_clear = reg_write && reg_req.addr == ERR_FIRST && reg_req.wdata[31];
+  assign clear_bits = (reg_write && reg_req.addr == ERR_STATUS) ? reg_wbits(
+      reg_req
+  ) [NUM_ERR_KINDS-1:0] & KIND_MASK : '0;
+  assign set_bits = (reg_write && reg_req.addr == ERR_SET) ? reg_wbits(
+      reg_req
+  ) [NUM_ERR_KINDS-1:0] & KIND_MASK : '0;
+  assign first_clear = reg_write && reg_req.addr == ERR_FIRST && reg_wbits(reg_req) [31];
 
   // An event meeting a clear of its bit leaves the bit set
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,7 +81,7 @@ module ptl_irq
     if (!rst_n) begin
       enable <= '0;
     end else if (reg_write && reg_req.addr == ERR_ENABLE) begin
-      enable <= reg_req.wdata[NUM_ERR_KINDS-1:0] & KIND_MASK;
+      enable <= reg_merge(32'(enable), reg_req) [NUM_ERR_KINDS-1:0] & KIND_MASK;
     end
   end
 

@@ -18,7 +18,10 @@ module ptl_port_events
     output logic      [NUM_PORTS-1:0] core_xing_evt_ready,
     input  logic      [NUM_PORTS-1:0] xing_core_port_up,
     input  port_cfg_t [NUM_PORTS-1:0] cfg_port,
+    // Only the seconds widen the compact transmit stamps
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ptp_time_t                 timebase_time,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic      [NUM_CTX-1:0] events_sched_valid,
     output port_evt_t [NUM_CTX-1:0] events_sched_evt,
@@ -234,7 +237,13 @@ module ptl_port_events
 
   assign shared_advance = |pending_valid;
 
+  // Class and kind bits of a shared event go unused
+
+  /* verilator lint_off UNUSEDSIGNAL */
+
   port_evt_t shared_evt;
+
+  /* verilator lint_on UNUSEDSIGNAL */
   port_t     shared_port;
 
   always_comb begin
@@ -316,7 +325,10 @@ module ptl_port_events
   );
 
   // Register window
+  // Port and tag of a popped stamp are read from the head
+  /* verilator lint_off UNUSEDSIGNAL */
   txts_t popped;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic  reg_read;
   logic  reg_write;
   logic  known_address;
@@ -334,7 +346,7 @@ module ptl_port_events
     end else begin
       if (txts_push && txts_full) begin
         txts_overflow <= 1'b1;
-      end else if (reg_write && (reg_req.addr == TXTS_STATUS) && reg_req.wdata[16]) begin
+      end else if (reg_write && (reg_req.addr == TXTS_STATUS) && reg_wbits(reg_req) [16]) begin
         txts_overflow <= 1'b0;
       end
       if (txts_pop) popped <= txts_head;
@@ -342,8 +354,8 @@ module ptl_port_events
       reg_rsp.err   <= reg_req.valid && !known_address;
       reg_rsp.rdata <= '0;
       if (reg_read) begin
-        unique case (reg_req.addr)
-          TXTS_STATUS: reg_rsp.rdata <= 32'({txts_overflow, 11'd0, 5'(txts_count)});
+        case (reg_req.addr)
+          TXTS_STATUS: reg_rsp.rdata <= 32'({txts_overflow, 11'd0, txts_count});
           TXTS_INFO:
           reg_rsp.rdata <= txts_empty ? 32'd0 : {1'b1, 19'd0, txts_head.port, txts_head.tag};
           TXTS_NS: reg_rsp.rdata <= 32'(popped.ns);

@@ -172,7 +172,7 @@ module ptl_psfp
   logic                     credit_ok;
 
   always_comb begin
-    downstream = FLIGHT_W'(out_level);
+    downstream = out_level;
     for (int i = 2; i < STAGES; i++) begin
       downstream = downstream + FLIGHT_W'(valid[i]);
     end

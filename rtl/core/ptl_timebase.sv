@@ -144,9 +144,9 @@ module ptl_timebase
       incr_frac <= INCR_FRAC_RESET;
       rate_adj  <= '0;
     end else if (reg_write) begin
-      if (reg_req.addr == INCR_NS) incr_ns <= reg_req.wdata[3:0];
-      if (reg_req.addr == INCR_FRAC) incr_frac <= reg_req.wdata;
-      if (reg_req.addr == RATE_ADJ) rate_adj <= reg_req.wdata;
+      if (reg_req.addr == INCR_NS) incr_ns <= 4'(reg_merge(32'(incr_ns), reg_req));
+      if (reg_req.addr == INCR_FRAC) incr_frac <= reg_merge(incr_frac, reg_req);
+      if (reg_req.addr == RATE_ADJ) rate_adj <= reg_merge(rate_adj, reg_req);
     end
   end
 
@@ -159,12 +159,14 @@ module ptl_timebase
       step_absolute <= 1'b0;
     end else if (step_writable) begin
       if (reg_req.addr == STEP_NS) begin
-        step_ns       <= reg_req.wdata[NS_W-1:0];
-        step_negative <= reg_req.wdata[31];
+        step_ns       <= NS_W'(reg_merge({step_negative, 1'b0, step_ns}, reg_req));
+        step_negative <= reg_merge({step_negative, 1'b0, step_ns}, reg_req) [31];
       end
-      if (reg_req.addr == STEP_SEC_LO) step_sec[31:0] <= reg_req.wdata;
-      if (reg_req.addr == STEP_SEC_HI) step_sec[SEC_W-1:32] <= reg_req.wdata[SEC_W-33:0];
-      if (reg_req.addr == STEP_CTRL) step_absolute <= reg_req.wdata[1];
+      if (reg_req.addr == STEP_SEC_LO) step_sec[31:0] <= reg_merge(step_sec[31:0], reg_req);
+      if (reg_req.addr == STEP_SEC_HI)
+        step_sec[SEC_W-1:32] <= (SEC_W - 32)'(reg_merge(32'(step_sec[SEC_W-1:32]), reg_req));
+      if (reg_req.addr == STEP_CTRL)
+        step_absolute <= reg_merge({30'd0, step_absolute, 1'b0}, reg_req) [1];
     end
   end
 
@@ -219,7 +221,7 @@ module ptl_timebase
     end else begin
       case (step_state)
         STEP_IDLE: begin
-          if (step_writable && reg_req.addr == STEP_CTRL && reg_req.wdata[0]) begin
+          if (step_writable && reg_req.addr == STEP_CTRL && reg_wbits(reg_req) [0]) begin
             step_go    <= 1'b1;
             step_state <= STEP_SUM;
           end

@@ -200,6 +200,7 @@ module tb;
         reg_req.valid = 1'b1;
         reg_req.write = $urandom_range(1);
         reg_req.addr = ADDRESSES[$urandom_range(5)];
+        reg_req.wstrb = 4'hF;
         reg_req.wdata = (reg_req.addr == ERR_FIRST) ? {$urandom_range(1) == 1, 31'($urandom())} :
             $urandom();
         if (reg_req.addr == ERR_SET) reg_req.wdata &= 32'($urandom());
