@@ -1413,7 +1413,11 @@ Counters are 64 bits wide, count from zero after a core reset, wrap at 2^64 and 
    * - 64p + 32 + r
      - Drops of reason r (``drop_reason_e``), counted at the port given under Drop reasons.
    * - 0x2C0 + 0 to 9
-     - Cell ECC corrected, cell ECC fatal, descriptor ECC corrected, descriptor ECC fatal, queue link corrected, queue link fatal, cell link fatal, frame state fatal, leaked cells freed, audit sweeps.
+     - Buffer words corrected, buffer words uncorrectable (cell, descriptor, link, free list and frame state RAMs together, in + 0 and + 1), + 2 to + 3 reserved, queue link corrected, + 5 to + 7 reserved, leaked cells freed, audit sweeps.
+   * - 0x2C0 + 10, + 11
+     - Queue link entries taken from the second copy, queue link entries lost with both copies.
+   * - 0x2C0 + 12 to 14
+     - Learn requests dropped for a full queue, learn requests dropped for a set of four static entries, FDB and VLAN parity errors.
    * - 0x1000 + 16s + 0 to 12
      - Stream s: frames matched, frames passed, filter drops, gate drops, SDU drops, meter red drops, meter yellow frames, duplicates, rogue frames, out-of-order drops, lost sequence numbers, recovery resets, latent errors.
 
