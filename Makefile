@@ -1,6 +1,7 @@
 # Pintle-TSN build: lint, test, elab, model
 
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD   ?= build
 JOBS    ?= $(shell nproc)

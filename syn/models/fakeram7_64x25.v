@@ -1,0 +1,28 @@
+// Behavioural model of the ASAP7 one-port macro fakeram7_64x25
+module fakeram7_64x25 (
+    output reg  [24:0] rd_out,
+    input  wire [ 5:0] addr_in,
+    input  wire        we_in,
+    input  wire [24:0] wd_in,
+    input  wire        clk,
+    input  wire        ce_in
+);
+
+  reg [24:0] mem[0:63];
+
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+  end
+
+  // Read data is defined only in the cycle after a read
+  always @(posedge clk) begin
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {25{1'bx}};
+    end
+  end
+
+endmodule
