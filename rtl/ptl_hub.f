@@ -41,6 +41,13 @@ core/ptl_frer.sv
 core/ptl_frer_count.sv
 core/ptl_admit.sv
 core/ptl_eqm.sv
+core/ptl_gate_pkg.sv
+core/ptl_gate_phase.sv
+core/ptl_gate_window.sv
+core/ptl_gate_port.sv
+core/ptl_gate_track.sv
+core/ptl_cbs.sv
+core/ptl_gate.sv
 core/ptl_sched.sv
 core/ptl_egress_reader.sv
 core/ptl_egress.sv

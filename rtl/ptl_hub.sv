@@ -65,7 +65,7 @@ module ptl_hub
   localparam int unsigned FREE_W = EG_ADDR_W + 1;
   localparam int unsigned NUM_DROP_SRC = 3;
   localparam int unsigned NUM_COUNT_SRC = 10;
-  localparam int unsigned NUM_ERR_SRC = 5;
+  localparam int unsigned NUM_ERR_SRC = 6;
   localparam int unsigned REG_UNITS = 10;
   localparam int unsigned UNIT_IRQ = 0;
   localparam int unsigned UNIT_TIMEBASE = 1;
@@ -140,6 +140,30 @@ module ptl_hub
   logic        [  NUM_CTX-1:0]             xing_egress_ready;
   logic        [  NUM_CTX-1:0][FREE_W-1:0] xing_egress_free;
 
+  // Core to link events: gate holds first, then credit
+  logic        [NUM_LINKS-1:0]             sched_link_evt_valid;
+  port_evt_t   [NUM_LINKS-1:0]             sched_link_evt;
+  logic        [NUM_LINKS-1:0]             sched_link_evt_ready;
+  logic        [NUM_LINKS-1:0]             sched_link_hold;
+  logic        [NUM_LINKS-1:0]             credit_link_evt_valid;
+  port_evt_t   [NUM_LINKS-1:0]             credit_link_evt;
+  logic        [NUM_LINKS-1:0]             credit_link_evt_ready;
+  logic        [NUM_LINKS-1:0]             core_link_evt_valid;
+  port_evt_t   [NUM_LINKS-1:0]             core_link_evt;
+
+  // Credit grants join when the credit manager is built
+  assign credit_link_evt_valid = '0;
+  assign credit_link_evt       = '0;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_LINKS; i++) begin
+      core_link_evt_valid[i]   = sched_link_evt_valid[i] || credit_link_evt_valid[i];
+      core_link_evt[i]         = sched_link_evt_valid[i] ? sched_link_evt[i] : credit_link_evt[i];
+      sched_link_evt_ready[i]  = xing_core_evt_ready[i];
+      credit_link_evt_ready[i] = xing_core_evt_ready[i] && !sched_link_evt_valid[i];
+    end
+  end
+
   // Endpoint links
   for (genvar i = 0; i < NUM_LINKS; i++) begin : g_link
     logic            port_xing_in_valid;
@@ -188,8 +212,8 @@ module ptl_hub
         .xing_core_evt_valid     (xing_core_evt_valid[i]),
         .xing_core_evt           (xing_core_evt[i]),
         .core_xing_evt_ready     (core_xing_evt_ready[i]),
-        .core_xing_evt_valid     (1'b0),
-        .core_xing_evt           ('0),
+        .core_xing_evt_valid     (core_link_evt_valid[i]),
+        .core_xing_evt           (core_link_evt[i]),
         .xing_core_evt_ready     (xing_core_evt_ready[i]),
         .timebase_xing_time      (timebase_time),
         .timebase_xing_step      (timebase_step),
@@ -856,11 +880,24 @@ module ptl_hub
   dispatch_t               sched_egress_dispatch;
   logic                    egress_sched_dispatch_ready;
 
+  logic                    sched_irq_err_valid;
+  err_evt_t                sched_irq_err;
+
   ptl_sched u_sched (
       .clk                        (core_clk),
       .rst_n                      (core_rst_sync_n),
       .cfg_sched_port             (regs_port_cfg),
       .timebase_sched_time        (timebase_local_time),
+      .timebase_sched_ptp         (timebase_time),
+      .timebase_sched_step        (timebase_step),
+      .reg_req                    (regs_unit_req[UNIT_SCHED]),
+      .reg_rsp                    (unit_regs_rsp[UNIT_SCHED]),
+      .sched_link_evt_valid       (sched_link_evt_valid),
+      .sched_link_evt             (sched_link_evt),
+      .link_sched_evt_ready       (sched_link_evt_ready),
+      .sched_link_hold            (sched_link_hold),
+      .sched_irq_err_valid        (sched_irq_err_valid),
+      .sched_irq_err              (sched_irq_err),
       .eqm_sched_nonempty         (eqm_sched_nonempty),
       .eqm_sched_head_len         (eqm_sched_head_len),
       .eqm_sched_busy             (eqm_sched_busy),
@@ -1034,6 +1071,7 @@ module ptl_hub
       .reg_req(regs_unit_req[UNIT_IRQ]),
       .reg_rsp(unit_regs_rsp[UNIT_IRQ]),
       .err_valid({
+        sched_irq_err_valid,
         events_irq_err_valid,
         egress_irq_desc_err_valid,
         egress_irq_cell_err_valid,
@@ -1041,7 +1079,12 @@ module ptl_hub
         bufmgr_irq_err_valid
       }),
       .err_evt({
-        events_irq_err, egress_irq_desc_err, egress_irq_cell_err, eqm_irq_err, bufmgr_irq_err
+        sched_irq_err,
+        events_irq_err,
+        egress_irq_desc_err,
+        egress_irq_cell_err,
+        eqm_irq_err,
+        bufmgr_irq_err
       }),
       .apb_clk(apb_clk),
       .apb_rst_n(apb_rst_n),
@@ -1049,6 +1092,13 @@ module ptl_hub
   );
 
   // Register file
+  logic [NUM_PORTS-1:0][6:0] port_status;
+
+  always_comb begin
+    port_status = events_port_status;
+    for (int unsigned i = 0; i < NUM_LINKS; i++) port_status[i][5] = sched_link_hold[i];
+  end
+
   assign core_init_done = bufmgr_ingress_init_done && fdb_init_done && stats_init_done
                           && psfp_init_done && frer_init_done;
 
@@ -1076,7 +1126,7 @@ module ptl_hub
       .core_regs_free_cells (bufmgr_admit_free_cells),
       .core_regs_free_desc  (bufmgr_admit_free_desc),
       .core_regs_port_up    (events_port_ready),
-      .core_regs_port_status(events_port_status),
+      .core_regs_port_status(port_status),
       .regs_global_cfg      (regs_global_cfg),
       .regs_port_cfg        (regs_port_cfg),
       .regs_port_fanout     (regs_port_fanout),
@@ -1086,7 +1136,7 @@ module ptl_hub
 
   // Windows of features not built yet answer with an error
   for (genvar u = 0; u < REG_UNITS; u++) begin : g_no_unit
-    if (u == UNIT_SCHED || u == UNIT_CREDIT || u == UNIT_ADMIT) begin : g_absent
+    if (u == UNIT_CREDIT || u == UNIT_ADMIT) begin : g_absent
       always_ff @(posedge core_clk or negedge core_rst_sync_n) begin
         if (!core_rst_sync_n) begin
           unit_regs_rsp[u] <= '0;

@@ -16,7 +16,7 @@ module ptl_sched_chk
     input logic                            egress_sched_dispatch_ready,
     input logic                            deq_fire,
     input ctx_t                            serve_ctx,
-    input logic      [   NUM_CTX-1:0][2:0] ctx_hold,
+    input logic      [   NUM_CTX-1:0][3:0] ctx_hold,
     input logic                            dispatch_valid_s2,
     input ctx_t                            ctx_s2,
     input logic                            dispatch_valid_s3,

@@ -4,8 +4,11 @@
 // port's rate. A context asks for a frame while its backlog is below the fetch
 // lead, its reader has room and it has an eligible queue, and the highest
 // eligible class wins. One context is served per cycle, express contexts first.
+// Gates and shapers of the network ports decide eligibility from the
+// projected start, and a gated frame's window waits for its gate to open.
 module ptl_sched
   import ptl_pkg::*;
+  import ptl_gate_pkg::*;
 #(
     // Backlog unit is 12.5 ps, which gives every port rate and the core
     // period exactly
@@ -17,16 +20,21 @@ module ptl_sched
     parameter int unsigned LINK_FULL_FRAME_WORDS = 138,
     parameter int unsigned LINK_FRAME_FIXED_WORDS = 5,
     parameter int unsigned UPLINK_FRAME_OVERHEAD = 24,
-    parameter int unsigned OUT_DEPTH = 4
+    parameter int unsigned OUT_DEPTH = 4,
+    parameter int unsigned HORIZON_NS = 8000
 ) (
     input logic clk,
     input logic rst_n,
 
     input port_cfg_t [NUM_PORTS-1:0] cfg_sched_port,
-    // Windows carry only the low seconds bit and the nanoseconds
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Local time for windows and PTP time for the gate lists
     input ptp_time_t                 timebase_sched_time,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input ptp_time_t                 timebase_sched_ptp,
+    input logic                      timebase_sched_step,
+
+    // Gate and shaper registers and table windows
+    input  reg_req_t reg_req,
+    output reg_rsp_t reg_rsp,
 
     // Queue status and dequeue
     input logic [NUM_QUEUES-1:0] eqm_sched_nonempty,
@@ -41,16 +49,23 @@ module ptl_sched
     input qentry_t eqm_sched_entry,
     input queue_t  eqm_sched_entry_queue,
 
-    // Eligibility from gates, shapers and endpoint credit, and preemption hold
+    // Eligibility from endpoint credit, and preemption hold from elsewhere
     input logic [NUM_QUEUES-1:0] gate_sched_eligible,
     input logic [ NUM_LINKS-1:0] link_sched_hold,
 
-    // Port reports per context. Started, done and miss will correct the
-    // projection once gated windows are dispatched.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Time-tagged hold and release toward the links
+    output logic      [NUM_LINKS-1:0] sched_link_evt_valid,
+    output port_evt_t [NUM_LINKS-1:0] sched_link_evt,
+    input  logic      [NUM_LINKS-1:0] link_sched_evt_ready,
+    output logic      [NUM_LINKS-1:0] sched_link_hold,
+
+    output logic     sched_irq_err_valid,
+    output err_evt_t sched_irq_err,
+
+    // Port reports per context. Started and miss reports of gated frames
+    // correct the projection.
     input logic      [NUM_CTX-1:0] port_sched_evt_valid,
     input port_evt_t [NUM_CTX-1:0] port_sched_evt,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Dispatch to the readers
     input  logic      [NUM_CTX-1:0] egress_sched_ctx_ready,
@@ -69,10 +84,22 @@ module ptl_sched
   localparam int unsigned UNIT_W = 13;
   // Header, CRC and terminator bytes of a link frame, plus one to round up
   localparam logic [UNIT_W-1:0] LINK_TAIL_BYTES = 10;
-  localparam int unsigned HOLD_W = 3;
+  localparam int unsigned HOLD_W = 4;
   // A context is skipped for this many cycles after a dispatch, until its
-  // backlog includes the frame and the pick stage has seen it.
-  localparam logic [HOLD_W-1:0] HOLD_CYCLES = 3'd3;
+  // backlog includes the frame and the gate check and pick stage have seen it.
+  localparam logic [HOLD_W-1:0] HOLD_CYCLES = 4'd10;
+  localparam int unsigned NET_QUEUES = NUM_NET_PORTS * NUM_CLASSES;
+  // Gate offsets are taken four cycles before the dequeue's time sample, so
+  // opens are moved earlier by 12 ns and latest starts by 13 ns.
+  localparam rel_t OPEN_LAG_NS = rel_t'(12);
+  localparam rel_t LATEST_LAG_NS = rel_t'(13);
+  localparam logic [WIN_SPAN_W-1:0] SPAN_LONGEST = '1 - 1'b1;
+  // A gated frame on an idle context is projected to start no earlier than
+  // its fetch allows, as the gate check assumes
+  localparam logic [NS_W-1:0] START_FLOOR_NS = NS_W'(160);
+  // A dispatch's charge lands in the backlog by the time its hold is down to
+  // this
+  localparam logic [HOLD_W-1:0] SHIFT_HOLD = 4'd5;
   localparam logic [BACKLOG_W-1:0] LEAD_UNITS = BACKLOG_W'(FETCH_LEAD_NS * UNITS_PER_NS);
   localparam logic [BACKLOG_W-1:0] PERIOD_UNITS = BACKLOG_W'(CORE_PERIOD_UNITS);
   // The charge lands four cycles after the dequeue, so the frame's start
@@ -128,12 +155,108 @@ module ptl_sched
     end
   end
 
+  // Gates and shapers
+  logic        [   NUM_QUEUES-1:0]                  queue_eligible;
+  logic        [    NUM_LINKS-1:0]                  link_hold;
+  logic        [   NET_QUEUES-1:0]                  gate_eligible;
+  len_t        [   NET_QUEUES-1:0]                  gate_len;
+  rel_t        [   NET_QUEUES-1:0]                  gate_open;
+  rel_t        [   NET_QUEUES-1:0]                  gate_latest;
+  logic        [   NET_QUEUES-1:0]                  gate_no_close;
+  logic        [NUM_NET_PORTS-1:0]                  gate_gated;
+  logic        [    NUM_LINKS-1:0]                  gate_hold;
+  // Present gate states are watched by the gate checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [NUM_NET_PORTS-1:0][NUM_CLASSES-1:0] gate_open_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rel_t        [      NUM_CTX-1:0]                  ctx_start;
+  logic                                             charge_valid;
+  cbs_charge_t                                      charge;
+  logic        [      NUM_CTX-1:0]                  shift_valid;
+  ltime_t      [      NUM_CTX-1:0]                  shift_ns;
+  logic        [      NUM_CTX-1:0]                  shift_taken;
+  logic                                             deq_fire;
+
+  // Stage 3 of the dispatch pipeline, recorded by the gate unit
+  logic                                             dispatch_valid_s3;
+  ctx_t                                             ctx_s3;
+  logic                                             gated_s3;
+
+  // A gate result counts only for the head it was computed for
+  always_comb begin
+    queue_eligible = gate_sched_eligible;
+    for (int unsigned q = 0; q < NET_QUEUES; q++) begin
+      queue_eligible[q] = gate_sched_eligible[q] && gate_eligible[q]
+                          && (gate_len[q] == eqm_sched_head_len[q]);
+    end
+  end
+
+  assign link_hold = link_sched_hold | gate_hold;
+  assign sched_link_hold = gate_hold;
+
+  // Projected start of each context in ns, rounded up
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_start <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        automatic logic [BACKLOG_W+7:0] scaled = (BACKLOG_W + 8)'(ctx_backlog[c]) * 205;
+        if ((scaled >> 14) >= (BACKLOG_W + 8)'(REL_MAX)) begin
+          ctx_start[c] <= REL_MAX;
+        end else begin
+          ctx_start[c] <= rel_t'(scaled >> 14) + 1'b1;
+        end
+      end
+    end
+  end
+
+  ptl_gate #(
+      .HORIZON_NS   (HORIZON_NS),
+      .FETCH_LEAD_NS(FETCH_LEAD_NS)
+  ) u_gate (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .reg_req                (reg_req),
+      .reg_rsp                (reg_rsp),
+      .cfg_gate_port          (cfg_sched_port),
+      .timebase_gate_time     (timebase_sched_ptp),
+      .timebase_gate_local    (timebase_sched_time),
+      .timebase_gate_step     (timebase_sched_step),
+      .eqm_gate_nonempty      (eqm_sched_nonempty),
+      .eqm_gate_head_len      (eqm_sched_head_len),
+      .sched_gate_start       (ctx_start),
+      .sched_gate_deq_valid   (deq_fire),
+      .sched_gate_deq_queue   (sched_eqm_deq_queue),
+      .sched_gate_charge_valid(charge_valid),
+      .sched_gate_charge      (charge),
+      .sched_gate_record_valid(dispatch_valid_s3 && gated_s3),
+      .sched_gate_record_ctx  (ctx_s3),
+      .port_gate_evt_valid    (port_sched_evt_valid),
+      .port_gate_evt          (port_sched_evt),
+      .gate_sched_shift_valid (shift_valid),
+      .gate_sched_shift_ns    (shift_ns),
+      .sched_gate_shift_taken (shift_taken),
+      .gate_sched_eligible    (gate_eligible),
+      .gate_sched_len         (gate_len),
+      .gate_sched_open        (gate_open),
+      .gate_sched_latest      (gate_latest),
+      .gate_sched_no_close    (gate_no_close),
+      .gate_sched_gated       (gate_gated),
+      .gate_open_now          (gate_open_now),
+      .gate_link_hold         (gate_hold),
+      .gate_link_evt_valid    (sched_link_evt_valid),
+      .gate_link_evt          (sched_link_evt),
+      .link_gate_evt_ready    (link_sched_evt_ready),
+      .gate_irq_err_valid     (sched_irq_err_valid),
+      .gate_irq_err           (sched_irq_err)
+  );
+
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       ctx_open[c] = egress_sched_ctx_ready[c] && (ctx_backlog[c] < LEAD_UNITS)
                     && (ctx_hold[c] == '0);
       if ((c < UPLINK_CTX_BASE) && ((c % 2) == 1)) begin
-        ctx_open[c] = ctx_open[c] && !link_sched_hold[c/2];
+        ctx_open[c] = ctx_open[c] && !link_hold[c/2];
       end
     end
   end
@@ -153,7 +276,7 @@ module ptl_sched
                 c
             )*NUM_CLASSES+k] && !eqm_sched_busy[port_of_ctx(
                 c
-            )*NUM_CLASSES+k] && gate_sched_eligible[port_of_ctx(
+            )*NUM_CLASSES+k] && queue_eligible[port_of_ctx(
                 c
             )*NUM_CLASSES+k]) begin
           pick_valid[c] = ctx_open[c];
@@ -185,7 +308,6 @@ module ptl_sched
   queue_t               serve_queue;
   logic                 serve_any;
   logic                 serve_room;
-  logic                 deq_fire;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -221,7 +343,6 @@ module ptl_sched
 
   // Output buffer room for everything already in flight
   logic                   dispatch_valid_s2;
-  logic                   dispatch_valid_s3;
   logic [OUT_COUNT_W-1:0] out_count;
   logic                   out_empty;
 
@@ -233,10 +354,10 @@ module ptl_sched
   logic serve_held;
 
   assign serve_held = (serve_ctx < ctx_t'(UPLINK_CTX_BASE)) && serve_ctx[0]
-                      && link_sched_hold[serve_ctx[LINK_IDX_W:1]];
+                      && link_hold[serve_ctx[LINK_IDX_W:1]];
   assign serve_any = (serve_grant != '0) && serve_room;
   assign sched_eqm_deq_valid = serve_any && eqm_sched_nonempty[serve_queue]
-                               && !eqm_sched_busy[serve_queue] && gate_sched_eligible[serve_queue]
+                               && !eqm_sched_busy[serve_queue] && queue_eligible[serve_queue]
                                && !serve_held;
   assign sched_eqm_deq_queue = serve_queue;
   assign deq_fire = sched_eqm_deq_valid && eqm_sched_deq_ready;
@@ -249,6 +370,10 @@ module ptl_sched
   logic                express_s2;
   logic                sec_s2;
   logic     [NS_W-1:0] ns_s2;
+  logic                gated_s2;
+  rel_t                open_s2;
+  rel_t                latest_s2;
+  logic                no_close_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,12 +385,22 @@ module ptl_sched
 
   always_ff @(posedge clk) begin
     if (deq_fire) begin
-      ctx_s2     <= serve_ctx;
-      class_s2   <= serve_class;
-      len_s2     <= eqm_sched_head_len[serve_queue];
-      backlog_s2 <= ctx_backlog[serve_ctx];
-      sec_s2     <= timebase_sched_time.sec[0];
-      ns_s2      <= timebase_sched_time.ns;
+      ctx_s2      <= serve_ctx;
+      class_s2    <= serve_class;
+      len_s2      <= eqm_sched_head_len[serve_queue];
+      backlog_s2  <= ctx_backlog[serve_ctx];
+      sec_s2      <= timebase_sched_time.sec[0];
+      ns_s2       <= timebase_sched_time.ns;
+      gated_s2    <= 1'b0;
+      open_s2     <= '0;
+      latest_s2   <= '0;
+      no_close_s2 <= 1'b1;
+      if (serve_queue < queue_t'(NET_QUEUES)) begin
+        gated_s2    <= gate_gated[serve_queue[QUEUE_W-1:CLASS_W]];
+        open_s2     <= gate_open[serve_queue];
+        latest_s2   <= gate_latest[serve_queue];
+        no_close_s2 <= gate_no_close[serve_queue];
+      end
       if (kind_of_ctx(serve_ctx) == KIND_LINK) begin
         express_s2 <= !serve_ctx[0];
       end else begin
@@ -300,17 +435,19 @@ module ptl_sched
   end
 
   // Stage 3: wire time and window open
-  ctx_t                    ctx_s3;
-  class_t                  class_s3;
-  queue_t                  queue_s3;
-  logic                    express_s3;
-  logic      [ UNIT_W-1:0] wire_count_s3;
-  ctx_kind_e               kind_s3;
-  logic      [   NS_W-1:0] ns_s3;
-  logic                    sec_s3;
-  logic      [   NS_W-1:0] backlog_ns_s3;
-  logic      [BACKLOG_W:0] charge_base_s3;
-  qentry_t                 entry_s3;
+  class_t                 class_s3;
+  queue_t                 queue_s3;
+  logic                   express_s3;
+  logic      [UNIT_W-1:0] wire_count_s3;
+  ctx_kind_e              kind_s3;
+  logic      [  NS_W-1:0] ns_s3;
+  logic                   sec_s3;
+  logic      [  NS_W-1:0] backlog_ns_s3;
+  backlog_t               backlog_s3;
+  qentry_t                entry_s3;
+  rel_t                   open_s3;
+  rel_t                   latest_s3;
+  logic                   no_close_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -322,15 +459,19 @@ module ptl_sched
 
   always_ff @(posedge clk) begin
     if (dispatch_valid_s2) begin
-      ctx_s3         <= ctx_s2;
-      class_s3       <= class_s2;
-      express_s3     <= express_s2;
-      wire_count_s3  <= wire_count;
-      kind_s3        <= kind_of_ctx(ctx_s2);
-      ns_s3          <= ns_s2;
-      sec_s3         <= sec_s2;
-      backlog_ns_s3  <= NS_W'((48'(backlog_s2) * 48'(NS_SCALE)) >> NS_SHIFT);
-      charge_base_s3 <= {1'b0, backlog_s2} - CHARGE_DRAIN;
+      ctx_s3        <= ctx_s2;
+      class_s3      <= class_s2;
+      express_s3    <= express_s2;
+      wire_count_s3 <= wire_count;
+      kind_s3       <= kind_of_ctx(ctx_s2);
+      ns_s3         <= ns_s2;
+      sec_s3        <= sec_s2;
+      backlog_ns_s3 <= NS_W'((48'(backlog_s2) * 48'(NS_SCALE)) >> NS_SHIFT);
+      backlog_s3    <= backlog_s2;
+      gated_s3      <= gated_s2;
+      open_s3       <= open_s2;
+      latest_s3     <= latest_s2;
+      no_close_s3   <= no_close_s2;
     end
   end
 
@@ -358,10 +499,37 @@ module ptl_sched
     wire_units = BACKLOG_W'(wire_count_s3) * BACKLOG_W'(unit_time);
   end
 
+  // A gated frame waits for its gate when that opens after the projection
+  logic [      NS_W-1:0] open_offset;
+  rel_t                  open_lagged;
+  rel_t                  latest_lagged;
+  logic [WIN_SPAN_W-1:0] span;
+
+  always_comb begin
+    open_lagged   = (open_s3 > OPEN_LAG_NS) ? open_s3 - OPEN_LAG_NS : '0;
+    latest_lagged = (latest_s3 > LATEST_LAG_NS) ? latest_s3 - LATEST_LAG_NS : '0;
+    open_offset   = backlog_ns_s3;
+    if (gated_s3 && (open_offset < START_FLOOR_NS)) begin
+      open_offset = START_FLOOR_NS;
+    end
+    if (gated_s3 && (NS_W'(open_lagged) > open_offset)) begin
+      open_offset = NS_W'(open_lagged);
+    end
+    if (!gated_s3 || no_close_s3) begin
+      span = '1;
+    end else if (NS_W'(latest_lagged) <= open_offset) begin
+      span = '0;
+    end else if (((NS_W'(latest_lagged) - open_offset) >> 6) >= NS_W'(SPAN_LONGEST)) begin
+      span = SPAN_LONGEST;
+    end else begin
+      span = WIN_SPAN_W'((NS_W'(latest_lagged) - open_offset) >> 6);
+    end
+  end
+
   // Nanoseconds wrap at one second, and the seconds bit follows
   always_comb begin
-    open_sum         = ns_s3 + backlog_ns_s3;
-    open_sum_wrapped = {2'b0, ns_s3} + {2'b0, backlog_ns_s3} - NS_WRAP;
+    open_sum         = ns_s3 + open_offset;
+    open_sum_wrapped = {2'b0, ns_s3} + {2'b0, open_offset} - NS_WRAP;
     if (open_sum_wrapped[NS_W+1]) begin
       open_wrapped = {sec_s3, open_sum};
     end else begin
@@ -374,13 +542,30 @@ module ptl_sched
   always_comb begin
     dispatch_s3               = '0;
     dispatch_s3.ctx           = ctx_s3;
-    dispatch_s3.qid         = queue_s3;
+    dispatch_s3.qid           = queue_s3;
     dispatch_s3.entry         = entry_s3;
-    dispatch_s3.meta.gated    = 1'b0;
+    dispatch_s3.meta.gated    = gated_s3;
     dispatch_s3.meta.win_open = open_wrapped;
-    dispatch_s3.meta.win_span = '1;
+    dispatch_s3.meta.win_span = span;
     dispatch_s3.meta.tclass   = class_s3;
     dispatch_s3.meta.express  = express_s3;
+  end
+
+  // Shaper charge: bits on the wire, the wire time
+  assign charge_valid = dispatch_valid_s3;
+
+  // and its projected start, 6.4 ns a link word and 0.8 ns an uplink byte
+  always_comb begin
+    charge          = '0;
+    charge.qid      = queue_s3;
+    charge.start_ns = (open_offset > NS_W'(16'hFFFF)) ? 16'hFFFF : 16'(open_offset);
+    if (kind_s3 == KIND_LINK) begin
+      charge.wire_bits = 16'(wire_count_s3) << 4;
+      charge.wire_ns   = 16'((32'(wire_count_s3) * 205) >> 5);
+    end else begin
+      charge.wire_bits = 16'(wire_count_s3) << 3;
+      charge.wire_ns   = 16'((32'(wire_count_s3) * 205) >> 8);
+    end
   end
 
   // Room is checked against the count before each dequeue
@@ -412,6 +597,9 @@ module ptl_sched
   logic     [BACKLOG_W:0] charge_base_s4;
   logic     [BACKLOG_W:0] charge_sum;
   backlog_t               charged_backlog;
+  logic     [BACKLOG_W:0] charge_open_s4;
+  logic                   charge_gated_s4;
+  logic     [BACKLOG_W:0] charge_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -425,13 +613,40 @@ module ptl_sched
     if (dispatch_valid_s3) begin
       charge_ctx_s4   <= ctx_s3;
       charge_units_s4 <= wire_units;
-      charge_base_s4  <= charge_base_s3;
+      charge_base_s4  <= {1'b0, backlog_s3} - CHARGE_DRAIN;
+      charge_open_s4  <= (BACKLOG_W + 1)'(open_offset) * 80 - CHARGE_DRAIN;
+      charge_gated_s4 <= gated_s3;
+    end
+  end
+
+  // A gated frame that waits for its gate starts at the opening
+  always_comb begin
+    charge_start = charge_base_s4;
+    if (charge_gated_s4 && ($signed(charge_open_s4) > $signed(charge_base_s4))) begin
+      charge_start = charge_open_s4;
     end
   end
 
   // A negative sum means the frame ends before the charge lands
-  assign charge_sum      = charge_base_s4 + {1'b0, charge_units_s4};
+  assign charge_sum      = charge_start + {1'b0, charge_units_s4};
   assign charged_backlog = charge_sum[BACKLOG_W] ? '0 : charge_sum[BACKLOG_W-1:0];
+
+  // Port reports shift the projection once the last dispatch's charge has
+  // landed, so the charge cannot overwrite them
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      shift_taken[c] = shift_valid[c] && (ctx_hold[c] <= SHIFT_HOLD)
+                       && !(charge_valid_s4 && (charge_ctx_s4 == ctx_t'(c)));
+    end
+  end
+
+  function automatic backlog_t shifted(input backlog_t backlog, input ltime_t shift);
+    logic signed [BACKLOG_W+9:0] sum;
+    sum = $signed({10'b0, backlog}) + $signed(shift) * 80 - $signed({10'b0, PERIOD_UNITS});
+    if (sum < 0) return '0;
+    if (sum > $signed({10'b0, {BACKLOG_W{1'b1}}})) return '1;
+    return backlog_t'(sum);
+  endfunction
 
   // Backlog drains by one core period a cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -442,6 +657,8 @@ module ptl_sched
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         if (charge_valid_s4 && (charge_ctx_s4 == ctx_t'(c))) begin
           ctx_backlog[c] <= charged_backlog;
+        end else if (shift_taken[c]) begin
+          ctx_backlog[c] <= shifted(ctx_backlog[c], shift_ns[c]);
         end else begin
           ctx_backlog[c] <= (ctx_backlog[c] > PERIOD_UNITS) ? (ctx_backlog[c] - PERIOD_UNITS) : '0;
         end

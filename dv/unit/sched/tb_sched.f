@@ -1,7 +1,9 @@
 -F ../../../rtl/common/common.f
 ../../../rtl/core/ptl_eqm.sv
+-F ../../../rtl/core/gate.f
 ../../../rtl/core/ptl_sched.sv
 -F ../../checkers/common_chk.f
 ../../checkers/ptl_eqm_chk.sv
 ../../checkers/ptl_sched_chk.sv
+../../checkers/ptl_gate_chk.sv
 tb_sched.sv

@@ -81,6 +81,10 @@ module tb;
       .rst_n                      (rst_n),
       .cfg_sched_port             (port_cfg),
       .timebase_sched_time        (now),
+      .timebase_sched_ptp         (now),
+      .timebase_sched_step        (1'b0),
+      .reg_req                    ('0),
+      .reg_rsp                    (),
       .eqm_sched_nonempty         (nonempty),
       .eqm_sched_head_len         (head_len),
       .eqm_sched_busy             (busy),
@@ -92,6 +96,12 @@ module tb;
       .eqm_sched_entry_queue      (entry_queue),
       .gate_sched_eligible        (eligible),
       .link_sched_hold            (hold),
+      .sched_link_evt_valid       (),
+      .sched_link_evt             (),
+      .link_sched_evt_ready       ('1),
+      .sched_link_hold            (),
+      .sched_irq_err_valid        (),
+      .sched_irq_err              (),
       .port_sched_evt_valid       ('0),
       .port_sched_evt             ('0),
       .egress_sched_ctx_ready     (ctx_ready),
@@ -259,7 +269,7 @@ module tb;
           end
 
           start   = (proj_end[ctx] > time_ps) ? proj_end[ctx] : time_ps;
-          e.qid = q;
+          e.qid   = q;
           e.entry = model[q].pop_front();
           void'(model_time[q].pop_front());
           e.ctx = ctx;
