@@ -56,6 +56,11 @@ core/ptl_regs.sv
 core/ptl_irq.sv
 core/ptl_stats_bank.sv
 core/ptl_stats.sv
+core/ptl_credit_pkg.sv
+core/ptl_credit_window.sv
+core/ptl_credit_tx.sv
+core/ptl_credit_grant.sv
+core/ptl_credit.sv
 core/ptl_port_events.sv
 core/ptl_count_sampler.sv
 ptl_hub.sv

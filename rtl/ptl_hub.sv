@@ -64,8 +64,8 @@ module ptl_hub
   localparam int unsigned EG_ADDR_W = 5;
   localparam int unsigned FREE_W = EG_ADDR_W + 1;
   localparam int unsigned NUM_DROP_SRC = 3;
-  localparam int unsigned NUM_COUNT_SRC = 10;
-  localparam int unsigned NUM_ERR_SRC = 6;
+  localparam int unsigned NUM_COUNT_SRC = 11;
+  localparam int unsigned NUM_ERR_SRC = 7;
   localparam int unsigned REG_UNITS = 10;
   localparam int unsigned UNIT_IRQ = 0;
   localparam int unsigned UNIT_TIMEBASE = 1;
@@ -121,7 +121,10 @@ module ptl_hub
   // Configuration
   global_cfg_t                             regs_global_cfg;
   port_cfg_t   [NUM_PORTS-1:0]             regs_port_cfg;
+  // Fan-out applies to endpoint ports only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        [NUM_PORTS-1:0][      31:0] regs_port_fanout;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                    regs_audit_enable;
   logic        [         15:0]             regs_age_period;
   logic                                    core_init_done;
@@ -150,10 +153,6 @@ module ptl_hub
   logic        [NUM_LINKS-1:0]             credit_link_evt_ready;
   logic        [NUM_LINKS-1:0]             core_link_evt_valid;
   port_evt_t   [NUM_LINKS-1:0]             core_link_evt;
-
-  // Credit grants join when the credit manager is built
-  assign credit_link_evt_valid = '0;
-  assign credit_link_evt       = '0;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_LINKS; i++) begin
@@ -607,52 +606,62 @@ module ptl_hub
       .fdb_parity_error        (fdb_parity_error)
   );
 
+  // Credit state seen by admission and the scheduler
+  logic         [NUM_QUEUES-1:0] credit_sched_eligible;
+  logic         [      CELL_W:0] credit_admit_promised_cells;
+  logic         [      DESC_W:0] credit_admit_promised_desc;
+  logic                          credit_irq_err_valid;
+  err_evt_t                      credit_irq_err;
+  logic                          credit_stats_count_valid;
+  logic         [          15:0] credit_stats_count_index;
+  logic         [          15:0] credit_stats_count_amount;
+
   // Commit and admission
-  logic                    bufmgr_admit_desc_valid;
-  desc_idx_t               bufmgr_admit_desc;
-  logic                    admit_bufmgr_desc_pop;
-  logic         [CELL_W:0] bufmgr_admit_free_cells;
-  logic         [DESC_W:0] bufmgr_admit_free_desc;
-  logic                    admit_bufmgr_descwr_valid;
-  desc_idx_t               admit_bufmgr_descwr_idx;
-  desc_t                   admit_bufmgr_descwr;
-  logic                    bufmgr_admit_descwr_ready;
-  logic                    admit_bufmgr_ref_valid;
-  ref_set_t                admit_bufmgr_ref;
-  logic                    bufmgr_admit_ref_ready;
-  logic                    bufmgr_admit_freed_valid;
-  freed_t                  bufmgr_admit_freed;
-  logic                    admit_eqm_enq_valid;
-  enq_t                    admit_eqm_enq;
-  logic                    eqm_admit_enq_ready;
-  logic                    admit_stats_drop_valid;
-  drop_evt_t               admit_stats_drop;
-  logic                    egress_bufmgr_release_valid;
-  release_t                egress_bufmgr_release;
-  logic                    bufmgr_egress_release_ready;
+  logic                          bufmgr_admit_desc_valid;
+  desc_idx_t                     bufmgr_admit_desc;
+  logic                          admit_bufmgr_desc_pop;
+  logic         [      CELL_W:0] bufmgr_admit_free_cells;
+  logic         [      DESC_W:0] bufmgr_admit_free_desc;
+  logic                          admit_bufmgr_descwr_valid;
+  desc_idx_t                     admit_bufmgr_descwr_idx;
+  desc_t                         admit_bufmgr_descwr;
+  logic                          bufmgr_admit_descwr_ready;
+  logic                          admit_bufmgr_ref_valid;
+  ref_set_t                      admit_bufmgr_ref;
+  logic                          bufmgr_admit_ref_ready;
+  logic                          bufmgr_admit_freed_valid;
+  freed_t                        bufmgr_admit_freed;
+  logic                          admit_eqm_enq_valid;
+  enq_t                          admit_eqm_enq;
+  logic                          eqm_admit_enq_ready;
+  logic                          admit_stats_drop_valid;
+  drop_evt_t                     admit_stats_drop;
+  logic                          egress_bufmgr_release_valid;
+  release_t                      egress_bufmgr_release;
+  logic                          bufmgr_egress_release_ready;
 
   // Stream filter and FRER
-  logic                    psfp_frer_commit_valid;
-  commit_t                 psfp_frer_commit;
-  stream_side_t            psfp_frer_side;
-  logic                    frer_psfp_commit_ready;
-  logic                    frer_admit_commit_valid;
-  commit_t                 frer_admit_commit;
-  stream_side_t            frer_admit_side;
-  logic                    admit_frer_commit_ready;
-  logic                    admit_frer_done_valid;
-  logic                    admit_frer_done_admitted;
-  logic                    psfp_count_valid;
-  psfp_count_t             psfp_count;
-  logic                    count_psfp_ready;
-  logic                    frer_count_valid;
-  frer_count_t             frer_count;
-  logic                    count_frer_ready;
-  logic                    stream_stats_count_valid;
-  logic         [    15:0] stream_stats_count_index;
-  logic         [    15:0] stream_stats_count_amount;
-  logic                    psfp_init_done;
-  logic                    frer_init_done;
+  logic                          psfp_frer_commit_valid;
+  commit_t                       psfp_frer_commit;
+  stream_side_t                  psfp_frer_side;
+  logic                          frer_psfp_commit_ready;
+  logic                          frer_admit_commit_valid;
+  commit_t                       frer_admit_commit;
+  stream_side_t                  frer_admit_side;
+  logic                          admit_frer_commit_ready;
+  logic                          admit_frer_done_valid;
+  logic                          admit_frer_done_admitted;
+  logic                          psfp_count_valid;
+  psfp_count_t                   psfp_count;
+  logic                          count_psfp_ready;
+  logic                          frer_count_valid;
+  frer_count_t                   frer_count;
+  logic                          count_frer_ready;
+  logic                          stream_stats_count_valid;
+  logic         [          15:0] stream_stats_count_index;
+  logic         [          15:0] stream_stats_count_amount;
+  logic                          psfp_init_done;
+  logic                          frer_init_done;
 
   ptl_psfp u_psfp (
       .clk                      (core_clk),
@@ -727,8 +736,8 @@ module ptl_hub
       .admit_bufmgr_desc_pop      (admit_bufmgr_desc_pop),
       .bufmgr_admit_free_cells    (bufmgr_admit_free_cells),
       .bufmgr_admit_free_desc     (bufmgr_admit_free_desc),
-      .credit_admit_promised_cells('0),
-      .credit_admit_promised_desc ('0),
+      .credit_admit_promised_cells(credit_admit_promised_cells),
+      .credit_admit_promised_desc (credit_admit_promised_desc),
       .admit_bufmgr_descwr_valid  (admit_bufmgr_descwr_valid),
       .admit_bufmgr_descwr_idx    (admit_bufmgr_descwr_idx),
       .admit_bufmgr_descwr        (admit_bufmgr_descwr),
@@ -874,6 +883,45 @@ module ptl_hub
       .eqm_irq_err            (eqm_irq_err)
   );
 
+  // Endpoint credit
+  ptl_credit u_credit (
+      .clk                         (core_clk),
+      .rst_n                       (core_rst_sync_n),
+      .events_credit_valid         (events_credit_valid),
+      .events_credit_evt           (events_credit_evt),
+      .events_credit_link_up       (events_port_ready[NUM_LINKS-1:0]),
+      .credit_xing_evt_valid       (credit_link_evt_valid),
+      .credit_xing_evt             (credit_link_evt),
+      .xing_credit_evt_ready       (credit_link_evt_ready),
+      .sched_eqm_deq_valid         (sched_eqm_deq_valid),
+      .sched_eqm_deq_queue         (sched_eqm_deq_queue),
+      .eqm_sched_deq_ready         (eqm_sched_deq_ready),
+      .eqm_sched_head_len          (eqm_sched_head_len),
+      .credit_sched_eligible       (credit_sched_eligible),
+      .egress_credit_giveback_valid(1'b0),
+      .egress_credit_giveback_queue('0),
+      .egress_credit_giveback_cells('0),
+      .cfg_credit_port             (regs_port_cfg[NUM_LINKS-1:0]),
+      .cfg_credit_fanout           (regs_port_fanout[NUM_LINKS-1:0]),
+      .cfg_credit_in_reserve       ({NUM_CLASSES{IN_RESERVE_CELLS}}),
+      .cfg_credit_in_alpha         ({NUM_CLASSES{ALPHA_EXP_ONE}}),
+      .bufmgr_credit_free_cells    (bufmgr_admit_free_cells),
+      .ingress_admit_commit_valid  (ingress_psfp_commit_valid),
+      .ingress_admit_commit        (ingress_psfp_commit),
+      .admit_ingress_commit_ready  (psfp_ingress_commit_ready),
+      .bufmgr_admit_freed_valid    (bufmgr_admit_freed_valid),
+      .bufmgr_admit_freed          (bufmgr_admit_freed),
+      .reg_req                     (regs_unit_req[UNIT_CREDIT]),
+      .reg_rsp                     (unit_regs_rsp[UNIT_CREDIT]),
+      .credit_admit_promised_cells (credit_admit_promised_cells),
+      .credit_admit_promised_desc  (credit_admit_promised_desc),
+      .credit_irq_err_valid        (credit_irq_err_valid),
+      .credit_irq_err              (credit_irq_err),
+      .credit_stats_count_valid    (credit_stats_count_valid),
+      .credit_stats_count_index    (credit_stats_count_index),
+      .credit_stats_count_amount   (credit_stats_count_amount)
+  );
+
   // Scheduler
   logic      [NUM_CTX-1:0] egress_sched_ctx_ready;
   logic                    sched_egress_dispatch_valid;
@@ -907,7 +955,7 @@ module ptl_hub
       .eqm_sched_entry_valid      (eqm_sched_entry_valid),
       .eqm_sched_entry            (eqm_sched_entry),
       .eqm_sched_entry_queue      (eqm_sched_entry_queue),
-      .gate_sched_eligible        ({NUM_QUEUES{1'b1}}),
+      .gate_sched_eligible        (credit_sched_eligible),
       .link_sched_hold            ('0),
       .port_sched_evt_valid       (events_sched_valid),
       .port_sched_evt             (events_sched_evt),
@@ -1005,44 +1053,48 @@ module ptl_hub
   port_t                           dispatch_port;
 
   always_comb begin
-    dispatch_port   = port_t'(sched_egress_dispatch.qid[QUEUE_W-1:CLASS_W]);
+    dispatch_port = port_t'(sched_egress_dispatch.qid[QUEUE_W-1:CLASS_W]);
 
-    count_valid[0]  = ingress_psfp_commit_valid && psfp_ingress_commit_ready;
-    count_index[0]  = 16'(64 * ingress_psfp_commit.in_port);
+    count_valid[0] = ingress_psfp_commit_valid && psfp_ingress_commit_ready;
+    count_index[0] = 16'(64 * ingress_psfp_commit.in_port);
     count_amount[0] = 16'd1;
-    count_valid[1]  = count_valid[0];
-    count_index[1]  = count_index[0] + 16'd1;
+    count_valid[1] = count_valid[0];
+    count_index[1] = count_index[0] + 16'd1;
     count_amount[1] = 16'(ingress_psfp_commit.len);
 
-    count_valid[2]  = sched_egress_dispatch_valid && egress_sched_dispatch_ready;
-    count_index[2]  = 16'(64 * dispatch_port) + 16'd2;
+    count_valid[2] = sched_egress_dispatch_valid && egress_sched_dispatch_ready;
+    count_index[2] = 16'(64 * dispatch_port) + 16'd2;
     count_amount[2] = 16'd1;
-    count_valid[3]  = count_valid[2];
-    count_index[3]  = count_index[2] + 16'd1;
+    count_valid[3] = count_valid[2];
+    count_index[3] = count_index[2] + 16'd1;
     count_amount[3] = 16'(sched_egress_dispatch.entry.len);
 
-    count_valid[4]  = events_stats_count_valid;
-    count_index[4]  = events_stats_count_index;
+    count_valid[4] = events_stats_count_valid;
+    count_index[4] = events_stats_count_index;
     count_amount[4] = events_stats_count_amount;
 
-    count_valid[5]  = eqm_stats_ecc_corrected;
-    count_index[5]  = 16'h02C4;
+    count_valid[5] = eqm_stats_ecc_corrected;
+    count_index[5] = 16'h02C4;
     count_amount[5] = 16'd1;
 
-    count_valid[6]  = eqm_stats_ecc_recovered;
-    count_index[6]  = 16'h02CA;
+    count_valid[6] = eqm_stats_ecc_recovered;
+    count_index[6] = 16'h02CA;
     count_amount[6] = 16'd1;
-    count_valid[7]  = eqm_stats_ecc_lost;
-    count_index[7]  = 16'h02CB;
+    count_valid[7] = eqm_stats_ecc_lost;
+    count_index[7] = 16'h02CB;
     count_amount[7] = 16'd1;
 
-    count_valid[8]  = stream_stats_count_valid;
-    count_index[8]  = stream_stats_count_index;
+    count_valid[8] = stream_stats_count_valid;
+    count_index[8] = stream_stats_count_index;
     count_amount[8] = stream_stats_count_amount;
 
-    count_valid[9]  = sampler_stats_count_valid;
-    count_index[9]  = sampler_stats_count_index;
+    count_valid[9] = sampler_stats_count_valid;
+    count_index[9] = sampler_stats_count_index;
     count_amount[9] = sampler_stats_count_amount;
+
+    count_valid[10] = credit_stats_count_valid;
+    count_index[10] = credit_stats_count_index;
+    count_amount[10] = credit_stats_count_amount;
   end
 
   ptl_stats #(
@@ -1071,6 +1123,7 @@ module ptl_hub
       .reg_req(regs_unit_req[UNIT_IRQ]),
       .reg_rsp(unit_regs_rsp[UNIT_IRQ]),
       .err_valid({
+        credit_irq_err_valid,
         sched_irq_err_valid,
         events_irq_err_valid,
         egress_irq_desc_err_valid,
@@ -1079,6 +1132,7 @@ module ptl_hub
         bufmgr_irq_err_valid
       }),
       .err_evt({
+        credit_irq_err,
         sched_irq_err,
         events_irq_err,
         egress_irq_desc_err,
@@ -1136,7 +1190,7 @@ module ptl_hub
 
   // Windows of features not built yet answer with an error
   for (genvar u = 0; u < REG_UNITS; u++) begin : g_no_unit
-    if (u == UNIT_CREDIT || u == UNIT_ADMIT) begin : g_absent
+    if (u == UNIT_ADMIT) begin : g_absent
       always_ff @(posedge core_clk or negedge core_rst_sync_n) begin
         if (!core_rst_sync_n) begin
           unit_regs_rsp[u] <= '0;

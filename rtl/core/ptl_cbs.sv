@@ -180,7 +180,7 @@ module ptl_cbs
         derive_index     <= index;
         derive_idle      <= cmd_data[1];
         derive_hi_bits   <= cmd_data[2][31] ? '0 : cmd_data[2];
-        derive_lo_bits   <= cmd_data[3][31] ? 32'(-$signed(cmd_data[3])) : '0;
+        derive_lo_bits   <= cmd_data[3][31] ? -$signed(cmd_data[3]) : '0;
         derive_remainder <= '0;
         derive_quotient  <= '0;
         derive_hi_acc    <= '0;

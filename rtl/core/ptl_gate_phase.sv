@@ -34,7 +34,7 @@ module ptl_gate_phase
   localparam int unsigned STEP_W = 6;
   localparam logic signed [ACC_W-1:0] GIGA = ACC_W'(NS_PER_SEC);
   // Times further apart than this do not fit the modular local time
-  localparam logic signed [ACC_W-1:0] FAR_NS = ACC_W'(64'd1 << 30);
+  localparam logic signed [ACC_W-1:0] FAR_NS = ACC_W'(1) << 30;
   localparam logic signed [ACC_W-1:0] NEAR_NS = ACC_W'(10_000);
 
   typedef enum logic [2:0] {

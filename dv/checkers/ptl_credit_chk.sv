@@ -1,0 +1,135 @@
+// Checker for ptl_credit: credit conservation and the link event handshake
+module ptl_credit_chk
+  import ptl_pkg::*;
+  import ptl_credit_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       sched_eqm_deq_valid,
+    input queue_t                     sched_eqm_deq_queue,
+    input logic                       eqm_sched_deq_ready,
+    input len_t      [NUM_QUEUES-1:0] eqm_sched_head_len,
+    input logic      [NUM_QUEUES-1:0] credit_sched_eligible,
+    input credit_t   [ NUM_PAIRS-1:0] tx_granted,
+    input credit_t   [ NUM_PAIRS-1:0] tx_consumed,
+    input logic      [ NUM_LINKS-1:0] link_restart,
+    input logic      [ NUM_LINKS-1:0] events_credit_link_up,
+    input logic      [ NUM_LINKS-1:0] credit_xing_evt_valid,
+    input port_evt_t [ NUM_LINKS-1:0] credit_xing_evt,
+    input logic      [ NUM_LINKS-1:0] xing_credit_evt_ready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  function automatic int hand_of(input int unsigned k);
+    return int'(signed'(16'(tx_granted[k] - tx_consumed[k])));
+  endfunction
+
+  // Nothing is dequeued for a link without credit for all of its cells
+  logic  deq_link;
+  pair_t deq_pair;
+  int    deq_cells;
+  int    deq_hand;
+
+  always_comb begin
+    deq_link  = sched_eqm_deq_valid && eqm_sched_deq_ready
+                && (sched_eqm_deq_queue[QUEUE_W-1:CLASS_W] < port_t'(NUM_LINKS));
+    deq_pair = pair_t'(sched_eqm_deq_queue);
+    deq_cells = (int'(eqm_sched_head_len[deq_pair]) + CELL_BYTES - 1) / CELL_BYTES;
+    deq_hand = hand_of(deq_pair);
+  end
+
+  deq_covered :
+  assert property (deq_link |-> (deq_hand >= deq_cells))
+  else
+    $error(
+        "ptl_credit_chk: link queue %0d dequeued with %0d cells in hand for %0d",
+        sched_eqm_deq_queue,
+        deq_hand,
+        deq_cells
+    );
+
+  deq_eligible :
+  assert property (deq_link |-> credit_sched_eligible[sched_eqm_deq_queue])
+  else $error("ptl_credit_chk: link queue %0d dequeued while not eligible", sched_eqm_deq_queue);
+
+  // Consumed never passes granted, and the credit in hand stays a
+  // meaningful count
+  for (genvar k = 0; k < NUM_PAIRS; k++) begin : g_pair
+    hand_in_range :
+    assert property (hand_of(k) >= 0)
+    else $error("ptl_credit_chk: pair %0d consumed %0d cells past its grant", k, -hand_of(k));
+  end
+
+  // Events toward the links
+  // An event still waiting when its link restarts belongs to the old count
+  // and is left out.
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0] sent_total;
+  logic [NUM_LINKS-1:0]                                stale;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_total <= '0;
+      stale      <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+        if (link_restart[l]) begin
+          stale[l] <= credit_xing_evt_valid[l] && !xing_credit_evt_ready[l];
+        end else if (credit_xing_evt_valid[l] && xing_credit_evt_ready[l]) begin
+          stale[l] <= 1'b0;
+        end
+        if (link_restart[l]) begin
+          sent_total[l] <= '0;
+        end else if (credit_xing_evt_valid[l] && xing_credit_evt_ready[l] && !stale[l]
+                     && (credit_xing_evt[l].kind == EVT_CREDIT_GRANT)) begin
+          sent_total[l][credit_xing_evt[l].tclass] <= sent_total[l][credit_xing_evt[l].tclass]
+              + credit_xing_evt[l].value[CREDIT_W-1:0];
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LINKS; l++) begin : g_link
+    evt_held :
+    assert property (credit_xing_evt_valid[l] && !xing_credit_evt_ready[l] |=>
+                     credit_xing_evt_valid[l] && $stable(
+        credit_xing_evt[l]
+    ))
+    else $error("ptl_credit_chk: event to link %0d dropped or changed before it was taken", l);
+
+    evt_kind :
+    assert property (credit_xing_evt_valid[l] |->
+                     credit_xing_evt[l].kind inside {EVT_CREDIT_GRANT, EVT_CREDIT_SYNC})
+    else $error("ptl_credit_chk: event of kind %0d to link %0d", credit_xing_evt[l].kind, l);
+
+    evt_only_up :
+    assert property (credit_xing_evt_valid[l] && (!$past(
+        credit_xing_evt_valid[l]
+    ) || $past(
+        xing_credit_evt_ready[l]
+    )) |-> $past(
+        events_credit_link_up[l]
+    ))
+    else $error("ptl_credit_chk: event loaded for link %0d while it was down", l);
+
+    // A grant carries the new total and a sync the total of the grants sent
+    grant_total :
+    assert property (credit_xing_evt_valid[l] && (credit_xing_evt[l].kind == EVT_CREDIT_GRANT)
+                     && !link_restart[l] && !stale[l] |->
+                     credit_xing_evt[l].value[31:16] == CREDIT_W'(
+        sent_total[l][credit_xing_evt[l].tclass] + credit_xing_evt[l].value[CREDIT_W-1:0]))
+    else $error("ptl_credit_chk: grant to link %0d carries a total that does not add up", l);
+
+    sync_total :
+    assert property (credit_xing_evt_valid[l] && (credit_xing_evt[l].kind == EVT_CREDIT_SYNC)
+                     && !link_restart[l] && !stale[l] |->
+                     credit_xing_evt[l].value[CREDIT_W-1:0] ==
+                     sent_total[l][credit_xing_evt[l].tclass])
+    else $error("ptl_credit_chk: sync to link %0d does not match the grants sent", l);
+  end
+
+endmodule
+
+bind ptl_credit ptl_credit_chk credit_chk (.*);

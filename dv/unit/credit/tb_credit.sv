@@ -1,0 +1,1323 @@
+// Credit manager: directed rule cases and random link credit traffic
+module tb;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import ptl_pkg::*;
+
+  localparam int NL = NUM_LINKS;
+  localparam int NC = NUM_CLASSES;
+  localparam int NP = NL * NC;
+  localparam int SPACE_RESET = 32;
+  localparam int WINDOW_RESET = 32;
+  localparam int FREE_TOTAL = 1500;
+  localparam int RESERVE = 20;
+  localparam int ALPHA_EXP = 6;
+  localparam int SHARE_MAX = (FREE_TOTAL << ALPHA_EXP) >> 8;
+  localparam int FANOUT_DEFAULT = 2;
+  localparam int SYNC_PERIOD = 400;
+  localparam int DEQ_SPACING = 5;
+  localparam int MAX_ERRORS = 20;
+
+  // Credit window
+  localparam logic [15:0] WIN = 16'h11C0;
+  localparam logic [15:0] WIN_CMD = WIN + 16'h00;
+  localparam logic [15:0] WIN_WSTATUS = WIN + 16'h04;
+  localparam logic [15:0] WIN_DATA0 = WIN + 16'h10;
+  localparam logic [15:0] WIN_DATA1 = WIN + 16'h14;
+  localparam logic [15:0] WIN_DATA2 = WIN + 16'h18;
+  localparam logic [15:0] WIN_DATA3 = WIN + 16'h1C;
+  localparam logic [15:0] WIN_DATA4 = WIN + 16'h20;
+  localparam int OP_READ = 0;
+  localparam int OP_WRITE = 1;
+
+  // Design under test
+  logic                                 clk;
+  logic                                 rst_n;
+  logic      [        NL-1:0]           ev_valid;
+  port_evt_t [        NL-1:0]           ev;
+  logic      [        NL-1:0]           link_up;
+  logic      [        NL-1:0]           xevt_valid;
+  port_evt_t [        NL-1:0]           xevt;
+  logic      [        NL-1:0]           xevt_ready;
+  logic                                 deq_valid;
+  queue_t                               deq_queue;
+  logic                                 deq_ready;
+  len_t      [NUM_QUEUES-1:0]           head_len;
+  logic      [NUM_QUEUES-1:0]           eligible;
+  logic                                 gb_valid;
+  queue_t                               gb_queue;
+  logic      [CELL_CNT_W-1:0]           gb_cells;
+  port_cfg_t [        NL-1:0]           port_cfg;
+  logic      [        NL-1:0][    31:0] fanout;
+  logic      [        NC-1:0][CELL_W:0] reserve;
+  logic      [        NC-1:0][     3:0] alpha;
+  logic      [      CELL_W:0]           free_cells;
+  logic                                 commit_valid;
+  commit_t                              commit;
+  logic                                 commit_ready;
+  logic                                 freed_valid;
+  freed_t                               freed;
+  logic      [      CELL_W:0]           promised_cells;
+  logic      [      DESC_W:0]           promised_desc;
+  reg_req_t                             reg_req;
+  reg_rsp_t                             reg_rsp;
+  logic                                 err_valid;
+  err_evt_t                             err;
+  logic                                 count_valid;
+  logic      [          15:0]           count_index;
+  logic      [          15:0]           count_amount;
+
+  ptl_credit dut (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .events_credit_valid         (ev_valid),
+      .events_credit_evt           (ev),
+      .events_credit_link_up       (link_up),
+      .credit_xing_evt_valid       (xevt_valid),
+      .credit_xing_evt             (xevt),
+      .xing_credit_evt_ready       (xevt_ready),
+      .sched_eqm_deq_valid         (deq_valid),
+      .sched_eqm_deq_queue         (deq_queue),
+      .eqm_sched_deq_ready         (deq_ready),
+      .eqm_sched_head_len          (head_len),
+      .credit_sched_eligible       (eligible),
+      .egress_credit_giveback_valid(gb_valid),
+      .egress_credit_giveback_queue(gb_queue),
+      .egress_credit_giveback_cells(gb_cells),
+      .cfg_credit_port             (port_cfg),
+      .cfg_credit_fanout           (fanout),
+      .cfg_credit_in_reserve       (reserve),
+      .cfg_credit_in_alpha         (alpha),
+      .bufmgr_credit_free_cells    (free_cells),
+      .ingress_admit_commit_valid  (commit_valid),
+      .ingress_admit_commit        (commit),
+      .admit_ingress_commit_ready  (commit_ready),
+      .bufmgr_admit_freed_valid    (freed_valid),
+      .bufmgr_admit_freed          (freed),
+      .credit_admit_promised_cells (promised_cells),
+      .credit_admit_promised_desc  (promised_desc),
+      .reg_req                     (reg_req),
+      .reg_rsp                     (reg_rsp),
+      .credit_irq_err_valid        (err_valid),
+      .credit_irq_err              (err),
+      .credit_stats_count_valid    (count_valid),
+      .credit_stats_count_index    (count_index),
+      .credit_stats_count_amount   (count_amount)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1.5625ns clk = ~clk;
+  end
+
+  int errors;
+  longint cyc;
+
+  function automatic void fail(input string text);
+    errors++;
+    $error("%0d: %s", cyc, text);
+    if (errors >= MAX_ERRORS) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic int s16(input longint value);
+    int v;
+    v = int'(value & 64'hFFFF);
+    return (v >= 32768) ? v - 65536 : v;
+  endfunction
+
+  function automatic int cells_of_len(input int len);
+    return (len + 63) / 64;
+  endfunction
+
+  // Reference model of the counts toward the endpoints
+  int m_g[NP];
+  int m_c[NP];
+  int m_space[NP];
+  int m_window[NP];
+  int m_data[4];
+  bit pipe_gb_valid;
+  int pipe_gb_pair;
+  int pipe_gb_cells;
+
+  // Errors the rules predict, oldest first, and counter increments
+  typedef struct {
+    err_kind_e kind;
+    int        tclass;
+  } err_pred_t;
+  err_pred_t pred_err[NL][$];
+  int pred_count[NL];
+  int seen_count[NL];
+  int seen_err[NL];
+
+  // Endpoint side of the counts toward the endpoints
+  typedef struct {
+    int     pair;
+    int     cells;
+    longint due;
+    bit     abort;
+  } flight_t;
+  flight_t            inflight       [ $];
+  flight_t            core_back      [ $];
+  int                 ep_g           [NP];
+  int                 ep_inc         [NP];
+  int                 ep_occ         [NP];
+  int                 ep_space       [NP];
+  longint             last_deq       [NP];
+  bit                 new_head       [NP];
+  port_evt_t          link_q         [NL] [$];
+
+  // Hub grants as the links see them
+  int                 h_tb           [NP];
+  int                 r_sent         [NP];
+  int                 r_deliv        [NP];
+  bit                 synced         [NP];
+  int                 window_allowed [NP];
+  int                 in_use_tb      [NP];
+  int                 in_buffer;
+  int                 transit_total;
+  int                 transit_peak;
+  int                 other_use;
+  int                 grant_events;
+  int                 n_deq;
+  int                 n_abort;
+  int                 n_core_back;
+  int                 n_lost;
+  flight_t            transit        [ $];
+  flight_t            commit_q       [ $];
+  flight_t            free_q         [ $];
+
+  // Traffic switches
+  bit        [NC-1:0] hold_random    [NL];
+  bit                 traffic;
+  bit                 endpoints_on;
+  bit                 hub_traffic;
+  bit        [NL-1:0] sched_on;
+  bit                 quiet_hub;
+  bit                 links_paused;
+  bit                 frees_paused;
+  int                 loss_pct;
+  int                 abort_pct;
+
+  // Snapshot of what the design takes at the coming edge
+  bit                 snap_ev_valid  [NL];
+  port_evt_t          snap_ev        [NL];
+  bit                 snap_deq;
+  int                 snap_deq_pair;
+  int                 snap_deq_cells;
+  bit                 snap_gb;
+  int                 snap_gb_pair;
+  int                 snap_gb_cells;
+  reg_req_t           snap_req;
+
+  function automatic int pair_of(input int link, input int tclass);
+    return link * NC + tclass;
+  endfunction
+
+  function automatic void reset_models();
+    for (int k = 0; k < NP; k++) begin
+      m_g[k] = 0;
+      m_c[k] = 0;
+      m_space[k] = SPACE_RESET;
+      m_window[k] = WINDOW_RESET;
+      ep_g[k] = 0;
+      ep_inc[k] = 0;
+      ep_occ[k] = 0;
+      ep_space[k] = SPACE_RESET;
+      last_deq[k] = -100;
+      new_head[k] = 1;
+      h_tb[k] = 0;
+      r_sent[k] = 0;
+      r_deliv[k] = 0;
+      synced[k] = 0;
+      window_allowed[k] = WINDOW_RESET;
+      in_use_tb[k] = 0;
+    end
+    for (int i = 0; i < 4; i++) m_data[i] = 0;
+    for (int l = 0; l < NL; l++) begin
+      pred_err[l].delete();
+      link_q[l].delete();
+    end
+    pipe_gb_valid = 0;
+    inflight.delete();
+    core_back.delete();
+    transit.delete();
+    commit_q.delete();
+    free_q.delete();
+    in_buffer = 0;
+    transit_total = 0;
+  endfunction
+
+  // Counts of one pair after the events of one cycle, applied together
+  function automatic void apply_pair(input int k, input int delta, input bit grant, input bit sync,
+                                     input int value, input int link);
+    int c_new;
+    int hand;
+    int ahead;
+    int above;
+    c_new = (m_c[k] + delta) & 'hFFFF;
+    if (grant) begin
+      hand = s16(m_g[k] - m_c[k]) - delta + value;
+      if (hand > m_space[k]) begin
+        m_g[k] = (c_new + m_space[k]) & 'hFFFF;
+        pred_err[link].push_back('{ERR_CREDIT_OVER, k % NC});
+        pred_count[link]++;
+      end else begin
+        m_g[k] = (m_g[k] + value) & 'hFFFF;
+      end
+    end
+    if (sync) begin
+      ahead = s16(value - m_g[k]);
+      above = s16(value - c_new);
+      if (ahead < 0 || above < 0) begin
+        pred_err[link].push_back('{ERR_CREDIT_UNDER, k % NC});
+        pred_count[link]++;
+      end else if (above > m_space[k]) begin
+        m_g[k] = (c_new + m_space[k]) & 'hFFFF;
+        pred_err[link].push_back('{ERR_CREDIT_OVER, k % NC});
+        pred_count[link]++;
+      end else begin
+        m_g[k] = value;
+      end
+    end
+    m_c[k] = c_new;
+  endfunction
+
+  // The design took the snapshot at the edge just passed
+  function automatic void absorb();
+    int delta  [NP];
+    bit restart[NL];
+    int op;
+    int index;
+
+    // A window read sees the counts base_g this edge's update
+    if (snap_req.valid && snap_req.write && snap_req.addr == WIN_CMD) begin
+      op = int'(snap_req.wdata[19:16]);
+      index = int'(snap_req.wdata[15:0]);
+      if (index < NP && op == OP_READ) begin
+        m_data[0] = m_space[index];
+        m_data[1] = (m_c[index] << 16) | m_g[index];
+        m_data[3] = m_window[index];
+      end
+    end
+
+    for (int k = 0; k < NP; k++) delta[k] = 0;
+    if (snap_deq) delta[snap_deq_pair] += snap_deq_cells;
+    if (pipe_gb_valid) delta[pipe_gb_pair] -= pipe_gb_cells;
+    for (int l = 0; l < NL; l++) begin
+      restart[l] = snap_ev_valid[l] && snap_ev[l].kind == EVT_RESYNC;
+      if (snap_ev_valid[l] && snap_ev[l].kind == EVT_CREDIT_GIVEBACK)
+        delta[pair_of(l, snap_ev[l].tclass)] -= int'(snap_ev[l].value[15:0]);
+    end
+    for (int k = 0; k < NP; k++) begin
+      int l;
+      bit grant;
+      bit sync;
+      l = k / NC;
+      grant = snap_ev_valid[l] && snap_ev[l].kind == EVT_CREDIT_GRANT && snap_ev[l].tclass == k % NC;
+      sync = snap_ev_valid[l] && snap_ev[l].kind == EVT_CREDIT_SYNC && snap_ev[l].tclass == k % NC;
+      if (restart[l]) begin
+        m_g[k] = 0;
+        m_c[k] = 0;
+        h_tb[k] = 0;
+        r_sent[k] = 0;
+        r_deliv[k] = 0;
+        synced[k] = 0;
+      end else begin
+        int g0;
+        int c0;
+        g0 = m_g[k];
+        c0 = m_c[k];
+        apply_pair(k, delta[k], grant, sync, int'(snap_ev[l].value[15:0]), l);
+        if (s16(m_g[k] - m_c[k]) < 0)
+          fail($sformatf(
+               "pair %0d G %0d C %0d -> G %0d C %0d (delta %0d grant %0b sync %0b value %0d space %0d)",
+               k,
+               g0,
+               c0,
+               m_g[k],
+               m_c[k],
+               delta[k],
+               grant,
+               sync,
+               snap_ev[l].value[15:0],
+               m_space[k]
+               ));
+      end
+    end
+
+    // Window write and data registers
+    if (snap_req.valid && snap_req.write) begin
+      logic [31:0] mask;
+      for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{snap_req.wstrb[b]}};
+      op = int'((snap_req.wdata & mask) >> 16) & 'hF;
+      index = int'(snap_req.wdata & mask & 32'hFFFF);
+      case (snap_req.addr)
+        WIN_CMD:
+        if (index < NP && op == OP_WRITE) begin
+          m_space[index]  = m_data[0] & 'hFFFF;
+          m_window[index] = m_data[3] & 'h3FFF;
+        end
+        WIN_DATA0: m_data[0] = int'((m_data[0] & ~mask) | (snap_req.wdata & mask));
+        WIN_DATA1: m_data[1] = int'((m_data[1] & ~mask) | (snap_req.wdata & mask));
+        WIN_DATA2: m_data[2] = int'((m_data[2] & ~mask) | (snap_req.wdata & mask));
+        WIN_DATA3: m_data[3] = int'((m_data[3] & ~mask) | (snap_req.wdata & mask));
+        default:   ;
+      endcase
+    end
+
+    // A core give-back reaches the counts one edge later
+    pipe_gb_valid = snap_gb;
+    pipe_gb_pair  = snap_gb_pair;
+    pipe_gb_cells = snap_gb_cells;
+  endfunction
+
+  // Outputs taken at the edge: events to the links, errors, counters
+  function automatic void take_outputs();
+    for (int l = 0; l < NL; l++) begin
+      if (xevt_valid[l] && xevt_ready[l]) begin
+        int k;
+        k = pair_of(l, xevt[l].tclass);
+        if (xevt[l].kind == EVT_CREDIT_GRANT) begin
+          grant_events++;
+          if (xevt[l].value[15:0] == 0) fail($sformatf("empty grant to pair %0d", k));
+          h_tb[k] = (h_tb[k] + int'(xevt[l].value[15:0])) & 'hFFFF;
+          if (int'(xevt[l].value[31:16]) != h_tb[k])
+            fail($sformatf(
+                 "grant to pair %0d carries total %0d, sum of grants %0d",
+                 k,
+                 xevt[l].value[31:16],
+                 h_tb[k]
+                 ));
+        end else if (xevt[l].kind == EVT_CREDIT_SYNC) begin
+          synced[k] = 1;
+          if (int'(xevt[l].value[15:0]) != h_tb[k])
+            fail($sformatf(
+                 "sync to pair %0d carries %0d, sum of grants %0d", k, xevt[l].value[15:0], h_tb[k]
+                 ));
+        end else begin
+          fail($sformatf("event kind %0d to link %0d", xevt[l].kind, l));
+        end
+      end
+    end
+    if (err_valid) begin
+      int l;
+      int found;
+      l = int'(err.port);
+      found = -1;
+      if (l >= NL) begin
+        fail($sformatf("error for port %0d", l));
+      end else begin
+        for (int i = 0; i < pred_err[l].size(); i++) begin
+          if (found < 0 && pred_err[l][i].kind == err.kind && pred_err[l][i].tclass == int'(err.index))
+            found = i;
+        end
+        if (found < 0) begin
+          fail($sformatf("unexpected %s on link %0d class %0d", err.kind.name(), l, err.index));
+        end else begin
+          for (int i = 0; i <= found; i++) void'(pred_err[l].pop_front());
+          seen_err[l]++;
+        end
+      end
+    end
+    if (count_valid) begin
+      int l;
+      l = int'(count_index) / 64;
+      if (l >= NL || int'(count_index) % 64 != 16)
+        fail($sformatf("counter increment at index %0d", count_index));
+      else seen_count[l] += int'(count_amount);
+    end
+  endfunction
+
+  // Model state checks after the edge
+  function automatic void check_state();
+    int hold_sum;
+    int desc_sum;
+    hold_sum = 0;
+    desc_sum = 0;
+    for (int k = 0; k < NP; k++) begin
+      int out;
+      int l;
+      int c;
+      l   = k / NC;
+      c   = k % NC;
+      out = s16(h_tb[k] - r_deliv[k]);
+      if (port_cfg[l].hold_classes[c]) begin
+        hold_sum += out;
+        desc_sum += out * int'(fanout[l][4*c+:4]);
+        if (in_use_tb[k] + out > RESERVE + SHARE_MAX + transit_peak)
+          fail($sformatf("hold pair %0d holds %0d cells and %0d outstanding", k, in_use_tb[k], out
+               ));
+      end else begin
+        // A lowered window leaves earlier credit out, but nothing is added
+        if (out > window_allowed[k])
+          fail($sformatf(
+               "drop pair %0d has %0d outstanding over its window %0d", k, out, m_window[k]));
+        window_allowed[k] = out > m_window[k] ? out : m_window[k];
+      end
+    end
+    if (hold_sum > int'(promised_cells) && promised_cells != '1)
+      fail($sformatf("promised %0d cells, %0d outstanding", promised_cells, hold_sum));
+    if (desc_sum > int'(promised_desc) && promised_desc != '1)
+      fail($sformatf("promised %0d descriptors, %0d outstanding", promised_desc, desc_sum));
+    if (hold_sum + in_buffer + other_use > FREE_TOTAL + transit_peak)
+      fail($sformatf(
+           "%0d cells promised with %0d in use of %0d", hold_sum, in_buffer + other_use, FREE_TOTAL
+           ));
+  endfunction
+
+  // Eligibility from the model counts, against the head lengths now driven
+  function automatic void check_eligible();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      bit want;
+      if (q < NP) begin
+        want = s16(m_g[q] - m_c[q]) >= cells_of_len(int'(head_len[q]));
+      end else begin
+        want = 1;
+      end
+      if (eligible[q] !== want)
+        fail($sformatf(
+             "queue %0d eligible %0b, expected %0b (G %0d C %0d head %0d)",
+             q,
+             eligible[q],
+             want,
+             q < NP ? m_g[q] : 0,
+             q < NP ? m_c[q] : 0,
+             head_len[q]
+             ));
+    end
+  endfunction
+
+  function automatic int random_len();
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return 64 * $urandom_range(1, 23);
+      1: return 64 * $urandom_range(1, 23) + 1;
+      2: return 60;
+      3: return 1518;
+      default: return $urandom_range(60, 1518);
+    endcase
+  endfunction
+
+  // Endpoints toward which the hub sends
+  function automatic void run_endpoints();
+    for (int i = inflight.size() - 1; i >= 0; i--) begin
+      if (inflight[i].due <= cyc) begin
+        flight_t f;
+        int got;
+        f = inflight[i];
+        inflight.delete(i);
+        got = f.abort ? $urandom_range(0, f.cells - 1) : f.cells;
+        ep_occ[f.pair] += got;
+        if (ep_occ[f.pair] > ep_space[f.pair])
+          fail($sformatf(
+               "endpoint pair %0d holds %0d cells, space %0d",
+               f.pair,
+               ep_occ[f.pair],
+               ep_space[f.pair]
+               ));
+        if (got < f.cells) begin
+          port_evt_t e;
+          n_abort++;
+          e = '0;
+          e.kind = EVT_CREDIT_GIVEBACK;
+          e.tclass = class_t'(f.pair % NC);
+          e.value = 32'(f.cells - got);
+          link_q[f.pair/NC].push_back(e);
+        end
+      end
+    end
+    for (int k = 0; k < NP; k++) begin
+      if (ep_occ[k] > 0 && $urandom_range(0, 99) < 6) begin
+        int f;
+        f = $urandom_range(1, ep_occ[k]);
+        ep_occ[k] -= f;
+        ep_g[k] = (ep_g[k] + f) & 'hFFFF;
+        ep_inc[k] += f;
+      end
+      if (ep_inc[k] > 0 && $urandom_range(0, 99) < 4) begin
+        if ($urandom_range(0, 99) < loss_pct) n_lost++;
+        else begin
+          port_evt_t e;
+          e = '0;
+          e.kind = EVT_CREDIT_GRANT;
+          e.tclass = class_t'(k % NC);
+          e.value = 32'(ep_inc[k]);
+          link_q[k/NC].push_back(e);
+        end
+        ep_inc[k] = 0;
+      end
+      // A sync carries the pending increment, which is then never sent
+      if ((cyc + 7 * k) % SYNC_PERIOD == 0) begin
+        if ($urandom_range(0, 99) >= loss_pct) begin
+          port_evt_t e;
+          e = '0;
+          e.kind = EVT_CREDIT_SYNC;
+          e.tclass = class_t'(k % NC);
+          e.value = 32'(ep_g[k]);
+          link_q[k/NC].push_back(e);
+        end
+        ep_inc[k] = 0;
+      end
+    end
+  endfunction
+
+  // Endpoints as senders toward the hub, and the buffer behind the links
+  function automatic void run_hub_side();
+    if (hub_traffic) begin
+      for (int k = 0; k < NP; k++) begin
+        int hand;
+        hand = s16(h_tb[k] - r_sent[k]);
+        if (link_up[k/NC] && hand > 0 && $urandom_range(0, 999) < 5) begin
+          port_evt_t e;
+          int cells;
+          cells = $urandom_range(1, hand < 4 ? hand : 4);
+          e = '0;
+          e.kind = EVT_CREDIT_RETURN;
+          e.tclass = class_t'(k % NC);
+          e.value = 32'(cells);
+          link_q[k/NC].push_back(e);
+          r_sent[k] = (r_sent[k] + cells) & 'hFFFF;
+        end
+      end
+    end
+    for (int i = transit.size() - 1; i >= 0; i--) begin
+      if (transit[i].due <= cyc) begin
+        commit_q.push_back(transit[i]);
+        transit.delete(i);
+      end
+    end
+  endfunction
+
+  function automatic void drive_inputs();
+    ev_valid = '0;
+    ev = '0;
+    gb_valid = 1'b0;
+    gb_queue = '0;
+    gb_cells = '0;
+    commit_valid = 1'b0;
+    commit = '0;
+    freed_valid = 1'b0;
+    freed = '0;
+
+    if (endpoints_on) run_endpoints();
+    run_hub_side();
+
+    // Link events, one per link and cycle
+    for (int l = 0; l < NL; l++) begin
+      if (!links_paused && link_q[l].size() != 0 && (!traffic || $urandom_range(0, 99) < 75)) begin
+        ev_valid[l] = 1'b1;
+        ev[l] = link_q[l].pop_front();
+        if (ev[l].kind == EVT_CREDIT_RETURN) begin
+          int k;
+          k = pair_of(l, ev[l].tclass);
+          r_deliv[k] = (r_deliv[k] + int'(ev[l].value[15:0])) & 'hFFFF;
+          transit.push_back('{k, int'(ev[l].value[15:0]), cyc + $urandom_range(5, 40), 0});
+        end
+      end
+    end
+    transit_total = 0;
+    foreach (transit[i]) transit_total += transit[i].cells;
+    foreach (commit_q[i]) transit_total += commit_q[i].cells;
+    if (transit_total > transit_peak) transit_peak = transit_total;
+
+    // Core give-back of copies never handed to the link
+    if (core_back.size() != 0 && core_back[0].due <= cyc) begin
+      flight_t f;
+      f = core_back.pop_front();
+      n_core_back++;
+      gb_valid = 1'b1;
+      gb_queue = queue_t'(f.pair);
+      gb_cells = CELL_CNT_W'(f.cells);
+    end else if (traffic && $urandom_range(0, 99) < 2) begin
+      gb_valid = 1'b1;
+      gb_queue = queue_t'(NP + $urandom_range(0, NUM_QUEUES - NP - 1));
+      gb_cells = CELL_CNT_W'($urandom_range(1, 24));
+    end
+
+    // Commits and frees of link ingress, and of other ports now and then
+    commit_ready = $urandom_range(0, 99) < 80;
+    if (commit_q.size() != 0) begin
+      commit_valid = 1'b1;
+      commit.in_port = port_t'(commit_q[0].pair / NC);
+      commit.meta.class_valid = 1'b1;
+      commit.meta.tclass = class_t'(commit_q[0].pair % NC);
+      commit.parse.tclass = class_t'($urandom_range(0, NC - 1));
+      commit.cells = CELL_CNT_W'(commit_q[0].cells);
+      if (commit_ready) begin
+        flight_t f;
+        f = commit_q.pop_front();
+        in_use_tb[f.pair] += f.cells;
+        // Admission drops a drop-class frame that does not fit in the
+        // unpromised free cells, and it is freed at once
+        f.abort = !port_cfg[f.pair/NC].hold_classes[f.pair%NC]
+                  && FREE_TOTAL - in_buffer - other_use - int'(promised_cells) < f.cells;
+        if (!f.abort) in_buffer += f.cells;
+        f.due = f.abort ? cyc : cyc + $urandom_range(20, 400);
+        free_q.push_back(f);
+      end
+    end else if ($urandom_range(0, 99) < 3) begin
+      commit_valid   = 1'b1;
+      commit.in_port = port_t'($urandom_range(NL, NUM_PORTS - 1));
+      commit.cells   = CELL_CNT_W'($urandom_range(1, 24));
+    end
+    if (!frees_paused && free_q.size() != 0 && free_q[0].due <= cyc) begin
+      flight_t f;
+      f = free_q.pop_front();
+      freed_valid = 1'b1;
+      freed.in_port = port_t'(f.pair / NC);
+      freed.tclass = class_t'(f.pair % NC);
+      freed.cells = CELL_CNT_W'(f.cells);
+      in_use_tb[f.pair] -= f.cells;
+      if (!f.abort) in_buffer -= f.cells;
+    end else if ($urandom_range(0, 99) < 3) begin
+      freed_valid   = 1'b1;
+      freed.in_port = port_t'($urandom_range(NL, NUM_PORTS - 1));
+      freed.cells   = CELL_CNT_W'($urandom_range(1, 24));
+    end
+    free_cells = (FREE_TOTAL > in_buffer + other_use) ?
+        (CELL_W + 1)'(FREE_TOTAL - in_buffer - other_use) : '0;
+
+    for (int l = 0; l < NL; l++)
+    xevt_ready[l] = quiet_hub || !link_up[l] || ($urandom_range(0, 99) < 85);
+
+    // Head lengths: a new head after each dequeue, and changes now and then
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (q >= NP) begin
+        if ($urandom_range(0, 99) < 5) head_len[q] = len_t'(random_len());
+      end else if (new_head[q] || (traffic && cyc - last_deq[q] > DEQ_SPACING && $urandom_range(
+              0, 999
+          ) < 5)) begin
+        head_len[q] = len_t'(random_len());
+        new_head[q] = 0;
+      end
+    end
+  endfunction
+
+  // The scheduler dequeues only eligible link queues, and a queue at most
+  // once in DEQ_SPACING cycles
+  function automatic void schedule();
+    int pick[$];
+    deq_valid = 1'b0;
+    deq_queue = '0;
+    deq_ready = 1'b1;
+    if (!traffic) return;
+    for (int k = 0; k < NP; k++) begin
+      if (sched_on[k/NC] && eligible[k] && head_len[k] != 0 && cyc - last_deq[k] >= DEQ_SPACING)
+        pick.push_back(k);
+    end
+    if (pick.size() != 0 && $urandom_range(0, 99) < 70) begin
+      int k;
+      int n;
+      k = pick[$urandom_range(0, pick.size()-1)];
+      n = cells_of_len(int'(head_len[k]));
+      deq_valid = 1'b1;
+      deq_queue = queue_t'(k);
+      deq_ready = $urandom_range(0, 99) < 92;
+      if (deq_ready) begin
+        if (s16(m_g[k] - m_c[k]) < n) fail($sformatf("pair %0d dequeued without credit", k));
+        n_deq++;
+        last_deq[k] = cyc;
+        new_head[k] = 1;
+        if ($urandom_range(0, 99) < 3) begin
+          core_back.push_back('{k, n, cyc + $urandom_range(5, 60), 0});
+        end else begin
+          inflight.push_back('{k, n, cyc + $urandom_range(10, 150),
+                             $urandom_range(0, 99) < abort_pct});
+        end
+      end
+    end else if ($urandom_range(0, 99) < 10) begin
+      deq_valid = 1'b1;
+      deq_queue = queue_t'(NP + $urandom_range(0, NUM_QUEUES - NP - 1));
+    end
+  endfunction
+
+  // The bench runs in one process: outputs and the inputs the design takes
+  // are sampled on the falling edge, the models follow the rising edge, and
+  // the test sequence then gets its turn through the tick event.
+  event tick;
+
+  initial begin : bench_clock
+    forever begin
+      @(negedge clk);
+      for (int l = 0; l < NL; l++) begin
+        snap_ev_valid[l] = ev_valid[l];
+        snap_ev[l] = ev[l];
+      end
+      snap_deq = deq_valid && deq_ready && deq_queue < queue_t'(NP);
+      snap_deq_pair = int'(deq_queue);
+      snap_deq_cells = snap_deq ? cells_of_len(int'(head_len[deq_queue])) : 0;
+      snap_gb = gb_valid && gb_queue < queue_t'(NP);
+      snap_gb_pair = int'(gb_queue);
+      snap_gb_cells = int'(gb_cells);
+      snap_req = reg_req;
+      if (rst_n) take_outputs();
+      @(posedge clk);
+      cyc++;
+      if (rst_n) absorb();
+      #0.2ns;
+      if (rst_n) check_state();
+      drive_inputs();
+      #0.2ns;
+      if (rst_n) check_eligible();
+      schedule();
+      #0.2ns;
+      ->tick;
+    end
+  end
+
+  task automatic cycle();
+    @(tick);
+  endtask
+
+  task automatic run(input int cycles);
+    repeat (cycles) cycle();
+  endtask
+
+  // Register access, one request and its answer a cycle later
+  task automatic access (input logic write, input logic [15:0] addr, input logic [31:0] wdata,
+                         input logic [3:0] wstrb, output logic [31:0] rdata, output logic rerr);
+    reg_req = '{valid: 1'b1, write: write, addr: addr, wdata: wdata, wstrb: wstrb};
+    cycle();
+    reg_req = '0;
+    if (!reg_rsp.ack) fail($sformatf("no answer at %h", addr));
+    rdata = reg_rsp.rdata;
+    rerr  = reg_rsp.err;
+  endtask
+
+  task automatic write_reg(input logic [15:0] addr, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic        rerr;
+    access (1'b1, addr, wdata, 4'hF, rdata, rerr);
+    if (rerr) fail($sformatf("write of %h answered with an error", addr));
+  endtask
+
+  task automatic expect_reg(input logic [15:0] addr, input logic [31:0] want, input string what);
+    logic [31:0] rdata;
+    logic        rerr;
+    access (1'b0, addr, '0, 4'h0, rdata, rerr);
+    if (rerr) fail($sformatf("read of %h answered with an error", addr));
+    if (rdata !== want) fail($sformatf("%s: %h reads %h, expected %h", what, addr, rdata, want));
+  endtask
+
+  task automatic expect_error(input logic write, input logic [15:0] addr, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic        rerr;
+    access (write, addr, wdata, 4'hF, rdata, rerr);
+    if (!rerr) fail($sformatf("access to %h answered without an error", addr));
+    if (rdata !== '0) fail($sformatf("access to %h read %h, expected zero", addr, rdata));
+  endtask
+
+  task automatic window_cmd(input int op, input int index);
+    write_reg(WIN_CMD, 32'((op << 16) | index));
+  endtask
+
+  // Entry read through the window against the model; the hub grant count
+  // only when no grant can be on its way
+  task automatic check_entry(input int k, input bit with_hub);
+    int want_g;
+    int want_c;
+    int want_space;
+    int want_window;
+    window_cmd(OP_READ, k);
+    want_g = m_data[1] & 'hFFFF;
+    want_c = (m_data[1] >> 16) & 'hFFFF;
+    want_space = m_data[0];
+    want_window = m_data[3];
+    expect_reg(WIN_DATA0, 32'(want_space), $sformatf("space of pair %0d", k));
+    expect_reg(WIN_DATA1, 32'((want_c << 16) | want_g), $sformatf("G and C of pair %0d", k));
+    expect_reg(WIN_DATA3, 32'(want_window), $sformatf("window of pair %0d", k));
+    if (with_hub) expect_reg(WIN_DATA2, 32'(h_tb[k]), $sformatf("hub grants of pair %0d", k));
+  endtask
+
+  task automatic set_entry(input int k, input int space, input int window);
+    window_cmd(OP_READ, k);
+    write_reg(WIN_DATA0, 32'(space));
+    write_reg(WIN_DATA3, 32'(window));
+    window_cmd(OP_WRITE, k);
+  endtask
+
+  // Single link event, then idle cycles until it is applied
+  task automatic send_event(input int link, input evt_kind_e kind, input int tclass,
+                            input int value);
+    port_evt_t e;
+    e = '0;
+    e.kind = kind;
+    e.tclass = class_t'(tclass);
+    e.value = 32'(value);
+    link_q[link].push_back(e);
+    while (link_q[link].size() != 0) cycle();
+    run(2);
+  endtask
+
+  // Link events wait while the reports drain, so none is still on its way
+  task automatic settle_reports();
+    links_paused = 1;
+    run(40);
+    for (int l = 0; l < NL; l++) begin
+      if (seen_count[l] != pred_count[l])
+        fail($sformatf(
+             "link %0d counted %0d credit errors, expected %0d", l, seen_count[l], pred_count[l]));
+      if (pred_count[l] != 0 && seen_err[l] == 0)
+        fail($sformatf("link %0d reported none of its %0d credit errors", l, pred_count[l]));
+      pred_err[l].delete();
+    end
+    links_paused = 0;
+  endtask
+
+  task automatic do_reset(input int cycles);
+    rst_n = 1'b0;
+    endpoints_on = 0;
+    traffic = 0;
+    hub_traffic = 0;
+    link_up = '0;
+    sched_on = '0;
+    #0.1ns;
+    reset_models();
+    for (int l = 0; l < NL; l++) begin
+      pred_count[l] = 0;
+      seen_count[l] = 0;
+      seen_err[l]   = 0;
+    end
+    transit_peak = 0;
+    run(cycles);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Directed rules on one pair of link 0
+  task automatic directed_rules();
+    int k;
+    int base_g;
+    k = pair_of(0, 3);
+    set_entry(k, 20, WINDOW_RESET);
+
+    // Grant within the space, then one that the space clamps
+    send_event(0, EVT_CREDIT_GRANT, 3, 12);
+    check_entry(k, 0);
+    if (m_g[k] != 12) fail("grant of 12 not counted");
+    send_event(0, EVT_CREDIT_GRANT, 3, 15);
+    if (m_g[k] != 20 || pred_count[0] != 1) fail("grant over the space not clamped");
+    check_entry(k, 0);
+
+    // Syncs: behind G, normal, past the space, and below C
+    send_event(0, EVT_CREDIT_SYNC, 3, 19);
+    if (m_g[k] != 20 || pred_count[0] != 2) fail("sync behind G not ignored");
+    send_event(0, EVT_CREDIT_SYNC, 3, 20);
+    if (pred_count[0] != 2) fail("sync equal to G raised an error");
+    send_event(0, EVT_CREDIT_SYNC, 3, 30);
+    if (m_g[k] != 20 || pred_count[0] != 3) fail("sync past the space not clamped");
+    send_event(0, EVT_CREDIT_SYNC, 3, (20 + 32767 + 5) & 'hFFFF);
+    if (m_g[k] != 20 || pred_count[0] != 4) fail("sync far ahead not ignored");
+    check_entry(k, 0);
+
+    // Spend the credit to zero with a waiting head, then a sync brings two
+    // cells and the frame must be eligible in the next cycle
+    head_len[k] = len_t'(1280);
+    traffic = 0;
+    deq_valid = 1'b1;
+    deq_queue = queue_t'(k);
+    deq_ready = 1'b1;
+    cycle();
+    deq_valid = 1'b0;
+    run(3);
+    if (m_c[k] != 20) fail("dequeue of 20 cells not charged");
+    head_len[k] = len_t'(100);
+    new_head[k] = 0;
+    run(1);
+    if (eligible[k]) fail("queue eligible with no credit");
+    base_g = m_g[k];
+    link_q[0].push_back('{kind: EVT_CREDIT_SYNC, express: 1'b0, tclass: class_t'(3), code: '0,
+                        value: 32'((base_g + 2) & 'hFFFF)});
+    while (link_q[0].size() != 0) cycle();
+    cycle();
+    if (!eligible[k]) fail("credit-sync at zero did not make the waiting frame eligible at once");
+
+    // Dequeue, core give-back and a sync in one update: the give-back is
+    // driven a cycle ahead, since it reaches the counts an edge later
+    head_len[k] = len_t'(128);
+    core_back.push_back('{k, 3, 0, 0});
+    cycle();
+    link_q[0].push_back('{kind: EVT_CREDIT_SYNC, express: 1'b0, tclass: class_t'(3), code: '0,
+                        value: 32'((base_g + 9) & 'hFFFF)});
+    cycle();
+    deq_valid = 1'b1;
+    deq_queue = queue_t'(k);
+    deq_ready = 1'b1;
+    cycle();
+    run(3);
+    if (s16(m_g[k] - m_c[k]) != 10 || m_c[k] != 19)
+      fail($sformatf("racing events left G %0d C %0d", m_g[k], m_c[k]));
+    link_q[0].push_back('{kind: EVT_CREDIT_GIVEBACK, express: 1'b0, tclass: class_t'(3),
+                        code: '0, value: 32'(4)});
+    link_q[0].push_back('{kind: EVT_CREDIT_GRANT, express: 1'b0, tclass: class_t'(3), code: '0,
+                        value: 32'(7)});
+    while (link_q[0].size() != 0) cycle();
+    run(3);
+    if (m_c[k] != 15 || s16(m_g[k] - m_c[k]) != 20 || pred_count[0] != 5)
+      fail($sformatf("give-back then grant left G %0d C %0d", m_g[k], m_c[k]));
+    check_entry(k, 0);
+
+    // A lowered space clamps the next grant
+    set_entry(k, 6, WINDOW_RESET);
+    send_event(0, EVT_CREDIT_GRANT, 3, 1);
+    if (s16(m_g[k] - m_c[k]) != 6 || pred_count[0] != 6) fail("grant after a lowered space");
+    check_entry(k, 0);
+
+    // A dequeue and a clamped grant in one cycle: the clamp counts the
+    // dequeued cells as consumed
+    set_entry(k, 20, WINDOW_RESET);
+    send_event(0, EVT_CREDIT_GRANT, 3, 14);
+    base_g = m_c[k];
+    head_len[k] = len_t'(128);
+    link_q[0].push_back('{kind: EVT_CREDIT_GRANT, express: 1'b0, tclass: class_t'(3), code: '0,
+                        value: 32'(5)});
+    cycle();
+    deq_valid = 1'b1;
+    deq_queue = queue_t'(k);
+    deq_ready = 1'b1;
+    cycle();
+    run(2);
+    if (m_c[k] != base_g + 2 || s16(m_g[k] - m_c[k]) != 20 || pred_count[0] != 7)
+      fail($sformatf("dequeue with a clamped grant left G %0d C %0d", m_g[k], m_c[k]));
+
+    // A sync as far ahead of G as a count can be, which puts it behind C
+    send_event(0, EVT_CREDIT_SYNC, 3, (m_g[k] + 32767) & 'hFFFF);
+    if (s16(m_g[k] - m_c[k]) != 20 || pred_count[0] != 8) fail("sync behind C not ignored");
+    check_entry(k, 0);
+
+    // Errors in consecutive cycles on one link, and on two links at once
+    for (int i = 0; i < 4; i++) begin
+      link_q[0].push_back('{kind: EVT_CREDIT_SYNC, express: 1'b0, tclass: class_t'(3), code: '0,
+                          value: 32'((m_g[k] - 1) & 'hFFFF)});
+      link_q[1].push_back('{kind: EVT_CREDIT_GRANT, express: 1'b0, tclass: class_t'(i),
+                          code: '0, value: 32'(SPACE_RESET + 1)});
+    end
+    run(8);
+    if (pred_count[0] != 12 || pred_count[1] != 4) fail("consecutive errors not predicted");
+
+    // Two credits, a 1-cell packet and then a 2-cell packet in consecutive
+    // cycles: only the first may go
+    k = pair_of(0, 5);
+    set_entry(k, 3, WINDOW_RESET);
+    send_event(0, EVT_CREDIT_GRANT, 5, 2);
+    head_len[k] = len_t'(64);
+    deq_valid   = 1'b1;
+    deq_queue   = queue_t'(k);
+    deq_ready   = 1'b1;
+    cycle();
+    head_len[k] = len_t'(128);
+    cycle();
+    if (eligible[k] || s16(m_g[k] - m_c[k]) != 1) fail("second packet eligible on spent credit");
+
+    // A sync of the new total ahead of its increment, then the stale
+    // increment, which the space clamps
+    send_event(0, EVT_CREDIT_SYNC, 5, (m_g[k] + 2) & 'hFFFF);
+    send_event(0, EVT_CREDIT_GRANT, 5, 2);
+    if (s16(m_g[k] - m_c[k]) != 3 || pred_count[0] != 13) fail("stale increment after a sync");
+    check_entry(k, 0);
+    settle_reports();
+  endtask
+
+  // One hold pair with a small share: cells in use count against its credit
+  task automatic directed_hub();
+    int k;
+    int out;
+    k = pair_of(1, 0);
+    for (int l = 0; l < NL; l++) port_cfg[l].hold_classes = '0;
+    port_cfg[1].hold_classes = 8'h01;
+    alpha[0] = 4'd0;
+    other_use = FREE_TOTAL - 400;
+    link_up[1] = 1'b1;
+    quiet_hub = 1;
+    run(400);
+    out = s16(h_tb[k] - r_deliv[k]);
+    if (out < RESERVE || out > RESERVE + 2) fail($sformatf("hold pair %0d got %0d alone", k, out));
+
+    // The endpoint sends 12 cells, which stay in the buffer
+    frees_paused = 1;
+    link_q[1].push_back('{kind: EVT_CREDIT_RETURN, express: 1'b0, tclass: class_t'(0), code: '0,
+                        value: 32'(12)});
+    run(400);
+    if (in_use_tb[k] != 12) fail("returned cells not committed");
+    if (s16(h_tb[k] - r_deliv[k]) != out - 12)
+      fail($sformatf("pair %0d granted %0d with 12 cells in use", k, s16(h_tb[k] - r_deliv[k])));
+
+    // Once freed, the credit comes back
+    frees_paused = 0;
+    run(900);
+    if (in_use_tb[k] != 0 || s16(h_tb[k] - r_deliv[k]) != out)
+      fail($sformatf(
+           "pair %0d has %0d after the frees, expected %0d", k, s16(h_tb[k] - r_deliv[k]), out));
+    // Two hold pairs on 100 free cells with alpha one. The first takes its
+    // reservation and a share of what the second's reservation leaves, so
+    // 20 + (100 - 20 - x) >= x stops it near 50 (a grant that fills the room
+    // lowers the share after it, so the last one can pass 50 by a few cells).
+    // The second still finds its reservation when its link comes up.
+    port_cfg[2].hold_classes = 8'h01;
+    alpha[0] = 4'd8;
+    other_use = FREE_TOTAL - 100;
+    link_q[1].push_back('{kind: EVT_RESYNC, express: 1'b0, tclass: '0, code: '0, value: '0});
+    run(600);
+    out = s16(h_tb[k] - r_deliv[k]);
+    if (out < 40 || out > 56) fail($sformatf("first hold pair took %0d of 100 cells", out));
+    link_up[2] = 1'b1;
+    run(600);
+    if (s16(h_tb[pair_of(2, 0)] - r_deliv[pair_of(2, 0)]) < RESERVE)
+      fail($sformatf(
+           "second hold pair got %0d, reservation %0d",
+           s16(
+               h_tb[pair_of(2, 0)] - r_deliv[pair_of(2, 0)]
+           ),
+           RESERVE
+           ));
+    link_up[1] = 1'b0;
+    link_up[2] = 1'b0;
+    run(20);
+    quiet_hub = 0;
+    alpha[0]  = 4'(ALPHA_EXP);
+    other_use = 0;
+    for (int l = 0; l < NL; l++) port_cfg[l].hold_classes = hold_random[l];
+  endtask
+
+  task automatic window_cases();
+    logic [31:0] rdata;
+    logic        rerr;
+    expect_reg(WIN_WSTATUS, 32'h0, "status after reset");
+    check_entry(0, 1);
+    check_entry(NP - 1, 1);
+    expect_reg(WIN_CMD, 32'h0, "command register");
+    expect_reg(WIN_DATA4, 32'h0, "unused data register");
+    expect_error(1'b0, WIN + 16'h08, '0);
+    expect_error(1'b1, WIN + 16'h0C, 32'h1);
+    expect_error(1'b0, WIN + 16'h30, '0);
+    window_cmd(OP_READ, NP);
+    expect_reg(WIN_WSTATUS, 32'h2, "status after a bad index");
+    window_cmd(4, 0);
+    expect_reg(WIN_WSTATUS, 32'h2, "status after a bad operation");
+    window_cmd(OP_READ, 5);
+    expect_reg(WIN_WSTATUS, 32'h0, "status after a good command");
+
+    // Byte strobes
+    set_entry(9, 16'h1234, 14'h0ABC);
+    window_cmd(OP_READ, 9);
+    access (1'b1, WIN_DATA0, 32'h0000_5678, 4'b0001, rdata, rerr);
+    access (1'b1, WIN_DATA3, 32'h0000_1100, 4'b0010, rdata, rerr);
+    window_cmd(OP_WRITE, 9);
+    check_entry(9, 1);
+    if (m_space[9] != 'h1278 || m_window[9] != 'h11BC) fail("byte strobes of the window data");
+    // A command whose index byte 1 is not strobed writes entry 9
+    write_reg(WIN_DATA0, 32'h0000_0777);
+    access (1'b1, WIN_CMD, 32'h0001_0109, 4'b1101, rdata, rerr);
+    check_entry(9, 1);
+    if (m_space[9] != 'h777) fail("command byte strobes");
+    set_entry(9, SPACE_RESET, WINDOW_RESET);
+  endtask
+
+  // Endpoints grant their space once the links are up
+  task automatic start_links(input bit [NL-1:0] links);
+    for (int l = 0; l < NL; l++) begin
+      if (links[l]) begin
+        for (int c = 0; c < NC; c++) begin
+          int k;
+          k = pair_of(l, c);
+          ep_g[k] = ep_space[k];
+          ep_inc[k] = 0;
+          link_q[l].push_back('{kind: EVT_CREDIT_GRANT, express: 1'b0, tclass: class_t'(c),
+                              code: '0, value: 32'(ep_space[k])});
+        end
+        link_up[l]  = 1'b1;
+        sched_on[l] = 1'b1;
+      end
+    end
+    endpoints_on = 1;
+  endtask
+
+  task automatic configure_spaces();
+    for (int k = 0; k < NP; k++) begin
+      ep_space[k] = $urandom_range(24, 120);
+      // A few pairs get less space in the hub than the endpoint grants, so
+      // clamps happen in traffic too
+      if (k % 13 == 5) set_entry(k, ep_space[k] - 4, $urandom_range(8, 48));
+      else set_entry(k, ep_space[k], $urandom_range(8, 48));
+    end
+  endtask
+
+  // Link restart without state in mid-traffic
+  task automatic restart_link(input int l);
+    int guard;
+    sched_on[l] = 1'b0;
+    link_up[l] = 1'b0;
+    guard = 0;
+    while (guard < 5000) begin
+      bit busy;
+      busy = link_q[l].size() != 0;
+      foreach (inflight[i]) if (inflight[i].pair / NC == l) busy = 1;
+      foreach (core_back[i]) if (core_back[i].pair / NC == l) busy = 1;
+      foreach (transit[i]) if (transit[i].pair / NC == l) busy = 1;
+      if (!busy) break;
+      cycle();
+      guard++;
+    end
+    run(30);
+    for (int c = 0; c < NC; c++) begin
+      int k;
+      k = pair_of(l, c);
+      ep_occ[k] = 0;
+      ep_inc[k] = 0;
+      ep_g[k] = 0;
+    end
+    link_q[l].push_back('{kind: EVT_RESYNC, express: 1'b0, tclass: '0, code: '0, value: '0});
+    while (link_q[l].size() != 0) cycle();
+    run(2);
+    for (int c = 0; c < NC; c++) begin
+      if (m_g[pair_of(l, c)] != 0 || m_c[pair_of(l, c)] != 0) fail("restart left counts");
+    end
+    start_links(NL'(1) << l);
+    run(200);
+    for (int c = 0; c < NC; c++) begin
+      if (!synced[pair_of(l, c)])
+        fail($sformatf("no sync to pair %0d after the restart", pair_of(l, c)));
+    end
+  endtask
+
+  task automatic drain_and_check(input bit every_hold);
+    int saved_loss;
+    traffic = 0;
+    hub_traffic = 0;
+    saved_loss = loss_pct;
+    loss_pct = 0;
+    quiet_hub = 1;
+    // Endpoints free what they hold, and the next syncs repair lost credit
+    run(800 + 2 * SYNC_PERIOD);
+    for (int k = 0; k < NP; k++) begin
+      int want;
+      want = ep_space[k] < m_space[k] ? ep_space[k] : m_space[k];
+      if (s16(m_g[k] - m_c[k]) != want)
+        fail($sformatf(
+             "pair %0d has %0d in hand after the drain, expected %0d", k, s16(m_g[k] - m_c[k]), want
+             ));
+      if (port_cfg[k/NC].hold_classes[k%NC]) begin
+        if (every_hold && s16(h_tb[k] - r_deliv[k]) <= 0)
+          fail($sformatf("hold pair %0d got no credit", k));
+      end else if (s16(h_tb[k] - r_deliv[k]) != m_window[k]) begin
+        fail($sformatf(
+             "drop pair %0d holds %0d, window %0d", k, s16(h_tb[k] - r_deliv[k]), m_window[k]));
+      end
+    end
+    for (int k = 0; k < NP; k += 5) check_entry(k, 1);
+    quiet_hub = 0;
+    loss_pct  = saved_loss;
+    settle_reports();
+  endtask
+
+  initial begin
+    errors = 0;
+    cyc = 0;
+    rst_n = 1'b0;
+    traffic = 0;
+    endpoints_on = 0;
+    hub_traffic = 0;
+    quiet_hub = 0;
+    links_paused = 0;
+    frees_paused = 0;
+    sched_on = '0;
+    link_up = '0;
+    loss_pct = 5;
+    abort_pct = 8;
+    other_use = 0;
+    transit_peak = 0;
+    grant_events = 0;
+    n_deq = 0;
+    n_abort = 0;
+    n_core_back = 0;
+    n_lost = 0;
+    reg_req = '0;
+    ev_valid = '0;
+    ev = '0;
+    deq_valid = 1'b0;
+    deq_queue = '0;
+    deq_ready = 1'b1;
+    head_len = '0;
+    gb_valid = 1'b0;
+    gb_queue = '0;
+    gb_cells = '0;
+    commit_valid = 1'b0;
+    commit = '0;
+    commit_ready = 1'b1;
+    freed_valid = 1'b0;
+    freed = '0;
+    xevt_ready = '1;
+    free_cells = (CELL_W + 1)'(FREE_TOTAL);
+    for (int l = 0; l < NL; l++) begin
+      port_cfg[l] = '0;
+      hold_random[l] = NC'($urandom_range(0, 255));
+      port_cfg[l].hold_classes = hold_random[l];
+      fanout[l] = {8{4'(FANOUT_DEFAULT)}};
+      fanout[l][4*l+:4] = 4'(l + 1);
+    end
+    for (int c = 0; c < NC; c++) begin
+      reserve[c] = (CELL_W + 1)'(RESERVE);
+      alpha[c]   = 4'(ALPHA_EXP);
+    end
+
+    do_reset(4);
+
+    // An access in the first cycle after reset
+    expect_reg(WIN_DATA1, 32'h0, "first cycle after reset");
+    window_cases();
+    directed_rules();
+    directed_hub();
+
+    // Random traffic on every link
+    do_reset(3);
+    expect_reg(WIN_WSTATUS, 32'h0, "first cycle after reset");
+    configure_spaces();
+    start_links('1);
+    traffic = 1;
+    hub_traffic = 1;
+    run(6000);
+    restart_link(2);
+    run(3000);
+    set_entry(pair_of(4, 1), 10, 12);
+    run(3000);
+    drain_and_check(1);
+
+    // Core reset in mid-traffic, then more traffic
+    traffic = 1;
+    hub_traffic = 1;
+    run(1500);
+    do_reset(3);
+    other_use = 300;
+    expect_reg(WIN_DATA0, 32'h0, "first cycle after reset");
+    configure_spaces();
+    start_links('1);
+    traffic = 1;
+    hub_traffic = 1;
+    run(5000);
+    drain_and_check(1);
+
+    // A nearly full buffer with hold classes only: grants stop at the
+    // unpromised free cells
+    do_reset(3);
+    other_use = FREE_TOTAL - 60;
+    for (int l = 0; l < NL; l++) port_cfg[l].hold_classes = '1;
+    configure_spaces();
+    start_links('1);
+    traffic = 1;
+    hub_traffic = 1;
+    run(2500);
+    drain_and_check(0);
+
+    $display("%0d dequeues, %0d aborts, %0d core give-backs, %0d lost grants, %0d hub grants",
+             n_deq, n_abort, n_core_back, n_lost, grant_events);
+    $display("at most %0d cells between a return and their commit", transit_peak);
+    if (grant_events < 200) fail($sformatf("only %0d grants reached the links", grant_events));
+    if (n_deq < 1000 || n_abort < 20 || n_core_back < 10 || n_lost < 20)
+      fail("random traffic too thin");
+    if (errors == 0) $display("PASS credit");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,418 @@
+// Hub grants toward the endpoints. Each (link, class) pair keeps the hub's
+// cumulative grant count H and the credit still outstanding at the endpoint,
+// and a scan grants one pair every two cycles, at most a quantum at a time.
+// Hold classes get credit up to their reservation plus a dynamic share of the
+// pool left after the unused reservations, never beyond the unpromised free
+// cells, and drop classes up to a fixed window. Each grant goes to the link
+// as an increment and then a sync of the new total, and the outstanding
+// credit of hold classes is reported to admission as promised.
+module ptl_credit_grant
+  import ptl_pkg::*;
+  import ptl_credit_pkg::*;
+#(
+    // Cycles from a grant until the promise tree includes it
+    parameter int unsigned RECENT = 2,
+    // Largest grant of one visit. Small grants spread the pool over the
+    // pairs in scan order, so the first hold class visited cannot take it
+    // all with its reservation.
+    parameter int unsigned GRANT_QUANTUM = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_LINKS-1:0] link_up,
+    input logic [NUM_LINKS-1:0] link_restart,
+
+    // Cells received by the link
+    input logic    [NUM_LINKS-1:0] return_valid,
+    input class_t  [NUM_LINKS-1:0] return_class,
+    input credit_t [NUM_LINKS-1:0] return_cells,
+
+    // Cells in use per pair, from committed and freed frames
+    input logic                   commit_valid,
+    input pair_t                  commit_pair,
+    input logic  [CELL_CNT_W-1:0] commit_cells,
+    input logic                   freed_valid,
+    input pair_t                  freed_pair,
+    input logic  [CELL_CNT_W-1:0] freed_cells,
+
+    // Policy
+    input logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] cfg_hold,
+    input logic [NUM_LINKS-1:0][NUM_CLASSES-1:0][3:0] cfg_fanout,
+    input logic [NUM_CLASSES-1:0][CELL_W:0] cfg_reserve,
+    input logic [NUM_CLASSES-1:0][3:0] cfg_alpha,
+    input logic [NUM_PAIRS-1:0][WINDOW_W-1:0] cfg_window,
+    input logic [CELL_W:0] free_cells,
+
+    // Events toward the links
+    output logic      [NUM_LINKS-1:0] grant_evt_valid,
+    output port_evt_t [NUM_LINKS-1:0] grant_evt,
+    input  logic      [NUM_LINKS-1:0] grant_evt_ready,
+
+    output credit_t [NUM_PAIRS-1:0] hub_granted,
+    output logic    [   CELL_W:0]   promised_cells,
+    output logic    [   DESC_W:0]   promised_desc
+);
+
+  localparam int unsigned ROOM_W = CREDIT_W + 8;
+  localparam int unsigned SHARE_W = CREDIT_W - 1;
+  localparam int unsigned SHIFT_W = USE_W + 16;
+  localparam int unsigned POOL_W = CELL_W + 9;
+  localparam int unsigned GRANT_W = WINDOW_W;
+  localparam int unsigned LINK_SUM_W = CREDIT_W + CLASS_W + 4;
+  localparam int unsigned TOTAL_W = LINK_SUM_W + LINK_W;
+  localparam int unsigned ALPHA_UNIT = 8;
+
+  typedef logic signed [ROOM_W-1:0] room_t;
+
+  // Per-pair state
+  credit_t     [  NUM_PAIRS-1:0]              outstanding;
+  logic        [  NUM_PAIRS-1:0][  USE_W-1:0] in_use;
+  logic        [  NUM_PAIRS-1:0]              sync_dirty;
+
+  // Unpromised pool, the part of it not set aside for reservations, and the
+  // dynamic share of each class
+  logic signed [     POOL_W-1:0]              pool;
+  logic signed [     POOL_W-1:0]              shared_pool;
+  logic        [    TOTAL_W-1:0]              reserve_unused_s2;
+  logic        [NUM_CLASSES-1:0][SHARE_W-1:0] share;
+
+  assign pool = POOL_W'(free_cells) - POOL_W'(promised_cells);
+  assign shared_pool = pool - POOL_W'(reserve_unused_s2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        logic [SHIFT_W-1:0] scaled;
+        scaled = (SHIFT_W'(shared_pool[POOL_W-1] ? '0 : shared_pool) << cfg_alpha[c]) >> ALPHA_UNIT;
+        share[c] <= (scaled >= SHIFT_W'({SHARE_W{1'b1}})) ? '1 : SHARE_W'(scaled);
+      end
+    end
+  end
+
+  // Scan: one pair every two cycles, links in turn so that one link sees a
+  // decision only every sixteen cycles
+  logic   [PAIR_W:0] scan;
+  link_t             scan_link;
+  class_t            scan_class;
+  pair_t             scan_pair;
+
+  assign scan_link  = scan[LINK_W:1];
+  assign scan_class = scan[PAIR_W:LINK_W+1];
+  assign scan_pair  = pair_of(scan_link, scan_class);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan <= '0;
+    end else begin
+      scan <= scan + 1'b1;
+    end
+  end
+
+  // Stage 1: room of the pair from its counts, which may be two cycles old.
+  // Returns only lower the outstanding count, so old counts grant less.
+  logic  room_valid_s1;
+  pair_t room_pair_s1;
+  logic  room_hold_s1;
+  room_t room_s1;
+  logic  scan_hold;
+  room_t scan_room;
+
+  assign scan_hold = cfg_hold[scan_link][scan_class];
+
+  always_comb begin
+    if (scan_hold) begin
+      scan_room = room_t'(cfg_reserve[scan_class]) + room_t'(share[scan_class])
+                  - room_t'(in_use[scan_pair]) - room_t'(outstanding[scan_pair]);
+    end else begin
+      scan_room = room_t'(cfg_window[scan_pair]) - room_t'(outstanding[scan_pair]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_valid_s1 <= 1'b0;
+    end else begin
+      room_valid_s1 <= !scan[0] && !link_restart[scan_link];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!scan[0]) begin
+      room_pair_s1 <= scan_pair;
+      room_hold_s1 <= scan_hold;
+      room_s1      <= scan_room;
+    end
+  end
+
+  // Stage 2: grant decision. A hold class never takes more than the pool,
+  // which already counts every earlier grant.
+  link_t                               decide_link;
+  class_t                              decide_class;
+  room_t                               decide_room;
+  logic                                decide;
+  logic   [  GRANT_W-1:0]              decide_cells;
+  logic   [NUM_LINKS-1:0]              hold_valid;
+  class_t [NUM_LINKS-1:0]              hold_class;
+  logic   [NUM_LINKS-1:0][GRANT_W-1:0] hold_cells;
+
+  assign decide_link  = room_pair_s1[PAIR_W-1:CLASS_W];
+  assign decide_class = room_pair_s1[CLASS_W-1:0];
+
+  always_comb begin
+    decide_room = room_s1;
+    if (room_hold_s1 && (room_t'(pool) < decide_room)) begin
+      decide_room = room_t'(pool);
+    end
+    if (decide_room > room_t'(GRANT_QUANTUM)) begin
+      decide_room = room_t'(GRANT_QUANTUM);
+    end
+    decide = room_valid_s1 && (decide_room > 0) && link_up[decide_link]
+             && !link_restart[decide_link] && !hold_valid[decide_link];
+    decide_cells = GRANT_W'(decide_room);
+  end
+
+  // Grants waiting for their link's event slot
+  logic [NUM_LINKS-1:0] load_grant;
+  logic [NUM_LINKS-1:0] load_sync;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+        if (link_restart[l] || load_grant[l]) begin
+          hold_valid[l] <= 1'b0;
+        end else if (decide && (decide_link == link_t'(l))) begin
+          hold_valid[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide) begin
+      hold_class[decide_link] <= decide_class;
+      hold_cells[decide_link] <= decide_cells;
+    end
+  end
+
+  // Pair counts. Only the decided pair's grant count moves, so one adder
+  // serves all pairs.
+  credit_t granted_sum;
+
+  assign granted_sum = hub_granted[room_pair_s1] + credit_t'(decide_cells);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hub_granted <= '0;
+      outstanding <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NUM_PAIRS; k++) begin
+        logic signed [CREDIT_W+1:0] next;
+        link_t                      link;
+        class_t                     tclass;
+        logic                       granted;
+        logic                       returned;
+
+        link = link_t'(k >> CLASS_W);
+        tclass = class_t'(k);
+        granted = decide && (room_pair_s1 == pair_t'(k));
+        returned = return_valid[link] && (return_class[link] == tclass);
+        next = (CREDIT_W + 2)'(outstanding[k]);
+        if (granted) next = next + (CREDIT_W + 2)'(decide_cells);
+        if (returned) next = next - (CREDIT_W + 2)'(return_cells[link]);
+
+        if (link_restart[link]) begin
+          hub_granted[k] <= '0;
+          outstanding[k] <= '0;
+        end else begin
+          if (granted) hub_granted[k] <= granted_sum;
+          // An endpoint that sends more than it was granted leaves nothing
+          // outstanding rather than a negative count.
+          outstanding[k] <= next[CREDIT_W+1] ? '0 : credit_t'(next);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_use <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NUM_PAIRS; k++) begin
+        logic signed [USE_W+1:0] next;
+        next = (USE_W + 2)'(in_use[k]);
+        if (commit_valid && (commit_pair == pair_t'(k))) next = next + (USE_W + 2)'(commit_cells);
+        if (freed_valid && (freed_pair == pair_t'(k))) next = next - (USE_W + 2)'(freed_cells);
+        in_use[k] <= next[USE_W+1] ? '0 : USE_W'(next);
+      end
+    end
+  end
+
+  // Event slot of each link: a waiting grant first, then syncs in class order
+  class_t [NUM_LINKS-1:0] sync_class;
+  logic   [NUM_LINKS-1:0] sync_any;
+  logic   [NUM_LINKS-1:0] slot_free;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      sync_any[l]   = 1'b0;
+      sync_class[l] = '0;
+      for (int k = NUM_CLASSES - 1; k >= 0; k--) begin
+        if (sync_dirty[l*NUM_CLASSES+k]) begin
+          sync_any[l]   = 1'b1;
+          sync_class[l] = class_t'(k);
+        end
+      end
+      slot_free[l] = !grant_evt_valid[l] || grant_evt_ready[l];
+      load_grant[l] = slot_free[l] && hold_valid[l] && link_up[l] && !link_restart[l];
+      load_sync[l]  = slot_free[l] && !load_grant[l] && sync_any[l] && link_up[l]
+                      && !link_restart[l];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_evt_valid <= '0;
+      sync_dirty      <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+        if (slot_free[l]) begin
+          grant_evt_valid[l] <= load_grant[l] || load_sync[l];
+        end
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          if (link_restart[l]) begin
+            sync_dirty[l*NUM_CLASSES+c] <= 1'b1;
+          end else if (load_grant[l] && (hold_class[l] == class_t'(c))) begin
+            sync_dirty[l*NUM_CLASSES+c] <= 1'b1;
+          end else if (load_sync[l] && (sync_class[l] == class_t'(c))) begin
+            sync_dirty[l*NUM_CLASSES+c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // A grant carries the new total in its upper half, so a link can update
+  // its pending sync together with the increment.
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      if (load_grant[l]) begin
+        grant_evt[l] <= '{
+            kind: EVT_CREDIT_GRANT,
+            express: 1'b0,
+            tclass: hold_class[l],
+            code: '0,
+            value: {hub_granted[pair_of(link_t'(l), hold_class[l])], 16'(hold_cells[l])}
+        };
+      end else if (load_sync[l]) begin
+        grant_evt[l] <= '{
+            kind: EVT_CREDIT_SYNC,
+            express: 1'b0,
+            tclass: sync_class[l],
+            code: '0,
+            value: 32'(hub_granted[pair_of(link_t'(l), sync_class[l])])
+        };
+      end
+    end
+  end
+
+  // Promise: outstanding credit of hold classes, summed per link and then
+  // over links. Recent grants are added on top until the sums include them.
+  logic [NUM_LINKS-1:0][LINK_SUM_W-1:0] link_cells_s1;
+  logic [NUM_LINKS-1:0][LINK_SUM_W-1:0] link_desc_s1;
+  logic [NUM_LINKS-1:0][LINK_SUM_W-1:0] link_reserve_s1;
+  logic [  TOTAL_W-1:0]                 total_cells_s2;
+  logic [  TOTAL_W-1:0]                 total_desc_s2;
+  logic [   RECENT-1:0][   GRANT_W-1:0] recent_cells;
+  logic [   RECENT-1:0][   GRANT_W+3:0] recent_desc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_cells_s1     <= '0;
+      link_desc_s1      <= '0;
+      link_reserve_s1   <= '0;
+      total_cells_s2    <= '0;
+      total_desc_s2     <= '0;
+      reserve_unused_s2 <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+        logic [LINK_SUM_W-1:0] cells_sum;
+        logic [LINK_SUM_W-1:0] desc_sum;
+        logic [LINK_SUM_W-1:0] reserve_sum;
+        cells_sum   = '0;
+        desc_sum    = '0;
+        reserve_sum = '0;
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          if (cfg_hold[l][c]) begin
+            room_t unused;
+            unused = room_t'(cfg_reserve[c]) - room_t'(in_use[l*NUM_CLASSES+c])
+                     - room_t'(outstanding[l*NUM_CLASSES+c]);
+            if (unused > 0) reserve_sum = reserve_sum + LINK_SUM_W'(unused);
+            cells_sum = cells_sum + LINK_SUM_W'(outstanding[l*NUM_CLASSES+c]);
+            desc_sum = desc_sum + LINK_SUM_W'(outstanding[l*NUM_CLASSES+c]) *
+                LINK_SUM_W'(cfg_fanout[l][c]);
+          end
+        end
+        link_cells_s1[l]   <= cells_sum;
+        link_desc_s1[l]    <= desc_sum;
+        link_reserve_s1[l] <= reserve_sum;
+      end
+      begin
+        logic [TOTAL_W-1:0] cells_total;
+        logic [TOTAL_W-1:0] desc_total;
+        logic [TOTAL_W-1:0] reserve_total;
+        cells_total   = '0;
+        desc_total    = '0;
+        reserve_total = '0;
+        for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+          cells_total   = cells_total + TOTAL_W'(link_cells_s1[l]);
+          desc_total    = desc_total + TOTAL_W'(link_desc_s1[l]);
+          reserve_total = reserve_total + TOTAL_W'(link_reserve_s1[l]);
+        end
+        total_cells_s2    <= cells_total;
+        total_desc_s2     <= desc_total;
+        reserve_unused_s2 <= reserve_total;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_cells <= '0;
+      recent_desc  <= '0;
+    end else begin
+      recent_cells <= {recent_cells[RECENT-2:0], GRANT_W'(0)};
+      recent_desc  <= {recent_desc[RECENT-2:0], (GRANT_W + 4)'(0)};
+      if (decide && room_hold_s1) begin
+        recent_cells[0] <= decide_cells;
+        recent_desc[0]  <= (GRANT_W + 4)'(decide_cells) * (GRANT_W + 4)'(
+            cfg_fanout[decide_link][decide_class]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      promised_cells <= '0;
+      promised_desc  <= '0;
+    end else begin
+      logic [TOTAL_W:0] cells_sum;
+      logic [TOTAL_W:0] desc_sum;
+      cells_sum = (TOTAL_W + 1)'(total_cells_s2);
+      desc_sum  = (TOTAL_W + 1)'(total_desc_s2);
+      for (int unsigned r = 0; r < RECENT; r++) begin
+        cells_sum = cells_sum + (TOTAL_W + 1)'(recent_cells[r]);
+        desc_sum  = desc_sum + (TOTAL_W + 1)'(recent_desc[r]);
+      end
+      promised_cells <= (cells_sum > (TOTAL_W + 1)'({(CELL_W + 1) {1'b1}})) ? '1 :
+          (CELL_W + 1)'(cells_sum);
+      promised_desc <= (desc_sum > (TOTAL_W + 1)'({(DESC_W + 1) {1'b1}})) ? '1 :
+          (DESC_W + 1)'(desc_sum);
+    end
+  end
+
+endmodule
