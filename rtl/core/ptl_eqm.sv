@@ -101,16 +101,30 @@ module ptl_eqm
   assign eqm_admit_enq_ready = !enq_fifo_full;
 
   // Scheduler dequeue
-  logic   sched_fire;
+  logic sched_fire;
   queue_t sched_queue;
 
+  // Per-queue flags are formed from the state first, so the late queue
+  // number from the scheduler only selects
+  logic [NUM_QUEUES-1:0] queue_ready;
+  logic [NUM_QUEUES-1:0] queue_single;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      queue_ready[q]  = (queue_count[q] != '0) && !queue_busy[q] && !queue_down[q];
+      queue_single[q] = (queue_count[q] == count_t'(1));
+    end
+  end
+
   assign sched_queue = sched_eqm_deq_queue;
-  assign eqm_sched_deq_ready = (queue_count[sched_queue] != '0) && !queue_busy[sched_queue]
-                               && !queue_down[sched_queue];
+  assign eqm_sched_deq_ready = queue_ready[sched_queue];
   assign sched_fire = sched_eqm_deq_valid && eqm_sched_deq_ready;
 
-  // Flush pick, one cycle ahead of the flush itself
+  // Flush pick, two cycles ahead of the flush itself. The arbiter sees the
+  // requests of the cycle before, and the flush checks them again when it
+  // fires, so a stale pick only costs a cycle.
   logic   [NUM_QUEUES-1:0] flush_request;
+  logic   [NUM_QUEUES-1:0] flush_request_q;
   logic   [NUM_QUEUES-1:0] flush_grant;
   logic                    flush_pick_valid;
   queue_t                  flush_pick_queue;
@@ -125,12 +139,20 @@ module ptl_eqm
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_request_q <= '0;
+    end else begin
+      flush_request_q <= flush_request;
+    end
+  end
+
   ptl_rr_arb #(
       .N(NUM_QUEUES)
   ) u_flush_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (flush_request),
+      .req    (flush_request_q),
       .advance(1'b1),
       .grant  (flush_grant)
   );
@@ -148,12 +170,12 @@ module ptl_eqm
     if (!rst_n) begin
       flush_pick_valid <= 1'b0;
     end else begin
-      flush_pick_valid <= (flush_request != '0);
+      flush_pick_valid <= (flush_request_q != '0);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (flush_request != '0) begin
+    if (flush_request_q != '0) begin
       flush_pick_queue <= flush_grant_queue;
     end
   end
@@ -168,10 +190,16 @@ module ptl_eqm
   qentry_t deq_entry;
   logic    deq_needs_ram;
 
+  // Both heads are looked up before the choice between them
+  qentry_t sched_entry;
+  qentry_t flush_entry;
+
+  assign sched_entry   = queue_head[sched_queue];
+  assign flush_entry   = queue_head[flush_pick_queue];
   assign deq_fire      = sched_fire || flush_fire;
   assign deq_queue     = sched_fire ? sched_queue : flush_pick_queue;
-  assign deq_entry     = queue_head[deq_queue];
-  assign deq_needs_ram = (queue_count[deq_queue] != count_t'(1));
+  assign deq_entry     = sched_fire ? sched_entry : flush_entry;
+  assign deq_needs_ram = sched_fire ? !queue_single[sched_queue] : !queue_single[flush_pick_queue];
 
   // Enqueue when it does not collide with the dequeue
   queue_t enq_queue;

@@ -1,9 +1,9 @@
 // One bank of 64-bit counters in a two-port RAM. Each cycle one request is
-// taken, read, added to and written back three cycles later. The two updates
-// ahead of a request have not reached the RAM when it is read, so their
-// results are forwarded. A window read goes through the same pipeline and
-// returns the value with those updates included. After reset the bank
-// clears every counter before it takes any request.
+// taken, read, added to and written back from a register four cycles later.
+// The three updates ahead of a request have not reached the RAM when it is
+// read, so their results are forwarded. A window read goes through the same
+// pipeline and returns the value with those updates included. After reset the
+// bank clears every counter before it takes any request.
 module ptl_stats_bank #(
     parameter int unsigned DEPTH = 1024,
     parameter int unsigned NUM_REQ = 4,
@@ -95,9 +95,13 @@ module ptl_stats_bank #(
   logic                 written_1_valid;
   logic   [ ADDR_W-1:0] written_1_addr;
   logic   [COUNT_W-1:0] written_1_value;
+  logic                 written_2_valid;
+  logic   [ ADDR_W-1:0] written_2_addr;
   logic   [COUNT_W-1:0] written_2_value;
+  logic   [COUNT_W-1:0] written_3_value;
   logic                 forward_1;
   logic                 forward_2;
+  logic                 forward_3;
   logic   [COUNT_W-1:0] ram_rd_data;
   logic   [COUNT_W-1:0] read_q;
   logic   [COUNT_W-1:0] base;
@@ -121,9 +125,11 @@ module ptl_stats_bank #(
     if (!rst_n) begin
       forward_1 <= 1'b0;
       forward_2 <= 1'b0;
+      forward_3 <= 1'b0;
     end else begin
       forward_1 <= stage_2.valid && !stage_2.read && stage_2.addr == stage_1.addr;
       forward_2 <= written_1_valid && written_1_addr == stage_1.addr;
+      forward_3 <= written_2_valid && written_2_addr == stage_1.addr;
     end
   end
 
@@ -136,6 +142,8 @@ module ptl_stats_bank #(
       base = written_1_value;
     end else if (forward_2) begin
       base = written_2_value;
+    end else if (forward_3) begin
+      base = written_3_value;
     end else begin
       base = read_q;
     end
@@ -146,20 +154,25 @@ module ptl_stats_bank #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_1_valid <= 1'b0;
+      written_2_valid <= 1'b0;
     end else begin
       written_1_valid <= stage_2.valid && !stage_2.read;
+      written_2_valid <= written_1_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     written_1_addr  <= stage_2.addr;
     written_1_value <= sum;
+    written_2_addr  <= written_1_addr;
     written_2_value <= written_1_value;
+    written_3_value <= written_2_value;
   end
 
-  assign ram_wr_en   = clearing || (stage_2.valid && !stage_2.read);
-  assign ram_wr_addr = clearing ? clear_addr : stage_2.addr;
-  assign ram_wr_data = clearing ? '0 : sum;
+  // The RAM is written from the registered sum, away from the adder
+  assign ram_wr_en   = clearing || written_1_valid;
+  assign ram_wr_addr = clearing ? clear_addr : written_1_addr;
+  assign ram_wr_data = clearing ? '0 : written_1_value;
 
   ptl_ram_1r1w #(
       .DEPTH(DEPTH),

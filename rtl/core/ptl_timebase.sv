@@ -45,38 +45,82 @@ module ptl_timebase
     STEP_APPLY
   } step_state_e;
 
-  // Addends of one cycle: the nanosecond and fraction addend, the same less
-  // and plus one second, and the seconds addend with its neighbours
+  // Addends of one cycle: the nanosecond and fraction addend with the same
+  // less and plus one second, and the seconds addend with its neighbours
   typedef struct packed {
     logic signed [ACC_W-1:0] add;
     logic signed [ACC_W-1:0] add_less;
     logic signed [ACC_W-1:0] add_more;
-    logic [SEC_W-1:0]        sec;
-    logic [SEC_W-1:0]        sec_less;
-    logic [SEC_W-1:0]        sec_more;
+  } fixed_addend_t;
+
+  typedef struct packed {
+    fixed_addend_t    fixed;
+    logic [SEC_W-1:0] sec;
+    logic [SEC_W-1:0] sec_less;
+    logic [SEC_W-1:0] sec_more;
   } addend_t;
 
-  function automatic ptp_time_t advance(input ptp_time_t base, input addend_t addend);
+  // Which of the three addends the coming cycle takes. The sum reaching a
+  // second takes the addend less one second, and a negative sum the addend
+  // plus one second.
+  typedef struct packed {
+    logic over;
+    logic under;
+  } wrap_t;
+
+  function automatic ptp_time_t advance(input ptp_time_t base, input addend_t addend,
+                                        input wrap_t wrap);
     logic signed [  ACC_W-1:0] fixed;
-    logic signed [  ACC_W-1:0] plain;
-    logic signed [  ACC_W-1:0] less;
+    logic        [FIXED_W-1:0] plain;
+    logic        [FIXED_W-1:0] less;
     logic        [FIXED_W-1:0] more;
     ptp_time_t                 result;
     fixed = $signed(ACC_W'({base.ns, base.frac}));
-    plain = fixed + addend.add;
-    less  = fixed + addend.add_less;
-    more  = FIXED_W'($unsigned(fixed + addend.add_more));
-    if (!less[ACC_W-1]) begin
-      {result.ns, result.frac} = less[FIXED_W-1:0];
+    plain = FIXED_W'($unsigned(fixed + addend.fixed.add));
+    less  = FIXED_W'($unsigned(fixed + addend.fixed.add_less));
+    more  = FIXED_W'($unsigned(fixed + addend.fixed.add_more));
+    if (wrap.over) begin
+      {result.ns, result.frac} = less;
       result.sec = base.sec + addend.sec_more;
-    end else if (plain[ACC_W-1]) begin
+    end else if (wrap.under) begin
       {result.ns, result.frac} = more;
       result.sec = base.sec + addend.sec_less;
     end else begin
-      {result.ns, result.frac} = plain[FIXED_W-1:0];
+      {result.ns, result.frac} = plain;
       result.sec = base.sec + addend.sec;
     end
     return result;
+  endfunction
+
+  function automatic wrap_t wrap_of(input logic signed [ACC_W-1:0] less,
+                                    input logic signed [ACC_W-1:0] plain);
+    wrap_t wrap;
+    wrap.over  = !less[ACC_W-1];
+    wrap.under = less[ACC_W-1] && plain[ACC_W-1];
+    return wrap;
+  endfunction
+
+  // Wrap of the cycle after this one. Each of the three sums of this cycle is
+  // added to the next addend in one carry-save sum, and the select of this
+  // cycle picks the result late. The fixed part never leaves 62 bits, so
+  // taking the sums before truncation gives the same signs.
+  function automatic wrap_t predict(input logic [FIXED_W-1:0] base, input fixed_addend_t addend,
+                                    input logic signed [ACC_W-1:0] next_add,
+                                    input logic signed [ACC_W-1:0] next_less, input wrap_t wrap);
+    logic signed [ACC_W-1:0] fixed;
+    wrap_t                   over_wrap;
+    wrap_t                   under_wrap;
+    wrap_t                   plain_wrap;
+    fixed = $signed(ACC_W'(base));
+    over_wrap = wrap_of(fixed + addend.add_less + next_less, fixed + addend.add_less + next_add);
+    under_wrap = wrap_of(fixed + addend.add_more + next_less, fixed + addend.add_more + next_add);
+    plain_wrap = wrap_of(fixed + addend.add + next_less, fixed + addend.add + next_add);
+    if (wrap.over) begin
+      return over_wrap;
+    end else if (wrap.under) begin
+      return under_wrap;
+    end
+    return plain_wrap;
   endfunction
 
   // Programmed registers
@@ -198,21 +242,42 @@ module ptl_timebase
     if (!rst_n) begin
       normal_addend <= '0;
     end else begin
-      normal_addend.add      <= rate_addend;
-      normal_addend.add_less <= rate_addend - NS_WRAP;
-      normal_addend.add_more <= rate_addend + NS_WRAP;
-      normal_addend.sec      <= '0;
-      normal_addend.sec_less <= '1;
-      normal_addend.sec_more <= SEC_W'(1);
+      normal_addend.fixed.add      <= rate_addend;
+      normal_addend.fixed.add_less <= rate_addend - NS_WRAP;
+      normal_addend.fixed.add_more <= rate_addend + NS_WRAP;
+      normal_addend.sec            <= '0;
+      normal_addend.sec_less       <= '1;
+      normal_addend.sec_more       <= SEC_W'(1);
     end
   end
 
-  // Step sequence: sum, normalize into one second, load the addends, apply
-  logic signed [ACC_W-1:0] step_add;
-  logic        [SEC_W-1:0] step_sec_add;
-  logic signed [ACC_W-1:0] step_fixed;
+  // Step sequence: sum, normalize into one second, load the addends, apply.
+  // Normalizing also forms the step addend less and plus one second, so no
+  // adder sits in front of the addend registers.
+  logic signed   [ACC_W-1:0] step_add;
+  logic signed   [ACC_W-1:0] step_add_less;
+  logic signed   [ACC_W-1:0] step_add_more;
+  logic          [SEC_W-1:0] step_sec_add;
+  logic signed   [ACC_W-1:0] step_fixed;
+  fixed_addend_t             step_normal;
 
   assign step_fixed = $signed(ACC_W'({step_ns, {FRAC_W{1'b0}}}));
+
+  always_comb begin
+    if (step_add >= NS_WRAP) begin
+      step_normal.add      = step_add - NS_WRAP;
+      step_normal.add_less = step_add - 2 * NS_WRAP;
+      step_normal.add_more = step_add;
+    end else if (step_add <= -NS_WRAP) begin
+      step_normal.add      = step_add + NS_WRAP;
+      step_normal.add_less = step_add;
+      step_normal.add_more = step_add + 2 * NS_WRAP;
+    end else begin
+      step_normal.add      = step_add;
+      step_normal.add_less = step_add - NS_WRAP;
+      step_normal.add_more = step_add + NS_WRAP;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,28 +308,54 @@ module ptl_timebase
       step_add     <= step_negative ? rate_addend - step_fixed : rate_addend + step_fixed;
       step_sec_add <= step_negative ? -step_sec : step_sec;
     end else if (step_state == STEP_NORMALIZE) begin
+      step_add      <= step_normal.add;
+      step_add_less <= step_normal.add_less;
+      step_add_more <= step_normal.add_more;
       if (step_add >= NS_WRAP) begin
-        step_add     <= step_add - NS_WRAP;
         step_sec_add <= step_sec_add + 1'b1;
       end else if (step_add <= -NS_WRAP) begin
-        step_add     <= step_add + NS_WRAP;
         step_sec_add <= step_sec_add - 1'b1;
       end
+    end
+  end
+
+  // The next PTP addend is also kept a cycle ahead, so the wrap prediction
+  // starts from registers
+  logic signed [ACC_W-1:0] upcoming_add;
+  logic signed [ACC_W-1:0] upcoming_less;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upcoming_add  <= '0;
+      upcoming_less <= '0;
+    end else if (step_state == STEP_NORMALIZE) begin
+      upcoming_add  <= step_normal.add;
+      upcoming_less <= step_normal.add_less;
+    end else begin
+      upcoming_add  <= rate_addend;
+      upcoming_less <= rate_addend - NS_WRAP;
+    end
+  end
+
+  addend_t ptp_addend_next;
+
+  always_comb begin
+    ptp_addend_next = normal_addend;
+    if (step_state == STEP_LOAD) begin
+      ptp_addend_next.fixed.add      = step_add;
+      ptp_addend_next.fixed.add_less = step_add_less;
+      ptp_addend_next.fixed.add_more = step_add_more;
+      ptp_addend_next.sec            = step_sec_add;
+      ptp_addend_next.sec_less       = step_sec_add - 1'b1;
+      ptp_addend_next.sec_more       = step_sec_add + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ptp_addend <= '0;
-    end else if (step_state == STEP_LOAD) begin
-      ptp_addend.add      <= step_add;
-      ptp_addend.add_less <= step_add - NS_WRAP;
-      ptp_addend.add_more <= step_add + NS_WRAP;
-      ptp_addend.sec      <= step_sec_add;
-      ptp_addend.sec_less <= step_sec_add - 1'b1;
-      ptp_addend.sec_more <= step_sec_add + 1'b1;
     end else begin
-      ptp_addend <= normal_addend;
+      ptp_addend <= ptp_addend_next;
     end
   end
 
@@ -277,26 +368,59 @@ module ptl_timebase
     end
   end
 
-  // Clocks
+  // Clocks. The zeroed addends after reset make the first sum reach a
+  // second, so the over flag resets set.
+  localparam wrap_t WRAP_RESET = '{over: 1'b1, under: 1'b0};
+
+  ptp_time_t               step_time;
+  logic      [FIXED_W-1:0] time_base;
+  logic      [FIXED_W-1:0] local_base;
+  wrap_t                   time_wrap;
+  wrap_t                   local_wrap;
+  wrap_t                   time_wrap_next;
+
+  assign step_time  = '{sec: step_sec, ns: step_ns, frac: '0};
+
+  assign time_base  = {time_q.ns, time_q.frac};
+  assign local_base = {local_q.ns, local_q.frac};
+
+  always_comb begin
+    if (step_state == STEP_APPLY && step_absolute) begin
+      time_wrap_next = wrap_of(step_fixed + upcoming_less, step_fixed + upcoming_add);
+    end else begin
+      time_wrap_next = predict(time_base, ptp_addend.fixed, upcoming_add, upcoming_less, time_wrap);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_q        <= '0;
+      time_wrap     <= WRAP_RESET;
       timebase_step <= 1'b0;
     end else begin
       timebase_step <= (step_state == STEP_APPLY);
+      time_wrap     <= time_wrap_next;
       if (step_state == STEP_APPLY && step_absolute) begin
-        time_q <= '{sec: step_sec, ns: step_ns, frac: '0};
+        time_q <= step_time;
       end else begin
-        time_q <= advance(time_q, ptp_addend);
+        time_q <= advance(time_q, ptp_addend, time_wrap);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      local_q <= '0;
+      local_q    <= '0;
+      local_wrap <= WRAP_RESET;
     end else begin
-      local_q <= advance(local_q, local_addend);
+      local_q <= advance(local_q, local_addend, local_wrap);
+      local_wrap <= predict(
+          local_base,
+          local_addend.fixed,
+          normal_addend.fixed.add,
+          normal_addend.fixed.add_less,
+          local_wrap
+      );
     end
   end
 
