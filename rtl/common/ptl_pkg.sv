@@ -103,11 +103,12 @@ package ptl_pkg;
   } tod_t;
 
   // Port crossing word
-  typedef enum logic [1:0] {
-    WERR_NONE    = 2'd0,
-    WERR_CRC     = 2'd1,
-    WERR_FRAMING = 2'd2,
-    WERR_LENGTH  = 2'd3
+  typedef enum logic [2:0] {
+    WERR_NONE      = 3'd0,
+    WERR_CRC       = 3'd1,
+    WERR_FRAMING   = 3'd2,
+    WERR_LENGTH    = 3'd3,
+    WERR_TRUNCATED = 3'd4
   } word_err_e;
 
   // The first word of every frame (sof) is a metadata word. bytes gives the

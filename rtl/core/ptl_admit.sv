@@ -171,7 +171,7 @@ module ptl_admit
       end
     end
 
-    if (frame_s1.truncated) begin
+    if (frame_s1.truncated || (frame_s1.err == WERR_TRUNCATED)) begin
       frame_reason_s1 = DROP_TRUNCATED;
     end else if (frame_s1.err == WERR_CRC) begin
       frame_reason_s1 = DROP_CRC;

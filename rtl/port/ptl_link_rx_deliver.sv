@@ -127,7 +127,15 @@ module ptl_link_rx_deliver
     frame_job.eof = frame_keep && !term_more;
     frame_job.err = too_short ? WERR_LENGTH : WERR_NONE;
     frame_job.close = close_pending[kind] || (partial_out && (rx_frame_hdr.first || !frame_keep));
-    frame_job.close_err = too_long ? WERR_LENGTH : WERR_FRAMING;
+    // A packet cut by a re-sync or by a new first frame is truncated, one
+    // broken by its own link frames is a framing or length error
+    if (close_pending[kind] || (partial_out && rx_frame_hdr.first)) begin
+      frame_job.close_err = WERR_TRUNCATED;
+    end else if (too_long) begin
+      frame_job.close_err = WERR_LENGTH;
+    end else begin
+      frame_job.close_err = WERR_FRAMING;
+    end
 
     // A broken packet closes its context, so its later link frames arrive as
     // orphans and are skipped up to the next first frame
@@ -154,7 +162,7 @@ module ptl_link_rx_deliver
       job_push_data           = '0;
       job_push_data.express   = close_kind;
       job_push_data.close     = 1'b1;
-      job_push_data.close_err = WERR_FRAMING;
+      job_push_data.close_err = WERR_TRUNCATED;
     end
   end
 

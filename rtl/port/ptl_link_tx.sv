@@ -170,7 +170,7 @@ module ptl_link_tx
   logic                          packet_end;
   logic                          underrun_abort;
   logic   [8:0]                  pay_count_n;
-  logic                          abandon_kill;
+  logic   [1:0]                  abandon_kill;
   logic   [1:0]                  abandon_now;
 
   for (genvar c = 0; c < 2; c++) begin : g_ctx
@@ -189,7 +189,7 @@ module ptl_link_tx
         .frame_bytes     (pay_count_n),
         .packet_end      (packet_end),
         .abandon         (ctx_abandon[c]),
-        .abandon_kill    (abandon_kill),
+        .abandon_kill    (abandon_kill[c]),
         .kill_sent       (ctx_kill_sent[c]),
         .active          (ctx_active[c]),
         .ready           (ready[c]),
@@ -527,8 +527,38 @@ module ptl_link_tx
   logic       spoil_hits;
   logic [3:0] replay_packet_q;
   logic       replay_stored_q;
+  logic       cut_now;
+  logic       cut_whole;
+  logic [1:0] cut_close_now;
+  logic [1:0] cut_closed;
 
-  assign in_frame = (state inside {TX_HDR0, TX_HDR1, TX_PAY, TX_TAIL}) && (kind != KIND_REPLAY);
+  assign in_frame  = (state inside {TX_HDR0, TX_HDR1, TX_PAY, TX_TAIL}) && (kind != KIND_REPLAY);
+
+  // New frame cut on the wire by leaving the up state. Once its payload has
+  // all gone out (tail) the context has counted it, so it is recorded whole.
+  // Before that it is recorded as an empty abort, which ends its packet at a
+  // receiver that keeps its state, so that packet must get no abort frame of
+  // its own after the resume.
+  assign cut_now   = (!link_up || !link_active) && in_frame && !recorded;
+  assign cut_whole = (state == TX_TAIL);
+
+  always_comb begin
+    cut_close_now = '0;
+    if (cut_now && !cut_whole) begin
+      cut_close_now[current] = 1'b1;
+    end
+  end
+
+  // Held one clock, because link_up falls a clock after link_active
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_closed <= '0;
+    end else if (cut_close_now != '0) begin
+      cut_closed <= cut_close_now;
+    end else if (!link_up) begin
+      cut_closed <= '0;
+    end
+  end
 
   // Context handshakes
   always_comb begin
@@ -537,7 +567,7 @@ module ptl_link_tx
     ctx_end       = '0;
     ctx_kill_sent = '0;
     abandon_now   = '0;
-    abandon_kill  = 1'b0;
+    abandon_kill  = '0;
     if (load_egress) begin
       ctx_pop[current_n] = 1'b1;
     end
@@ -547,7 +577,7 @@ module ptl_link_tx
     if (frame_end && kind == KIND_NEW) begin
       ctx_end[current] = 1'b1;
     end
-    if (frame_end && kind == KIND_KILL) begin
+    if ((frame_end || cut_close_now[current]) && kind == KIND_KILL) begin
       ctx_kill_sent[current] = 1'b1;
     end
     if (underrun_abort) begin
@@ -561,7 +591,9 @@ module ptl_link_tx
         abandon_now[c] = ctx_active[c];
       end
     end
-    abandon_kill = !link_up || spoil_end;
+    for (int c = 0; c < 2; c++) begin
+      abandon_kill[c] = (!link_up && !cut_close_now[c] && !cut_closed[c]) || spoil_end;
+    end
   end
 
   // A packet whose stored frame turned bad is abandoned and closed by an empty abort frame
@@ -740,11 +772,13 @@ module ptl_link_tx
     new_packet = ctx_packet[current];
     if (crc_first && (kind != KIND_REPLAY) && !recorded && link_up && link_active) begin
       new_end = 1'b1;
-    end else if ((!link_up || !link_active) && in_frame && !recorded) begin
-      new_end    = 1'b1;
-      new_bytes  = '0;
-      new_term   = TERM_ABORT;
-      new_stored = 1'b0;
+    end else if (cut_now) begin
+      new_end = 1'b1;
+      if (!cut_whole) begin
+        new_bytes  = '0;
+        new_term   = TERM_ABORT;
+        new_stored = 1'b0;
+      end
     end
   end
 

@@ -742,6 +742,69 @@ module tb;
     ram_flips_done++;
   endtask
 
+  // Reassembly as the receiver sees it: every accepted link frame must fit the
+  // packet open in its context. Only an uncorrectable replay RAM word may break
+  // a packet, whose later link frames then arrive as orphans.
+  bit         rx_open     [2][2];
+  int         rx_next_frag[2][2];
+  logic [2:0] rx_class    [2][2];
+
+  task automatic check_accepted(input int link, input link_hdr_t hdr, input logic [7:0] term);
+    int kind;
+    kind = hdr.express ? 0 : 1;
+    if (hdr.first) begin
+      if (rx_open[link][kind]) begin
+        fail($sformatf(
+             "link %0d kind %0d: first link frame %0d while a packet is open", link, kind, hdr.seq
+             ));
+      end
+    end else if (!rx_open[link][kind]) begin
+      if (!ram_double) begin
+        fail($sformatf(
+             "link %0d kind %0d: fragment %0d (seq %0d) with no open packet",
+             link,
+             kind,
+             hdr.frag,
+             hdr.seq
+             ));
+      end
+      return;
+    end else if (int'(hdr.frag) != rx_next_frag[link][kind] || hdr.tclass != rx_class[link][kind])
+    begin
+      fail($sformatf(
+           "link %0d kind %0d: fragment %0d class %0d after %0d class %0d",
+           link,
+           kind,
+           hdr.frag,
+           hdr.tclass,
+           rx_next_frag[link][kind] - 1,
+           rx_class[link][kind]
+           ));
+    end
+    rx_open[link][kind] = (term == K_END_MORE);
+    rx_next_frag[link][kind] = int'(hdr.frag) + 1;
+    rx_class[link][kind] = hdr.tclass;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (g_link[0].u_link.rx_frame_valid) begin
+        check_accepted(0, g_link[0].u_link.rx_frame_hdr, g_link[0].u_link.rx_frame_term);
+      end
+      if (g_link[1].u_link.rx_frame_valid) begin
+        check_accepted(1, g_link[1].u_link.rx_frame_hdr, g_link[1].u_link.rx_frame_term);
+      end
+      // A re-sync without state or a reset starts reassembly over
+      for (int l = 0; l < 2; l++) begin
+        if (link_reset[l] || !core_up || (l == 0 && g_link[0].u_link.up_restart) ||
+            (l == 1 && g_link[1].u_link.up_restart)) begin
+          rx_open[l][0] = 0;
+          rx_open[l][1] = 0;
+        end
+      end
+    end
+  end
+
   // Stimulus
   task automatic make_packets();
     for (int d = 0; d < 2; d++) begin

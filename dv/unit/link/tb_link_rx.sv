@@ -305,10 +305,10 @@ module tb;
     return $sformatf("P%0d c%0d n%0d s%0d", kind, tclass, count, payload_sum(id, count));
   endfunction
 
-  // Answer the link's init request as a peer that kept nothing
+  // Answer the link's init request, as a peer that kept its state or not
   logic [3:0] peer_epoch;
 
-  task automatic handshake(input bit kept);
+  task automatic handshake(input bit kept, input bit peer_kept);
     link_cb_t request;
     link_cb_t answer;
     int       waited;
@@ -327,7 +327,7 @@ module tb;
     peer_epoch     = peer_epoch + 1'b1;
     answer         = '0;
     answer.cb_type = CB_INIT;
-    answer.flag    = kept;
+    answer.flag    = peer_kept;
     answer.aux     = {request.value[15:12], 4'b0001};
     answer.value   = {peer_epoch, 12'd0};
     begin
@@ -354,7 +354,7 @@ module tb;
     repeat (4) @(posedge clk);
     pcs_up  = 1'b1;
     core_up = 1'b1;
-    handshake(1'b0);
+    handshake(1'b0, 1'b0);
     events.delete();
 
     // Single link frame packet
@@ -423,7 +423,7 @@ module tb;
     send_frame(13, 0, 6, 0, 1, 11, 0, 100, K_END_MORE);
     send_frame(14, 0, 6, 1, 0, 11, 100, 30, K_END_LAST);
     settle();
-    expect_records("reopen", '{$sformatf("D0 e%0d", WERR_FRAMING), packet(0, 6, 10, 70)});
+    expect_records("reopen", '{$sformatf("D0 e%0d", WERR_TRUNCATED), packet(0, 6, 10, 70)});
     expect_blocks("reopen", none, 14);
     events.delete();
 
@@ -479,6 +479,21 @@ module tb;
     end
     settle();
     expect_events("blocks", '{"G c2 v17", "S c5 v999", "X7", "X7", "X7"});
+
+    // Link loss with a packet open, and a peer that comes back without state
+    send_frame(19, 0, 3, 0, 1, 16, 0, 128, K_END_MORE);
+    settle();
+    expect_records("open", none);
+    pcs_up = 1'b0;
+    repeat (50) @(posedge clk);
+    pcs_up = 1'b1;
+    inits.delete();
+    handshake(1'b1, 1'b0);
+    send_frame(0, 0, 3, 0, 1, 17, 0, 66, K_END_LAST);
+    settle();
+    expect_records("restart", '{$sformatf("D0 e%0d", WERR_TRUNCATED), packet(0, 3, 17, 66)});
+    expect_blocks("restart", none, 0);
+    events.delete();
 
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
