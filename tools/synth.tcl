@@ -84,6 +84,10 @@ set_design_rules -same_polarity
 read_rtl -top $top {*}$options {*}$files
 read_sdc $sdc
 
+# Aim at 95 percent of each period, so spare time is kept for layout rather
+# than traded for area
+set_layout_estimate -figures {aim 0.952}
+
 synthesize -stages $out_dir/stages
 
 report_results > $out_dir/results.txt
