@@ -8,11 +8,12 @@ JOBS    ?= $(shell nproc)
 TOP     := ptl_hub
 RTL_F   := rtl/ptl_hub.f
 TESTS   := dv/tests.list
+TOP_TESTS := dv/top/tests.list
 
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all lint lint-verilator lint-slang test test-verilator elab model tool-check clean
+.PHONY: all lint lint-verilator lint-slang test elab model tool-check clean
 
 all: lint test elab
 
@@ -32,7 +33,9 @@ lint-slang: tool-check
 
 # Self-checking unit and top-level tests
 test: tool-check
-	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" dv/scripts/run_tests.sh $(TESTS) $(BUILD)/test $(JOBS)
+	mkdir -p $(BUILD)/test
+	cat $(TESTS) $(TOP_TESTS) > $(BUILD)/test/all.list
+	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" dv/scripts/run_tests.sh $(BUILD)/test/all.list $(BUILD)/test $(JOBS)
 
 # Whole-design read by synthesis: no latch, loop, undriven or multiply driven net
 elab: tool-check
@@ -45,6 +48,9 @@ elab: tool-check
 # Murphi models of the link retry and credit protocol, outside CI
 model:
 	dv/protocol/run_models.sh $(BUILD)/model
+
+# Mutants of the units whose own tests pass
+include dv/mutants/mutants.mk
 
 clean:
 	rm -rf $(BUILD)
