@@ -25,7 +25,7 @@ whose test does not exist yet says "not yet".
      - The owner entry is written when a cell joins a frame. Spares are owned
        by their context and the audit never takes them. An idle context
        returns its spare after 1 us, and the conservation check counts spares.
-     - not yet
+     - ``bufmgr`` (spares held across three audit sweeps, then every cell back on the free list)
    * - 2
      - Every (port, class) compares its grants with the same free count, so
        eight endpoints hold credit for far more cells than are free, and a
@@ -34,7 +34,7 @@ whose test does not exist yet says "not yet".
      - Grants add to promised cell and descriptor counts. Drop classes,
        uplinks and thresholds see only unpromised space. Copies beyond the
        promise are counted as fan-out overrun.
-     - not yet
+     - ``credit`` (hold classes with a nearly full buffer). A top-level run of this case is not yet written.
    * - 3
      - The port FIFO has no field for the R-tag sequence or the receive
        timestamp, so recovery sees untagged frames and the generated sequence
@@ -42,7 +42,7 @@ whose test does not exist yet says "not yet".
      - High
      - A metadata word leads every frame through the port FIFOs in both
        directions.
-     - not yet
+     - ``hub_frer`` (a stream sent on both uplinks is delivered once), ``xgmac`` (R-tag removal and insertion)
    * - 4
      - Sequence 40 arrives first on a full uplink pool. Recovery marks it
        seen and admission then drops it, so its twin is discarded as a
@@ -50,7 +50,7 @@ whose test does not exist yet says "not yet".
      - Medium
      - Stream state is written back only when at least one copy is admitted.
        Generation likewise uses no number on a dropped frame.
-     - not yet
+     - ``frer`` (the first twin refused by admission, the second passed)
    * - 5
      - With a fetch lead longer than a short frame, a shaped class dispatches
        several frames before the first started report arrives, and bursts
@@ -58,7 +58,7 @@ whose test does not exist yet says "not yet".
      - Medium
      - The shaper runs on the scheduler's projected timeline and charges each
        frame at dispatch.
-     - not yet
+     - ``gate`` (a shaped class of 64-byte frames stays within its idle slope over every window)
    * - 6
      - A 1,500-byte copy consumes 24 credits and is aborted after 10 cells.
        The endpoint returns 10, so 14 credits are lost for good and the class
@@ -66,14 +66,14 @@ whose test does not exist yet says "not yet".
      - High
      - The sender gives back the credits of cells it never sent, and the
        receiver returns credit for every cell it received.
-     - not yet
+     - ``link_ram_double`` (cells returned plus cells given back equal cells sent), ``credit`` (give-back)
    * - 7
      - A copy whose descriptor fails its check cannot be released, because the
        head cell is only in the descriptor, so the frame is never freed.
      - High
      - The queue link entry also holds the head cell with its own code, and
        the free walk falls back to the next pointer stored in the cell RAM.
-     - not yet
+     - ``bufmgr`` (descriptor double-bit error, every cell returned)
    * - 8
      - With 200 ns gate entries and one class always open, a look-ahead of four
        entries never shows enough open time for a 1,522-byte frame, and its
@@ -81,14 +81,14 @@ whose test does not exist yet says "not yet".
      - High
      - A second walker runs one horizon ahead and queues each class's coming
        open and close times. It also applies list swaps early.
-     - not yet
+     - ``gate`` (200 ns entries with one class always open reach 99.9% of its rate)
    * - 9
      - A copy lost on the fast path arrives later on the slow path behind
        three newer frames, and vector recovery passes it out of order.
      - High
      - A per-stream in-order mode, on by default, discards frames behind the
        last one passed and counts them as out of order.
-     - not yet
+     - ``frer`` (in-order mode on and off with a frame lost on one path)
    * - 10
      - 65-byte frames need 8.2 M cells/s per endpoint link, which with a
        full-rate host fills 98% of the cell slots, and single-port tracking
@@ -96,7 +96,7 @@ whose test does not exist yet says "not yet".
      - High
      - The cell link, owner, free list and frame state RAMs are 1R1W, and the
        host port gets only the write slots the network ports leave.
-     - not yet
+     - ``ingress`` (65-byte frames at line rate on every port). The ten-port run at 65 bytes with a full-rate host is not yet written.
    * - 11
      - A control block started just before a start window delays the gated
        frame past two port clocks, and an ungated replay can run while the
@@ -105,14 +105,14 @@ whose test does not exist yet says "not yet".
      - The transmitter starts no control block that would overlap a pending
        window start. Replays stay ungated, the gating target is measured on
        first transmissions, and a window that opens during a replay is a miss.
-     - not yet
+     - ``link_gate`` (gated starts within two port clocks with control blocks active). A top-level run with bit errors is not yet written.
    * - 12
      - A 64-byte express frame from an uplink sent to all eight endpoints
        reaches about 169 cycles for its eighth copy.
      - High
      - The lookup starts at 32 bytes and express frames take priority at every
        shared resource. The latency target is measured on the eighth copy.
-     - not yet
+     - ``hub_latency_express`` (eighth copy of an eight-way fan-out)
    * - 13
      - With one frame in flight per context, back-to-back 64-byte frames reach
        only 39 to 50% of line rate on an uplink.
@@ -120,7 +120,7 @@ whose test does not exist yet says "not yet".
      - The scheduler keeps a projected timeline per context and dispatches
        while it is less than the fetch lead ahead, so several short frames are
        in flight.
-     - not yet
+     - ``hub_line_rate`` (back-to-back 64-byte frames on both uplinks and the host port)
    * - 14
      - An endpoint port sends a steady backlog of 64- to 256-byte packets, each
        start window opening at the end of the packet before. No gap is left
@@ -129,7 +129,7 @@ whose test does not exist yet says "not yet".
      - High
      - Control-block slots are reserved in the projected timeline at a bounded
        interval, and counted when a frame is checked against its gate.
-     - not yet
+     - ``sched`` (one control-block slot counted per link frame). A top-level run of short back-to-back packets is not yet written.
    * - 15
      - Two preemptable classes share one egress context. A class 1 frame cut by
        its own gate closing occupies the context until the gate reopens, so
@@ -138,7 +138,7 @@ whose test does not exist yet says "not yet".
      - A preemptable frame is dispatched only if all of it fits before its
        gate closes. A frame delayed past the close, or one that misses its
        window, is aborted and requeued with its buffer reference kept.
-     - not yet
+     - ``gate`` (preemptable frames dispatched only when they fit). Abort and requeue after a miss are not built yet.
    * - 16
      - Software steps PTP time back by 1 s while traffic flows. Start windows
        and projections are now 1 s ahead, so every network port stops for 1 s.
@@ -146,7 +146,7 @@ whose test does not exist yet says "not yet".
      - Projections, start windows and shaper time run on a free-running count
        that is never stepped. A step restarts both gate walkers, and waiting
        frames get new windows.
-     - not yet
+     - ``gate`` (backward PTP step in mid-traffic), ``xgmac`` (windows on local time across steps)
    * - 17
      - A double-bit error in the queue link entry that names B as A's
        successor makes B and every descriptor behind it unreachable, so the
@@ -155,7 +155,7 @@ whose test does not exist yet says "not yet".
      - A second coded copy of each next-descriptor index is kept in a
        separate RAM, written at the same enqueue and read when the first copy
        fails its check.
-     - not yet
+     - ``eqm`` (a queue of 204 copies with every first-copy link damaged, drained by dequeue and by the flush)
    * - 18
      - Link frame 50 is nak'd and its replay RAM word has a double-bit error.
        The re-sync resumes at 50, reads the same word and re-syncs again
@@ -164,4 +164,4 @@ whose test does not exist yet says "not yet".
      - That sequence number is replayed as an aborted link frame with a good
        CRC, its kind and class kept outside the replay RAM. The credits of
        its unsent cells are given back and the link continues.
-     - not yet
+     - ``link_ram_double`` (uncorrectable replay words sent as aborted frames while the link continues)
