@@ -2,7 +2,7 @@
 
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_SEED  ?= pintle-tsn-mutants
-MUTANT_UNITS ?= common admit eqm sched ingress parser fdb xgmac host link psfp timebase irq stats regs
+MUTANT_UNITS ?= common admit bufmgr eqm sched egress ingress parser fdb xgmac host link psfp frer timebase irq stats regs
 EQY          ?= eqy
 
 .PHONY: mutants mutants-prove mutants-draw

@@ -15,6 +15,8 @@ module tb;
   localparam int unsigned POOL_TARGET = 4;
   localparam int unsigned MAX_FANOUT = 4;
   localparam int unsigned INIT_COUNT = (NUM_CELLS > NUM_DESC) ? NUM_CELLS : NUM_DESC;
+  localparam int unsigned LONG_FRAMES = 6;
+  localparam int unsigned SHORT_FRAMES = 30;
 
   typedef struct {
     cell_t            head;
@@ -55,7 +57,6 @@ module tb;
   int unsigned failures = 0;
   int unsigned epoch = 0;
   int unsigned cycle = 0;
-  int unsigned last_release       [NUM_CELLS];
   int unsigned release_stalls = 0;
   int unsigned walk_idle = 0;
   int unsigned sweep_start = 0;
@@ -69,9 +70,10 @@ module tb;
   int unsigned free_before;
   int unsigned stalled_frames = 0;
   int unsigned early_releases = 0;
-  logic        ref_done           [NUM_CELLS];
+  logic        ref_done             [NUM_CELLS];
   int unsigned burst_bound;
-  int          last_copy          [NUM_CELLS];
+  int          last_copy            [NUM_CELLS];
+  int unsigned walk_full_cycles = 0;
 
   // Clock and reset
   logic        clk = 1'b0;
@@ -192,18 +194,13 @@ module tb;
       .NUM_DESC (NUM_DESC)
   ) u_chk (.*);
 
-  // Cycle count and the last release of each frame, to aim faults away from
-  // the frame state bypass
+  // Cycle count, releases ahead of their count, and walk and sweep activity
   initial begin
-    for (int unsigned k = 0; k < NUM_CELLS; k++) begin
-      last_release[k] = 0;
-      ref_done[k]     = 1'b0;
-    end
+    for (int unsigned k = 0; k < NUM_CELLS; k++) ref_done[k] = 1'b0;
     forever begin
       @(posedge clk);
       cycle++;
       if (egress_bufmgr_release_valid && bufmgr_egress_release_ready) begin
-        last_release[egress_bufmgr_release.head] = cycle;
         if (!ref_done[egress_bufmgr_release.head]) early_releases++;
       end
       if (admit_bufmgr_ref_valid && bufmgr_admit_ref_ready) begin
@@ -211,6 +208,7 @@ module tb;
       end
       if (egress_bufmgr_release_valid && !bufmgr_egress_release_ready) release_stalls++;
       if (!dut.walk_busy) walk_idle++;
+      if (dut.u_walk.walk_frame_slots == 0) walk_full_cycles++;
       if (!rst_n || !bufmgr_ingress_init_done) begin
         sweep_start = cycle;
         sweep_seen  = bufmgr_regs_audit_sweeps;
@@ -247,6 +245,9 @@ module tb;
   logic                        leak_next_frame;
   logic                        pool_drain;
   logic                        small_frames;
+  int unsigned                 planned_cells          [        $];
+  logic                        single_copy;
+  desc_idx_t                   desc_fatal_reads       [        $];
   logic                        admit_busy = 1'b0;
   logic                        egress_busy = 1'b0;
   logic                        egress_hold;
@@ -284,6 +285,7 @@ module tb;
 
   function automatic int unsigned pick_cells();
     int unsigned roll;
+    if (planned_cells.size() > 0) return planned_cells.pop_front();
     if (small_frames) return $urandom_range(1, 4);
     roll = $urandom_range(0, 99);
     if (roll < 40) return 1;
@@ -439,6 +441,7 @@ module tb;
         admit_busy = 1'b1;
         frame = commits.pop_front();
         fanout = ($urandom_range(0, 9) == 0) ? 0 : $urandom_range(1, MAX_FANOUT);
+        if (single_copy) fanout = 1;
         for (int unsigned k = 0; k < fanout; k++) begin
           while (!bufmgr_admit_desc_valid) begin
             @(posedge clk);
@@ -515,10 +518,13 @@ module tb;
         tag++;
 
         // Descriptor
+        // Descriptor 0 is passed over, so that an error event naming it
+        // cannot match by chance
         desc_flips = 2'd0;
-        if (plan_desc_armed) begin
+        if (plan_desc_armed && copy.desc != '0) begin
           plan_desc_armed = 1'b0;
           desc_flips = plan_desc_flips;
+          if (desc_flips == 2) desc_fatal_reads.push_back(copy.desc);
         end
         egress_bufmgr_descrd_valid <= 1'b1;
         descrd_flips               <= desc_flips;
@@ -790,26 +796,32 @@ module tb;
           end
         join_none
       end
-      if (plan_frame_armed && admit_bufmgr_ref_valid && bufmgr_admit_ref_ready &&
-          admit_bufmgr_ref.cells >= 2 && cycle > last_release[admit_bufmgr_ref.head] + 8) begin
+    end
+  end
+
+  // A frame state fault is aimed at a count set that reads the RAM rather
+  // than the bypass. It goes on the registered read word and is released
+  // before the next edge, because a forced RAM output stays forced past its
+  // release in some simulators and then spoils the next read as well.
+  initial begin
+    cell_t lost_cell;
+    forever begin
+      @(posedge clk);
+      #0.2;
+      if (plan_frame_armed && dut.u_frame.stage_c_valid_q && dut.u_frame.stage_c_q.op == FOP_REF
+          && !dut.u_frame.bypass && dut.u_frame.stage_c_q.cells >= 2) begin
         plan_frame_armed = 1'b0;
         frame_hits++;
-        walk_cell = admit_bufmgr_ref.head;
-        for (int unsigned k = 0; k < admit_bufmgr_ref.cells; k++) begin
-          cell_lost[walk_cell] = 1'b1;
+        lost_cell = dut.u_frame.stage_c_q.head;
+        for (int unsigned k = 0; k < dut.u_frame.stage_c_q.cells; k++) begin
+          cell_lost[lost_cell] = 1'b1;
           lost_count++;
-          walk_cell = cell_next[walk_cell];
+          lost_cell = cell_next[lost_cell];
         end
-        fork
-          begin
-            #0.2;
-            forced_frame = dut.u_frame.frame_rdata ^ {{(FRAME_CODE_W - 2) {1'b0}}, 2'b11};
-            force dut.u_frame.frame_rdata = forced_frame;
-            @(posedge clk);
-            #0.2;
-            release dut.u_frame.frame_rdata;
-          end
-        join_none
+        forced_frame = dut.u_frame.frame_raw_q ^ {{(FRAME_CODE_W - 2) {1'b0}}, 2'b11};
+        force dut.u_frame.frame_raw_q = forced_frame;
+        #2.7;
+        release dut.u_frame.frame_raw_q;
       end
     end
   end
@@ -922,6 +934,8 @@ module tb;
     copies.delete();
     reads.delete();
     errors.delete();
+    planned_cells.delete();
+    desc_fatal_reads.delete();
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
       contexts[c] = '{default: '0};
     end
@@ -929,6 +943,7 @@ module tb;
     frames_to_start = 0;
     lost_count      = 0;
     small_frames    = 1'b0;
+    single_copy     = 1'b0;
     egress_hold     = 1'b0;
     traffic_on      = 1'b0;
     pool_drain      = 1'b0;
@@ -1023,6 +1038,20 @@ module tb;
     end
     expect_errors(ERR_CELL_ECC, 2, "double");
     expect_errors(ERR_DESC_ECC, 2, "double");
+    foreach (errors[k]) begin
+      if (errors[k].kind == ERR_DESC_ECC) begin
+        if (desc_fatal_reads.size() == 0) begin
+          `FAIL(("double: descriptor error event %0d with no read", errors[k].index));
+        end else if (errors[k].index != 16'(desc_fatal_reads[0])) begin
+          `FAIL(
+              ("double: descriptor error event names %0d, the read was of %0d", errors[k].index,
+                 desc_fatal_reads[0]));
+          void'(desc_fatal_reads.pop_front());
+        end else begin
+          void'(desc_fatal_reads.pop_front());
+        end
+      end
+    end
     return_spares();
     check_all_free("double");
     errors.delete();
@@ -1195,6 +1224,60 @@ module tb;
     end
     return_spares();
     check_all_free("burst");
+
+    // Long walks queued ahead of one-cell frames keep the walk queue full
+    // while releases come back to back. A release let in past the last free
+    // slot loses its walk job, and its cells never return.
+    for (int unsigned k = 0; k < LONG_FRAMES; k++) planned_cells.push_back(24);
+    for (int unsigned k = 0; k < SHORT_FRAMES; k++) planned_cells.push_back(1);
+    single_copy = 1'b1;
+    egress_hold = 1'b1;
+    run_frames(LONG_FRAMES + SHORT_FRAMES);
+    while (commits.size() > 0 || admit_busy || admit_bufmgr_ref_valid ||
+           admit_bufmgr_descwr_valid || ingress_bufmgr_cellwr_valid || contexts[0].active ||
+           contexts[1].active || contexts[2].active)
+    @(posedge clk);
+    repeat (20) @(posedge clk);
+    pool_drain = 1'b1;
+    repeat (4) @(posedge clk);
+    free_before = bufmgr_admit_free_cells;
+    burst_cells = 0;
+    foreach (copies[k]) burst_cells += copies[k].cells;
+    copies.rsort(x) with (x.cells);
+    walk_full_cycles = 0;
+    burst_start = cycle;
+    while (copies.size() > 0) begin
+      egress_bufmgr_release_valid <= 1'b1;
+      egress_bufmgr_release <= '{
+          desc: copies[0].desc,
+          head: copies[0].head,
+          eg_port: '0,
+          tclass: '0,
+          cells: CELL_CNT_W'(copies[0].cells),
+          flushed: 1'b0
+      };
+      do @(posedge clk); while (!bufmgr_egress_release_ready);
+      void'(copies.pop_front());
+    end
+    egress_bufmgr_release_valid <= 1'b0;
+    // The walk frees a cell every two cycles, so leaked cells that only the
+    // audit would find again are counted as missing here
+    while (int'(bufmgr_admit_free_cells) < int'(free_before) + int'(burst_cells) &&
+           cycle < burst_start + 3 * burst_cells + 200)
+    @(posedge clk);
+    $display("walk queue full for %0d cycles, %0d cells freed in %0d cycles", walk_full_cycles,
+             bufmgr_admit_free_cells - free_before, cycle - burst_start);
+    if (int'(bufmgr_admit_free_cells) != int'(free_before) + int'(burst_cells)) begin
+      `FAIL(
+          ("walk: %0d cells freed, expected %0d", bufmgr_admit_free_cells - free_before,
+             burst_cells));
+    end
+    if (walk_full_cycles < 100) `FAIL(("walk: queue full for only %0d cycles", walk_full_cycles));
+    pool_drain  = 1'b0;
+    egress_hold = 1'b0;
+    single_copy = 1'b0;
+    return_spares();
+    check_all_free("walk");
 
     // Core reset in mid-traffic, then an access in the first cycle after init
     frames_to_start = FRAMES;

@@ -118,6 +118,7 @@ module tb;
   int              word_index                [ NUM_CTX];
   bit              release_pending           [NUM_DESC];
   bit              words_done                [NUM_DESC];
+  bit              cut_off                   [NUM_DESC];
   copy_t           release_copy              [NUM_DESC];
   release_t        flush_expected            [       $];
 
@@ -133,6 +134,7 @@ module tb;
   int unsigned     desc_errors_seen = 0;
   int unsigned     words_seen = 0;
   int unsigned     max_express_latency = 0;
+  int unsigned     copies_cut = 0;
 
   // Stimulus controls
   int unsigned     dispatch_percent = 0;
@@ -284,6 +286,18 @@ module tb;
         end
       end
 
+      // A port that goes down in mid-frame ends the copy on its context
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (port_down[port_of_ctx(c)] && ctx_copies[c].size() != 0 && word_index[c] > 0) begin
+          automatic desc_idx_t d = ctx_copies[c][0].d.entry.desc;
+          void'(ctx_copies[c].pop_front());
+          word_index[c] = 0;
+          copies_cut++;
+          if (release_pending[d]) cut_off[d] = 1'b1;
+          else free_frame(d);
+        end
+      end
+
       // Words into the port FIFOs
       for (int c = 0; c < NUM_CTX; c++) begin
         if (xing_valid[c] && xing_ready[c]) begin
@@ -390,6 +404,8 @@ module tb;
             end else begin
               void'(ctx_copies[c].pop_front());
             end
+            free_frame(release_out.desc);
+          end else if (cut_off[release_out.desc]) begin
             free_frame(release_out.desc);
           end else if (words_done[release_out.desc]) begin
             free_frame(release_out.desc);
@@ -521,6 +537,7 @@ module tb;
     end
     desc_used[d]  = 1'b0;
     words_done[d] = 1'b0;
+    cut_off[d]    = 1'b0;
   endfunction
 
   // Core reset in mid-traffic: the buffer manager and the port FIFOs are
@@ -538,6 +555,7 @@ module tb;
       if (release_pending[d]) copies_sent--;
       release_pending[d] = 1'b0;
       words_done[d] = 1'b0;
+      cut_off[d] = 1'b0;
       desc_used[d] = 1'b0;
     end
     for (int c = 0; c < NUM_CELLS; c++) cell_used[c] = 1'b0;
@@ -685,6 +703,58 @@ module tb;
       end
       dispatch_percent = 0;
       drain();
+    end
+
+    // Port down for a few cycles in mid-frame, words back to back. The rest
+    // of the copy must be dropped, and the next frame, queued as soon as the
+    // port is back, must arrive whole.
+    begin
+      automatic int cut_contexts[3] = '{4, 5, UPLINK_CTX_BASE};
+      automatic int unsigned pulses = 0;
+      automatic int unsigned cut_before = copies_cut;
+      sink_percent = 100;
+      release_percent = 100;
+      len_min = 600;
+      len_max = MAX_FRAME_BYTES;
+      for (int k = 0; k < 36; k++) begin
+        automatic int c = cut_contexts[k%3];
+        automatic int unsigned sent = copies_sent;
+        automatic int unsigned cut_at;
+        automatic int unsigned guard = 0;
+        only_ctx = c;
+        dispatch_percent = 100;
+        while (copies_sent == sent && guard < 1000) begin
+          run(1);
+          guard++;
+        end
+        dispatch_percent = 0;
+        cut_at = $urandom_range(2, (ctx_copies[c][0].d.entry.len + 7) / 8 - 8);
+        while (ctx_copies[c].size() != 0 && word_index[c] < cut_at && guard < 5000) begin
+          run(1);
+          guard++;
+        end
+        if (guard >= 5000 || ctx_copies[c].size() == 0) begin
+          fail($sformatf("context %0d frame did not reach word %0d", c, cut_at));
+        end
+        port_down[port_of_ctx(c)] = 1'b1;
+        run((k % 4 == 3) ? $urandom_range(4, 20) : $urandom_range(1, 2));
+        port_down[port_of_ctx(c)] = 1'b0;
+        pulses++;
+        // Next frame at once, while the cut copy may still be read
+        sent = copies_sent;
+        dispatch_percent = 100;
+        while (copies_sent == sent && guard < 6000) begin
+          run(1);
+          guard++;
+        end
+        dispatch_percent = 0;
+        drain();
+      end
+      $display("port down in mid-frame: %0d copies cut", copies_cut - cut_before);
+      if (copies_cut - cut_before != pulses) begin
+        fail($sformatf("%0d copies cut by %0d port-down pulses", copies_cut - cut_before, pulses));
+      end
+      only_ctx = -1;
     end
 
     if (poisoned_seen != poisoned_expected) begin

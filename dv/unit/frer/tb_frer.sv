@@ -10,6 +10,7 @@ module tb;
   localparam int unsigned MS_US = 16;
   localparam int unsigned MS_CYCLES = US_CYCLES * MS_US;
   localparam int unsigned SLOTS = 24;
+  localparam int unsigned QUEUE_DEPTH = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -34,8 +35,9 @@ module tb;
   logic         init_done;
 
   ptl_frer #(
-      .US_CYCLES(US_CYCLES),
-      .MS_US    (MS_US)
+      .US_CYCLES  (US_CYCLES),
+      .MS_US      (MS_US),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
   ) dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -830,6 +832,38 @@ module tb;
     wait_init();
     drain();
     check_stream(7);
+
+    // Admission stopped with frames that need no stream update, which the
+    // write buffer credit does not count. The input must stall once the
+    // flight queue is full, and every frame must then leave in order.
+    begin
+      automatic int unsigned most = 0;
+      automatic int unsigned left;
+      for (int i = 0; i < 4 * QUEUE_DEPTH; i++) begin
+        automatic stim_t st = make_frame(30 + (i % 4), i, 1'b1, 1);
+        case (i % 3)
+          0: st.side.stream_valid = 1'b0;
+          1: st.side.early_drop = 1'b1;
+          default: st.side.reason = DROP_METER;
+        endcase
+        stim_queue.push_back(st);
+      end
+      sink_percent = 0;
+      report_delay = 1;
+      for (int i = 0; i < 200; i++) begin
+        run(1);
+        if (stim_flight.size() > most) most = stim_flight.size();
+      end
+      left = stim_queue.size();
+      $display("admission stopped: %0d frames inside, %0d held at the input", most, left);
+      if (most > QUEUE_DEPTH) begin
+        fail($sformatf("%0d frames inside with admission stopped, over %0d", most, QUEUE_DEPTH));
+      end
+      if (left == 0 || !in_valid) fail("input did not stall with admission stopped");
+      sink_percent = 100;
+      drain();
+      report_delay = 3;
+    end
 
     $display("first %0d new %0d late %0d rogue %0d duplicate %0d out of order %0d",
              kind_seen[KIND_FIRST], kind_seen[KIND_NEW], kind_seen[KIND_LATE],
