@@ -9,8 +9,10 @@ EQY          ?= eqy
 
 # Rows of the units in MUTANT_UNITS only (all runs every row)
 mutants: tool-check
+	mkdir -p $(BUILD)/mut
+	cat $(TESTS) $(TOP_TESTS) > $(BUILD)/mut/all.list
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SLANG="$(SLANG)" EQY="$(EQY)" \
-	  python3 dv/mutants/run_mutants.py --table $(MUTANT_TABLE) --tests $(TESTS) \
+	  python3 dv/mutants/run_mutants.py --table $(MUTANT_TABLE) --tests $(BUILD)/mut/all.list \
 	  --build $(BUILD)/mut --jobs $(JOBS) --units "$(MUTANT_UNITS)"
 
 # Also proves again, with eqy, the rows listed as equivalent
