@@ -36,6 +36,17 @@ package ptl_tb_regs_pkg;
   localparam logic [15:0] PORT_STATUS = 16'h10;
   localparam logic [15:0] PORT_FANOUT = 16'h14;
 
+  // Gate control blocks
+  localparam logic [15:0] GCL_BASE = 16'h0800;
+  localparam logic [15:0] GCL_CTRL = 16'h00;
+  localparam logic [15:0] GCL_ADMIN_LEN = 16'h04;
+  localparam logic [15:0] GCL_ADMIN_BASE_NS = 16'h08;
+  localparam logic [15:0] GCL_ADMIN_BASE_SEC = 16'h0C;
+  localparam logic [15:0] GCL_ADMIN_CYCLE = 16'h10;
+  localparam logic [15:0] GCL_SWAP_NS = 16'h14;
+  localparam logic [15:0] GCL_SWAP_SEC = 16'h18;
+  localparam logic [15:0] GCL_GUARD = 16'h1C;
+
   // Table windows
   localparam logic [15:0] WIN_FDB = 16'h1000;
   localparam logic [15:0] WIN_VLAN = 16'h1040;
@@ -71,6 +82,10 @@ package ptl_tb_regs_pkg;
 
   function automatic logic [15:0] port_reg(input int port, input logic [15:0] offset);
     return PORT_BASE + PORT_STRIDE * 16'(port) + offset;
+  endfunction
+
+  function automatic logic [15:0] gcl_reg(input int port, input logic [15:0] offset);
+    return GCL_BASE + PORT_STRIDE * 16'(port) + offset;
   endfunction
 
   function automatic int stat_index(input int port, input int counter);

@@ -226,7 +226,7 @@ module tb_hub;
   longint      core_cycles = 0;
   longint      watchdog_cycles;
   bit          running = 0;
-  bit          port_disturbed    [NUM_PORTS];
+  bit          port_disturbed        [NUM_PORTS];
   bit          traffic_stop = 0;
   bit          trace_egress = 0;
 
@@ -234,20 +234,30 @@ module tb_hub;
   // dropped for space
   bit          uplink_lossy = 0;
 
+  // Cuts and resets hit frames on the wire, which then count as framing or
+  // truncated drops that the model cannot place
+  bit          drop_counts_exact = 1;
+
+  // PTP time runs from zero at core reset release, one increment of
+  // 3.125 ns a core cycle
+  realtime     core_release = 0;
+  bit          gate_watch = 0;
+  tb_frame     gate_log              [        $];
+
   // With +no_links the endpoint links stay down and out of VLAN 1, which
   // lets the uplinks and the host port run on their own.
   port_mask_t  active_ports = '1;
 
   // Latency probes, by frame identifier
-  tb_frame     probe_frame       [int unsigned];
-  realtime     probe_worst       [int unsigned];
-  int unsigned probe_copies      [int unsigned];
+  tb_frame     probe_frame           [int unsigned];
+  realtime     probe_worst           [int unsigned];
+  int unsigned probe_copies          [int unsigned];
 
   // Egress timing for the rate checks
-  int unsigned egress_seen       [NUM_PORTS];
-  realtime     egress_first      [NUM_PORTS];
-  realtime     egress_last       [NUM_PORTS];
-  int unsigned egress_count      [NUM_PORTS];
+  int unsigned egress_seen           [NUM_PORTS];
+  realtime     egress_first          [NUM_PORTS];
+  realtime     egress_last           [NUM_PORTS];
+  int unsigned egress_count          [NUM_PORTS];
 
   always @(posedge core_clk) begin
     core_cycles++;
@@ -261,6 +271,10 @@ module tb_hub;
         egress_last[p] = frame.t_first;
         egress_count[p]++;
         egress_seen[p]++;
+        if (gate_watch && p == UPLINK_PORT_BASE) begin
+          frame.tclass = board.class_of(p, frame.id);
+          gate_log.push_back(frame);
+        end
         if (probe_frame.exists(frame.id)) begin
           realtime delay;
           delay = frame.t_first - probe_frame[frame.id].t_last;
@@ -461,7 +475,8 @@ module tb_hub;
     link_rst_n  = '1;
     xgmii_rst_n = '1;
     #50;
-    core_rst_n = 1;
+    core_rst_n   = 1;
+    core_release = $realtime;
     wait_init_done();
     configure_links();
     link_pcs_up = active_ports[NUM_LINKS-1:0];
@@ -747,7 +762,7 @@ module tb_hub;
     drain();
     board.final_check();
     check_free_lists();
-    if (check_drops) check_drop_counters();
+    if (check_drops && drop_counts_exact) check_drop_counters();
     if (check_tx_stats) check_tx_counters();
     check_error_status();
     running = 0;

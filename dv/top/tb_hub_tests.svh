@@ -260,6 +260,7 @@ task automatic reset_one(input reset_kind_e kind, input int index);
 endtask
 
 task automatic test_reset(input reset_kind_e kind, input int index);
+  drop_counts_exact = 0;
   link_expect_resync = 1;
   allowed_errors = 32'(1 << ERR_PORT_DOWN);
   check_tx_stats = 0;
@@ -475,6 +476,7 @@ endtask
 
 task automatic test_uplink_cut();
   int index;
+  drop_counts_exact = 0;
   allowed_errors = 32'(1 << ERR_PORT_DOWN);
   check_tx_stats = 0;
   index = rand_range(0, NUM_UPLINKS - 1);
@@ -497,6 +499,7 @@ endtask
 // link resumes by replay and nothing may be lost
 task automatic test_link_down();
   int link;
+  drop_counts_exact = 0;
   allowed_errors = 32'(1 << ERR_PORT_DOWN);
   check_tx_stats = 0;
   link_expect_resync = 1;
@@ -525,6 +528,7 @@ endtask
 task automatic test_replay_limit();
   int          link;
   logic [31:0] status;
+  drop_counts_exact = 0;
   allowed_errors = 32'(1 << ERR_REPLAY_LIMIT) | 32'(1 << ERR_PORT_DOWN);
   link_expect_resync = 1;
   check_tx_stats = 0;
@@ -621,9 +625,103 @@ task automatic test_saturation();
   drain();
   span = $realtime - start;
   for (int p = 0; p < NUM_PORTS; p++)
-    $display("saturation: port %0d sent %0d frames, %0d bytes, %0.1f%% of its line over %0.1f us", p,
-             board.sent_frames[p], board.sent_bytes[p],
-             100.0 * real'(board.sent_bytes[p] * 8) / (span * real'(line_rate_mbps(p)) / 1000.0), span / 1000.0);
+    $display(
+        "saturation: port %0d sent %0d frames, %0d bytes, %0.1f%% of its line over %0.1f us",
+        p,
+        board.sent_frames[p],
+        board.sent_bytes[p],
+        100.0 * real'(board.sent_bytes[p] * 8) / (span * real'(line_rate_mbps(
+            p
+        )) / 1000.0),
+        span / 1000.0
+    );
+endtask
+
+// A gate list on uplink 8 keeps class 0 closed for 6 us of every 10 us.
+// Every class-0 frame must start and end while its gate is open.
+task automatic test_gating();
+  localparam int unsigned CYCLE_NS = 10_000;
+  localparam int unsigned CLOSED_NS = 6_000;
+  logic        [31:0] data;
+  logic        [31:0] now_ns;
+  int                 port;
+  int                 bank;
+  int unsigned        checked;
+  real                slack;
+  port = UPLINK_PORT_BASE;
+  learn_stations();
+
+  // Admin bank, the one not in use
+  reg_read(gcl_reg(port, GCL_CTRL), data);
+  bank = data[4] ? 0 : 1;
+  reg_write(WIN_GCL + WIN_DATA0, 32'h0000_00FE);
+  reg_write(WIN_GCL + WIN_DATA0 + 4, CLOSED_NS);
+  window_command(WIN_GCL, OP_WRITE, (port << 9) | (bank << 8) | 0);
+  reg_write(WIN_GCL + WIN_DATA0, 32'h0000_00FF);
+  reg_write(WIN_GCL + WIN_DATA0 + 4, CYCLE_NS - CLOSED_NS);
+  window_command(WIN_GCL, OP_WRITE, (port << 9) | (bank << 8) | 1);
+  reg_write(gcl_reg(port, GCL_ADMIN_LEN), 2);
+  reg_write(gcl_reg(port, GCL_ADMIN_BASE_NS), 0);
+  reg_write(gcl_reg(port, GCL_ADMIN_BASE_SEC), 0);
+  reg_write(gcl_reg(port, GCL_ADMIN_CYCLE), CYCLE_NS);
+  reg_write(gcl_reg(port, GCL_GUARD), 0);
+  begin
+    realtime read_start;
+    read_start = $realtime - core_release;
+    reg_read(REG_TIME_NS, now_ns);
+    $display("gating: TIME_NS reads %0d, expected %0.1f to %0.1f from the core reset release",
+             now_ns, read_start, $realtime - core_release);
+  end
+  reg_write(gcl_reg(port, GCL_SWAP_NS), now_ns + 20_000);
+  reg_write(gcl_reg(port, GCL_SWAP_SEC), 0);
+  reg_write(gcl_reg(port, GCL_CTRL), 32'h3);
+  do reg_read(gcl_reg(port, GCL_CTRL), data); while (data[1]);
+
+  // Class 0 and class 1 frames from the other uplink and the host
+  for (int p = 0; p < NUM_PORTS; p++) egress_count[p] = 0;
+  gate_log.delete();
+  gate_watch = 1;
+  for (int n = 0; n < test_frames * 2; n++) begin
+    void'(send(
+        make_frame(
+            n % 2 ? HOST_PORT : UPLINK_PORT_BASE + 1,
+            station_mac(
+                port, n % 4
+            ),
+            rand_range(
+                60, 1518
+            ),
+            3'(n % 3 == 0))
+    ));
+    #(rand_range(100, 1500));
+  end
+  drain();
+  gate_watch = 0;
+
+  // Start and end in PTP time, allowing the sampling half clock and the
+  // core reset synchronizer
+  checked = 0;
+  slack = 20.0;
+  foreach (gate_log[i]) begin
+    real start_phase;
+    real end_phase;
+    if (gate_log[i].tclass != 0) continue;
+    start_phase = (gate_log[i].t_first - core_release) -
+        CYCLE_NS * $floor((gate_log[i].t_first - core_release) / CYCLE_NS);
+    end_phase = start_phase + (gate_log[i].t_last - gate_log[i].t_first);
+    if (start_phase < CLOSED_NS - slack || end_phase > CYCLE_NS + slack)
+      tb_error($sformatf(
+               "uplink %0d: class 0 frame %0d runs from %0.1f to %0.1f ns of the gate cycle, gate open from %0d",
+               port,
+               gate_log[i].id,
+               start_phase,
+               end_phase,
+               CLOSED_NS
+               ));
+    checked++;
+  end
+  $display("gating: %0d class-0 frames checked against their gate", checked);
+  if (checked == 0) tb_error("gating: no class-0 frame left the gated port");
 endtask
 
 // Frames of the corpus from their own ports
@@ -676,6 +774,7 @@ task automatic run_test(input string name);
     "replay_limit": test_replay_limit();
     "frer": test_frer();
     "saturation": test_saturation();
+    "gating": test_gating();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

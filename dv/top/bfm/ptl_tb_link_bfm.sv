@@ -486,6 +486,20 @@ module ptl_tb_link_bfm
       return;
     end
     distance = seq_distance(rx_expected, hdr.seq);
+    if (link_trace)
+      $display(
+          "%t link %0d rx frame seq %0d (ES %0d) express %0d class %0d frag %0d first %0d bytes %0d term %02x",
+          $realtime,
+          PORT,
+          hdr.seq,
+          rx_expected,
+          hdr.express,
+          hdr.tclass,
+          hdr.frag,
+          hdr.first,
+          body.size() - 4,
+          term
+      );
     if (distance == 0) begin
       rx_expected++;
       nak_sent = 0;
@@ -746,6 +760,18 @@ module ptl_tb_link_bfm
     end
     raw = hdr;
     for (int i = 3; i >= 0; i--) body.push_back(raw[8*i+:8]);
+    if (link_trace)
+      $display(
+          "%t link %0d tx frame seq %0d express %0d class %0d frag %0d first %0d credit %0d",
+          $realtime,
+          PORT,
+          hdr.seq,
+          hdr.express,
+          hdr.tclass,
+          hdr.frag,
+          hdr.first,
+          16'(hub_granted[hdr.tclass] - hub_consumed[hdr.tclass])
+      );
 
     put_word({K_SLF, K_SLF}, 2'b11, 0);
     foreach (body[i]) push_byte(body[i], 0);

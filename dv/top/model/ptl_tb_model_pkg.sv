@@ -292,6 +292,11 @@ package ptl_tb_model_pkg;
       return {32'(port), id};
     endfunction
 
+    function int class_of(input int port, input int unsigned id);
+      if (by_key.exists(key_of(port, id))) return by_key[key_of(port, id)].tclass;
+      return -1;
+    endfunction
+
     function void expect_copy(input copy_c copy);
       if (by_key.exists(key_of(copy.out_port, copy.id)))
         $fatal(1, "scoreboard: frame %0d to port %0d expected twice", copy.id, copy.out_port);
