@@ -906,6 +906,7 @@ module ptl_hub
       .cfg_credit_in_reserve       ({NUM_CLASSES{IN_RESERVE_CELLS}}),
       .cfg_credit_in_alpha         ({NUM_CLASSES{ALPHA_EXP_ONE}}),
       .bufmgr_credit_free_cells    (bufmgr_admit_free_cells),
+      .bufmgr_credit_free_desc     (bufmgr_admit_free_desc),
       .ingress_admit_commit_valid  (ingress_psfp_commit_valid),
       .ingress_admit_commit        (ingress_psfp_commit),
       .admit_ingress_commit_ready  (psfp_ingress_commit_ready),

@@ -101,11 +101,12 @@ module ptl_credit_chk
 
     evt_kind :
     assert property (credit_xing_evt_valid[l] |->
-                     credit_xing_evt[l].kind inside {EVT_CREDIT_GRANT, EVT_CREDIT_SYNC})
+                     credit_xing_evt[l].kind inside {EVT_CREDIT_GRANT, EVT_CREDIT_SYNC, EVT_RESYNC})
     else $error("ptl_credit_chk: event of kind %0d to link %0d", credit_xing_evt[l].kind, l);
 
+    // Only the restart marker may go to a link that is down
     evt_only_up :
-    assert property (credit_xing_evt_valid[l] && (!$past(
+    assert property (credit_xing_evt_valid[l] && (credit_xing_evt[l].kind != EVT_RESYNC) && (!$past(
         credit_xing_evt_valid[l]
     ) || $past(
         xing_credit_evt_ready[l]
@@ -113,6 +114,25 @@ module ptl_credit_chk
         events_credit_link_up[l]
     ))
     else $error("ptl_credit_chk: event loaded for link %0d while it was down", l);
+
+    // Every restart is answered by one marker before any grant or sync
+    logic marker_owed;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        marker_owed <= 1'b0;
+      end else if (link_restart[l]) begin
+        marker_owed <= 1'b1;
+      end else if (credit_xing_evt_valid[l] && xing_credit_evt_ready[l]
+                   && (credit_xing_evt[l].kind == EVT_RESYNC)) begin
+        marker_owed <= 1'b0;
+      end
+    end
+
+    marker_first :
+    assert property (credit_xing_evt_valid[l] && marker_owed && !stale[l] |->
+                     credit_xing_evt[l].kind == EVT_RESYNC)
+    else $error("ptl_credit_chk: link %0d got a credit event before its restart marker", l);
 
     // A grant carries the new total and a sync the total of the grants sent
     grant_total :

@@ -47,6 +47,7 @@ module ptl_credit
     input logic      [NUM_CLASSES-1:0][CELL_W:0] cfg_credit_in_reserve,
     input logic      [NUM_CLASSES-1:0][     3:0] cfg_credit_in_alpha,
     input logic      [       CELL_W:0]           bufmgr_credit_free_cells,
+    input logic      [       DESC_W:0]           bufmgr_credit_free_desc,
 
     // Cells in use by ingress pair
     input logic    ingress_admit_commit_valid,
@@ -164,6 +165,43 @@ module ptl_credit
     end
   end
 
+  // Copies dispatched to each link context, counted modulo 256. The counts
+  // of a link are taken when it restarts and sent back with the restart
+  // marker, so the link knows how many copies charged to the old counts it
+  // still has to drop.
+  logic [NUM_LINKS-1:0][1:0][7:0] dispatch_count;
+  logic [NUM_LINKS-1:0][1:0][7:0] dispatch_next;
+  logic [NUM_LINKS-1:0][   15:0]  marker_count;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      dispatch_next[l] = dispatch_count[l];
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        if (deq_hit[l*NUM_CLASSES+c]) begin
+          if (cfg_credit_port[l].express_classes[c]) begin
+            dispatch_next[l][0] = dispatch_count[l][0] + 1'b1;
+          end else begin
+            dispatch_next[l][1] = dispatch_count[l][1] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_count <= '0;
+      marker_count   <= '0;
+    end else begin
+      dispatch_count <= dispatch_next;
+      for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+        if (link_restart[l]) begin
+          marker_count[l] <= dispatch_next[l];
+        end
+      end
+    end
+  end
+
   // Register window
   credit_t [NUM_PAIRS-1:0]               tx_granted;
   credit_t [NUM_PAIRS-1:0]               tx_consumed;
@@ -217,7 +255,8 @@ module ptl_credit
     credit_sched_eligible[NUM_PAIRS-1:0] = pair_eligible;
   end
 
-  // Hub grants toward the endpoints
+  // Hub grants toward the endpoints, and the restart marker that ends the
+  // link's drop of copies charged before a re-sync without state
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0]      cfg_hold;
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0][3:0] cfg_fanout;
 
@@ -235,6 +274,7 @@ module ptl_credit
       .rst_n          (rst_n),
       .link_up        (events_credit_link_up),
       .link_restart   (link_restart),
+      .marker_count   (marker_count),
       .return_valid   (link_return),
       .return_class   (link_class),
       .return_cells   (link_value),
@@ -250,6 +290,7 @@ module ptl_credit
       .cfg_alpha      (cfg_credit_in_alpha),
       .cfg_window     (cfg_window),
       .free_cells     (bufmgr_credit_free_cells),
+      .free_desc      (bufmgr_credit_free_desc),
       .grant_evt_valid(credit_xing_evt_valid),
       .grant_evt      (credit_xing_evt),
       .grant_evt_ready(xing_credit_evt_ready),

@@ -3,9 +3,11 @@
 // and a scan grants one pair every two cycles, at most a quantum at a time.
 // Hold classes get credit up to their reservation plus a dynamic share of the
 // pool left after the unused reservations, never beyond the unpromised free
-// cells, and drop classes up to a fixed window. Each grant goes to the link
-// as an increment and then a sync of the new total, and the outstanding
-// credit of hold classes is reported to admission as promised.
+// cells, and drop classes up to a fixed window. The descriptors a hold class
+// promises at its fan-out never exceed the unpromised free descriptors, a
+// dynamic threshold with alpha one. Each grant goes to the link as an increment
+// and then a sync of the new total, and the outstanding credit of hold
+// classes is reported to admission as promised.
 module ptl_credit_grant
   import ptl_pkg::*;
   import ptl_credit_pkg::*;
@@ -22,6 +24,7 @@ module ptl_credit_grant
 
     input logic [NUM_LINKS-1:0] link_up,
     input logic [NUM_LINKS-1:0] link_restart,
+    input logic [NUM_LINKS-1:0][15:0] marker_count,
 
     // Cells received by the link
     input logic    [NUM_LINKS-1:0] return_valid,
@@ -43,6 +46,7 @@ module ptl_credit_grant
     input logic [NUM_CLASSES-1:0][3:0] cfg_alpha,
     input logic [NUM_PAIRS-1:0][WINDOW_W-1:0] cfg_window,
     input logic [CELL_W:0] free_cells,
+    input logic [DESC_W:0] free_desc,
 
     // Events toward the links
     output logic      [NUM_LINKS-1:0] grant_evt_valid,
@@ -58,12 +62,24 @@ module ptl_credit_grant
   localparam int unsigned SHARE_W = CREDIT_W - 1;
   localparam int unsigned SHIFT_W = USE_W + 16;
   localparam int unsigned POOL_W = CELL_W + 9;
+  localparam int unsigned DESC_POOL_W = DESC_W + 9;
+  localparam int unsigned FANOUT_SHIFT_W = 3;
   localparam int unsigned GRANT_W = WINDOW_W;
   localparam int unsigned LINK_SUM_W = CREDIT_W + CLASS_W + 4;
   localparam int unsigned TOTAL_W = LINK_SUM_W + LINK_W;
   localparam int unsigned ALPHA_UNIT = 8;
 
   typedef logic signed [ROOM_W-1:0] room_t;
+
+  // Cells whose descriptors at a fan-out fit in a given count, rounded down
+  // by dividing by the next power of two at or above the fan-out
+  function automatic logic [FANOUT_SHIFT_W-1:0] fanout_shift(input logic [3:0] fanout);
+    if (fanout > 4'd8) return 3'd4;
+    else if (fanout > 4'd4) return 3'd3;
+    else if (fanout > 4'd2) return 3'd2;
+    else if (fanout > 4'd1) return 3'd1;
+    else return 3'd0;
+  endfunction
 
   // Per-pair state
   credit_t     [  NUM_PAIRS-1:0]              outstanding;
@@ -76,19 +92,24 @@ module ptl_credit_grant
   logic signed [     POOL_W-1:0]              shared_pool;
   logic        [    TOTAL_W-1:0]              reserve_unused_s2;
   logic        [NUM_CLASSES-1:0][SHARE_W-1:0] share;
+  logic signed [DESC_POOL_W-1:0]              desc_pool;
+  logic        [    SHARE_W-1:0]              desc_share;
 
   assign pool = POOL_W'(free_cells) - POOL_W'(promised_cells);
   assign shared_pool = pool - POOL_W'(reserve_unused_s2);
+  assign desc_pool = DESC_POOL_W'(free_desc) - DESC_POOL_W'(promised_desc);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      share <= '0;
+      share      <= '0;
+      desc_share <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
         logic [SHIFT_W-1:0] scaled;
         scaled = (SHIFT_W'(shared_pool[POOL_W-1] ? '0 : shared_pool) << cfg_alpha[c]) >> ALPHA_UNIT;
         share[c] <= (scaled >= SHIFT_W'({SHARE_W{1'b1}})) ? '1 : SHARE_W'(scaled);
       end
+      desc_share <= desc_pool[DESC_POOL_W-1] ? '0 : SHARE_W'(desc_pool);
     end
   end
 
@@ -113,14 +134,30 @@ module ptl_credit_grant
 
   // Stage 1: room of the pair from its counts, which may be two cycles old.
   // Returns only lower the outstanding count, so old counts grant less.
-  logic  room_valid_s1;
-  pair_t room_pair_s1;
-  logic  room_hold_s1;
-  room_t room_s1;
-  logic  scan_hold;
-  room_t scan_room;
+  logic                       room_valid_s1;
+  pair_t                      room_pair_s1;
+  logic                       room_hold_s1;
+  room_t                      room_s1;
+  logic                       room_desc_limit_s1;
+  room_t                      room_desc_s1;
+  logic  [FANOUT_SHIFT_W-1:0] room_shift_s1;
+  logic                       scan_hold;
+  room_t                      scan_room;
+  logic  [               3:0] scan_fanout;
+  room_t                      scan_desc_room;
 
   assign scan_hold = cfg_hold[scan_link][scan_class];
+  assign scan_fanout = cfg_fanout[scan_link][scan_class];
+
+  // Descriptor room of a hold class in cells. Its fan-out times the credit
+  // outstanding must stay within the unpromised descriptors. Without this
+  // the pairs together promise more descriptors than exist at fan-outs
+  // above one, and every copy from an uplink or the host finds none.
+  assign scan_desc_room = (room_t'(desc_share)
+                           - room_t'(outstanding[scan_pair]) * room_t'(scan_fanout))
+                          >>> fanout_shift(
+      scan_fanout
+  );
 
   always_comb begin
     if (scan_hold) begin
@@ -141,14 +178,17 @@ module ptl_credit_grant
 
   always_ff @(posedge clk) begin
     if (!scan[0]) begin
-      room_pair_s1 <= scan_pair;
-      room_hold_s1 <= scan_hold;
-      room_s1      <= scan_room;
+      room_pair_s1       <= scan_pair;
+      room_hold_s1       <= scan_hold;
+      room_s1            <= scan_room;
+      room_desc_limit_s1 <= scan_hold && (scan_fanout != '0);
+      room_desc_s1       <= scan_desc_room;
+      room_shift_s1      <= fanout_shift(scan_fanout);
     end
   end
 
-  // Stage 2: grant decision. A hold class never takes more than the pool,
-  // which already counts every earlier grant.
+  // Stage 2: grant decision. A hold class never takes more than the pool of
+  // cells or descriptors, which already counts every earlier grant.
   link_t                               decide_link;
   class_t                              decide_class;
   room_t                               decide_room;
@@ -165,6 +205,14 @@ module ptl_credit_grant
     decide_room = room_s1;
     if (room_hold_s1 && (room_t'(pool) < decide_room)) begin
       decide_room = room_t'(pool);
+    end
+    if (room_desc_limit_s1) begin
+      if (room_desc_s1 < decide_room) begin
+        decide_room = room_desc_s1;
+      end
+      if ((room_t'(desc_pool) >>> room_shift_s1) < decide_room) begin
+        decide_room = room_t'(desc_pool) >>> room_shift_s1;
+      end
     end
     if (decide_room > room_t'(GRANT_QUANTUM)) begin
       decide_room = room_t'(GRANT_QUANTUM);
@@ -252,10 +300,15 @@ module ptl_credit_grant
     end
   end
 
-  // Event slot of each link: a waiting grant first, then syncs in class order
+  // Event slot of each link: the restart marker first, then a waiting grant,
+  // then syncs in class order. The marker tells the link that every copy
+  // charged before the restart has been dispatched, so it can stop dropping
+  // them. It goes out whether or not the link is up.
   class_t [NUM_LINKS-1:0] sync_class;
   logic   [NUM_LINKS-1:0] sync_any;
   logic   [NUM_LINKS-1:0] slot_free;
+  logic   [NUM_LINKS-1:0] marker_pending;
+  logic   [NUM_LINKS-1:0] load_marker;
 
   always_comb begin
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
@@ -268,9 +321,11 @@ module ptl_credit_grant
         end
       end
       slot_free[l] = !grant_evt_valid[l] || grant_evt_ready[l];
-      load_grant[l] = slot_free[l] && hold_valid[l] && link_up[l] && !link_restart[l];
-      load_sync[l]  = slot_free[l] && !load_grant[l] && sync_any[l] && link_up[l]
+      load_marker[l] = slot_free[l] && marker_pending[l] && !link_restart[l];
+      load_grant[l] = slot_free[l] && !marker_pending[l] && hold_valid[l] && link_up[l]
                       && !link_restart[l];
+      load_sync[l] = slot_free[l] && !marker_pending[l] && !load_grant[l] && sync_any[l]
+                     && link_up[l] && !link_restart[l];
     end
   end
 
@@ -278,10 +333,16 @@ module ptl_credit_grant
     if (!rst_n) begin
       grant_evt_valid <= '0;
       sync_dirty      <= '0;
+      marker_pending  <= '0;
     end else begin
       for (int unsigned l = 0; l < NUM_LINKS; l++) begin
         if (slot_free[l]) begin
-          grant_evt_valid[l] <= load_grant[l] || load_sync[l];
+          grant_evt_valid[l] <= load_marker[l] || load_grant[l] || load_sync[l];
+        end
+        if (link_restart[l]) begin
+          marker_pending[l] <= 1'b1;
+        end else if (load_marker[l]) begin
+          marker_pending[l] <= 1'b0;
         end
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           if (link_restart[l]) begin
@@ -300,7 +361,15 @@ module ptl_credit_grant
   // its pending sync together with the increment.
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
-      if (load_grant[l]) begin
+      if (load_marker[l]) begin
+        grant_evt[l] <= '{
+            kind: EVT_RESYNC,
+            express: 1'b0,
+            tclass: '0,
+            code: '0,
+            value: 32'(marker_count[l])
+        };
+      end else if (load_grant[l]) begin
         grant_evt[l] <= '{
             kind: EVT_CREDIT_GRANT,
             express: 1'b0,

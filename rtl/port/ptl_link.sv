@@ -222,6 +222,8 @@ module ptl_link
   logic hold;
   logic grant_valid;
   logic sync_valid;
+  logic [1:0] purge;
+  logic [1:0] meta_taken;
 
   assign port_xing_evt_ready = 1'b1;
   assign grant_valid = xing_port_evt_valid && (xing_port_evt.kind == EVT_CREDIT_GRANT);
@@ -232,6 +234,81 @@ module ptl_link
       hold <= 1'b0;
     end else if (xing_port_evt_valid && (xing_port_evt.kind == EVT_HOLD)) begin
       hold <= xing_port_evt.value[0];
+    end
+  end
+
+  // Copies the core charged before a re-sync without state may still be on
+  // their way when the link comes back up, queued behind others. They are
+  // dropped without a give-back. The core answers the restart with its own
+  // EVT_RESYNC carrying the copies it had dispatched to each context by
+  // then. No packet is taken until it arrives, and then the link drops
+  // packets until its own count of packets taken reaches that. Both counts
+  // start at zero with the core. After a reset of the link alone the link's
+  // count is unknown, so it is set from the first answer and nothing more is
+  // dropped.
+  logic            marker_valid;
+  logic [1:0][7:0] marker_value;
+  logic            marker_wait;
+  logic            count_known;
+  logic [1:0][7:0] taken_count;
+  logic [1:0][7:0] taken_next;
+  logic [1:0][7:0] purge_left;
+
+  assign marker_valid = xing_port_evt_valid && (xing_port_evt.kind == EVT_RESYNC);
+  assign marker_value = xing_port_evt.value[15:0];
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      taken_next[c] = taken_count[c] + 8'(meta_taken[c]);
+      purge[c]      = purge_left[c] != '0;
+    end
+  end
+
+  // A core that drops out after it was seen up has been reset, so both
+  // counts are zero from then on
+  logic core_seen_up;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_seen_up <= 1'b0;
+    end else if (core_up_q) begin
+      core_seen_up <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_wait <= 1'b0;
+      count_known <= 1'b0;
+      taken_count <= '0;
+      purge_left  <= '0;
+    end else if (!core_up_q) begin
+      marker_wait <= 1'b0;
+      if (core_seen_up) begin
+        count_known <= 1'b1;
+      end
+      taken_count <= '0;
+      purge_left  <= '0;
+    end else begin
+      taken_count <= taken_next;
+      if (up_restart) begin
+        marker_wait <= 1'b1;
+      end else if (marker_valid) begin
+        marker_wait <= 1'b0;
+        count_known <= 1'b1;
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (marker_valid && !up_restart) begin
+          if (count_known) begin
+            purge_left[c] <= marker_value[c] - taken_next[c];
+          end else begin
+            taken_count[c] <= marker_value[c];
+            purge_left[c]  <= '0;
+          end
+        end else if (meta_taken[c] && !marker_wait && (purge_left[c] != '0)) begin
+          purge_left[c] <= purge_left[c] - 1'b1;
+        end
+      end
     end
   end
 
@@ -348,6 +425,9 @@ module ptl_link
       .link_active       (link_active),
       .link_up           (link_up),
       .restart           (up_restart),
+      .purge             (purge),
+      .meta_hold         (marker_wait),
+      .meta_taken        (meta_taken),
       .hold              (hold),
       .port_local_ctime  (xing_port_local_ctime),
       .port_ctime        (xing_port_ctime),
@@ -426,13 +506,15 @@ module ptl_link
     source_valid        = '0;
     source_evt          = '0;
 
-    source_valid[0]     = link_state != link_state_q;
-    source_evt[0].kind  = EVT_LINK_STATE;
-    source_evt[0].value = {28'd0, kept_at_up, link_state, link_state == LINK_UP};
+    // Credit counts restart at zero after a re-sync without state. The
+    // restart goes ahead of the link state, so the core has restarted its
+    // counts before it sees the link up.
+    source_valid[0]     = up_restart;
+    source_evt[0].kind  = EVT_RESYNC;
 
-    // Credit counts restart at zero after a re-sync without state
-    source_valid[1]     = up_restart;
-    source_evt[1].kind  = EVT_RESYNC;
+    source_valid[1]     = link_state != link_state_q;
+    source_evt[1].kind  = EVT_LINK_STATE;
+    source_evt[1].value = {28'd0, kept_at_up, link_state, link_state == LINK_UP};
 
     for (int c = 0; c < 2; c++) begin
       source_valid[2+c]       = giveback_valid[c];
@@ -546,12 +628,26 @@ module ptl_link
 
   assign evt_push = (pending_valid != '0) && !evt_full;
 
+  // Credit events still waiting at a restart belong to the old counts, which
+  // the core is about to clear. They are dropped, so that no event of the old
+  // epoch reaches the core after the EVT_RESYNC.
+  logic [NUM_SOURCES-1:0] old_credit;
+
+  always_comb begin
+    old_credit = '0;
+    for (int i = 2; i <= 6; i++) begin
+      old_credit[i] = up_restart;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_valid <= '0;
     end else begin
       for (int i = 0; i < int'(NUM_SOURCES); i++) begin
-        if (source_valid[i]) begin
+        if (old_credit[i]) begin
+          pending_valid[i] <= 1'b0;
+        end else if (source_valid[i]) begin
           pending_valid[i] <= 1'b1;
         end else if (pending_take[i]) begin
           pending_valid[i] <= 1'b0;

@@ -10,6 +10,8 @@ module ptl_link_tx_ctx
 
     input logic   link_up,
     input logic   restart,
+    input logic   purge,
+    input logic   meta_hold,
     input ctime_t port_local_ctime,
 
     input  logic   eg_valid,
@@ -36,6 +38,7 @@ module ptl_link_tx_ctx
     output logic   [LINK_FRAG_W-1:0] frag,
     output logic   [            3:0] packet,
     output logic                     kill_pending,
+    output logic                     meta_taken,
     output logic                     ts_req,
     output logic   [            7:0] ts_tag,
 
@@ -71,13 +74,14 @@ module ptl_link_tx_ctx
   eg_meta_t                  head_meta;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign head_meta   = eg_meta_t'(eg_word.data);
-  assign head_data   = eg_valid && !eg_word.sof;
-  assign pop_meta    = eg_valid && eg_word.sof && !active && !discard && !kill_pending;
+  assign head_meta = eg_meta_t'(eg_word.data);
+  assign head_data = eg_valid && !eg_word.sof;
+  assign pop_meta = eg_valid && eg_word.sof && !active && !discard && !kill_pending && !meta_hold;
   assign pop_discard = head_data && (discard ? !eof_seen : !active);
   assign discard_end = discard && (eof_seen || (eg_valid && (eg_word.sof || eg_word.eof)));
-  assign eg_ready    = pop_data || pop_meta || pop_discard;
-  assign ready       = active && head_data && (window_open || (frag != '0)) && !window_missed;
+  assign eg_ready = pop_data || pop_meta || pop_discard;
+  assign meta_taken = pop_meta;
+  assign ready = active && head_data && (window_open || (frag != '0)) && !window_missed;
 
   // Start window on a linear time of two seconds
   function automatic linear_t linear_time(input logic sec_bit, input logic [NS_W-1:0] ns);
@@ -139,10 +143,10 @@ module ptl_link_tx_ctx
       started      <= 1'b0;
     end else begin
       if (pop_meta) begin
-        active   <= link_up;
-        discard  <= !link_up;
+        active   <= link_up && !purge;
+        discard  <= !link_up || purge;
         eof_seen <= 1'b0;
-        silent   <= 1'b0;
+        silent   <= purge;
         gated    <= head_meta.gated;
         win_open <= head_meta.win_open;
         win_span <= head_meta.win_span;

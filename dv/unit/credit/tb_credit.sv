@@ -11,6 +11,10 @@ module tb;
   localparam int SPACE_RESET = 32;
   localparam int WINDOW_RESET = 32;
   localparam int FREE_TOTAL = 1500;
+  // Fewer descriptors than the cells at the default fan-out, so that the
+  // descriptors bind the grants before the cells do
+  localparam int FREE_DESC = 1200;
+  localparam int DESC_SLACK = 16 * 15;
   localparam int RESERVE = 20;
   localparam int ALPHA_EXP = 6;
   localparam int SHARE_MAX = (FREE_TOTAL << ALPHA_EXP) >> 8;
@@ -53,6 +57,7 @@ module tb;
   logic      [        NC-1:0][CELL_W:0] reserve;
   logic      [        NC-1:0][     3:0] alpha;
   logic      [      CELL_W:0]           free_cells;
+  logic      [      DESC_W:0]           free_desc;
   logic                                 commit_valid;
   commit_t                              commit;
   logic                                 commit_ready;
@@ -90,6 +95,7 @@ module tb;
       .cfg_credit_in_reserve       (reserve),
       .cfg_credit_in_alpha         (alpha),
       .bufmgr_credit_free_cells    (free_cells),
+      .bufmgr_credit_free_desc     (free_desc),
       .ingress_admit_commit_valid  (commit_valid),
       .ingress_admit_commit        (commit),
       .admit_ingress_commit_ready  (commit_ready),
@@ -157,58 +163,63 @@ module tb;
     longint due;
     bit     abort;
   } flight_t;
-  flight_t            inflight       [ $];
-  flight_t            core_back      [ $];
-  int                 ep_g           [NP];
-  int                 ep_inc         [NP];
-  int                 ep_occ         [NP];
-  int                 ep_space       [NP];
-  longint             last_deq       [NP];
-  bit                 new_head       [NP];
-  port_evt_t          link_q         [NL] [$];
+  flight_t              inflight       [ $];
+  flight_t              core_back      [ $];
+  int                   ep_g           [NP];
+  int                   ep_inc         [NP];
+  int                   ep_occ         [NP];
+  int                   ep_space       [NP];
+  longint               last_deq       [NP];
+  bit                   new_head       [NP];
+  port_evt_t            link_q         [NL] [$];
 
   // Hub grants as the links see them
-  int                 h_tb           [NP];
-  int                 r_sent         [NP];
-  int                 r_deliv        [NP];
-  bit                 synced         [NP];
-  int                 window_allowed [NP];
-  int                 in_use_tb      [NP];
-  int                 in_buffer;
-  int                 transit_total;
-  int                 transit_peak;
-  int                 other_use;
-  int                 grant_events;
-  int                 n_deq;
-  int                 n_abort;
-  int                 n_core_back;
-  int                 n_lost;
-  flight_t            transit        [ $];
-  flight_t            commit_q       [ $];
-  flight_t            free_q         [ $];
+  int                   h_tb           [NP];
+  int                   r_sent         [NP];
+  int                   r_deliv        [NP];
+  bit                   synced         [NP];
+  int                   window_allowed [NP];
+  int                   in_use_tb      [NP];
+  int                   in_buffer;
+  int                   transit_total;
+  int                   transit_peak;
+  int                   other_use;
+  int                   grant_events;
+  // Copies dispatched to each link context and the restart marker they give
+  int unsigned          disp_count     [NL] [2];
+  int unsigned          marker_expect  [NL];
+  bit                   marker_owed    [NL];
+  int unsigned          markers;
+  int                   n_deq;
+  int                   n_abort;
+  int                   n_core_back;
+  int                   n_lost;
+  flight_t              transit        [ $];
+  flight_t              commit_q       [ $];
+  flight_t              free_q         [ $];
 
   // Traffic switches
-  bit        [NC-1:0] hold_random    [NL];
-  bit                 traffic;
-  bit                 endpoints_on;
-  bit                 hub_traffic;
-  bit        [NL-1:0] sched_on;
-  bit                 quiet_hub;
-  bit                 links_paused;
-  bit                 frees_paused;
-  int                 loss_pct;
-  int                 abort_pct;
+  bit          [NC-1:0] hold_random    [NL];
+  bit                   traffic;
+  bit                   endpoints_on;
+  bit                   hub_traffic;
+  bit          [NL-1:0] sched_on;
+  bit                   quiet_hub;
+  bit                   links_paused;
+  bit                   frees_paused;
+  int                   loss_pct;
+  int                   abort_pct;
 
   // Snapshot of what the design takes at the coming edge
-  bit                 snap_ev_valid  [NL];
-  port_evt_t          snap_ev        [NL];
-  bit                 snap_deq;
-  int                 snap_deq_pair;
-  int                 snap_deq_cells;
-  bit                 snap_gb;
-  int                 snap_gb_pair;
-  int                 snap_gb_cells;
-  reg_req_t           snap_req;
+  bit                   snap_ev_valid  [NL];
+  port_evt_t            snap_ev        [NL];
+  bit                   snap_deq;
+  int                   snap_deq_pair;
+  int                   snap_deq_cells;
+  bit                   snap_gb;
+  int                   snap_gb_pair;
+  int                   snap_gb_cells;
+  reg_req_t             snap_req;
 
   function automatic int pair_of(input int link, input int tclass);
     return link * NC + tclass;
@@ -304,8 +315,20 @@ module tb;
     for (int k = 0; k < NP; k++) delta[k] = 0;
     if (snap_deq) delta[snap_deq_pair] += snap_deq_cells;
     if (pipe_gb_valid) delta[pipe_gb_pair] -= pipe_gb_cells;
+    if (snap_deq) begin
+      int l;
+      int c;
+      l = snap_deq_pair / NC;
+      c = snap_deq_pair % NC;
+      if (port_cfg[l].express_classes[c]) disp_count[l][0]++;
+      else disp_count[l][1]++;
+    end
     for (int l = 0; l < NL; l++) begin
       restart[l] = snap_ev_valid[l] && snap_ev[l].kind == EVT_RESYNC;
+      if (restart[l]) begin
+        marker_expect[l] = ((disp_count[l][1] % 256) << 8) | (disp_count[l][0] % 256);
+        marker_owed[l]   = 1;
+      end
       if (snap_ev_valid[l] && snap_ev[l].kind == EVT_CREDIT_GIVEBACK)
         delta[pair_of(l, snap_ev[l].tclass)] -= int'(snap_ev[l].value[15:0]);
     end
@@ -395,6 +418,17 @@ module tb;
             fail($sformatf(
                  "sync to pair %0d carries %0d, sum of grants %0d", k, xevt[l].value[15:0], h_tb[k]
                  ));
+        end else if (xevt[l].kind == EVT_RESYNC) begin
+          markers++;
+          if (!marker_owed[l]) fail($sformatf("restart marker to link %0d without a restart", l));
+          else if (int'(xevt[l].value) != int'(marker_expect[l]))
+            fail($sformatf(
+                 "restart marker to link %0d carries %04x, dispatch counts %04x",
+                 l,
+                 xevt[l].value,
+                 marker_expect[l]
+                 ));
+          marker_owed[l] = 0;
         end else begin
           fail($sformatf("event kind %0d to link %0d", xevt[l].kind, l));
         end
@@ -460,6 +494,8 @@ module tb;
       fail($sformatf("promised %0d cells, %0d outstanding", promised_cells, hold_sum));
     if (desc_sum > int'(promised_desc) && promised_desc != '1)
       fail($sformatf("promised %0d descriptors, %0d outstanding", promised_desc, desc_sum));
+    if (desc_sum > FREE_DESC + DESC_SLACK)
+      fail($sformatf("%0d descriptors promised of %0d free", desc_sum, FREE_DESC));
     if (hold_sum + in_buffer + other_use > FREE_TOTAL + transit_peak)
       fail($sformatf(
            "%0d cells promised with %0d in use of %0d", hold_sum, in_buffer + other_use, FREE_TOTAL
@@ -1250,6 +1286,12 @@ module tb;
     freed = '0;
     xevt_ready = '1;
     free_cells = (CELL_W + 1)'(FREE_TOTAL);
+    free_desc = (DESC_W + 1)'(FREE_DESC);
+    markers = 0;
+    for (int l = 0; l < NL; l++) begin
+      disp_count[l]  = '{0, 0};
+      marker_owed[l] = 0;
+    end
     for (int l = 0; l < NL; l++) begin
       port_cfg[l] = '0;
       hold_random[l] = NC'($urandom_range(0, 255));
@@ -1314,6 +1356,9 @@ module tb;
              n_deq, n_abort, n_core_back, n_lost, grant_events);
     $display("at most %0d cells between a return and their commit", transit_peak);
     if (grant_events < 200) fail($sformatf("only %0d grants reached the links", grant_events));
+    $display("%0d restart markers", markers);
+    for (int l = 0; l < NL; l++)
+    if (marker_owed[l]) fail($sformatf("link %0d restarted and got no marker", l));
     if (n_deq < 1000 || n_abort < 20 || n_core_back < 10 || n_lost < 20)
       fail("random traffic too thin");
     if (errors == 0) $display("PASS credit");

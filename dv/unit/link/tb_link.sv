@@ -190,6 +190,8 @@ module tb;
   int unsigned drv_id      [2] [2];
   int unsigned drv_word    [2] [2];
   bit          drv_busy    [2] [2];
+  // Packets whose first word the link has taken
+  int unsigned sof_taken   [2] [2];
   bit          traffic_on;
   longint      drv_ready_ns[2];
 
@@ -232,7 +234,8 @@ module tb;
       eg_word  <= '0;
       for (int l = 0; l < 2; l++) begin
         for (int k = 0; k < 2; k++) begin
-          drv_id[l][k]   = 0;
+          drv_id[l][k] = 0;
+          sof_taken[l][k] = 0;
           drv_word[l][k] = 0;
           drv_busy[l][k] = 0;
         end
@@ -242,6 +245,7 @@ module tb;
         for (int k = 0; k < 2; k++) begin
           bit advance;
           advance = !eg_valid[l][k] || eg_ready[l][k];
+          if (eg_valid[l][k] && eg_ready[l][k] && eg_word[l][k].sof) sof_taken[l][k]++;
           if (advance) begin
             if (eg_valid[l][k] && eg_word[l][k].eof) begin
               drv_busy[l][k] = 0;
@@ -650,14 +654,30 @@ module tb;
 
   assign evt_out_ready = 2'b11;
 
+  // The core answers a restart with the count of packets it had handed to
+  // each context by then, after a few cycles of crossing. Every packet the
+  // link has not taken yet counts as handed over later, so none is dropped.
+  int marker_delay[2];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_in_valid <= '0;
       evt_in       <= '0;
+      marker_delay = '{-1, -1};
     end else begin
       for (int l = 0; l < 2; l++) begin
         evt_in_valid[l] <= 1'b0;
-        if (events_on && ($urandom % 1000) < 5) begin
+        if (marker_delay[l] > 0) marker_delay[l]--;
+        if (marker_delay[l] == 0) begin
+          port_evt_t marker;
+          marker = '0;
+          marker.kind = EVT_RESYNC;
+          marker.value[7:0] = 8'(sof_taken[l][0]);
+          marker.value[15:8] = 8'(sof_taken[l][1]);
+          marker_delay[l] = -1;
+          evt_in_valid[l] <= 1'b1;
+          evt_in[l] <= marker;
+        end else if (events_on && ($urandom % 1000) < 5) begin
           port_evt_t event_word;
           event_word        = '0;
           event_word.tclass = 3'($urandom);
@@ -702,7 +722,10 @@ module tb;
               if (evt_out[l].code == 8'(ERR_REPLAY_ECC)) ecc_errors[l]++;
               if (evt_out[l].code == 8'(ERR_REPLAY_LIMIT)) limit_errors[l]++;
             end
-            EVT_RESYNC: if (traffic_on) restarts[l]++;
+            EVT_RESYNC: begin
+              if (traffic_on) restarts[l]++;
+              marker_delay[l] = 4 + $urandom % 20;
+            end
             EVT_STAT: if (evt_out[l].code == 8'd15) corrected[l]++;
             EVT_LINK_STATE: begin
               link_is_up[l] = evt_out[l].value[0];
