@@ -8,7 +8,9 @@ module ptl_egress
     parameter int unsigned FREE_W = 6,
     parameter int unsigned DISPATCH_DEPTH = 3,
     parameter int unsigned EARLY_WORDS = 2,
-    parameter int unsigned RELEASE_DEPTH = 8
+    parameter int unsigned RELEASE_DEPTH = 8,
+    // Port FIFO room at which an uplink or host read goes ahead of express
+    parameter int unsigned URGENT_FREE = 2 ** (FREE_W - 2)
 ) (
     input logic clk,
     input logic rst_n,
@@ -83,11 +85,13 @@ module ptl_egress
   // ports drain a cell four times faster than a link and underrun first.
   logic [NUM_CTX-1:0] express_mask;
   logic [NUM_CTX-1:0] fast_mask;
+  logic [NUM_CTX-1:0] urgent_mask;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       express_mask[c] = express_ctx(c);
       fast_mask[c]    = (c >= UPLINK_CTX_BASE);
+      urgent_mask[c]  = fast_mask[c] && (32'(xing_egress_free[c]) >= URGENT_FREE);
     end
   end
 
@@ -222,6 +226,7 @@ module ptl_egress
 
   // Cell read port
   logic     [NUM_CTX-1:0] cell_masked;
+  logic     [NUM_CTX-1:0] cell_ordered;
   logic     [NUM_CTX-1:0] cell_winner;
   logic                   cell_load;
   cell_rd_t               cell_winner_rd;
@@ -229,6 +234,15 @@ module ptl_egress
   assign cell_masked = ((cell_request & express_mask) != '0) ? (cell_request & express_mask)
                      : ((cell_request & fast_mask) != '0) ? (cell_request & fast_mask)
                      : cell_request;
+
+  // A fast context whose port FIFO is down to half goes ahead of express.
+  // An uplink cannot pause inside a frame, while the express copies of one
+  // multicast frame can fill several link FIFOs back to back and hold the
+  // cell port for tens of cycles. A link that waits ends its link frame at
+  // the cell boundary and carries on.
+  assign cell_ordered = ((cell_request & urgent_mask) != '0) ? (cell_request & urgent_mask)
+                      : cell_masked;
+
   assign cell_load = !egress_bufmgr_cellrd_valid || bufmgr_egress_cellrd_ready;
 
   ptl_rr_arb #(
@@ -236,7 +250,7 @@ module ptl_egress
   ) u_cell_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (cell_masked),
+      .req    (cell_ordered),
       .advance(cell_load),
       .grant  (cell_winner)
   );

@@ -133,6 +133,8 @@ module ptl_ingress_ctx
 
   // Word decode
   len_t word_bytes;
+  logic [WORD_BITS-1:0] word_data_kept;
+  logic [WORDS_PER_CELL-1:0] words_unfilled;
   logic discard;
   logic word_has_data;
   logic fill_free;
@@ -275,6 +277,17 @@ module ptl_ingress_ctx
     end
   end
 
+  // Bytes past the frame's end are stored as zeros. The whole cell goes
+  // through SECDED and every lane's check feeds the copy's poison flag, so a
+  // short last cell must not carry words left over from reset.
+  always_comb begin
+    for (int unsigned i = 0; i < WORD_BITS / 8; i++) begin
+      word_data_kept[8*i+:8] = (word_bytes > len_t'(i)) ? word.data[8*i+:8] : 8'h00;
+    end
+  end
+
+  assign words_unfilled = {WORDS_PER_CELL{1'b1}} << fill_count;
+
   // Cell buffers
   for (genvar b = 0; b < 2; b++) begin : g_buf
     localparam logic BUF_SEL = (b == 1);
@@ -282,9 +295,15 @@ module ptl_ingress_ctx
     for (genvar w = 0; w < WORDS_PER_CELL; w++) begin : g_word
       localparam logic [WORD_IDX_W-1:0] WORD_SEL = WORD_IDX_W'($unsigned(w));
 
+      logic word_load;
+      logic word_pad;
+
+      assign word_load = write_word && (fill_sel == BUF_SEL) && (fill_count == WORD_SEL);
+      assign word_pad  = end_event && (fill_sel == BUF_SEL) && words_unfilled[w] && !word_load;
+
       always_ff @(posedge clk) begin
-        if (write_word && (fill_sel == BUF_SEL) && (fill_count == WORD_SEL)) begin
-          buf_data[b][w] <= word.data;
+        if (word_load || word_pad) begin
+          buf_data[b][w] <= word_load ? word_data_kept : '0;
         end
       end
     end

@@ -51,8 +51,10 @@ module tb;
   logic                                  desc_err_valid;
   err_evt_t                              desc_err;
 
+  // Reads ahead as in the hub, which suits the cell latency of the model
   ptl_egress #(
-      .FREE_W(FREE_W)
+      .FREE_W     (FREE_W),
+      .EARLY_WORDS(6)
   ) dut (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -243,9 +245,16 @@ module tb;
   cell_rsp_t beat1_pending;
   bit beat1_due = 1'b0;
 
-  // Port FIFO sinks
+  // Port FIFO sinks. In wire mode each sink drains at its port's line rate,
+  // and an uplink that has started a frame must find a word on every port
+  // clock until the end of the frame.
   int unsigned sink_count[NUM_CTX];
   int unsigned ctx_words[NUM_CTX];
+  bit sink_eof[NUM_CTX][$];
+  bit wire_mode = 1'b0;
+  int unsigned wire_credit[NUM_CTX];
+  bit wire_busy[NUM_CTX];
+  int unsigned underruns = 0;
 
   // Monitor
   always @(posedge clk) begin
@@ -430,6 +439,7 @@ module tb;
         if (xing_valid[c] && xing_ready[c]) begin
           sink_count[c]++;
           ctx_words[c]++;
+          sink_eof[c].push_back(xing_word[c].eof);
         end
       end
     end
@@ -486,7 +496,12 @@ module tb;
 
     // Port FIFO sinks
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (sink_count[c] > 0 && $urandom_range(99) < sink_percent) sink_count[c]--;
+      if (wire_mode) begin
+        wire_sink(c);
+      end else if (sink_count[c] > 0 && $urandom_range(99) < sink_percent) begin
+        sink_count[c]--;
+        void'(sink_eof[c].pop_front());
+      end
       xing_ready[c] = sink_count[c] < XING_DEPTH;
       xing_free[c]  = FREE_W'(XING_DEPTH - sink_count[c]);
     end
@@ -527,6 +542,50 @@ module tb;
     end
   end
 
+  // Line rates in 1/1024 word per core cycle: 2.5 and 10 Gb/s at 320 MHz
+  localparam int unsigned LINK_WIRE_RATE = 125;
+  localparam int unsigned FAST_WIRE_RATE = 500;
+
+  task automatic wire_sink(input int c);
+    bit eof_waiting;
+    wire_credit[c] += (c < UPLINK_CTX_BASE) ? LINK_WIRE_RATE : FAST_WIRE_RATE;
+    if (wire_credit[c] < 1024) return;
+    wire_credit[c] -= 1024;
+
+    // An uplink starts once the metadata and two data words wait
+    eof_waiting = 1'b0;
+    for (int i = 0; i < sink_eof[c].size(); i++) eof_waiting |= sink_eof[c][i];
+    if (!wire_busy[c] && (sink_count[c] >= 3 || eof_waiting)) wire_busy[c] = 1'b1;
+    if (!wire_busy[c]) return;
+
+    if (sink_count[c] == 0) begin
+      if (c >= UPLINK_CTX_BASE && c != HOST_CTX) begin
+        underruns++;
+        fail($sformatf("context %0d ran dry inside a frame", c));
+      end
+      return;
+    end
+    sink_count[c]--;
+    if (sink_eof[c].pop_front()) wire_busy[c] = 1'b0;
+  endtask
+
+  // One dispatch to a chosen context, once the port and the context take it
+  task automatic dispatch_to(input int c, input int unsigned len);
+    forever begin
+      if (!dispatch_valid && ctx_ready[c]) break;
+      run(1);
+    end
+    dispatch = '0;
+    dispatch.ctx = ctx_t'(c);
+    dispatch.qid = queue_of(port_of_ctx(c), class_t'($urandom_range(NUM_CLASSES - 1)));
+    dispatch.entry = build_frame(len, 1'b0);
+    dispatch.meta.win_open = 31'($urandom());
+    dispatch.meta.win_span = '1;
+    dispatch.meta.tclass = dispatch.qid[CLASS_W-1:0];
+    dispatch.meta.express = (c < UPLINK_CTX_BASE && c % 2 == 0);
+    dispatch_valid = 1'b1;
+  endtask
+
   // Buffer entries are returned once a copy is released and has left
 
   function automatic void free_frame(input desc_idx_t d);
@@ -550,6 +609,8 @@ module tb;
       ctx_copies[c].delete();
       word_index[c] = 0;
       sink_count[c] = 0;
+      sink_eof[c].delete();
+      wire_busy[c] = 1'b0;
     end
     for (int d = 0; d < NUM_DESC; d++) begin
       if (release_pending[d]) copies_sent--;
@@ -756,6 +817,31 @@ module tb;
       end
       only_ctx = -1;
     end
+
+    // Express copies of one frame on every link while both uplinks stream
+    // full frames at line rate. The express bursts fill eight link FIFOs
+    // back to back and must not leave an uplink without a word.
+    wire_mode = 1'b1;
+    sink_percent = 100;
+    release_percent = 100;
+    fork
+      begin
+        for (int k = 0; k < 40; k++) begin
+          dispatch_to(UPLINK_CTX_BASE, 1518);
+          dispatch_to(UPLINK_CTX_BASE + 1, $urandom_range(1518, 600));
+        end
+      end
+      begin
+        for (int k = 0; k < 30; k++) begin
+          automatic int unsigned len = $urandom_range(400, 200);
+          for (int link = 0; link < NUM_LINKS; link++) dispatch_to(2 * link, len);
+          run($urandom_range(1200, 300));
+        end
+      end
+    join
+    drain();
+    wire_mode = 1'b0;
+    $display("uplinks beside express bursts: %0d underruns", underruns);
 
     if (poisoned_seen != poisoned_expected) begin
       fail($sformatf("poison drops %0d, expected %0d", poisoned_seen, poisoned_expected));

@@ -195,6 +195,7 @@ module tb;
   logic traffic_on;
   logic sources_hold;
   logic fifo_check;
+  logic tail_unknown;
   int unsigned writes_after_release;
   int unsigned express_after_release;
   logic watch_express;
@@ -312,7 +313,10 @@ module tb;
     for (int w = 0; w < nwords; w++) begin
       word = '0;
       word.express = express;
-      for (int k = 0; k < 8; k++) if (8 * w + k < len) word.data[8*k+:8] = bytes[8*w+k];
+      for (int k = 0; k < 8; k++) begin
+        if (8 * w + k < len) word.data[8*k+:8] = bytes[8*w+k];
+        else if (tail_unknown && !bad) word.data[8*k+:8] = 'x;
+      end
       if (w == nwords - 1 && !bad) begin
         word.eof   = 1'b1;
         word.bytes = 3'(len - 8 * w);
@@ -460,7 +464,7 @@ module tb;
 `else
     expect_rsp = model_lookup(ctx, header_of(frame), frame.meta.class_valid, frame.meta.tclass);
 `endif
-    if (commit.parse != expect_rsp.parse || commit.fdb != expect_rsp.fdb) begin
+    if (commit.parse !== expect_rsp.parse || commit.fdb !== expect_rsp.fdb) begin
       $error("ctx %0d commit carries the wrong lookup result", ctx);
       errors++;
     end
@@ -480,7 +484,7 @@ module tb;
       end
       for (int k = 0; k < 64; k++) begin
         if (64 * i + k < frame.data.size() &&
-            cell_mem[cell_index].data[8*k+:8] != frame.data[64*i+k]) begin
+            cell_mem[cell_index].data[8*k+:8] !== frame.data[64*i+k]) begin
           $error("ctx %0d byte %0d differs", ctx, 64 * i + k);
           errors++;
           break;
@@ -558,6 +562,11 @@ module tb;
           $error("next cell_index %0d of cell_index %0d not held", ingress_bufmgr_cellwr.next, idx);
           errors++;
         end
+        // The whole cell is stored under SECDED, bytes past the frame's end included
+        if ($isunknown(ingress_bufmgr_cellwr)) begin
+          $error("cell_index %0d written with unknown bits", idx);
+          errors++;
+        end
         cell_state[idx] = CELL_WRITTEN;
         cell_mem[idx]   = ingress_bufmgr_cellwr;
         held_cells--;
@@ -574,6 +583,10 @@ module tb;
 `ifndef PTL_TB_FULL_LOOKUP
       // Lookups
       if (ingress_parser_hdr_valid && parser_ingress_hdr_ready) begin
+        if ($isunknown(ingress_parser_hdr)) begin
+          $error("ctx %0d header request with unknown bits", ingress_parser_hdr.ctx);
+          errors++;
+        end
         lookup_pipe.push_back(ingress_parser_hdr);
         lookup_age.push_back(0);
       end
@@ -639,6 +652,28 @@ module tb;
         if (p < NUM_LINKS) make_frame(p, 1'b1, $urandom_range(max_len, 1), 1'b0, 7);
       end
     end
+  endtask
+
+  // First frames after reset into buffers never filled before: a runt shorter
+  // than the parsed header, frames whose short last cell lands in a fresh
+  // buffer, and a short frame ended by an error word. Bytes past the end of
+  // each end word are left unknown.
+  task automatic test_short_tail();
+    cellwr_stall_pct = 0;
+    commit_stall_pct = 0;
+    hdr_stall_pct = 0;
+    tail_unknown = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      make_frame(p, 1'b0, $urandom_range(17, 1), 1'b0, 3);
+      if (p < NUM_LINKS) make_frame(p, 1'b1, $urandom_range(120, 65), 1'b0, 7);
+    end
+    drain(200000);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      make_frame(p, 1'b0, $urandom_range(120, 65), 1'b0, 1);
+      if (p < NUM_LINKS) make_frame(p, 1'b1, $urandom_range(40, 20), 1'b1, 7);
+    end
+    drain(200000);
+    tail_unknown = 1'b0;
   endtask
 
   task automatic test_random();
@@ -827,6 +862,7 @@ module tb;
     express_eof_cycle = 0;
     traffic_on = 1'b0;
     fifo_check = 1'b0;
+    tail_unknown = 1'b0;
     sources_hold = 1'b0;
     writes_after_release = 0;
     express_after_release = 0;
@@ -877,6 +913,7 @@ module tb;
     repeat (5) @(posedge clk);
     traffic_on = 1'b1;
 
+    if (test_name == "all" || test_name == "short_tail") test_short_tail();
     if (test_name == "all" || test_name == "random") test_random();
     if (test_name == "all" || test_name == "stress") test_stress();
     if (test_name == "all" || test_name == "line_rate") test_line_rate();
@@ -885,6 +922,7 @@ module tb;
     if (test_name == "all" || test_name == "oversize") test_oversize();
     if (test_name == "all" || test_name == "reset") test_reset();
     if (test_name == "lookup_all") begin
+      test_short_tail();
       test_random();
       test_stress();
       test_line_rate();
