@@ -15,6 +15,7 @@ module ptl_gate_phase
     input logic   [    31:0] now_sec,
     input logic   [NS_W-1:0] now_ns,
     input ltime_t            now_lin,
+    input ltime_t            request_lin,
     input logic   [    31:0] ref_sec,
     input logic   [NS_W-1:0] ref_ns,
     input logic   [    31:0] base_sec,
@@ -60,12 +61,17 @@ module ptl_gate_phase
   logic         [          31:0] hold_base_sec;
   logic         [      NS_W-1:0] hold_base_ns;
   ltime_t                        hold_lin;
+  logic signed  [     ACC_W-1:0] near_limit;
+  ltime_t                        request_delay;
 
   // Multiply step: the top seconds bit has negative weight
   logic signed  [     ACC_W-1:0] acc_shifted;
   logic signed  [     ACC_W-1:0] acc_next;
 
-  assign acc_shifted = acc <<< 1;
+  // The near check counts from the request, not from the start of the job
+  assign request_delay = now_lin - request_lin;
+
+  assign acc_shifted   = acc <<< 1;
 
   always_comb begin
     acc_next = acc_shifted;
@@ -140,7 +146,7 @@ module ptl_gate_phase
         PHASE_FINISH: begin
           state    <= PHASE_IDLE;
           done     <= 1'b1;
-          ref_near <= ref_ahead < NEAR_NS;
+          ref_near <= ref_ahead < near_limit;
           far      <= (ref_ahead >= FAR_NS) || (-base_behind >= FAR_NS);
           ref_lin  <= hold_lin + ltime_t'(ref_ahead);
           if (base_behind < 0) begin
@@ -170,6 +176,7 @@ module ptl_gate_phase
           hold_base_sec <= base_sec;
           hold_base_ns  <= base_ns;
           hold_lin      <= now_lin;
+          near_limit    <= NEAR_NS - $signed(ACC_W'(request_delay));
           divisor       <= (cycle_ns == '0) ? NS_W'(1) : cycle_ns;
           sec_diff      <= {1'b0, ref_sec} - {1'b0, now_sec};
           ns_diff       <= $signed({1'b0, ref_ns}) - $signed({1'b0, now_ns});

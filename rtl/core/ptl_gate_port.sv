@@ -206,6 +206,8 @@ module ptl_gate_port
   logic phase_far;
 
   logic [31:0] job_ref_sec;
+  ltime_t job_request_lin;
+  ltime_t swap_request_lin;
   logic [NS_W-1:0] job_ref_ns;
   logic [31:0] job_base_sec;
   logic [NS_W-1:0] job_base_ns;
@@ -213,6 +215,16 @@ module ptl_gate_port
 
   assign phase_start = !phase_busy && (job_running == JOB_NONE) && (start_pending || swap_pending);
   assign phase_ceil  = start_pending ? !start_floor : 1'b1;
+
+  // A swap less than the minimum ahead is refused by its distance at the
+  // write, since its job can wait behind a start job for about 140 cycles
+  always_ff @(posedge clk) begin
+    if (swap_request) begin
+      swap_request_lin <= now_lin;
+    end
+  end
+
+  assign job_request_lin = start_pending ? now_lin : swap_request_lin;
 
   always_comb begin
     if (start_pending) begin
@@ -231,24 +243,25 @@ module ptl_gate_port
   end
 
   ptl_gate_phase u_phase (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (phase_start),
-      .ceil_mode(phase_ceil),
-      .now_sec  (now_sec),
-      .now_ns   (now_ns),
-      .now_lin  (now_lin),
-      .ref_sec  (job_ref_sec),
-      .ref_ns   (job_ref_ns),
-      .base_sec (job_base_sec),
-      .base_ns  (job_base_ns),
-      .cycle_ns (job_cycle),
-      .busy     (phase_busy),
-      .done     (phase_done),
-      .ref_lin  (phase_ref_lin),
-      .start_lin(phase_start_lin),
-      .ref_near (phase_near),
-      .far      (phase_far)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (phase_start),
+      .ceil_mode  (phase_ceil),
+      .now_sec    (now_sec),
+      .now_ns     (now_ns),
+      .now_lin    (now_lin),
+      .request_lin(job_request_lin),
+      .ref_sec    (job_ref_sec),
+      .ref_ns     (job_ref_ns),
+      .base_sec   (job_base_sec),
+      .base_ns    (job_base_ns),
+      .cycle_ns   (job_cycle),
+      .busy       (phase_busy),
+      .done       (phase_done),
+      .ref_lin    (phase_ref_lin),
+      .start_lin  (phase_start_lin),
+      .ref_near   (phase_near),
+      .far        (phase_far)
   );
 
   // Swap state. The walker applies the swap when it reaches the swap time,
@@ -470,6 +483,10 @@ module ptl_gate_port
   logic                                                     walk_apply;
   logic                                                     swap_pending_walk;
   logic                                                     cut_found;
+  logic                                                     walk_swapped;
+  logic                                                     late_cut;
+  ltime_t                                                   late_cut_end;
+  logic                                                     walk_advance;
 
   // Class intervals
   logic        [         NUM_CLASSES-1:0]                   class_open;
@@ -498,7 +515,7 @@ module ptl_gate_port
   assign target = now_lin + HORIZON;
   assign restart = (step && ctrl_enable) || enable_rise || !ctrl_enable || start_retry;
   assign walk_read = (walk_state == WALK_READ);
-  assign swap_pending_walk = swap_armed && swap_ready;
+  assign swap_pending_walk = swap_armed && swap_ready && !walk_swapped;
   assign cycle_end = walk_cycle_start + ltime_t'(walk_cycle);
 
   always_comb begin
@@ -577,7 +594,9 @@ module ptl_gate_port
         end
 
         WALK_WAIT: begin
-          if (!earlier(target, seg_end) && !(walk_gap && start_far) && !swap_unknown) begin
+          if (late_cut) begin
+            walk_cut <= 1'b1;
+          end else if (walk_advance) begin
             if (walk_cut) begin
               walk_bank  <= !walk_bank;
               walk_len   <= admin_len;
@@ -657,7 +676,9 @@ module ptl_gate_port
       end
 
       WALK_WAIT: begin
-        if (!earlier(target, seg_end) && !(walk_gap && start_far) && !swap_unknown) begin
+        if (late_cut) begin
+          seg_end <= late_cut_end;
+        end else if (walk_advance) begin
           seg_start <= seg_end;
           if (walk_cut) begin
             if (earlier(swap_lin, swap_start_lin)) begin
@@ -685,11 +706,37 @@ module ptl_gate_port
       cycle_end, swap_lin
   );
 
+  // A swap that becomes known while the walker waits out a segment, a gap
+  // before the first cycle included, cuts that segment here. Without this a
+  // long entry or gap read before the swap was known would run straight past
+  // it and the new list would never be walked.
+  assign late_cut = (walk_state == WALK_WAIT) && swap_pending_walk && !walk_cut && earlier(
+      swap_lin, seg_end
+  );
+  assign late_cut_end = earlier(swap_lin, seg_start) ? seg_start : swap_lin;
+  assign walk_advance = (walk_state == WALK_WAIT) && !late_cut && !earlier(
+      target, seg_end
+  ) && (walk_cut || !(walk_gap && start_far)) && !swap_unknown;
+
+  // The walker follows the new list from the cut until the registers swap,
+  // and the armed swap must not cut that list again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_swapped <= 1'b0;
+    end else if (restart || !swap_armed) begin
+      walk_swapped <= 1'b0;
+    end else if (walk_advance && walk_cut) begin
+      walk_swapped <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       known_until <= '0;
     end else if (walk_apply) begin
       known_until <= seg_end;
+    end else if (late_cut) begin
+      known_until <= late_cut_end;
     end
   end
 

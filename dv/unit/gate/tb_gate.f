@@ -6,4 +6,5 @@
 ../../checkers/ptl_eqm_chk.sv
 ../../checkers/ptl_sched_chk.sv
 ../../checkers/ptl_gate_chk.sv
+../../checkers/ptl_gate_port_chk.sv
 tb_gate.sv

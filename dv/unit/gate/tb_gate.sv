@@ -920,6 +920,52 @@ module tb;
       if (after_step < 20) fail("dispatch stalled after the step");
     end
 
+    // Enable and swap in one write on link 3. The running list is the reset
+    // one, whose first cycle starts at the next millisecond, so the walker
+    // sits in the all-open gap before it and must leave it at the swap.
+    fill_queues.delete();
+    begin
+      automatic epoch_t first;
+      automatic epoch_t second;
+      automatic longint swap_at;
+      automatic longint next_ms = first_start_at(ptp_ns_now(), 0, 1_000_000);
+      automatic int unsigned sent_before = port_sent[7];
+      automatic int unsigned swap_errors_before = swap_errors;
+      l = empty_list();
+      l.cycle = 10_000;
+      l.base = 0;
+      add_entry(l, 8'hFE, 0, 6_000);
+      add_entry(l, 8'hFF, 0, 4_000);
+      load_admin(3, l);
+      if (next_ms - ptp_ns_now() < 80_000) run_ns(next_ms - ptp_ns_now() + 1_000);
+      // Just over the minimum ahead at the write, though the swap's job
+      // runs behind the enable's
+      swap_at = ptp_ns_now() + 10_300;
+      reg_write(port_reg(3, 20), 32'(swap_at % 1_000_000_000));
+      reg_write(port_reg(3, 24), 32'(swap_at / 1_000_000_000));
+      first.list = empty_list();
+      add_entry(first.list, 8'hFF, 0, 1_000_000);
+      first.from   = ptp_ns_now();
+      first.start  = first_start_at(first.from + 20, 0, 1_000_000);
+      second.list  = l;
+      second.from  = swap_at;
+      second.start = first_start_at(swap_at, l.base, l.cycle);
+      epochs[3].delete();
+      epochs[3].push_back(first);
+      epochs[3].push_back(second);
+      reg_write(port_reg(3, 0), 32'h3);
+      enabled[3] = 1'b1;
+      fill_queues.push_back(queue_of(3, 0));
+      fill_len[queue_of(3, 0)] = 128;
+      run_ns(60_000);
+      if (swap_errors != swap_errors_before) fail("swap armed with the enable refused");
+      reg_read(port_reg(3, 0), value);
+      if (value[1] || !value[4]) fail("swap on link 3 not applied");
+      $display("link 3 class 0 sent %0d around a swap armed with the enable",
+               port_sent[7] - sent_before);
+      if (port_sent[7] - sent_before < 40) fail("link 3 class 0 stalled around the swap");
+    end
+
     fill_queues.delete();
     run_ns(20_000);
 
