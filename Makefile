@@ -49,6 +49,9 @@ elab: tool-check
 model:
 	dv/protocol/run_models.sh $(BUILD)/model
 
+# Formal proofs at small sizes
+include dv/formal/formal.mk
+
 # Mutants of the units whose own tests pass
 include dv/mutants/mutants.mk
 

@@ -15,7 +15,11 @@ module ptl_async_fifo_chk #(
     input logic             rd_valid,
     input logic [WIDTH-1:0] rd_data,
     input logic             rd_ready,
-    input logic [PTR_W-1:0] rd_avail
+    input logic [PTR_W-1:0] rd_avail,
+    input logic [PTR_W-1:0] wr_gray,
+    input logic [PTR_W-1:0] rd_gray,
+    input logic             wr_side_rst_n,
+    input logic             rd_side_rst_n
 );
 
   localparam int unsigned DEPTH = 1 << ADDR_W;
@@ -68,6 +72,23 @@ module ptl_async_fifo_chk #(
   assert property (@(posedge rd_clk) disable iff (!both_rst_n)
                    rd_started |-> rd_valid == (rd_avail != '0))
   else $error("ptl_async_fifo_chk: rd_valid disagrees with rd_avail");
+
+  // Crossing pointers change one bit per edge outside reset
+  wr_gray_one_bit :
+  assert property (@(posedge wr_clk) wr_started && wr_side_rst_n && $past(
+      wr_side_rst_n
+  ) |-> $countones(
+      wr_gray ^ $past(wr_gray)
+  ) <= 1)
+  else $error("ptl_async_fifo_chk: write gray pointer moved by more than one bit");
+
+  rd_gray_one_bit :
+  assert property (@(posedge rd_clk) rd_started && rd_side_rst_n && $past(
+      rd_side_rst_n
+  ) |-> $countones(
+      rd_gray ^ $past(rd_gray)
+  ) <= 1)
+  else $error("ptl_async_fifo_chk: read gray pointer moved by more than one bit");
 
   // Valid and payload hold until taken, on both sides
   wr_hold :

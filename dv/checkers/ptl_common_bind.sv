@@ -7,4 +7,17 @@ bind ptl_fifo ptl_fifo_chk #(
 bind ptl_async_fifo ptl_async_fifo_chk #(
     .WIDTH (WIDTH),
     .ADDR_W(ADDR_W)
-) async_fifo_chk (.*);
+) async_fifo_chk (
+    .*,
+    .wr_gray      (wr_gray),
+    .rd_gray      (rd_gray),
+    .wr_side_rst_n(wr_side_rst_n),
+    .rd_side_rst_n(rd_side_rst_n)
+);
+
+bind ptl_rr_arb ptl_rr_arb_chk #(.N(N)) rr_arb_chk (.*);
+
+bind ptl_secded_enc ptl_secded_chk #(
+    .DATA_W(DATA_W),
+    .CODE_W(CODE_W)
+) secded_chk (.*);

@@ -1,0 +1,21 @@
+# Formal proofs of the common wrappers, run by SymbiYosys
+# Each entry is name:sby-file[:task]
+
+FORMAL_BUILD  ?= $(BUILD)/formal
+FORMAL_PROOFS := fifo:ptl_fifo.sby \
+                 async_fifo:ptl_async_fifo.sby \
+                 rr_arb:ptl_rr_arb.sby \
+                 secded_13:ptl_secded.sby:w13 \
+                 secded_64:ptl_secded.sby:w64 \
+                 credit_tx:ptl_credit_tx.sby
+
+.PHONY: formal
+
+formal:
+	@command -v sby >/dev/null || { echo "missing tool: sby"; exit 1; }
+	@failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  set -- $$(echo $$proof | tr ':' ' '); \
+	  dv/formal/run_proof.sh $(FORMAL_BUILD) $$1 $$2 $$3 || failed=1; \
+	done; \
+	exit $$failed
