@@ -51,13 +51,13 @@ module ptl_link_init
   logic [         3:0] in_echo;
   logic                went_up;
 
-  assign init_in      = block_valid && (block.cb_type == CB_INIT) && link_active;
-  assign in_epoch     = block.value[15:12];
-  assign in_kept      = block.flag;
-  assign in_seen      = block.aux[0];
+  assign init_in = block_valid && (block.cb_type == CB_INIT) && link_active;
+  assign in_epoch = block.value[15:12];
+  assign in_kept = block.flag;
+  assign in_seen = block.aux[0];
   assign in_sender_up = block.aux[1];
-  assign in_echo      = block.aux[7:4];
-  assign went_up      = (state == LINK_INIT) && init_in && in_seen && (in_echo == epoch);
+  assign in_echo = block.aux[7:4];
+  assign went_up = (state == LINK_INIT) && init_in && in_seen && (in_echo == epoch) && peer_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,7 +86,18 @@ module ptl_link_init
       repeat_timer <= '0;
     end else begin
       if (init_in) begin
-        if (state == LINK_INIT) begin
+        if ((state == LINK_INIT) && in_seen && (in_echo == epoch) && !peer_valid) begin
+          // An acknowledge of our epoch before any block of the peer may be a
+          // stale answer from before a reset of this domain, so we move on to
+          // the next epoch instead of going up
+          epoch        <= epoch + 1'b1;
+          kept         <= has_state;
+          has_state    <= has_state && in_kept;
+          peer_valid   <= 1'b1;
+          peer_epoch   <= in_epoch;
+          answer       <= 1'b1;
+          repeat_timer <= '0;
+        end else if (state == LINK_INIT) begin
           peer_valid <= 1'b1;
           peer_epoch <= in_epoch;
           answer     <= 1'b1;
@@ -98,7 +109,7 @@ module ptl_link_init
             state     <= LINK_UP;
             has_state <= 1'b1;
           end
-        end else if (peer_valid && (in_epoch == peer_epoch)) begin
+        end else if (peer_valid && in_seen && (in_epoch == peer_epoch)) begin
           if (!in_sender_up) begin
             answer <= 1'b1;
           end

@@ -336,6 +336,19 @@ module tb;
       foreach (symbols[i]) send_q.push_back(symbols[i]);
     end
     settle();
+    // An acknowledge that comes before any request of ours is taken as stale,
+    // so the link opens its next epoch and we acknowledge that one
+    if (inits.size() != 0 && !inits[inits.size()-1].aux[1]) begin
+      request = inits[inits.size()-1];
+      inits.delete();
+      answer.aux = {request.value[15:12], 4'b0001};
+      begin
+        symbol_q_t symbols;
+        symbols = block_symbols(answer, 0);
+        foreach (symbols[i]) send_q.push_back(symbols[i]);
+      end
+      settle();
+    end
     // The link answers once more as an up sender
     if (inits.size() == 0 || !inits[inits.size()-1].aux[1]) begin
       fail("no init answer after going up");
