@@ -155,6 +155,10 @@ own code.
      - 8,192
      - next descriptor, its length and head cell
      - 1RW
+   * - queue link copy
+     - 8,192
+     - the same entry with its own check code
+     - 1RW
    * - free descriptor list
      - 8,192
      - descriptor index
@@ -173,6 +177,14 @@ same generation is a candidate, and a candidate seen again on the next sweep
 is freed, counted and reported. Spares are owned by their context, so the
 audit never takes them.
 
+``ptl_eqm`` writes every queue link entry twice, into the queue link RAM and
+into a second RAM, each copy whole and with its own SECDED code. A read that
+fails in the first RAM takes the second. If both fail, the queue is cut at its
+head. The copies behind the cut are lost, but their frames still hold a
+reference, so the audit never sees their cells as dead and they stay in use
+until the next core reset. We accept this because it needs two uncorrectable
+errors in one entry. Both events are counted.
+
 All RAMs sit behind ``ptl_ram_1rw`` and ``ptl_ram_1r1w``. Arrays of more than
 4,096 bits map to PDK macros there, and every size is a parameter so that
 layout can run at reduced sizes.
@@ -189,15 +201,70 @@ transmitter resends from the oldest unacknowledged frame. Credits per class
 count 64-byte cells, and nothing is sent without credit. The wire format and
 every rule of the protocol are given in the interface specification.
 
+A packet that the receiver has to close early (a new first frame while it is
+open, or a re-sync without state) leaves the link with the word error
+``WERR_TRUNCATED``, and ``ptl_admit`` counts it as ``DROP_TRUNCATED``.
+Fragment, class and abort errors stay ``WERR_FRAMING``. The link reports its
+state to the core in ``EVT_LINK_STATE`` with value bits {kept, state[1:0],
+up}, and a re-sync without state as ``EVT_RESYNC``.
+
+Credit
+------
+
+``ptl_credit`` holds, for every (link, class), the transmit counts G and C
+toward the endpoint and the hub's own grant count H, outstanding grants and
+receive space (32 cells after reset). The scheduler charges C when it takes a
+copy from its queue, and its eligibility check subtracts the cells of
+dispatches still in flight. Grants are decided for one (link, class) pair
+every 2 cycles, at most 16 cells per visit. A hold class may grow to its
+reservation plus alpha times the pool left after the unused reservations,
+less its cells in use, and a drop class to its credit window. A grant is sent
+to the link as ``EVT_CREDIT_GRANT`` with the increment in value[15:0] and the
+new total in value[31:16], followed by ``EVT_CREDIT_SYNC`` of that total. On
+``EVT_RESYNC`` every count of that link restarts at zero, and a sync of 0 goes
+out per class once the link is up again. The credit window reads and writes
+the counts directly, so it never shows busy.
+
 Time
 ----
 
 ``ptl_timebase`` keeps PTP time as 48-bit seconds, 30-bit nanoseconds and a
 32-bit fraction and adds a programmable increment (nominally 3.125 ns) every
-core cycle. Each port keeps a copy loaded from a snapshot every 16 core
-cycles and advanced by its nominal period in between. The copy stays within
-0.75 port clock of core time and never runs backward except on a step.
-Receive and transmit timestamps are taken from it at start of frame.
+core cycle. Next to it runs local time, which takes the same increment but
+never steps. Projections, start windows and the shapers run on local time, so
+a step never moves a frame that is already dispatched. Gate lists, base and
+swap times and timestamps use PTP time.
+
+Each port keeps a copy of both times, loaded from a snapshot every 16 core
+cycles and advanced by its nominal period in between. The copies stay within
+0.75 port clock of core time. Receive and transmit timestamps come from the
+PTP copy. Start windows are compared with the local copy, and the links and
+MACs report starts and misses in it.
+
+Scheduling and gating
+---------------------
+
+``ptl_gate`` runs one look-ahead walker per network port. It reads the
+operating gate list 8 us ahead of PTP time and turns it into open intervals
+per class, and both the scheduler's fit check and the present gate state come
+from these intervals. A base or swap time more than about 1 s ahead is
+retried every 0.5 s. A hold or release reaches the link as ``EVT_HOLD`` with
+code[0] the hold and value the local time tag at which it applies.
+
+The window of a copy opens at the latest of its projection, its gate's
+opening and a fetch floor of 160 ns after the dispatch, and a gated copy's
+window has a finite span. A context is skipped for 10 cycles after a
+dispatch, until the charge has reached its projection. Putting back a
+preemptable copy that missed its window is not built yet, so such a copy is
+dropped as late.
+
+Statistics
+----------
+
+Counters live in RAM and are updated by read-modify-write. The frame and byte
+counters of every port (64p + 0 to 3) get lanes of their own, because commit
+and dispatch update them in the same cycles and a shared lane would lose one
+of two updates that meet.
 
 Unit interfaces
 ---------------

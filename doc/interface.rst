@@ -213,7 +213,7 @@ Each reset affects only its own domain, and the rest of the hub keeps running. N
      - The init sweep takes at most 8,400 core cycles and writes every state RAM, fills the free lists, clears learned FDB entries, sets every VLAN to all ports and every stream to in-order mode. ``STATUS.init_done`` then rises and the first APB access after it completes normally. Ports come up only after ``init_done``, links re-sync without state, and a frame is accepted only if it starts after its port came up. Statistics read zero.
    * - ``link_rst_n[i]``
      - ``link_tx_data`` is ``K_IDLE`` in both bytes with ``link_tx_k`` 11. Received words are ignored. The core sees the port down. Frames being received from it are dropped as truncated, and copies being sent to it are dropped as port-down. Its queues are flushed after its hold-off.
-     - The link initializes without state (see Init and re-sync). Its first words are idles and then a control block start. Credit toward it is zero until the endpoint grants it.
+     - The link initializes without state in epoch 1 (see Init and re-sync). Its first words are idles and then a control block start. Credit toward it is zero until the endpoint grants it.
    * - ``xgmii_rst_n[j]``
      - ``xgmii_txd`` carries idle columns (0x07 in every lane, ``txc`` all ones). Received data is ignored. The port is down as for a link.
      - The first frame received is one whose start character arrives after the port is up. The transmitter starts with idles and a full deficit idle count.
@@ -406,7 +406,7 @@ The replay RAM is protected by SECDED. A corrected word is counted and used. A w
 Packets and reassembly
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The receiver keeps one reassembly context for express packets and one for preemptable ones, and an accepted link frame goes to the context of its ``express`` bit. A link frame with ``first`` 1 starts a packet. If that context still holds an unfinished packet, the old packet is dropped as truncated. A link frame with ``first`` 0 must have the ``tclass`` of the open packet and ``frag`` one higher than the previous link frame, and every link frame but the last must carry a multiple of 64 bytes. A packet that breaks one of these rules is dropped as a framing error, and so are the following link frames of that context up to the next one with ``first`` 1. A packet that ends with ``K_ABORT`` is dropped and counted as truncated. A packet is complete at ``K_END_LAST``, and it is then checked for length (60 bytes to ``max_frame`` minus 4). These checks decide only the packet. The link frame has already been accepted by its sequence number, so a malformed packet never causes a replay.
+The receiver keeps one reassembly context for express packets and one for preemptable ones, and an accepted link frame goes to the context of its ``express`` bit. A link frame with ``first`` 1 starts a packet. If that context still holds an unfinished packet, the old packet is dropped as truncated (``DROP_TRUNCATED``). A link frame with ``first`` 0 must have the ``tclass`` of the open packet and ``frag`` one higher than the previous link frame, and every link frame but the last must carry a multiple of 64 bytes. A packet that breaks one of these rules is dropped as a framing error (``DROP_FRAMING``), and so are the following link frames of that context up to the next one with ``first`` 1. A packet that ends with ``K_ABORT`` is dropped as a framing error too. A packet is complete at ``K_END_LAST``, and it is then checked for length (60 bytes to ``max_frame`` minus 4). These checks decide only the packet. The link frame has already been accepted by its sequence number, so a malformed packet never causes a replay.
 
 Preemption
 ~~~~~~~~~~
@@ -422,9 +422,9 @@ A preemptable packet must finish while its gate is open. The scheduler dispatche
 Credit
 ~~~~~~
 
-A transmitter sends a packet only when it holds credit of the packet's class for every cell of it. For each class the transmitter keeps a cumulative granted count G and a cumulative consumed count C, both modulo 2^16, and the credit in hand is G minus C. A packet of L bytes needs ceil(L/64) credits, which are consumed when it is dispatched for its first transmission. Replays consume nothing.
+A transmitter sends a packet only when it holds credit of the packet's class for every cell of it. For each class the transmitter keeps a cumulative granted count G and a cumulative consumed count C, both modulo 2^16, and the credit in hand is G minus C. A packet of L bytes needs ceil(L/64) credits, which are consumed when the scheduler takes it from its queue for its first transmission. Replays consume nothing.
 
-A link frame accepted in order occupies ceil(P/64) cells of the class in its header at the receiver, P being its payload length, whatever then happens to the packet. Because every link frame but the last of a packet carries whole cells, the receiver counts exactly the cells the transmitter sent. Link frames the link layer discards (bad, duplicate or out of order) occupy nothing. The receiver grants credit again when it frees the space, after the packet is delivered or dropped, and a grant is sent as ``CB_CREDIT``. Every sync period (``sync_period_ns``, default 10,000 ns) it also sends one ``CB_SYNC`` per class with its cumulative grant count. The hub grants credit to an endpoint according to its admission state, described under Flow control and admission.
+A link frame accepted in order occupies ceil(P/64) cells of the class in its header at the receiver, P being its payload length, whatever then happens to the packet. Because every link frame but the last of a packet carries whole cells, the receiver counts exactly the cells the transmitter sent. Link frames the link layer discards (bad, duplicate or out of order) occupy nothing. The receiver grants credit again when it frees the space, after the packet is delivered or dropped, and a grant is sent as ``CB_CREDIT``. Every sync period (``sync_period_ns``, default 10,000 ns) it also sends one ``CB_SYNC`` per class with its cumulative grant count. The hub grants credit to an endpoint according to its admission state, described under Flow control and admission. Each hub grant goes out as a ``CB_CREDIT`` of the increment followed by a ``CB_SYNC`` of the new total.
 
 The transmitter updates its counts as follows.
 
@@ -444,18 +444,20 @@ The transmitter updates its counts as follows.
    * - Dispatched packet that misses its window or is flushed before its first byte
      - C decreases by n.
 
-Give-back lowers the consumed count and never raises the granted count. A give-back added to G would be undone by the next sync, which carries only the grants the receiver made, and the credit would be lost for good. All events of one cycle that touch one class are applied together in that cycle, so a give-back and a dispatch never overwrite each other. The scheduler reads the credit in hand several cycles before the dispatch reaches C, so its check subtracts the cells of every dispatch of the same class that is still in its pipeline. Without that term two packets dispatched in consecutive cycles would both be checked against the same credit. A sync replaces G, and it repairs any returns that were lost on the way because the receiver counted them in its grant total. The receive space of each class is configured in the credit window and must be at most 32,767 cells.
+Give-back lowers the consumed count and never raises the granted count. A give-back added to G would be undone by the next sync, which carries only the grants the receiver made, and the credit would be lost for good. All events of one cycle that touch one class are applied together in that cycle, so a give-back and a dispatch never overwrite each other. The scheduler reads the credit in hand several cycles before the dispatch reaches C, so its check subtracts the cells of every dispatch of the same class that is still in its pipeline. Without that term two packets dispatched in consecutive cycles would both be checked against the same credit. A sync replaces G, and it repairs any returns that were lost on the way because the receiver counted them in its grant total. The receive space of each class is configured in the credit window. It is 32 cells after reset and must be at most 32,767 cells.
 
 With these rules the cells in flight toward the receiver plus the cells it holds never exceed its advertised space. A credit-sync that arrives while the count is at zero with a packet waiting lets the packet go in the next cycle.
 
 Init and re-sync
 ~~~~~~~~~~~~~~~~
 
-A link is down, initializing or up. It is down while ``link_pcs_up`` is low, while its own domain is in reset and while the core is not ready. It then sends idles and discards everything it receives. When the cause ends, or when a re-sync is forced, the link starts initializing with a new init epoch (the previous epoch plus 1, modulo 16).
+A link is down, initializing or up. It is down while ``link_pcs_up`` is low, while its own domain is in reset and while the core is not ready. It then sends idles and discards everything it receives. When the cause ends, or when a re-sync is forced, the link starts initializing with a new init epoch (the previous epoch plus 1, modulo 16). The epoch counter is 0 after a reset of the link domain, so the first epoch is 1.
 
 While initializing, the link sends no link frame and no control block other than ``CB_INIT``, and it discards received link frames and every other control block. It sends a ``CB_INIT`` every 1,024 link clocks and whenever it receives one from the peer. Each ``CB_INIT`` carries the sender's epoch and ES in ``value``, its kept-state flag in ``flag``, and in ``aux`` the peer epoch it has seen (bits 7:4, valid when bit 0 is set) and whether it is up (bit 1). A ``CB_INIT`` with ``aux`` bit 0 clear is a request and one with bit 0 set an acknowledge. The link records the epoch, ES and kept-state flag of the ``CB_INIT`` it receives, and it goes up when it receives an acknowledge that carries its own epoch, because the peer then holds its values and it holds the peer's.
 
-An up link answers a ``CB_INIT`` of the recorded peer epoch with a ``CB_INIT`` acknowledge when the sender is not up, so an acknowledge lost after the link went up is repaired by the peer's next request. It ignores one whose sender is up, so two up links never bounce blocks between them. A ``CB_INIT`` with a different peer epoch means that the peer has started a new re-sync, and the link starts one too.
+An up link answers a ``CB_INIT`` of the recorded peer epoch with a ``CB_INIT`` acknowledge when the sender is not up, so an acknowledge lost after the link went up is repaired by the peer's next request. It ignores one whose sender is up, so two up links never bounce blocks between them. A ``CB_INIT`` with a different peer epoch means that the peer has started a new re-sync, and the link starts one too. So does a ``CB_INIT`` with ``aux`` bit 0 clear, whatever its epoch. A request reaches an up link only from a peer that restarted, because the acknowledge that let the link go up was sent after the peer's last request. This matters after a reset of the peer's link domain. Its epoch counter restarts with it, so its first epoch is 1 again and may equal the epoch the link recorded at power-up.
+
+An initializing link that receives an acknowledge of its own epoch before it has recorded any ``CB_INIT`` of the peer in this epoch does not go up. Such a block may be a stale answer to the same epoch number used before a reset. The link records the peer's values and starts its next epoch instead, and the handshake then completes in the new epoch. In a normal handshake this costs one more exchange of blocks.
 
 A side has kept its state if it was up before, its link domain and its core have not been reset since, and the re-sync was not forced by its own replay limit. The kept-state flag is fixed when the epoch starts and is sent unchanged in every ``CB_INIT`` of that epoch, also after the side went up. As soon as a side knows that the epoch will end in a restart (it started without state, or it received a ``CB_INIT`` of the peer with ``flag`` 0), it counts its state as lost, so a handshake that is cut short by another link loss never offers the old state again. When the link goes up, both sides decide the same way from the two flags.
 
@@ -467,11 +469,34 @@ A side has kept its state if it was up before, its link domain and its core have
    * - Both kept
      - The transmitter frees every frame before the peer's ES and replays from it. The receiver keeps ES and its reassembly contexts. Credit counts continue, and each side sends a ``CB_SYNC`` for every class at once. If the peer's ES is not between AS and NS, the link raises ``ERR_REPLAY_LIMIT`` and starts a new re-sync without state.
    * - Either lost
-     - NS, AS and ES restart at zero. Outstanding link frames are dropped and counted, and partly sent or received packets are dropped. A copy that loses link frames this way is counted as a port-down drop. G, C and the grant count restart at zero, and each receiver then grants its free receive space as it stands.
+     - NS, AS and ES restart at zero. Outstanding link frames are dropped and counted, and partly sent or received packets are dropped. A copy that loses link frames this way is counted as a port-down drop at the egress port, and a packet partly received from the peer as ``DROP_TRUNCATED`` at the ingress port. G, C, the hub's grant count and its outstanding grants restart at zero for every class. Once the link is up the hub sends a ``CB_SYNC`` of 0 for every class, and each receiver then grants its free receive space as it stands.
 
 A link frame or block sent by a side that has just gone up can reach a peer that is still initializing and be discarded. Replay, nak and the periodic sync repair this like any other loss.
 
-A re-sync is forced by the replay limit, by a peer ES outside the window, and by a ``CB_INIT`` of a new peer epoch. Loss of ``link_pcs_up`` takes the link down at once. The link's state is reported in the port status register, and each entry to the up state is counted.
+A re-sync is forced by the replay limit, by a peer ES outside the window, by a ``CB_INIT`` of a new peer epoch and by a request received while up. Loss of ``link_pcs_up`` takes the link down at once.
+
+When the link leaves the up state, the transmitter does not finish the link frame in progress. It sends ``K_IDLE`` from the next word on, so the peer sees the frame cut by idles, which is a framing error. For a kept-state resume the frame is recorded in the replay RAM as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link frame cut
+     - Recorded under its sequence number
+     - Its packet
+   * - New link frame, cut before its CRC
+     - A link frame with no payload and ``K_ABORT``
+     - Ended by the record, so no continuation follows
+   * - New link frame, cut in its CRC or terminator (all payload sent)
+     - The whole link frame with its own terminator and CRC
+     - Continues after the resume with the next ``frag``, unless the frame was its last
+   * - Empty ``K_ABORT`` continuation
+     - The same empty ``K_ABORT`` link frame
+     - Counted as sent, so it is not sent twice
+   * - None (packet suspended between its link frames)
+     - Nothing
+     - Ended after the resume by an empty ``K_ABORT`` continuation
+
+The replay after the resume then brings the peer exactly one end for every packet it holds open. The link's state is reported in the port status register, and each entry to the up state is counted.
 
 Uplinks
 -------
@@ -577,7 +602,7 @@ A frame with a unicast, non-zero source address that is not dropped by a length,
 Stream filter and meter
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A frame with a stream handle whose filter is enabled is checked in this order: block, gate, maximum SDU, meter. Block drops every frame of the stream (``DROP_FILTER``). A closed stream gate drops the frame (``DROP_GATE``). A frame longer than the maximum SDU (stored length, without FCS or tags) is dropped (``DROP_SDU``). The meter is a two-rate bucket pair in the MEF 10.3 style, colour blind and without coupling. Both buckets fill by their rate every microsecond up to their size, and a frame of L bytes is green if the committed bucket holds at least L (which then pays), yellow if the excess bucket does, and red otherwise. Red frames are dropped (``DROP_METER``), and yellow ones too when the filter's ``drop yellow`` bit is set. A frame dropped here changes no bucket.
+A frame with a stream handle whose filter is enabled is checked in this order: block, gate, maximum SDU, meter. Block drops every frame of the stream (``DROP_FILTER``). A closed stream gate drops the frame (``DROP_GATE``). A frame longer than the maximum SDU is dropped (``DROP_SDU``). The length checked is the stored length, which includes a VLAN tag but neither FCS nor R-tag. The meter is a two-rate bucket pair in the MEF 10.3 style, colour blind and without coupling. Both buckets fill by their rate every microsecond up to their size, and a frame of L bytes is green if the committed bucket holds at least L (which then pays), yellow if the excess bucket does, and red otherwise. Red frames are dropped (``DROP_METER``), and yellow ones too when the filter's ``drop yellow`` bit is set. A frame dropped here changes no bucket. A frame dropped for an earlier reason (see Drop reasons) never reaches the filter and is not counted as matched.
 
 Replication and elimination
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -604,7 +629,9 @@ For a stream with generation, every admitted frame takes the stream's next 16-bi
 
 When no frame of the stream has been passed for the reset timeout, the recovery state is reset and counted, and the next frame is passed as the first. Latent error detection compares, every test period, the frames discarded as duplicates with the frames passed, and counts an error when the difference exceeds the threshold.
 
-The stream state is updated only when at least one copy of the frame is admitted. A frame dropped for space therefore uses no sequence number and never makes its twin a duplicate. Frames of one stream see each other's updates in commit order, even in consecutive cycles.
+The stream state is updated only when at least one copy of the frame is admitted. A frame dropped for space therefore uses no sequence number and never makes its twin a duplicate. Frames of one stream see each other's updates in commit order, even in consecutive cycles. A window access to a stream, filter or meter entry waits until the updates already in flight have landed.
+
+The per-stream counters (Statistics, 0x1000 + 16s) count as follows. Matched counts every frame of the stream that was not dropped for an earlier reason. Passed counts frames of which at least one copy was admitted. Meter yellow frames counts every yellow frame, dropped or not. Lost sequence numbers adds d minus 1 at each pass with d greater than 1. Recovery resets counts resets by the timeout only, not those made by a window write.
 
 Flow control and admission
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -612,6 +639,7 @@ Flow control and admission
 Each class of each port is a drop class or a hold class (``hold_classes``). A copy to a drop class is dropped for space (``DROP_NO_SPACE``) when its egress queue uses more cells than its egress reservation plus alpha times the free cells that are not promised. A hold class is never dropped for space at egress. It is held at ingress instead:
 
 * An endpoint link holds a class by credit. The hub grants credit to a hold class of endpoint p only while the cells of (p, class) in use plus the credit outstanding stay below its ingress reservation plus alpha times the unpromised free cells. Every grant promises its cells, and its descriptors at the port's fan-out, to that class, and drop classes and uplinks see only unpromised cells and descriptors. A drop class of an endpoint is granted its credit window (credit window, DATA3) whenever the cells come in, and its frames may be dropped for space.
+  The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. A hold class is granted up to its ingress reservation plus alpha times the pool that is left after the unused reservations of all classes, less the cells it has in use and outstanding. A drop class is granted up to its credit window.
 * The host port holds by lowering ``s_axis_tready``, also inside a frame.
 * The uplinks have no flow control. Their frames are admitted against their ingress reservation and the unpromised pool and dropped for space when both are used up.
 
@@ -649,7 +677,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - 
    * - ``DROP_TRUNCATED``
-     - Frame cut because its port went down or was reset, or longer than 30 cells (1,920 bytes) as stored.
+     - Frame cut because its port went down or was reset, link packet left open by a new first link frame or by a re-sync without state, or frame longer than 30 cells (1,920 bytes) as stored.
      - ingress
      - 
    * - ``DROP_NO_ROUTE``
@@ -717,7 +745,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - 
 
-A frame that meets several reasons is counted once, under the first of: truncated, CRC, framing, runt or oversize, VLAN, no route, filter, gate, SDU, meter, rogue, duplicate, out of order, no space.
+A frame that meets several reasons is counted once, under the first of: truncated, framing, runt or oversize, CRC, VLAN, no route, filter, gate, SDU, meter, rogue, duplicate, out of order, no space. The first four follow the port's own order (see Receive), so an XGMII error character inside a frame with a bad FCS counts as ``DROP_FRAMING``.
 
 Scheduling and gating
 ---------------------
@@ -727,18 +755,20 @@ Each port has eight queues, one per class. An endpoint link has two egress conte
 Time
 ~~~~
 
-The hub keeps two times. PTP time is the clock software steers with increment, rate and steps, and it is used for gate list base and swap times and for timestamps. Local time advances by exactly the same amount every core cycle but never steps. Projections, start windows and shaper credit run on local time, so a step of PTP time never moves a frame that is already dispatched and never stalls a port. Each port keeps a copy of both times, loaded every 16 core cycles and within 0.75 port clock of the core's times.
+The hub keeps two times. PTP time is the clock software steers with increment, rate and steps, and it is used for gate list base and swap times and for timestamps. Local time advances by exactly the same amount every core cycle but never steps. Projections, start windows and shaper credit run on local time, so a step of PTP time never moves a frame that is already dispatched and never stalls a port. Each port keeps a copy of both times, loaded every 16 core cycles and within 0.75 port clock of the core's times. A port compares start windows with its copy of local time and reports starts and misses in local time, and it stamps frames with its copy of PTP time.
 
 Gate control lists
 ~~~~~~~~~~~~~~~~~~
 
-Each network port has a list of up to 256 entries in each of two banks. An entry holds eight gate states, an operation and an interval. The operating list starts at its base time and repeats every cycle time. Entries run one after the other for their intervals, and the list is cut at the end of the cycle, so an entry may run short and entries past the cycle end are skipped. If the base time is in the past, the list starts at the base time plus the smallest number of whole cycles that is not in the past. With ``GCL_CTRL.enable`` clear every gate is open.
+Each network port has a list of up to 256 entries in each of two banks. An entry holds eight gate states, an operation and an interval. The operating list starts at its base time and repeats every cycle time. Entries run one after the other for their intervals, and the list is cut at the end of the cycle, so an entry may run short and entries past the cycle end are skipped. If the base time is in the past, the list starts at the base time plus the smallest number of whole cycles that is not in the past. Before a list starts every gate is open, and with ``GCL_CTRL.enable`` clear every gate is open.
 
-Software writes the admin bank and its length, base and cycle, sets the swap time and writes ``GCL_CTRL.swap``. At the swap time the admin bank becomes the operating bank and starts from its own base time. A swap time less than 10 µs ahead of the present PTP time when ``swap`` is written is refused, ``swap`` clears and ``ERR_GCL_SWAP`` is raised. Writes to either bank are refused while a swap is armed. The look-ahead walker passes the swap time one horizon before it comes and from there on follows the new list, so a frame that would run across the swap time is checked against the old list up to the swap and the new one after it. A swap that lands inside a guard band is handled the same way.
+Each port has one look-ahead walker that reads the operating list 8 µs ahead of PTP time and turns it into open intervals per class. The scheduler checks frames against these intervals, and the present gate state is taken from them too. A base or swap time more than about 1 s ahead is beyond the walker's reach. It is tried again every 0.5 s until it comes within range.
+
+Software writes the admin bank and its length, base and cycle, sets the swap time and writes ``GCL_CTRL.swap``. At the swap time the admin bank becomes the operating bank and starts from its own base time. A swap time less than 10 µs ahead of the present PTP time when ``swap`` is written is refused, ``swap`` clears and ``ERR_GCL_SWAP`` is raised. While a swap is armed, writes to either bank through the window are refused with ``WSTATUS.error``, and writes to ``GCL_ADMIN_LEN``, ``GCL_ADMIN_BASE_*``, ``GCL_ADMIN_CYCLE`` and ``GCL_SWAP_*`` are dropped with ``apb_pslverr``. The look-ahead walker passes the swap time one horizon before it comes and from there on follows the new list, so a frame that would run across the swap time is checked against the old list up to the swap and the new one after it. A swap that lands inside a guard band is handled the same way.
 
 A frame of class c is eligible only if the gate of c is open from its projected start until its projected end plus ``GCL_GUARD``. A gate that stays open for longer than the look-ahead horizon (8 µs) counts as open for any frame.
 
-When PTP time steps, both gate walkers restart from the new time, and frames not yet dispatched get their windows from the new schedule. Frames already dispatched keep their windows in local time. They cover at most the fetch lead (400 ns), and the gating target is not measured in the 2 µs after a step.
+When PTP time steps, the walker restarts from the new time, and frames not yet dispatched get their windows from the new schedule. Frames already dispatched keep their windows in local time. They cover at most the fetch lead (400 ns), and the gating target is not measured in the 2 µs after a step.
 
 Dispatch and windows
 ~~~~~~~~~~~~~~~~~~~~
@@ -761,14 +791,14 @@ The projected time of a frame on the wire is:
 
 Because a control block slot is counted before every link frame, back-to-back short frames on a link always leave room for acks and credit returns, and a frame that is checked against its gate already pays for the blocks that may precede it.
 
-A dispatched copy carries a start window. It opens at the projected start, or at the gate's opening if that is later, and closes at the latest start that still lets the frame end (plus guard band) before the gate closes. An ungated copy has a window with no close. The port starts the frame on the first port clock whose local time is inside the window and reports the start. A copy that cannot start in its window (a replay or an express frame held the link, or a fault) is handled as follows:
+A dispatched copy carries a start window. It opens at the latest of the projected start, the gate's opening and 160 ns after the dispatch, which is the time the port needs to fetch the first words. For a gated copy it closes at the latest start that still lets the frame end (plus guard band) before the gate closes. An ungated copy has a window with no close. The port starts the frame on the first port clock whose local time is inside the window and reports the start. A copy that cannot start in its window (a replay or an express frame held the link, or a fault) is handled as follows:
 
 * On an uplink, the host port or a link's express context it is discarded unsent and counted as ``DROP_LATE``.
-* On a link's preemptable context it is put back at the head of its queue, keeping its buffer reference, and sent later in a new window.
+* On a link's preemptable context it is meant to be put back at the head of its queue, keeping its buffer reference, and sent later in a new window. This put-back is not built yet, so such a copy is discarded and counted as ``DROP_LATE`` as well. It can only happen when a replay or express traffic delays the packet past its window.
 
 A preemptable packet is dispatched only if all of it, at its projected time, fits before its gate closes. If express packets, holds or replays delay it past its gate's close, the link aborts it as described under Preemption, and it is put back at the head of its queue in the same way. Its credit is given back for the cells not sent, and it consumes its credit again when it is dispatched again.
 
-When a link puts a preemptable copy back, it also discards every later copy already dispatched to its preemptable context, and reports each as put back. The scheduler stops dispatching to that context, waits until every copy it dispatched there has been reported, puts the reported copies back in their original order ahead of everything else in their queues, and then resumes. The first copy dispatched after that carries the resume flag in its metadata word, and the link discards words of that context until it sees it. Copies that can be put back are released only when their port reports them sent.
+The put-back, once built, works as follows. When a link puts a preemptable copy back, it also discards every later copy already dispatched to its preemptable context, and reports each as put back. The scheduler stops dispatching to that context, waits until every copy it dispatched there has been reported, puts the reported copies back in their original order ahead of everything else in their queues, and then resumes. The first copy dispatched after that carries the resume flag in its metadata word, and the link discards words of that context until it sees it. Copies that can be put back are released only when their port reports them sent.
 
 Preemption hold and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -804,7 +834,7 @@ Every RAM of the buffer and the queues carries SECDED, and the tables carry pari
      - The copy is sent without R-tag or timestamp request and released through the head cell kept in the queue link entry.
      - ``ERR_DESC_ECC``, index = descriptor
    * - Queue link
-     - Each next-descriptor index is stored twice, in the queue link RAM and in a second RAM with its own SECDED code. When the first copy fails, the second is used, so the rest of the queue is kept. Only when both fail is the rest of the queue lost, and its descriptors and cells are then recovered by the leak audit.
+     - Each next-descriptor index is stored twice, in the queue link RAM and in a second RAM with its own SECDED code. Both copies hold the whole entry. When the first copy fails, the second is used, so the rest of the queue is kept. When both fail, the queue is cut at its head. The copies behind the cut are lost, and their frames stay live, so the leak audit does not recover their cells or descriptors. This is a limitation of the present design. Both cases are counted (statistics 0x2C0 + 10 and + 11).
      - ``ERR_QLINK_ECC``, index = descriptor
    * - Frame state
      - The frame is quarantined and never freed, so a wrong reference count can never free cells still in use.
@@ -883,8 +913,8 @@ Where two requests can meet on one address or resource, the outcome is fixed as 
      - Applied in the order they reach the table. A window write replaces the whole entry. The order is free when both arrive in one cycle.
    * - Learning and a static entry of the same key
      - A static entry is never changed by learning. A window insert replaces a learned entry of the same key.
-   * - Gate list write and an armed swap
-     - The write is refused with ``error``.
+   * - Gate list or admin register write and an armed swap
+     - The write is refused, with ``WSTATUS.error`` for the window and ``apb_pslverr`` for the registers.
    * - Port configuration change during a frame
      - The frame is handled under the old or the new setting, never a mix. It takes effect at the next frame boundary.
    * - Enqueue and dequeue of the same queue in one cycle
@@ -921,7 +951,7 @@ Where two requests can meet on one address or resource, the outcome is fixed as 
 Registers
 ---------
 
-Software sees the hub as 64 KiB of 32-bit registers on the APB4 slave. Addresses are byte addresses, and every register is word aligned. A write changes only the bytes whose ``apb_pstrb`` bit is set, and ``apb_pprot`` is ignored. An access to an address not listed here completes with ``apb_pslverr`` asserted, reads as zero and changes nothing. Most accesses cross to the core clock and back, so ``apb_pready`` stays low for a few cycles of both clocks. An access that gets no answer from its unit within 1,023 core cycles completes with ``apb_pslverr``. While the core is in reset or running its init sweep, reads return zero and writes are dropped, both with ``apb_pslverr``, except for ``STATUS``, which always answers.
+Software sees the hub as 64 KiB of 32-bit registers on the APB4 slave. Addresses are byte addresses, and every register is word aligned. A write changes only the bytes whose ``apb_pstrb`` bit is set, in the window data registers as everywhere else, and ``apb_pprot`` is ignored. An access to an address not listed here completes with ``apb_pslverr`` asserted, reads as zero and changes nothing. Most accesses cross to the core clock and back, so ``apb_pready`` stays low for a few cycles of both clocks. An access that gets no answer from its unit within 1,023 core cycles completes with ``apb_pslverr``. While the core is in reset or running its init sweep, reads return zero and writes are dropped, both with ``apb_pslverr``, except for ``STATUS``, which always answers.
 
 Access types are RO (read only), RW, W1C (write 1 to clear), W1S (write 1 to set or start), WO (reads as zero) and RC (reading has a side effect, given in the table). Reset values are those after a core reset. Fields not listed read as zero and must be written as zero.
 
@@ -1335,7 +1365,7 @@ Large tables are reached through windows of 0x40 bytes. Software writes the data
    * - 0x11C0
      - Credit
      - {link[2:0], class[2:0]}
-     - DATA0 [15:0] receive space of the endpoint (clamp limit) in cells, RW. DATA1 [15:0] G, [31:16] C toward the endpoint, RO. DATA2 [15:0] hub grant count, RO. DATA3 [13:0] credit window the hub grants to a drop class, RW (default 32).
+     - DATA0 [15:0] receive space of the endpoint (clamp limit) in cells, RW. DATA1 [15:0] G, [31:16] C toward the endpoint, RO. DATA2 [15:0] hub grant count, RO. DATA3 [13:0] credit window the hub grants to a drop class, RW (default 32). DATA0 resets to 32. Commands complete at once, and ``WSTATUS.busy`` never reads 1.
    * - 0x1200
      - Thresholds
      - {port[3:0], class[2:0]}
@@ -1424,7 +1454,7 @@ Counters are 64 bits wide, count from zero after a core reset, wrap at 2^64 and 
 Protocol model results
 ----------------------
 
-The link retry and credit protocol is checked in Murphi with three models in ``dv/protocol``. They run in rumur, and each finishes in under three minutes on eight threads, also on a loaded machine.
+The link retry and credit protocol is checked in Murphi with three models in ``dv/protocol``, which ``make model`` runs in rumur on eight threads. Each run must finish within five minutes, so the message model runs with one fault of any kind. The times below were measured on a heavily loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -1434,8 +1464,8 @@ The link retry and credit protocol is checked in Murphi with three models in ``d
      - Contents
      - Size and result
    * - ``ptl_link_msg.m``
-     - Message model of the hub transmitter and the endpoint receiver: go-back-N with ack, nak, replay timer, replay limit and replay RAM capacity, poison abort, gate-close abort with requeue, replay RAM errors, credit returns, credit-sync, give-back, init and re-sync with and without kept state, link loss and endpoint reset. The channel may lose any control block and corrupt any link frame. A block a state does not expect, an ack or nak out of range, a clamp or an ignored sync is an error.
-     - Sequence space 6, 2 frames outstanding, receive space 2 cells, replay limit 1, 3 packets of 1 or 2 cells, 2 blocks per channel, and any 2 faults (a lost block, a corrupted frame, a premature timer, an abort, a replay RAM error, a link loss or an endpoint reset). 19.0 million states in one to two minutes, no error. The drain property (every packet delivered once and in order, every credit back) runs with 2 packets: 6.6 million states in one and a half to two and a half minutes, no error.
+     - Message model of the hub transmitter and the endpoint receiver: go-back-N with ack, nak, replay timer, replay limit and replay RAM capacity, poison abort, gate-close abort with requeue, replay RAM errors, credit returns, credit-sync, give-back, init and re-sync with and without kept state, link loss, endpoint reset and a reset of the hub's link domain, which sets its epoch back to the reset value. The channel may lose any control block and corrupt any link frame. A block a state does not expect, an ack or nak out of range, a clamp or an ignored sync is an error.
+     - Sequence space 6, 2 frames outstanding, receive space 2 cells, replay limit 1, 3 packets of 1 or 2 cells, 2 blocks per channel, and any 1 fault (a lost block, a corrupted frame, a premature timer, an abort, a replay RAM error, a link loss or an endpoint reset). 6.7 million states in 140 s, no error. The drain property (every packet delivered once and in order, every credit back) runs with 2 packets: 2.6 million states and its liveness pass in 177 s, no error. The reset of the hub's link domain runs as a third variant with 2 packets and without the drain property: 2.8 million states in 64 s, no error. With 2 faults the 3-packet model also showed no error (92.4 million states in 19 minutes), but that run is over the budget and is not part of ``make model``, and its drain run did not finish.
    * - ``ptl_credit_pipe.m``
      - The scheduler's credit counters of one endpoint cycle by cycle: check in stage 1, dispatch in stage 2, C written in stage 3, one credit event per cycle from the port (return, sync, give-back), a port queue that sends one cell per cycle and may abort, and an endpoint that frees cells and may lose its blocks.
      - 2 classes, 4 packets, receive space 2 per class, 2 lost blocks, 1 abort. 382,341 states in about 90 s with the drain property, no error. With the in-flight term removed it fails (case 5 below).
@@ -1443,7 +1473,7 @@ The link retry and credit protocol is checked in Murphi with three models in ``d
      - The transmitter's replay pointers cycle by cycle: ack or nak first, then the timer, then frame selection, then the word on the wire, with the replay RAM read one clock ahead of the wire, the side table, the write pointer and a receiver that acks and naks.
      - 6 frames of 1 or 2 words, 3 outstanding, 4 RAM slots, 3 faults. 37,035 states, no error.
 
-The models leave out the following. The message model has a single class, because classes have separate counters and the blocks of one class stay in order, and the pipeline model checks two classes side by side. The reverse direction is the same protocol, and the hub's grants from admission are covered by the endpoint's free choice of when it grants. Preemption is modelled only through aborts and requeue, because a cut changes no sequence or credit rule. Control block checks that pass a damaged block are not modelled, since the protocol only counts and ignores their effects. Epochs are 2 bits wide instead of 4, and counts and sequence numbers wrap at the small sizes given above, which exercises wrap at every step.
+The models leave out the following. The message model has a single class, because classes have separate counters and the blocks of one class stay in order, and the pipeline model checks two classes side by side. The reverse direction is the same protocol, and the hub's grants from admission are covered by the endpoint's free choice of when it grants. Preemption is modelled only through aborts and requeue, because a cut changes no sequence or credit rule. Control block checks that pass a damaged block are not modelled, since the protocol only counts and ignores their effects. Epochs are 2 bits wide instead of 4, and counts and sequence numbers wrap at the small sizes given above, which exercises wrap at every step. The drain property is not checked together with the hub's link reset, because at 2 packets its liveness pass alone would take hours. Sequences of two faults are checked only outside ``make model``, as said above.
 
 Directed cases
 ~~~~~~~~~~~~~~
@@ -1484,4 +1514,10 @@ Each rule the models forced is covered by a directed test. The stimulus is given
    * - 9
      - Drop the ack of a link frame the endpoint accepted and let the timer expire.
      - The endpoint discards the replayed duplicate and acks ES minus 1, and the hub frees the frame without reaching its replay limit.
+   * - 10
+     - With the link up in epoch 1 on both sides and frames outstanding, reset the hub's link domain for 1 to 3 µs. The endpoint keeps its state and stays up.
+     - The hub's first ``CB_INIT`` after the reset carries epoch 1 and ``aux`` bit 0 clear. The endpoint starts a new re-sync, both sides restart at zero, and no ack or nak falls outside the hub's window.
+   * - 11
+     - The endpoint is initializing with hub epoch 1 recorded and repeats its acknowledge, and the hub's link domain is reset so that the acknowledge is the first endpoint block the hub receives in its new epoch 1.
+     - The hub does not go up on it. It moves to epoch 2, the handshake completes there, and both sides restart at zero.
 

@@ -278,6 +278,7 @@
 #define PTL_CREDIT_D1_C_MASK             0xFFFF0000u
 #define PTL_CREDIT_D2_GRANTS_MASK        0x0000FFFFu
 #define PTL_CREDIT_D3_WINDOW_MASK        0x00003FFFu
+#define PTL_CREDIT_SPACE_RESET           32u
 
 /* Threshold entry */
 #define PTL_THRESH_RESERVE_MASK          0x00003FFFu
@@ -317,16 +318,16 @@
 #define PTL_STAT_GATE_ABORTS             18
 #define PTL_STAT_PREEMPT_CUTS            19
 
-#define PTL_STAT_CELL_CORRECTED          0
-#define PTL_STAT_CELL_FATAL              1
-#define PTL_STAT_DESC_CORRECTED          2
-#define PTL_STAT_DESC_FATAL              3
+#define PTL_STAT_BUF_CORRECTED           0
+#define PTL_STAT_BUF_FATAL               1
 #define PTL_STAT_QLINK_CORRECTED         4
-#define PTL_STAT_QLINK_FATAL             5
-#define PTL_STAT_LINK_FATAL              6
-#define PTL_STAT_FRAME_FATAL             7
 #define PTL_STAT_LEAKED_CELLS            8
 #define PTL_STAT_AUDIT_SWEEPS            9
+#define PTL_STAT_QLINK_SECOND_COPY       10
+#define PTL_STAT_QLINK_LOST              11
+#define PTL_STAT_LEARN_QUEUE_DROPS       12
+#define PTL_STAT_LEARN_SET_DROPS         13
+#define PTL_STAT_FDB_PARITY              14
 
 #define PTL_STAT_STREAM_MATCHED          0
 #define PTL_STAT_STREAM_PASSED           1

@@ -11,8 +11,10 @@ const
   REPLAY_LIMIT: 1;
   MAX_CELLS: 2;
   FAULTS: 2;
-  -- the liveness check is slow and runs on a smaller size, see the run commands
+  -- the liveness check and the hub reset are slow and run on smaller sizes,
+  -- see the run script
   CHECK_DRAIN: 0;
+  HUB_RESET: 0;
 
 type
   seq_t: 0..SEQ_N-1;
@@ -232,6 +234,45 @@ begin
   expect := expect + 1;
 end;
 
+procedure hub_restart();
+begin
+  -- restart at zero: unacked frames may or may not have made it
+  while hub_as != hub_ns do
+    if hub_store[hub_as].last & !hub_store[hub_as].abort then
+      if !isundefined(fate[hub_store[hub_as].pkt]) then
+        if fate[hub_store[hub_as].pkt] = F_LIVE then
+          fate[hub_store[hub_as].pkt] := F_MAYBE;
+        endif;
+      endif;
+    endif;
+    undefine hub_store[hub_as];
+    hub_as := seq_add(hub_as, 1);
+  endwhile;
+  hub_cur_kill := false;
+  if hub_cur_valid then
+    fate[hub_cur_pkt] := F_GONE;
+    hub_cur_valid := false;
+    undefine hub_cur_pkt;
+    undefine hub_cur_n;
+    undefine hub_cur_sent;
+  endif;
+  -- a frame already complete but not yet acked may still be in flight
+  for p: pkt_t do
+    if !isundefined(fate[p]) then
+      if fate[p] = F_LIVE then
+        fate[p] := F_MAYBE;
+      endif;
+    endif;
+  endfor;
+  hub_ns := 0;
+  hub_as := 0;
+  hub_replay := false;
+  undefine hub_rp;
+  hub_rcount := 0;
+  hub_g := 0;
+  hub_c := 0;
+end;
+
 procedure hub_up();
 var both: boolean;
 begin
@@ -250,41 +291,7 @@ begin
       undefine hub_rp;
     endif;
   else
-    -- restart at zero: unacked frames may or may not have made it
-    while hub_as != hub_ns do
-      if hub_store[hub_as].last & !hub_store[hub_as].abort then
-        if !isundefined(fate[hub_store[hub_as].pkt]) then
-          if fate[hub_store[hub_as].pkt] = F_LIVE then
-            fate[hub_store[hub_as].pkt] := F_MAYBE;
-          endif;
-        endif;
-      endif;
-      undefine hub_store[hub_as];
-      hub_as := seq_add(hub_as, 1);
-    endwhile;
-    hub_cur_kill := false;
-    if hub_cur_valid then
-      fate[hub_cur_pkt] := F_GONE;
-      hub_cur_valid := false;
-      undefine hub_cur_pkt;
-      undefine hub_cur_n;
-      undefine hub_cur_sent;
-    endif;
-    -- a frame already complete but not yet acked may still be in flight
-    for p: pkt_t do
-      if !isundefined(fate[p]) then
-        if fate[p] = F_LIVE then
-          fate[p] := F_MAYBE;
-        endif;
-      endif;
-    endfor;
-    hub_ns := 0;
-    hub_as := 0;
-    hub_replay := false;
-    undefine hub_rp;
-    hub_rcount := 0;
-    hub_g := 0;
-    hub_c := 0;
+    hub_restart();
   endif;
 end;
 
@@ -315,7 +322,18 @@ end;
 procedure take_init(var side: init_t; m: msg_t; my_es: seq_t; var went_up: boolean);
 begin
   went_up := false;
-  if side.state = ST_INIT then
+  if side.state = ST_INIT & m.echo_valid & m.echo = side.epoch & !side.peer_valid then
+    -- an acknowledge before any block of the peer in this epoch may be stale and
+    -- echo an epoch number reused after a reset, so move to a fresh epoch first
+    start_init(side, side.has_state);
+    side.peer_valid := true;
+    side.peer_epoch := m.epoch;
+    side.peer_es := m.seq;
+    side.peer_kept := m.kept;
+    if !m.kept then
+      side.has_state := false;
+    endif;
+  elsif side.state = ST_INIT then
     side.peer_valid := true;
     side.peer_epoch := m.epoch;
     side.peer_es := m.seq;
@@ -333,7 +351,9 @@ begin
   else
     -- an up side answers a peer that is still initializing and ignores one
     -- that is up, so answers never bounce between two up sides
-    if side.peer_valid & m.epoch = side.peer_epoch then
+    -- a block that echoes none of our epochs comes from a peer that restarted,
+    -- possibly under an epoch number we already recorded (a link-domain reset)
+    if side.peer_valid & m.epoch = side.peer_epoch & m.echo_valid then
       if !m.sender_up then
         side.answer := true;
       endif;
@@ -495,6 +515,19 @@ begin
   ep_nak_sent := false;
   ep_nak_pending := false;
   ep_ack_pending := false;
+end;
+
+rule "hub link reset"
+  HUB_RESET = 1
+  & hub.state = ST_UP
+  & faults > 0
+==>
+begin
+  faults := faults - 1;
+  clear_chan(up);
+  hub.epoch := 0;
+  start_init(hub, false);
+  hub_restart();
 end;
 
 -- init blocks

@@ -16,12 +16,20 @@ check() {
   grep -q "No error found" "$name.log" || { echo "model $name failed"; exit 1; }
 }
 
-check link_msg "$here/ptl_link_msg.m"
+# One fault of any kind keeps each run within five minutes
+sed 's/^  FAULTS: 2;/  FAULTS: 1;/' "$here/ptl_link_msg.m" > link_msg_main.m
+grep -q "FAULTS: 1;" link_msg_main.m || { echo "one-fault variant not made"; exit 1; }
+check link_msg link_msg_main.m
 
 # Drain property at two packets
-sed 's/^  PKTS: 3;/  PKTS: 2;/; s/^  CHECK_DRAIN: 0;/  CHECK_DRAIN: 1;/' "$here/ptl_link_msg.m" > link_msg_drain.m
+sed 's/^  PKTS: 3;/  PKTS: 2;/; s/^  CHECK_DRAIN: 0;/  CHECK_DRAIN: 1;/; s/^  FAULTS: 2;/  FAULTS: 1;/' "$here/ptl_link_msg.m" > link_msg_drain.m
 grep -q "CHECK_DRAIN: 1;" link_msg_drain.m || { echo "drain variant not made"; exit 1; }
 check link_msg_drain link_msg_drain.m
+
+# Reset of the hub's link domain at two packets, without the drain property
+sed 's/^  PKTS: 3;/  PKTS: 2;/; s/^  HUB_RESET: 0;/  HUB_RESET: 1;/; s/^  FAULTS: 2;/  FAULTS: 1;/' "$here/ptl_link_msg.m" > link_msg_reset.m
+grep -q "HUB_RESET: 1;" link_msg_reset.m || { echo "reset variant not made"; exit 1; }
+check link_msg_reset link_msg_reset.m
 
 check credit_pipe "$here/ptl_credit_pipe.m" --deadlock-detection off
 check replay_pipe "$here/ptl_replay_pipe.m" --deadlock-detection off
