@@ -35,7 +35,7 @@ lint-slang: tool-check
 test: tool-check
 	mkdir -p $(BUILD)/test
 	cat $(TESTS) $(TOP_TESTS) > $(BUILD)/test/all.list
-	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" dv/scripts/run_tests.sh $(BUILD)/test/all.list $(BUILD)/test $(JOBS)
+	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" dv/scripts/run_tests.sh $(BUILD)/test/all.list $(BUILD)/test $(JOBS)
 
 # Whole-design read by synthesis: no latch, loop, undriven or multiply driven net
 elab: tool-check
@@ -48,6 +48,9 @@ elab: tool-check
 # Murphi models of the link retry and credit protocol, outside CI
 model:
 	dv/protocol/run_models.sh $(BUILD)/model
+
+# Line and branch coverage in Verilator
+include dv/coverage/coverage.mk
 
 # Formal proofs at small sizes
 include dv/formal/formal.mk

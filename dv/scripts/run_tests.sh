@@ -16,6 +16,16 @@ run_one() {
   local dir="$build/$name"
   mkdir -p "$dir"
   set -- "${@//@ROOT@/$root}"
+  local args=() a
+  for a in "$@"; do
+    case "$a" in
+      random-init=*)
+        local init=${SIM_RANDOM_INIT//@SEED@/$seed}
+        args+=(${init//@MODULE@/${a#random-init=}}) ;;
+      *) args+=("$a") ;;
+    esac
+  done
+  set -- "${args[@]}"
   (cd "$dir" && timeout 900 $SIM $SIM_FLAGS -F "$root/$flist" --top "$top" --seed "$seed" "$@" >run.log 2>&1)
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS" "$dir/run.log" && ! grep -qE "^(FAIL|ERROR)|Error:|Assertion failed" "$dir/run.log"; then

@@ -22,9 +22,15 @@ package ptl_tb_regs_pkg;
   localparam logic [15:0] REG_ERR_FIRST = 16'h0048;
   localparam logic [15:0] REG_ERR_FIRST_INDEX = 16'h004C;
   localparam logic [15:0] REG_TIME_NS = 16'h0080;
+  localparam logic [15:0] REG_TXTS_STATUS = 16'h00C0;
+  localparam logic [15:0] REG_TXTS_INFO = 16'h00C4;
+  localparam logic [15:0] REG_TXTS_NS = 16'h00C8;
+  localparam logic [15:0] REG_TXTS_SEC = 16'h00CC;
 
   localparam logic [31:0] ID_VALUE = 32'h5054_4C01;
   localparam int STATUS_INIT_DONE = 0;
+  localparam int STATUS_AUDIT_BUSY = 1;
+  localparam int TXTS_OVERFLOW = 16;
 
   // Port blocks
   localparam logic [15:0] PORT_BASE = 16'h0400;
@@ -78,6 +84,17 @@ package ptl_tb_regs_pkg;
   localparam int STAT_TX_FRAMES = 2;
   localparam int STAT_TX_BYTES = 3;
   localparam int STAT_BAD_CRC = 4;
+  localparam int STAT_LINK_FRAMING = 5;
+  localparam int STAT_LINK_DISCARDS = 6;
+  localparam int STAT_BLOCKS_DROPPED = 7;
+  localparam int STAT_NAKS_SENT = 8;
+  localparam int STAT_NAKS_RECEIVED = 9;
+  localparam int STAT_TIMER_REPLAYS = 10;
+  localparam int STAT_FRAMES_RESENT = 11;
+  localparam int STAT_LINK_UPS = 12;
+  localparam int STAT_BUFFER_BASE = 'h2C0;
+  localparam int STAT_LEAKS_FREED = STAT_BUFFER_BASE + 8;
+  localparam int STAT_AUDIT_SWEEPS = STAT_BUFFER_BASE + 9;
   localparam int STAT_DROP_BASE = 32;
 
   function automatic logic [15:0] port_reg(input int port, input logic [15:0] offset);

@@ -216,48 +216,55 @@ module tb_hub;
   );
 
   // Model, scoreboard and capture
-  hub_model    model;
-  scoreboard   board;
-  pcap_writer  pcap;
-  string       test_name;
-  string       pcap_path;
-  int unsigned seed;
-  int unsigned next_id = 1;
-  longint      core_cycles = 0;
-  longint      watchdog_cycles;
-  bit          running = 0;
-  bit          port_disturbed        [NUM_PORTS];
-  bit          traffic_stop = 0;
-  bit          trace_egress = 0;
+  hub_model        model;
+  scoreboard       board;
+  pcap_writer      pcap;
+  string           test_name;
+  string           pcap_path;
+  int unsigned     seed;
+  int unsigned     next_id = 1;
+  longint          core_cycles = 0;
+  longint          watchdog_cycles;
+  bit              running = 0;
+  bit              port_disturbed        [NUM_PORTS];
+  bit              traffic_stop = 0;
+  bit              trace_egress = 0;
 
   // Uplinks have no flow control, so under overload their frames may be
   // dropped for space
-  bit          uplink_lossy = 0;
+  bit              uplink_lossy = 0;
 
   // Cuts and resets hit frames on the wire, which then count as framing or
   // truncated drops that the model cannot place
-  bit          drop_counts_exact = 1;
+  bit              drop_counts_exact = 1;
 
   // PTP time runs from zero at core reset release, one increment of
   // 3.125 ns a core cycle
-  realtime     core_release = 0;
-  bit          gate_watch = 0;
-  tb_frame     gate_log              [        $];
+  realtime         core_release = 0;
+  bit              gate_watch = 0;
+  tb_frame         gate_log              [        $];
 
   // With +no_links the endpoint links stay down and out of VLAN 1, which
   // lets the uplinks and the host port run on their own.
-  port_mask_t  active_ports = '1;
+  port_mask_t      active_ports = '1;
 
   // Latency probes, by frame identifier
-  tb_frame     probe_frame           [int unsigned];
-  realtime     probe_worst           [int unsigned];
-  int unsigned probe_copies          [int unsigned];
+  tb_frame         probe_frame           [int unsigned];
+  realtime         probe_worst           [int unsigned];
+  int unsigned     probe_copies          [int unsigned];
 
   // Egress timing for the rate checks
-  int unsigned egress_seen           [NUM_PORTS];
-  realtime     egress_first          [NUM_PORTS];
-  realtime     egress_last           [NUM_PORTS];
-  int unsigned egress_count          [NUM_PORTS];
+  int unsigned     egress_seen           [NUM_PORTS];
+  realtime         egress_first          [NUM_PORTS];
+  realtime         egress_last           [NUM_PORTS];
+  int unsigned     egress_count          [NUM_PORTS];
+
+  // Start of every copy seen, by port and frame, and the starts and stored
+  // lengths per port in the order they left
+  realtime         egress_start          [longint unsigned];
+  host_tuser_out_t host_receive_stamp    [int unsigned];
+  realtime         egress_starts         [NUM_PORTS]        [$];
+  int unsigned     egress_lengths        [NUM_PORTS]        [$];
 
   always @(posedge core_clk) begin
     core_cycles++;
@@ -271,6 +278,10 @@ module tb_hub;
         egress_last[p] = frame.t_first;
         egress_count[p]++;
         egress_seen[p]++;
+        egress_start[{32'(p), frame.id}] = frame.t_first;
+        if (p == HOST_PORT) host_receive_stamp[frame.id] = host_tuser_out_t'(frame.tuser);
+        egress_starts[p].push_back(frame.t_first);
+        egress_lengths[p].push_back(frame.data.size());
         if (gate_watch && p == UPLINK_PORT_BASE) begin
           frame.tclass = board.class_of(p, frame.id);
           gate_log.push_back(frame);
@@ -462,14 +473,22 @@ module tb_hub;
     end
   endtask
 
+  // Every reset pin falls at the start, so an asynchronous reset also takes
+  // effect in a run that begins from a random two-state value.
   task automatic power_on_reset();
+    core_rst_n  = 1;
+    apb_rst_n   = 1;
+    host_rst_n  = 1;
+    link_rst_n  = '1;
+    xgmii_rst_n = '1;
+    link_pcs_up = '0;
+    #1;
     core_rst_n  = 0;
     apb_rst_n   = 0;
     host_rst_n  = 0;
     link_rst_n  = '0;
     xgmii_rst_n = '0;
-    link_pcs_up = '0;
-    #200;
+    #199;
     apb_rst_n   = 1;
     host_rst_n  = 1;
     link_rst_n  = '1;
@@ -539,6 +558,11 @@ module tb_hub;
     return frame;
   endfunction
 
+  // Copies offered to the egress ports, kept for the saturation measure
+  bit      offer_watch = 0;
+  tb_frame offer_frames    [$];
+  copy_c   offer_copies    [$];
+
   // Predict, then hand the frame to the port's far end
   // Copies of a recovered stream may come from either uplink, so their order
   // is kept under one of them, given as order_port.
@@ -551,6 +575,11 @@ module tb_hub;
       frame.express = model.express_classes[frame.in_port][frame.tclass];
     end
     reason = model.predict(frame, copies);
+    if (offer_watch)
+      foreach (copies[i]) begin
+        offer_frames.push_back(frame);
+        offer_copies.push_back(copies[i]);
+      end
     foreach (copies[i]) begin
       if (order_port >= 0) copies[i].in_port = order_port;
       copies[i].optional = optional || port_disturbed[frame.in_port] ||

@@ -610,31 +610,93 @@ task automatic test_frer();
   drain();
 endtask
 
+// Projected time of a copy on its port, as the scheduler counts it
+function automatic real uplink_projected_ns(input int unsigned length);
+  return 0.8 * real'((length < 60 ? 60 : length) + 24);
+endfunction
+
+function automatic real projected_ns(input int port, input int unsigned length);
+  int unsigned words;
+  int unsigned left;
+  if (port >= UPLINK_PORT_BASE && port < HOST_PORT) return uplink_projected_ns(length);
+  if (port == HOST_PORT) return 6.4 * real'((length + 7) / 8);
+  words = 0;
+  left  = length;
+  while (left != 0) begin
+    int unsigned payload;
+    payload = left > LINK_MAX_PAYLOAD ? LINK_MAX_PAYLOAD : left;
+    words += 1 + (payload + 9 + 1) / 2 + 4;
+    left -= payload;
+  end
+  return 6.4 * real'(words);
+endfunction
+
 // Every port offered its full rate with hold classes, so nothing from a
-// link or the host may be lost. Egress use is printed.
+// link or the host may be lost. Each port must send at least 99% of what an
+// ideal port would have sent of the same offered copies, with 2 us of
+// forwarding latency granted to the hub.
 task automatic test_saturation();
   realtime start;
-  real     span;
+  realtime stop;
   uplink_lossy = 1;
   for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h00, 8'h3F);
   learn_stations();
   program_groups(8);
   for (int p = 0; p < NUM_PORTS; p++) egress_count[p] = 0;
+  offer_watch = 1;
   start = $realtime;
   all_traffic(test_frames * 5, 0, 60, 1518, 30, 8'h3F);
+  stop = $realtime;
+  offer_watch = 0;
   drain();
-  span = $realtime - start;
-  for (int p = 0; p < NUM_PORTS; p++)
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    real arrivals   [$];
+    real lengths    [$];
+    int  order      [$];
+    real busy_until;
+    real allowed;
+    real sent;
+    real horizon;
+    foreach (offer_copies[i]) begin
+      if (offer_copies[i].out_port != p) continue;
+      if (!egress_start.exists({32'(p), offer_copies[i].id})) continue;
+      arrivals.push_back(offer_frames[i].t_last + 2000.0);
+      lengths.push_back(offer_copies[i].stored_bytes);
+    end
+    foreach (arrivals[i]) order.push_back(i);
+    order.sort() with (arrivals[item]);
+
+    // Ideal port: never idle while a copy waits
+    horizon = stop;
+    busy_until = start;
+    allowed = 0;
+    foreach (order[k]) begin
+      real begin_at;
+      real length_ns;
+      begin_at = arrivals[order[k]] > busy_until ? arrivals[order[k]] : busy_until;
+      if (begin_at >= horizon) break;
+      length_ns = projected_ns(p, int'(lengths[order[k]]));
+      allowed += begin_at + length_ns > horizon ? horizon - begin_at : length_ns;
+      busy_until = begin_at + length_ns;
+    end
+    sent = 0;
+    for (int k = 0; k < egress_starts[p].size(); k++) begin
+      real length_ns;
+      if (egress_starts[p][k] < start || egress_starts[p][k] >= horizon) continue;
+      length_ns = projected_ns(p, egress_lengths[p][k]);
+      if (egress_starts[p][k] + length_ns > horizon) length_ns = horizon - egress_starts[p][k];
+      sent += length_ns;
+    end
     $display(
-        "saturation: port %0d sent %0d frames, %0d bytes, %0.1f%% of its line over %0.1f us",
-        p,
-        board.sent_frames[p],
-        board.sent_bytes[p],
-        100.0 * real'(board.sent_bytes[p] * 8) / (span * real'(line_rate_mbps(
-            p
-        )) / 1000.0),
-        span / 1000.0
-    );
+        "saturation: port %0d sent %0.1f us of %0.1f us allowed (%0.2f%%) over %0.1f us, %0d frames",
+        p, sent / 1000.0, allowed / 1000.0, allowed > 0 ? 100.0 * sent / allowed : 100.0,
+        (stop - start) / 1000.0, board.sent_frames[p]);
+    if (allowed == 0) tb_error($sformatf("saturation: nothing offered to port %0d", p));
+    else if (sent < 0.99 * allowed)
+      tb_error($sformatf(
+               "saturation: port %0d sent %0.2f%% of what it was allowed", p, 100.0 * sent / allowed
+               ));
+  end
 endtask
 
 // A gate list on uplink 8 keeps class 0 closed for 6 us of every 10 us.
@@ -749,6 +811,547 @@ task automatic test_corpus();
   drain();
 endtask
 
+// Link outages around the port hold-off
+// Frames wait in the hub behind an endpoint that holds its credit returns,
+// so the link is idle when its PCS goes and every copy is still queued.
+task automatic queue_behind_credit(input int link, input int unsigned count,
+                                   output tb_frame queued[$]);
+  tb_frame     sent      [$];
+  int unsigned seen;
+  int unsigned last_seen;
+  queued.delete();
+  link_credit_hold[link] = 1;
+  for (int n = 0; n < count; n++) begin
+    tb_frame frame;
+    frame = make_frame(UPLINK_PORT_BASE, station_mac(link, n % 4), 1000, 3'd1);
+    void'(send(frame));
+    sent.push_back(frame);
+  end
+  wait (tx_queue[UPLINK_PORT_BASE].size() == 0);
+
+  // Settled once nothing more reaches the endpoint for 10 us
+  last_seen = 0;
+  forever begin
+    #10_000;
+    seen = 0;
+    foreach (sent[i]) if (egress_start.exists({32'(link), sent[i].id})) seen++;
+    if (seen == last_seen) break;
+    last_seen = seen;
+  end
+  foreach (sent[i]) if (!egress_start.exists({32'(link), sent[i].id})) queued.push_back(sent[i]);
+  $display("holdoff: %0d of %0d frames to link %0d queued behind its credit", queued.size(), count,
+           link);
+  if (queued.size() == 0) tb_error($sformatf("holdoff: no frame left queued for link %0d", link));
+endtask
+
+task automatic test_holdoff();
+  localparam int unsigned HOLDOFF_US = 20;
+  int                     link;
+  tb_frame                queued      [$];
+  longint unsigned        down_before;
+  longint unsigned        down_after;
+  logic            [31:0] status;
+  realtime                went_down;
+  allowed_errors = 32'(1 << ERR_PORT_DOWN);
+  link_expect_resync = 1;
+  link = rand_range(0, NUM_LINKS - 1);
+  learn_stations();
+  reg_write(port_reg(link, PORT_HOLDOFF), HOLDOFF_US);
+
+  // Outage shorter than the hold-off keeps the queues
+  queue_behind_credit(link, 10, queued);
+  stat_read(stat_index(link, STAT_DROP_BASE + DROP_PORT_DOWN), down_before);
+  link_pcs_up[link] = 0;
+  #(HOLDOFF_US * 1000 / 4);
+  reg_read(port_reg(link, PORT_STATUS), status);
+  if (status[0] || status[6])
+    tb_error($sformatf("holdoff: link %0d PORT_STATUS %08x during a short outage", link, status));
+  link_pcs_up[link] = 1;
+  wait_ports_up();
+  link_credit_hold[link] = 0;
+  drain();
+  foreach (queued[i])
+    if (!egress_start.exists({32'(link), queued[i].id}))
+      tb_error($sformatf(
+               "holdoff: frame %0d queued to link %0d lost in a short outage", queued[i].id, link));
+  stat_read(stat_index(link, STAT_DROP_BASE + DROP_PORT_DOWN), down_after);
+  if (down_after != down_before)
+    tb_error($sformatf(
+             "holdoff: %0d port-down drops at link %0d after an outage of %0d us",
+             down_after - down_before,
+             link,
+             HOLDOFF_US / 4
+             ));
+
+  // Outage longer than the hold-off flushes every queued copy
+  queue_behind_credit(link, 10, queued);
+  stat_read(stat_index(link, STAT_DROP_BASE + DROP_PORT_DOWN), down_before);
+  board.make_egress_optional(link);
+  link_pcs_up[link] = 0;
+  went_down = $realtime;
+  #(HOLDOFF_US * 1000 / 2);
+  reg_read(port_reg(link, PORT_STATUS), status);
+  if (status[6])
+    tb_error($sformatf(
+             "holdoff: link %0d flushed after %0d of %0d us", link, HOLDOFF_US / 2, HOLDOFF_US));
+  do begin
+    #1000;
+    reg_read(port_reg(link, PORT_STATUS), status);
+  end while (!status[6] && $realtime - went_down < HOLDOFF_US * 1000 + 20_000);
+  if (!status[6])
+    tb_error(
+        $sformatf(
+        "holdoff: link %0d not flushed %0.0f ns after it went down", link, $realtime - went_down));
+  #2000;
+  stat_read(stat_index(link, STAT_DROP_BASE + DROP_PORT_DOWN), down_after);
+  $display("holdoff: link %0d flushed, %0d port-down drops for %0d queued copies", link,
+           down_after - down_before, queued.size());
+  if (down_after - down_before != queued.size())
+    tb_error($sformatf(
+             "holdoff: link %0d counts %0d port-down drops, %0d copies were queued",
+             link,
+             down_after - down_before,
+             queued.size()
+             ));
+  link_pcs_up[link] = 1;
+  wait_ports_up();
+  link_credit_hold[link] = 0;
+  #20_000;
+  drain();
+  foreach (queued[i])
+    if (egress_start.exists({32'(link), queued[i].id}))
+      tb_error($sformatf("holdoff: flushed frame %0d still reached link %0d", queued[i].id, link));
+
+  // The port carries traffic again
+  for (int n = 0; n < 4; n++)
+    void'(send(make_frame(random_port(link), station_mac(link, n), rand_range(60, 1518), 3'd1)));
+  drain();
+endtask
+
+// Link counters against the injections of the endpoint model
+task automatic check_link_counter(input int link, input int counter,
+                                  input longint unsigned expected, input string what);
+  longint unsigned value;
+  stat_read(stat_index(link, counter), value);
+  $display("link %0d %s: counter %0d, expected %0d", link, what, value, expected);
+  if (value != expected)
+    tb_error($sformatf("link %0d %s: counter %0d, expected %0d", link, what, value, expected));
+endtask
+
+// Transmit timestamps of host frames, popped and matched by tag and port
+typedef struct {
+  int unsigned id;
+  int          port;
+  bit          seen;
+} stamp_expect_t;
+
+// PTP time of the hub against simulation time, from the receive stamps of
+// frames sent by uplink 8 to the host. The uplink drives a start column on
+// a rising edge and the hub's first input register takes it one clock later.
+real ptp_offset_ns;
+
+task automatic measure_ptp_offset();
+  tb_frame probes[$];
+  real     low;
+  real     high;
+  low  = 1e9;
+  high = -1e9;
+  for (int n = 0; n < 6; n++) begin
+    tb_frame frame;
+    frame = make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, 0), rand_range(60, 300), 3'd0);
+    void'(send(frame));
+    probes.push_back(frame);
+    #(rand_range(300, 900));
+  end
+  drain();
+  foreach (probes[i]) begin
+    real offset;
+    if (!host_receive_stamp.exists(probes[i].id)) begin
+      tb_error($sformatf("txts: probe frame %0d never reached the host", probes[i].id));
+      continue;
+    end
+    offset = (probes[i].t_first + 6.4 - core_release) -
+        real'(host_receive_stamp[probes[i].id].ts.ns);
+    if (offset < low) low = offset;
+    if (offset > high) high = offset;
+  end
+  ptp_offset_ns = (low + high) / 2.0;
+  $display("txts: simulation time less core release leads PTP time by %0.1f to %0.1f ns", low,
+           high);
+  if (high - low > 9.6)
+    tb_error($sformatf("txts: receive stamps spread over %0.1f ns", high - low));
+endtask
+
+task automatic pop_stamps(input stamp_expect_t expected[int unsigned], input int unsigned count,
+                          input bit check_time);
+  logic [31:0] info;
+  logic [31:0] stamp_ns;
+  logic [31:0] stamp_sec;
+  for (int n = 0; n < count; n++) begin
+    int unsigned tag;
+    int          port;
+    real         seen_ns;
+    reg_read(REG_TXTS_INFO, info);
+    reg_read(REG_TXTS_NS, stamp_ns);
+    reg_read(REG_TXTS_SEC, stamp_sec);
+    tag  = info[7:0];
+    port = info[11:8];
+    if (!info[31]) begin
+      tb_error($sformatf("txts: entry %0d of %0d not valid (%08x)", n, count, info));
+      continue;
+    end
+    if (!expected.exists({tag[7:0], port[7:0]})) begin
+      tb_error($sformatf("txts: stamp of tag %0d port %0d was not requested", tag, port));
+      continue;
+    end
+    if (expected[{tag[7:0], port[7:0]}].seen)
+      tb_error($sformatf("txts: stamp of tag %0d port %0d twice", tag, port));
+    expected[{tag[7:0], port[7:0]}].seen = 1;
+    if (stamp_sec != 0) tb_error($sformatf("txts: TXTS_SEC %0d", stamp_sec));
+    if (!check_time) continue;
+
+    // The far end samples half a port clock after the edge that carries the
+    // start. Two ports' times may differ by 1.5 port clocks, being each
+    // within 0.75 of the core's.
+    seen_ns = egress_start[{32'(port), expected[{tag[7:0], port[7:0]}].id}] - core_release - 3.2 -
+        ptp_offset_ns;
+    if (real'(stamp_ns[29:0]) < seen_ns - 9.6 || real'(stamp_ns[29:0]) > seen_ns + 9.6)
+      tb_error($sformatf(
+               "txts: tag %0d port %0d stamped %0d ns, start left at %0.1f ns PTP",
+               tag,
+               port,
+               stamp_ns[29:0],
+               seen_ns
+               ));
+  end
+  foreach (expected[key])
+    if (!expected[key].seen)
+      tb_error($sformatf("txts: no stamp for tag %0d port %0d", key[15:8], key[7:0]));
+endtask
+
+task automatic test_link_counters();
+  int unsigned injected_total;
+  for (int i = 0; i < NUM_LINKS; i++) begin
+    link_corrupt_frames[i] = rand_range(2, 5);
+    link_corrupt_syncs[i]  = rand_range(2, 4);
+    link_fake_naks[i]      = rand_range(2, 4);
+  end
+  learn_stations();
+  program_groups(8);
+  all_traffic(test_frames, 800, 60, 1518, 30, 8'h3F);
+  drain();
+  #(20_000);
+
+  // Every injection must have been used, or the counts prove nothing
+  for (int i = 0; i < NUM_LINKS; i++)
+    if (link_corrupt_frames[i] != 0 || link_corrupt_syncs[i] != 0 || link_fake_naks[i] != 0)
+      tb_error($sformatf(
+               "link %0d: injections left unused (%0d frames, %0d syncs, %0d naks)",
+               i,
+               link_corrupt_frames[i],
+               link_corrupt_syncs[i],
+               link_fake_naks[i]
+               ));
+  for (int i = 0; i < NUM_LINKS; i++) begin
+    check_link_counter(i, STAT_BAD_CRC, link_injected_crc[i], "bad CRC");
+    check_link_counter(i, STAT_LINK_FRAMING, 0, "framing errors");
+    check_link_counter(i, STAT_LINK_DISCARDS, link_hub_discards[i], "out of sequence");
+    check_link_counter(i, STAT_BLOCKS_DROPPED, link_injected_cb[i], "blocks dropped");
+    check_link_counter(i, STAT_NAKS_SENT, link_naks_seen[i], "naks sent");
+    check_link_counter(i, STAT_NAKS_RECEIVED, link_naks_sent[i], "naks received");
+    check_link_counter(i, STAT_TIMER_REPLAYS, 0, "timer replays");
+    check_link_counter(i, STAT_FRAMES_RESENT, link_resent_seen[i], "frames resent");
+    check_link_counter(i, STAT_LINK_UPS, link_resyncs[i], "link up events");
+    injected_total += link_injected_crc[i] + link_injected_cb[i];
+  end
+  if (injected_total == 0) tb_error("link counters: nothing was injected");
+endtask
+
+// Transmit timestamps of host frames to links and uplinks, and the FIFO's
+// overflow
+task automatic test_txts();
+  stamp_expect_t        expected[int unsigned];
+  logic          [31:0] status;
+  logic          [31:0] info;
+  tb_frame              frame;
+  learn_stations();
+  measure_ptp_offset();
+  reg_read(REG_TXTS_INFO, info);
+  if (info != 0) tb_error($sformatf("txts: TXTS_INFO %08x with nothing requested", info));
+  for (int round = 0; round < 2; round++) begin
+    int unsigned copies;
+    expected.delete();
+    copies = 0;
+    for (int n = 0; copies < 14; n++) begin
+      int unsigned tag;
+      int          target;
+      tag = 16 * round + n;
+      frame = make_frame(HOST_PORT, station_mac(0, 0), rand_range(60, 1518), 3'd0);
+      frame.directed = 1;
+      frame.dest_mask = 0;
+      frame.class_valid = 1;
+      frame.tclass = rand_range(0, 5);
+      frame.ts_req = 1;
+      frame.ts_tag = tag;
+      for (int k = 0; k < 2 && copies < 14; k++) begin
+        target = rand_range(0, NUM_NET_PORTS - 1);
+        if (frame.dest_mask[target]) continue;
+        frame.dest_mask[target] = 1'b1;
+        expected[{tag[7:0], 8'(target)}] = '{frame.id, target, 0};
+        copies++;
+      end
+      void'(send(frame));
+      #(rand_range(200, 2000));
+    end
+    drain();
+    #2000;
+    reg_read(REG_TXTS_STATUS, status);
+    if (status[4:0] != copies || status[TXTS_OVERFLOW])
+      tb_error($sformatf("txts: TXTS_STATUS %08x after %0d stamped copies", status, copies));
+    pop_stamps(expected, copies, 1);
+    reg_read(REG_TXTS_INFO, info);
+    if (info != 0) tb_error($sformatf("txts: TXTS_INFO %08x after the FIFO was emptied", info));
+  end
+
+  // Overflow: the stamps that find the FIFO full are dropped
+  expected.delete();
+  for (int n = 0; n < 18; n++) begin
+    frame = make_frame(HOST_PORT, station_mac(0, 0), 200, 3'd0);
+    frame.directed = 1;
+    frame.dest_mask = 1 << (UPLINK_PORT_BASE + 1);
+    frame.class_valid = 1;
+    frame.tclass = 2;
+    frame.ts_req = 1;
+    frame.ts_tag = 100 + n;
+    if (n < 16)
+      expected[{8'(100+n), 8'(UPLINK_PORT_BASE+1)}] = '{frame.id, UPLINK_PORT_BASE + 1, 0};
+    void'(send(frame));
+  end
+  drain();
+  #2000;
+  reg_read(REG_TXTS_STATUS, status);
+  if (status[4:0] != 16 || !status[TXTS_OVERFLOW])
+    tb_error($sformatf("txts: TXTS_STATUS %08x after 18 stamps into 16 entries", status));
+  reg_write(REG_TXTS_STATUS, 32'(1) << TXTS_OVERFLOW);
+  reg_read(REG_TXTS_STATUS, status);
+  if (status[TXTS_OVERFLOW]) tb_error($sformatf("txts: overflow not cleared (%08x)", status));
+  pop_stamps(expected, 16, 1);
+endtask
+
+// Gate accuracy on an idle uplink
+
+task automatic test_gate_accuracy();
+  localparam int unsigned CYCLE_NS = 10_000;
+  localparam int unsigned CLOSED_NS = 6_000;
+  logic        [31:0] data;
+  logic        [31:0] now_ns;
+  int                 port;
+  int                 bank;
+  int unsigned        windows;
+  real                worst;
+  port = UPLINK_PORT_BASE;
+  learn_stations();
+
+  // Class 0 closed for 6 us of every 10 us, from the admin bank
+  reg_read(gcl_reg(port, GCL_CTRL), data);
+  bank = data[4] ? 0 : 1;
+  reg_write(WIN_GCL + WIN_DATA0, 32'h0000_00FE);
+  reg_write(WIN_GCL + WIN_DATA0 + 4, CLOSED_NS);
+  window_command(WIN_GCL, OP_WRITE, (port << 9) | (bank << 8) | 0);
+  reg_write(WIN_GCL + WIN_DATA0, 32'h0000_00FF);
+  reg_write(WIN_GCL + WIN_DATA0 + 4, CYCLE_NS - CLOSED_NS);
+  window_command(WIN_GCL, OP_WRITE, (port << 9) | (bank << 8) | 1);
+  reg_write(gcl_reg(port, GCL_ADMIN_LEN), 2);
+  reg_write(gcl_reg(port, GCL_ADMIN_BASE_NS), 0);
+  reg_write(gcl_reg(port, GCL_ADMIN_BASE_SEC), 0);
+  reg_write(gcl_reg(port, GCL_ADMIN_CYCLE), CYCLE_NS);
+  reg_write(gcl_reg(port, GCL_GUARD), 0);
+  reg_read(REG_TIME_NS, now_ns);
+  reg_write(gcl_reg(port, GCL_SWAP_NS), now_ns + 20_000);
+  reg_write(gcl_reg(port, GCL_SWAP_SEC), 0);
+  reg_write(gcl_reg(port, GCL_CTRL), 32'h3);
+  do reg_read(gcl_reg(port, GCL_CTRL), data); while (data[1]);
+
+  // Stamped class-0 frames from the host wait for each opening. The first
+  // is measured from the opening, the others from the projected end of the
+  // frame before.
+  windows = test_frames / 4;
+  worst   = 0;
+  for (int w = 0; w < windows; w++) begin
+    int unsigned        count;
+    int unsigned        lengths      [$];
+    real                opening;
+    real                scheduled;
+    logic        [31:0] info;
+    logic        [31:0] stamp_ns;
+    real                previous_end;
+    opening = CYCLE_NS * $ceil(($realtime - core_release + 2500.0 - CLOSED_NS) / CYCLE_NS) +
+        CLOSED_NS;
+    #(opening - 2000.0 - ($realtime - core_release));
+    count = rand_range(1, 3);
+    for (int n = 0; n < count; n++) begin
+      tb_frame frame;
+      frame = make_frame(HOST_PORT, station_mac(port, 0), rand_range(60, 600), 3'd0);
+      frame.directed = 1;
+      frame.dest_mask = 1 << port;
+      frame.class_valid = 1;
+      frame.tclass = 0;
+      frame.ts_req = 1;
+      frame.ts_tag = n;
+      lengths.push_back(frame.data.size());
+      void'(send(frame));
+    end
+    #(opening + 3000.0 - ($realtime - core_release));
+    previous_end = 0;
+    for (int n = 0; n < count; n++) begin
+      real offset;
+      reg_read(REG_TXTS_INFO, info);
+      reg_read(REG_TXTS_NS, stamp_ns);
+      if (!info[31] || info[11:8] != port || info[7:0] != n) begin
+        tb_error($sformatf("gate accuracy: window %0d stamp %0d reads %08x", w, n, info));
+        break;
+      end
+      scheduled = n == 0 ? opening : (previous_end > opening ? previous_end : opening);
+      offset = real'(stamp_ns[29:0]) - scheduled;
+      previous_end = real'(stamp_ns[29:0]) + uplink_projected_ns(lengths[n]);
+      $display("gate accuracy: window at %0.0f ns, frame %0d of %0d starts %0.1f ns after %0.0f",
+               opening, n + 1, count, offset, scheduled);
+
+      // Later frames may start up to 5.6 ns early. The deficit idle count
+      // lets a gap shrink from 12 to 9 bytes, and a frame that starts in
+      // lane 4 is stamped with its clock, 3.2 ns before its start.
+      if (offset > 12.8 || offset < (n == 0 ? 0.0 : -5.6))
+        tb_error($sformatf(
+                 "gate accuracy: frame %0d of the window at %0.0f ns starts %0.1f ns off",
+                 n + 1,
+                 opening,
+                 offset
+                 ));
+      if (n == 0 && offset > worst) worst = offset;
+    end
+  end
+  $display("gate accuracy: worst first start %0.1f ns after its opening over %0d windows", worst,
+           windows);
+endtask
+
+// Shaped class 2 of 64-byte frames on uplink 9, offered above its slope
+task automatic test_cbs();
+  localparam int unsigned IDLE_SLOPE_KBPS = 2_500_000;
+  localparam int HI_CREDIT = 1400;
+  localparam int LO_CREDIT = -20_000;
+  int unsigned first_index;
+  learn_stations();
+  reg_write(WIN_CBS + WIN_DATA0, 32'((2 << 1) | 1));
+  reg_write(WIN_CBS + WIN_DATA0 + 4, IDLE_SLOPE_KBPS);
+  reg_write(WIN_CBS + WIN_DATA0 + 8, 32'(HI_CREDIT));
+  reg_write(WIN_CBS + WIN_DATA0 + 12, 32'(LO_CREDIT));
+  window_command(WIN_CBS, OP_WRITE, ((UPLINK_PORT_BASE + 1) << 1) | 0);
+  first_index = egress_starts[UPLINK_PORT_BASE+1].size();
+  for (int n = 0; n < test_frames * 3; n++) begin
+    void'(send(make_frame(UPLINK_PORT_BASE, station_mac(UPLINK_PORT_BASE + 1, n % 4), 60, 3'd2)));
+    #176;
+  end
+  drain();
+  begin
+    realtime starts     [$];
+    real     bits_before[$];
+    real     slope;
+    real     excess;
+    real     rate;
+    int      last;
+    slope = real'(IDLE_SLOPE_KBPS) / 1e6;
+    bits_before.push_back(0.0);
+    for (int i = first_index; i < egress_starts[UPLINK_PORT_BASE+1].size(); i++) begin
+      starts.push_back(egress_starts[UPLINK_PORT_BASE+1][i]);
+      bits_before.push_back(
+          bits_before[$] + 8.0 * real'(
+                            (egress_lengths[UPLINK_PORT_BASE+1][i] < 60 ? 60 :
+                             egress_lengths[UPLINK_PORT_BASE+1][i]) + 24));
+    end
+    if (starts.size() < test_frames * 3) begin
+      tb_error($sformatf("shaper: %0d of %0d frames left uplink 9", starts.size(), test_frames * 3
+               ));
+    end else begin
+      // Bits of frames i to j-1 against the slope over the starts of i and j
+      excess = -1e9;
+      for (int i = 0; i < starts.size(); i++)
+      for (int j = i + 1; j < starts.size(); j++) begin
+        real over;
+        over = (bits_before[j] - bits_before[i]) - slope * (starts[j] - starts[i]);
+        if (over > excess) excess = over;
+      end
+      last = starts.size() - 1;
+      rate = bits_before[last] / (starts[last] - starts[0]);
+      $display(
+          "shaper: %0d frames at %0.3f Gb/s for an idle slope of %0.3f, worst excess %0.1f bits over hiCredit %0d",
+          starts.size(), rate, slope, excess, HI_CREDIT);
+      if (excess > HI_CREDIT + slope * 25.6)
+        tb_error($sformatf(
+                 "shaper: %0.1f bits above the idle slope in some window, hiCredit %0d",
+                 excess,
+                 HI_CREDIT
+                 ));
+      if (rate < 0.99 * slope)
+        tb_error($sformatf(
+                 "shaper: backlogged class sent %0.3f Gb/s, below 99%% of %0.3f", rate, slope));
+    end
+  end
+endtask
+
+// Leak audit across idle gaps, with frames that end on a cell boundary
+task automatic wait_audit_sweeps(input int unsigned sweeps, input string what);
+  longint unsigned start;
+  longint unsigned now;
+  realtime         began;
+  stat_read(STAT_AUDIT_SWEEPS, start);
+  began = $realtime;
+  do begin
+    #20_000;
+    stat_read(STAT_AUDIT_SWEEPS, now);
+  end while (now - start < sweeps && $realtime - began < 250_000 * sweeps);
+  $display("leak audit: %0d sweeps in %0.0f ns %s", now - start, $realtime - began, what);
+  if (now - start < sweeps)
+    tb_error(
+        $sformatf(
+        "leak audit: %0d of %0d sweeps in %0.0f ns %s", now - start, sweeps, $realtime - began, what
+        ));
+endtask
+
+task automatic test_leak_audit();
+  logic            [31:0] data;
+  longint unsigned        freed;
+  reg_read(REG_AUDIT_CFG, data);
+  if (!data[0]) tb_error($sformatf("AUDIT_CFG %08x, audit off after reset", data));
+  learn_stations();
+  program_groups(4);
+  for (int round = 0; round < 2; round++) begin
+    for (int from = 0; from < NUM_PORTS; from ++) begin
+      for (int n = 0; n < 3; n++) begin
+        mac_t da;
+        da = rand_pct(30) ? group_mac(rand_range(0, 3)) : station_mac(random_port(from), n);
+        void'(send(make_frame(from, da, CELL_BYTES * rand_range(1, 23), 3'(rand_range(0, 5)))));
+      end
+    end
+    drain();
+
+    // Idle: the spares stay with their contexts while the audit runs past
+    // them twice, and every cell counts as free
+    #3000;
+    reg_read(REG_FREE_CELLS, data);
+    if (data[13:0] != NUM_CELLS)
+      tb_error($sformatf(
+               "leak audit: FREE_CELLS %0d after 3 us idle in round %0d", data[13:0], round));
+    if (round != 0) continue;
+    wait_audit_sweeps(3, $sformatf("after round %0d", round));
+    reg_read(REG_FREE_CELLS, data);
+    if (data[13:0] != NUM_CELLS)
+      tb_error($sformatf(
+               "leak audit: FREE_CELLS %0d after the sweeps of round %0d", data[13:0], round));
+  end
+  stat_read(STAT_LEAKS_FREED, freed);
+  if (freed != 0) tb_error($sformatf("leak audit: %0d cells freed as leaked", freed));
+endtask
+
 task automatic run_test(input string name);
   if (!$value$plusargs("frames=%d", test_frames)) test_frames = 40;
   case (name)
@@ -775,6 +1378,12 @@ task automatic run_test(input string name);
     "frer": test_frer();
     "saturation": test_saturation();
     "gating": test_gating();
+    "holdoff": test_holdoff();
+    "link_counters": test_link_counters();
+    "txts": test_txts();
+    "gate_accuracy": test_gate_accuracy();
+    "cbs": test_cbs();
+    "leak_audit": test_leak_audit();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -49,12 +49,14 @@ module ptl_tb_link_bfm
   int unsigned        replay_timer;
   int unsigned        replay_count;
   logic        [11:0] tx_seq;
+  logic        [11:0] hub_es;
   logic        [15:0] hub_granted    [NUM_CLASSES];
   logic        [15:0] hub_consumed   [NUM_CLASSES];
   bit                 cb_since_frame;
 
   // Receive state
   logic        [11:0] rx_expected;
+  logic        [11:0] rx_newest;
   bit                 nak_sent;
   bit                 ack_pending;
   logic        [11:0] ack_value;
@@ -247,6 +249,8 @@ module ptl_tb_link_bfm
     state = LS_UP;
     kept_state = 1;
     replay_timer = 0;
+    hub_es = init_flag && peer_kept ? peer_es : 12'd0;
+    rx_newest = rx_expected - 12'd1;
     link_resyncs[PORT]++;
   endfunction
 
@@ -500,6 +504,18 @@ module ptl_tb_link_bfm
           body.size() - 4,
           term
       );
+    if (seq_distance(rx_newest, hdr.seq) >= 1 && seq_distance(rx_newest, hdr.seq) < 2048)
+      rx_newest = hdr.seq;
+    else link_resent_seen[PORT]++;
+
+    // A good frame dropped on purpose, so the hub receives a nak and replays
+    if (distance == 0 && !nak_sent && link_fake_naks[PORT] != 0) begin
+      link_fake_naks[PORT]--;
+      nak_pending = 1;
+      nak_value = rx_expected;
+      nak_sent = 1;
+      return;
+    end
     if (distance == 0) begin
       rx_expected++;
       nak_sent = 0;
@@ -647,12 +663,13 @@ module ptl_tb_link_bfm
     end
   endtask
 
-  task automatic finish_unit(input bytes_t body, input byte unsigned term);
+  task automatic finish_unit(input bytes_t body, input byte unsigned term, input bit bad = 0);
     bytes_t        covered;
     logic   [31:0] crc;
     covered = body;
     covered.push_back(term);
     crc = crc32_bytes(covered);
+    if (bad) crc[0] = !crc[0];
     for (int i = 0; i < 4; i++) push_byte(crc[8*i+:8], 0);
     push_byte(term, 1);
     if (pend_byte.size() != 0) push_byte(K_IDLE, 1);
@@ -662,7 +679,15 @@ module ptl_tb_link_bfm
     put_word({K_SLF, K_SLF}, 2'b11, 0);
     foreach (unit.body[i]) push_byte(unit.body[i], 0);
     finish_unit(unit.body, unit.term);
+    predict_hub_receive(unit.seq, 0);
   endtask
+
+  // The hub's receiver as the protocol gives it, for its discard counter
+  function automatic void predict_hub_receive(input logic [11:0] seq, input bit bad);
+    if (bad) link_injected_crc[PORT]++;
+    else if (seq == hub_es) hub_es++;
+    else link_hub_discards[PORT]++;
+  endfunction
 
   task automatic send_cb(input cb_type_e kind, input bit flag, input int unsigned tclass,
                          input logic [7:0] aux, input logic [15:0] value);
@@ -692,6 +717,11 @@ module ptl_tb_link_bfm
     body.push_back(check[15:8]);
     body.push_back(check[7:0]);
     if (rand_pct(link_ctrl_err_pct[PORT])) body[rand32()%6] ^= 8'(1 << (rand32() % 8));
+    if (kind == CB_SYNC && link_corrupt_syncs[PORT] != 0) begin
+      link_corrupt_syncs[PORT]--;
+      link_injected_cb[PORT]++;
+      body[5] ^= 8'h01;
+    end
     put_word({K_SCB, K_SCB}, 2'b11, 0);
     for (int i = 0; i < 6; i += 2) put_word({body[i+1], body[i]}, 2'b00, 1);
   endtask
@@ -735,6 +765,7 @@ module ptl_tb_link_bfm
     int               limit;
     int               position;
     bit               cut;
+    bit               bad;
     logic      [31:0] raw;
 
     if (express_ready() && (current == null || !current.express)) begin
@@ -794,7 +825,10 @@ module ptl_tb_link_bfm
     unit.seq = tx_seq;
     unit.term = limit >= current.data.size() ? K_END_LAST : K_END_MORE;
     unit.stored_bytes = ((body.size() + 4 + 7) / 8) * 8;
-    finish_unit(body, unit.term);
+    bad = link_corrupt_frames[PORT] != 0;
+    if (bad) link_corrupt_frames[PORT]--;
+    finish_unit(body, unit.term, bad);
+    predict_hub_receive(tx_seq, bad);
     tx_seq++;
     replay_q.push_back(unit);
     replay_bytes += unit.stored_bytes;
@@ -898,7 +932,8 @@ module ptl_tb_link_bfm
       if (state == LS_DOWN) start_init();
 
       // Grants for received cells that have come due
-      while (credit_due_q.size() != 0 && credit_due_q[0] <= cycle && state == LS_UP) begin
+      while (credit_due_q.size() != 0 && credit_due_q[0] <= cycle && state == LS_UP &&
+             !link_credit_hold[PORT]) begin
         int unsigned tclass;
         int unsigned value;
         tclass = credit_class_q.pop_front();

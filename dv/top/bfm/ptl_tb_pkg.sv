@@ -396,6 +396,16 @@ package ptl_tb_pkg;
   int unsigned link_outstanding[NUM_SLOTS];
   int unsigned link_cuts_seen[NUM_LINKS];
 
+  // Counted injections, and what the hub's link counters should then read
+  bit link_credit_hold[NUM_LINKS];
+  int unsigned link_corrupt_frames[NUM_LINKS];
+  int unsigned link_corrupt_syncs[NUM_LINKS];
+  int unsigned link_fake_naks[NUM_LINKS];
+  int unsigned link_injected_crc[NUM_LINKS];
+  int unsigned link_injected_cb[NUM_LINKS];
+  int unsigned link_hub_discards[NUM_LINKS];
+  int unsigned link_resent_seen[NUM_LINKS];
+
   // Uplink knobs and counters
   int unsigned xgmii_min_ipg[NUM_UPLINKS];
   bit xgmii_cut[NUM_UPLINKS];
@@ -433,6 +443,10 @@ package ptl_tb_pkg;
       link_replay_timeout[i] = 1000;
       link_obey_credit[i] = 1;
       link_preempt_cut[i] = 1;
+      link_credit_hold[i] = 0;
+      link_corrupt_frames[i] = 0;
+      link_corrupt_syncs[i] = 0;
+      link_fake_naks[i] = 0;
     end
     for (int j = 0; j < NUM_UPLINKS; j++) begin
       xgmii_min_ipg[j] = 12;

@@ -1,0 +1,371 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of rtl/ from the unit and top-level tests under Verilator."""
+
+import argparse
+import concurrent.futures as futures
+import hashlib
+import os
+import re
+import subprocess
+import sys
+import time
+from collections import defaultdict
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+
+BUILD_FLAGS = [
+    "--binary", "--timing", "--assert", "--coverage-line",
+    "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "-o", "sim",
+]
+
+# Files whose name does not start with their unit
+UNIT_ALIASES = {"cbs": "gate", "count": "stats", "port": "hub"}
+
+
+def parse_lists(paths):
+    tests = []
+    for path in paths:
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if not fields or fields[0].startswith("#"):
+                    continue
+                name, flist, top, seed = fields[:4]
+                extra = [arg.replace("@ROOT@", ROOT) for arg in fields[4:]]
+                tests.append(dict(name=name, flist=flist, top=top, seed=seed, extra=extra))
+    return tests
+
+
+def split_args(test):
+    """Sort a test's extra arguments into build options, run arguments and
+    options Verilator has no counterpart for."""
+    build, run, unknown = [], [], []
+    args = list(test["extra"])
+    while args:
+        arg = args.pop(0)
+        if arg.startswith("+"):
+            run.append(arg)
+        elif arg.startswith("-G") or arg.startswith("-D"):
+            build.append(arg)
+        elif arg.startswith("random-init="):
+            # Random start state of the whole model, seeded by the test seed
+            run.append("+verilator+rand+reset+2")
+        else:
+            unknown.append(arg)
+    return build, run, unknown
+
+
+def build_key(test, options):
+    stem = os.path.splitext(os.path.basename(test["flist"]))[0]
+    key = f"{stem}_{test['top']}"
+    if options:
+        key += "_" + hashlib.sha1(" ".join(options).encode()).hexdigest()[:8]
+    return key
+
+
+def run_build(verilator, directory, test, options, make_jobs):
+    os.makedirs(directory, exist_ok=True)
+    command = [verilator, *BUILD_FLAGS, "--top-module", test["top"],
+               "-F", os.path.join(ROOT, test["flist"]),
+               "-Mdir", os.path.join(directory, "obj"), "-j", str(make_jobs), *options]
+    start = time.time()
+    with open(os.path.join(directory, "build.log"), "w") as log:
+        result = subprocess.run(command, cwd=directory, stdout=log, stderr=subprocess.STDOUT)
+    return result.returncode, time.time() - start
+
+
+def run_test(directory, binary, test, run_args, timeout):
+    os.makedirs(directory, exist_ok=True)
+    data = os.path.join(directory, "coverage.dat")
+    if os.path.exists(data):
+        os.remove(data)
+    command = [binary, f"+verilator+seed+{test['seed']}", *run_args]
+    log_path = os.path.join(directory, "run.log")
+    start = time.time()
+    with open(log_path, "w") as log:
+        try:
+            result = subprocess.run(command, cwd=directory, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = "timeout"
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    passed = (code == 0 and re.search(r"^PASS", text, re.M)
+              and not re.search(r"^(FAIL|ERROR)|Error:|Assertion failed", text, re.M))
+    return bool(passed), code, time.time() - start, data if os.path.exists(data) else None
+
+
+def parse_ranges(text):
+    lines = set()
+    for part in text.split(","):
+        if "-" in part:
+            low, high = part.split("-", 1)
+            lines.update(range(int(low), int(high) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+
+def read_points(path):
+    """Coverage points of files under rtl/, merged over instances."""
+    points = defaultdict(int)
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            match = pattern.match(line.rstrip("\n"))
+            if not match:
+                continue
+            fields = {}
+            for item in match.group(1).split("\001")[1:]:
+                key, _, value = item.partition("\002")
+                fields[key] = value
+            source = os.path.relpath(os.path.normpath(fields.get("f", "")), ROOT)
+            if not source.startswith("rtl" + os.sep):
+                continue
+            kind = fields.get("t", "")
+            if kind not in ("line", "branch"):
+                continue
+            lines = parse_ranges(fields.get("S", "")) or {int(fields["l"])}
+            point = (source, kind, int(fields["l"]), fields.get("n", ""),
+                     fields.get("o", ""), tuple(sorted(lines)))
+            points[point] = max(points[point], int(match.group(2)))
+    return points
+
+
+def read_exclusions(path):
+    exclusions = {}
+    if not os.path.exists(path):
+        return exclusions
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split(None, 1)
+            if len(fields) < 2 or ":" not in fields[0]:
+                sys.exit(f"{path}:{number}: expected FILE:LINES or FILE:FUNCTION, and a reason")
+            source, span = fields[0].rsplit(":", 1)
+            source = os.path.normpath(source)
+            lines = parse_ranges(span) if span[0].isdigit() else function_lines(source, span)
+            if not lines:
+                sys.exit(f"{path}:{number}: no function {span} in {source}")
+            for line_number in lines:
+                exclusions[(source, line_number)] = fields[0]
+    return exclusions
+
+
+def function_lines(source, name):
+    """Lines of a named function, so an exclusion survives edits elsewhere in the file."""
+    lines = set()
+    inside = False
+    with open(os.path.join(ROOT, source)) as handle:
+        for number, text in enumerate(handle, 1):
+            if not inside and re.search(rf"\bfunction\b.*\b{re.escape(name)}\s*\(", text):
+                inside = True
+            if inside:
+                lines.add(number)
+                if re.search(r"\bendfunction\b", text):
+                    break
+    return lines
+
+
+def unit_of(source):
+    parts = source.split(os.sep)
+    if len(parts) > 1 and parts[1] == "common":
+        return "common"
+    name = os.path.splitext(parts[-1])[0]
+    if name.startswith("ptl_"):
+        name = name[4:]
+    token = name.split("_")[0]
+    return UNIT_ALIASES.get(token, token)
+
+
+def tabulate(points, exclusions):
+    """Per-file line and branch figures: [lines hit, lines, branches hit, branches]."""
+    line_hits = defaultdict(int)
+    branches = {}
+    used = set()
+    for (source, kind, line, column, comment, lines), count in points.items():
+        for number in lines:
+            if (source, number) in exclusions:
+                used.add((source, number))
+            else:
+                line_hits[(source, number)] = max(line_hits[(source, number)], count)
+        if kind == "branch":
+            if (source, line) in exclusions:
+                used.add((source, line))
+                continue
+            key = (source, line, column, comment)
+            branches[key] = max(branches.get(key, 0), count)
+    files = defaultdict(lambda: [0, 0, 0, 0])
+    for (source, _), count in line_hits.items():
+        files[source][1] += 1
+        files[source][0] += count > 0
+    for (source, *_), count in branches.items():
+        files[source][3] += 1
+        files[source][2] += count > 0
+    missed_lines = sorted(key for key, count in line_hits.items() if count == 0)
+    missed_branches = sorted(key for key, count in branches.items() if count == 0)
+    stale = sorted(set(exclusions.values()) - {exclusions[key] for key in used})
+    return files, missed_lines, missed_branches, stale
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def report(files, target):
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    for source, figures in files.items():
+        for index in range(4):
+            units[unit_of(source)][index] += figures[index]
+    total = [sum(figures[index] for figures in units.values()) for index in range(4)]
+    rows = [f"{'unit':<12} {'lines':>13} {'line %':>7} {'branches':>13} {'branch %':>8}"]
+    for name in sorted(units) + ["total"]:
+        hit_lines, lines, hit_branches, branch_count = total if name == "total" else units[name]
+        rows.append(f"{name:<12} {f'{hit_lines}/{lines}':>13} {percent(hit_lines, lines):>7.1f}"
+                    f" {f'{hit_branches}/{branch_count}':>13} {percent(hit_branches, branch_count):>8.1f}")
+    line_percent = percent(total[0], total[1])
+    branch_percent = percent(total[2], total[3])
+    verdict = "MET" if min(line_percent, branch_percent) >= target else "MISS"
+    rows.append(f"{verdict} target {target:.0f}%: lines {line_percent:.1f}%, branches {branch_percent:.1f}%")
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv/coverage/exclusions"))
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--verilator", default="verilator")
+    parser.add_argument("--only", help="regular expression of test names to run")
+    parser.add_argument("--report-only", action="store_true", help="tabulate the last merge")
+    parser.add_argument("lists", nargs="+")
+    options = parser.parse_args()
+
+    build_root = os.path.abspath(options.build)
+    os.makedirs(build_root, exist_ok=True)
+    merged = os.path.join(build_root, "merged.dat")
+    start = time.time()
+    failures = []
+    notes = []
+
+    if not options.report_only:
+        known = set()
+        known_path = os.path.join(ROOT, "dv/known_failures.txt")
+        if os.path.exists(known_path):
+            known = {line.strip() for line in open(known_path) if line.strip()}
+
+        # Group tests by build
+        builds = {}
+        runs = []
+        for test in parse_lists(options.lists):
+            if options.only and not re.search(options.only, test["name"]):
+                continue
+            build_options, run_args, unknown = split_args(test)
+            if unknown:
+                notes.append(f"SKIP {test['name']}: simulator-only option {' '.join(unknown)}")
+                continue
+            key = build_key(test, build_options)
+            builds.setdefault(key, (test, build_options))
+            runs.append((key, test, run_args))
+        if not runs:
+            sys.exit("no test to run")
+
+        # Whole-hub builds are the longest, so they start first
+        order = sorted(builds, key=lambda key: (builds[key][0]["top"] == "tb", key))
+        data_files = []
+        # Half the jobs build, so that tests of finished builds start early
+        with futures.ThreadPoolExecutor(max_workers=max(1, options.jobs // 2)) as builder, \
+                futures.ThreadPoolExecutor(max_workers=options.jobs) as runner:
+            pending = {}
+            for key in order:
+                test, build_options = builds[key]
+                future = builder.submit(run_build, options.verilator, os.path.join(build_root, key),
+                                     test, build_options, options.jobs)
+                pending[future] = ("build", key)
+            while pending:
+                done, _ = futures.wait(pending, return_when=futures.FIRST_COMPLETED)
+                for future in done:
+                    kind, item = pending.pop(future)
+                    if kind == "build":
+                        code, seconds = future.result()
+                        log = os.path.join(build_root, item, "build.log")
+                        if code != 0:
+                            print(f"FAIL build {item} ({seconds:.0f} s, log {log})", flush=True)
+                            failures.append(f"build {item}")
+                            continue
+                        print(f"built {item} ({seconds:.0f} s)", flush=True)
+                        binary = os.path.join(build_root, item, "obj", "sim")
+                        for key, test, run_args in runs:
+                            if key == item:
+                                directory = os.path.join(build_root, "run", test["name"])
+                                run = runner.submit(run_test, directory, binary, test, run_args,
+                                                  options.timeout)
+                                pending[run] = ("run", test["name"])
+                    else:
+                        passed, code, seconds, data = future.result()
+                        log = os.path.join(build_root, "run", item, "run.log")
+                        if passed:
+                            print(f"PASS {item} ({seconds:.0f} s)", flush=True)
+                        elif item in known:
+                            print(f"KNOWN {item} (exit {code}, log {log})", flush=True)
+                            notes.append(f"KNOWN {item}: listed in the known issues, failed here too")
+                        else:
+                            print(f"FAIL {item} (exit {code}, log {log})", flush=True)
+                            failures.append(f"run {item}")
+                        if data:
+                            data_files.append(data)
+                        elif passed:
+                            print(f"FAIL {item}: no coverage data", flush=True)
+                            failures.append(f"data {item}")
+
+        if not data_files:
+            sys.exit("no coverage data")
+        subprocess.run(["verilator_coverage", "--write", merged, *sorted(data_files)], check=True,
+                       stdout=subprocess.DEVNULL)
+        subprocess.run(["verilator_coverage", "--annotate", os.path.join(build_root, "annotated"),
+                        "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
+
+    # Tables
+    exclusions = read_exclusions(options.exclusions)
+    files, missed_lines, missed_branches, stale = tabulate(read_points(merged), exclusions)
+    with open(os.path.join(build_root, "files.txt"), "w") as handle:
+        for source in sorted(files):
+            hit_lines, lines, hit_branches, branch_count = files[source]
+            handle.write(f"{source:<40} {f'{hit_lines}/{lines}':>11} {percent(hit_lines, lines):6.1f}"
+                         f" {f'{hit_branches}/{branch_count}':>11} {percent(hit_branches, branch_count):6.1f}\n")
+    with open(os.path.join(build_root, "missed.txt"), "w") as handle:
+        for source, line in missed_lines:
+            handle.write(f"line   {source}:{line}\n")
+        for source, line, column, comment in missed_branches:
+            handle.write(f"branch {source}:{line}:{column} {comment}\n")
+    rows = report(files, options.target)
+
+    # Verilator counts no continuous assignment, so a file of only those and
+    # instances has no points, like a module that no test instantiates
+    for directory, _, names in [] if options.only else sorted(os.walk(os.path.join(ROOT, "rtl"))):
+        for name in sorted(names):
+            source = os.path.relpath(os.path.join(directory, name), ROOT)
+            if name.endswith(".sv") and not name.endswith("_pkg.sv") and source not in files:
+                notes.append(f"NO POINTS {source}: not instantiated, or assignments only")
+    for entry in [] if options.only else stale:
+        notes.append(f"STALE exclusion {entry}: no coverage point there")
+    rows += notes
+    if not options.report_only:
+        rows.append(f"run time {time.time() - start:.0f} s, {len(failures)} failed")
+    with open(os.path.join(build_root, "report.txt"), "w") as handle:
+        handle.write("\n".join(rows) + "\n")
+    print("\n".join(rows))
+    if failures:
+        print("failed: " + ", ".join(failures))
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
