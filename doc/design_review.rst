@@ -25,7 +25,7 @@ whose test does not exist yet says "not yet".
      - The owner entry is written when a cell joins a frame. Spares are owned
        by their context and the audit never takes them. An idle context
        returns its spare after 1 us, and the conservation check counts spares.
-     - ``bufmgr`` (spares held across three audit sweeps, then every cell back on the free list)
+     - ``bufmgr`` (spares held across three audit sweeps, then every cell back on the free list), ``hub_leak_audit``
    * - 2
      - Every (port, class) compares its grants with the same free count, so
        eight endpoints hold credit for far more cells than are free, and a
@@ -58,7 +58,7 @@ whose test does not exist yet says "not yet".
      - Medium
      - The shaper runs on the scheduler's projected timeline and charges each
        frame at dispatch.
-     - ``gate`` (a shaped class of 64-byte frames stays within its idle slope over every window)
+     - ``gate`` (a shaped class of 64-byte frames stays within its idle slope over every window), ``hub_cbs``
    * - 6
      - A 1,500-byte copy consumes 24 credits and is aborted after 10 cells.
        The endpoint returns 10, so 14 credits are lost for good and the class
