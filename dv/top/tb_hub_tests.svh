@@ -1352,6 +1352,13 @@ task automatic test_leak_audit();
   if (freed != 0) tb_error($sformatf("leak audit: %0d cells freed as leaked", freed));
 endtask
 
+`include "tb_hub_tests_credit.svh"
+`include "tb_hub_tests_link.svh"
+`include "tb_hub_tests_sched.svh"
+`include "tb_hub_tests_buffer.svh"
+`include "tb_hub_tests_corner.svh"
+`include "tb_hub_tests_cover.svh"
+
 task automatic run_test(input string name);
   if (!$value$plusargs("frames=%d", test_frames)) test_frames = 40;
   case (name)
@@ -1384,6 +1391,16 @@ task automatic run_test(input string name);
     "gate_accuracy": test_gate_accuracy();
     "cbs": test_cbs();
     "leak_audit": test_leak_audit();
-    default: $fatal(1, "unknown test %s", name);
+    default: begin
+      bit found;
+      found = 0;
+      run_credit_test(name, found);
+      if (!found) run_link_test(name, found);
+      if (!found) run_sched_test(name, found);
+      if (!found) run_buffer_test(name, found);
+      if (!found) run_corner_test(name, found);
+      if (!found) run_cover_test(name, found);
+      if (!found) $fatal(1, "unknown test %s", name);
+    end
   endcase
 endtask

@@ -140,9 +140,12 @@ package ptl_pkg;
   // win_open (seconds bit 0 and nanoseconds), and no later than win_open plus
   // win_span units of 64 ns. A span of all ones has no close. For uplinks
   // seq_or_tag is the R-tag sequence to insert. For transmit timestamps it is
-  // {8'b0, ts_tag}.
+  // {8'b0, ts_tag}. Links insert no R-tag, so on a link bit META_RESUME_BIT
+  // of seq_or_tag marks the first copy dispatched to a preemptable context
+  // after a put-back.
   localparam int unsigned WIN_SPAN_W = 10;
   localparam int unsigned WIN_UNIT_NS = 64;
+  localparam int unsigned META_RESUME_BIT = 15;
 
   typedef struct packed {
     logic                  gated;
@@ -181,7 +184,8 @@ package ptl_pkg;
     EVT_STAT            = 4'd10,
     EVT_ERROR           = 4'd11,
     EVT_HOLD            = 4'd12,
-    EVT_RESYNC          = 4'd13
+    EVT_RESYNC          = 4'd13,
+    EVT_PUTBACK         = 4'd14
   } evt_kind_e;
 
   typedef struct packed {

@@ -1,0 +1,8 @@
+// Thresholds, admission and credit
+
+task automatic run_credit_test(input string name, output bit found);
+  found = 1;
+  case (name)
+    default: found = 0;
+  endcase
+endtask

@@ -1,0 +1,8 @@
+// Scheduling, gating and saturation
+
+task automatic run_sched_test(input string name, output bit found);
+  found = 1;
+  case (name)
+    default: found = 0;
+  endcase
+endtask
