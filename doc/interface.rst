@@ -643,6 +643,10 @@ Each class of each port is a drop class or a hold class (``hold_classes``). A co
 * The host port holds by lowering ``s_axis_tready``, also inside a frame.
 * The uplinks have no flow control. Their frames are admitted against their ingress reservation and the unpromised pool and dropped for space when both are used up.
 
+Every threshold is a reservation plus alpha times the unpromised free cells, rounded down, and each (port, class) has its own ingress and egress pair in the thresholds window (see Table windows). Alpha is 2 to the power (e minus 8) for a 4-bit exponent e, so exponent 8 gives alpha 1, exponent 0 gives 1/256 and exponent 15 gives 128. For example, a drop class with egress reservation 16 and exponent 4 may hold 16 + 1,000 / 16 = 78 cells in its queue while 1,000 unpromised cells are free, and a copy that would take it past 78 is dropped. The egress pair of a port applies to its drop classes. The ingress pair applies to the hold classes of an endpoint link, through the grants, and to every class of an uplink. The ingress pairs of the host port and of the drop classes of an endpoint link are kept and read back but have no effect, because the host is held back through ``s_axis_tready`` whenever the core cannot take its words, and a drop class of an endpoint gets its credit window. After reset every ingress pair holds reservation 128 with exponent 8, and every egress pair reservation 64 with exponent 8.
+
+A window write replaces the whole entry, and admission and the grant scan read an entry in one cycle, so each decision uses either the old or the new entry and never a mix of the two. Every decision made after the write command's APB access has completed uses the new entry. Changing a threshold while traffic flows loses and leaks no cell: cells already counted stay counted, and only later decisions see the new limit.
+
 Thresholds are checked against counts that include every earlier frame except one committed in the cycle just before, so frames to one queue in consecutive cycles can pass a threshold by one frame. Descriptors are checked after cells, one copy at a time in ascending port order. A copy that finds no descriptor is dropped as ``DROP_NO_DESC``, or as ``DROP_FANOUT`` when it belongs to a credited frame whose promise is used up. A frame with no admitted copy is freed at once.
 
 When a port has been down for longer than its hold-off, its queues are flushed, one descriptor per cycle, and each copy is counted as ``DROP_PORT_DOWN`` at that port. A port that comes back before the hold-off keeps its queues.
@@ -1369,7 +1373,7 @@ Large tables are reached through windows of 0x40 bytes. Software writes the data
    * - 0x1200
      - Thresholds
      - {port[3:0], class[2:0]}
-     - DATA0 [13:0] ingress reservation in cells, [19:16] ingress alpha exponent. DATA1 [13:0] egress reservation, [19:16] egress alpha exponent. Alpha is 2 to the power (exponent minus 8).
+     - DATA0 [13:0] ingress reservation in cells, [19:16] ingress alpha exponent. DATA1 [13:0] egress reservation, [19:16] egress alpha exponent. Alpha is 2 to the power (exponent minus 8). Ports 0 to 10 are valid, so the index runs to 87. DATA0 resets to 0x00080080 and DATA1 to 0x00080040 in every entry. Commands complete at once, and ``WSTATUS.busy`` never reads 1.
 
 The FDB set of a key is ``binascii.crc_hqx(mac + vid, 0xFFFF) & 0x3FF``, with the six MAC bytes in wire order followed by the VID as two bytes, high byte first. Insert writes the key into the way that already holds it, or else the lowest free way, and sets ``error`` if all four are taken by other keys.
 

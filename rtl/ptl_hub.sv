@@ -78,11 +78,6 @@ module ptl_hub
   localparam int unsigned UNIT_ADMIT = 8;
   localparam int unsigned UNIT_STATS = 9;
 
-  // Admission defaults until the thresholds window is built
-  localparam logic [CELL_W:0] EG_RESERVE_CELLS = (CELL_W + 1)'(64);
-  localparam logic [CELL_W:0] IN_RESERVE_CELLS = (CELL_W + 1)'(128);
-  localparam logic [3:0] ALPHA_EXP_ONE = 4'd8;
-
   // Resets
   logic core_rst_sync_n;
   logic [NUM_LINKS-1:0] link_rst_sync_n;
@@ -717,14 +712,27 @@ module ptl_hub
       .stream_stats_count_amount(stream_stats_count_amount)
   );
 
+  // Thresholds window
+  threshold_t [             NUM_QUEUES-1:0] thresholds_eg;
+  threshold_t [  NUM_LINKS*NUM_CLASSES-1:0] thresholds_link_in;
+  threshold_t [NUM_UPLINKS*NUM_CLASSES-1:0] thresholds_uplink_in;
+
+  ptl_thresholds u_thresholds (
+      .clk                 (core_clk),
+      .rst_n               (core_rst_sync_n),
+      .reg_req             (regs_unit_req[UNIT_ADMIT]),
+      .reg_rsp             (unit_regs_rsp[UNIT_ADMIT]),
+      .thresholds_eg       (thresholds_eg),
+      .thresholds_link_in  (thresholds_link_in),
+      .thresholds_uplink_in(thresholds_uplink_in)
+  );
+
   ptl_admit u_admit (
       .clk                        (core_clk),
       .rst_n                      (core_rst_sync_n),
       .cfg_admit_port             (regs_port_cfg),
-      .cfg_admit_eg_reserve       ({NUM_CLASSES{EG_RESERVE_CELLS}}),
-      .cfg_admit_eg_alpha         ({NUM_CLASSES{ALPHA_EXP_ONE}}),
-      .cfg_admit_in_reserve       ({NUM_CLASSES{IN_RESERVE_CELLS}}),
-      .cfg_admit_in_alpha         ({NUM_CLASSES{ALPHA_EXP_ONE}}),
+      .cfg_admit_eg_threshold     (thresholds_eg),
+      .cfg_admit_in_threshold     (thresholds_uplink_in),
       .frer_admit_commit_valid    (frer_admit_commit_valid),
       .frer_admit_commit          (frer_admit_commit),
       .frer_admit_side            (frer_admit_side),
@@ -885,42 +893,38 @@ module ptl_hub
 
   // Endpoint credit
   ptl_credit u_credit (
-      .clk                         (core_clk),
-      .rst_n                       (core_rst_sync_n),
-      .events_credit_valid         (events_credit_valid),
-      .events_credit_evt           (events_credit_evt),
-      .events_credit_link_up       (events_port_ready[NUM_LINKS-1:0]),
-      .credit_xing_evt_valid       (credit_link_evt_valid),
-      .credit_xing_evt             (credit_link_evt),
-      .xing_credit_evt_ready       (credit_link_evt_ready),
-      .sched_eqm_deq_valid         (sched_eqm_deq_valid),
-      .sched_eqm_deq_queue         (sched_eqm_deq_queue),
-      .eqm_sched_deq_ready         (eqm_sched_deq_ready),
-      .eqm_sched_head_len          (eqm_sched_head_len),
-      .credit_sched_eligible       (credit_sched_eligible),
-      .egress_credit_giveback_valid(1'b0),
-      .egress_credit_giveback_queue('0),
-      .egress_credit_giveback_cells('0),
-      .cfg_credit_port             (regs_port_cfg[NUM_LINKS-1:0]),
-      .cfg_credit_fanout           (regs_port_fanout[NUM_LINKS-1:0]),
-      .cfg_credit_in_reserve       ({NUM_CLASSES{IN_RESERVE_CELLS}}),
-      .cfg_credit_in_alpha         ({NUM_CLASSES{ALPHA_EXP_ONE}}),
-      .bufmgr_credit_free_cells    (bufmgr_admit_free_cells),
-      .bufmgr_credit_free_desc     (bufmgr_admit_free_desc),
-      .ingress_admit_commit_valid  (ingress_psfp_commit_valid),
-      .ingress_admit_commit        (ingress_psfp_commit),
-      .admit_ingress_commit_ready  (psfp_ingress_commit_ready),
-      .bufmgr_admit_freed_valid    (bufmgr_admit_freed_valid),
-      .bufmgr_admit_freed          (bufmgr_admit_freed),
-      .reg_req                     (regs_unit_req[UNIT_CREDIT]),
-      .reg_rsp                     (unit_regs_rsp[UNIT_CREDIT]),
-      .credit_admit_promised_cells (credit_admit_promised_cells),
-      .credit_admit_promised_desc  (credit_admit_promised_desc),
-      .credit_irq_err_valid        (credit_irq_err_valid),
-      .credit_irq_err              (credit_irq_err),
-      .credit_stats_count_valid    (credit_stats_count_valid),
-      .credit_stats_count_index    (credit_stats_count_index),
-      .credit_stats_count_amount   (credit_stats_count_amount)
+      .clk                        (core_clk),
+      .rst_n                      (core_rst_sync_n),
+      .events_credit_valid        (events_credit_valid),
+      .events_credit_evt          (events_credit_evt),
+      .events_credit_link_up      (events_port_ready[NUM_LINKS-1:0]),
+      .credit_xing_evt_valid      (credit_link_evt_valid),
+      .credit_xing_evt            (credit_link_evt),
+      .xing_credit_evt_ready      (credit_link_evt_ready),
+      .sched_eqm_deq_valid        (sched_eqm_deq_valid),
+      .sched_eqm_deq_queue        (sched_eqm_deq_queue),
+      .eqm_sched_deq_ready        (eqm_sched_deq_ready),
+      .eqm_sched_head_len         (eqm_sched_head_len),
+      .credit_sched_eligible      (credit_sched_eligible),
+      .cfg_credit_port            (regs_port_cfg[NUM_LINKS-1:0]),
+      .cfg_credit_fanout          (regs_port_fanout[NUM_LINKS-1:0]),
+      .cfg_credit_in_threshold    (thresholds_link_in),
+      .bufmgr_credit_free_cells   (bufmgr_admit_free_cells),
+      .bufmgr_credit_free_desc    (bufmgr_admit_free_desc),
+      .ingress_admit_commit_valid (ingress_psfp_commit_valid),
+      .ingress_admit_commit       (ingress_psfp_commit),
+      .admit_ingress_commit_ready (psfp_ingress_commit_ready),
+      .bufmgr_admit_freed_valid   (bufmgr_admit_freed_valid),
+      .bufmgr_admit_freed         (bufmgr_admit_freed),
+      .reg_req                    (regs_unit_req[UNIT_CREDIT]),
+      .reg_rsp                    (unit_regs_rsp[UNIT_CREDIT]),
+      .credit_admit_promised_cells(credit_admit_promised_cells),
+      .credit_admit_promised_desc (credit_admit_promised_desc),
+      .credit_irq_err_valid       (credit_irq_err_valid),
+      .credit_irq_err             (credit_irq_err),
+      .credit_stats_count_valid   (credit_stats_count_valid),
+      .credit_stats_count_index   (credit_stats_count_index),
+      .credit_stats_count_amount  (credit_stats_count_amount)
   );
 
   // Scheduler
@@ -1057,17 +1061,17 @@ module ptl_hub
     dispatch_port = port_t'(sched_egress_dispatch.qid[QUEUE_W-1:CLASS_W]);
 
     count_valid[0] = ingress_psfp_commit_valid && psfp_ingress_commit_ready;
-    count_index[0] = 16'(64 * ingress_psfp_commit.in_port);
+    count_index[0] = stats_port_index(ingress_psfp_commit.in_port, STATS_RX_FRAMES);
     count_amount[0] = 16'd1;
     count_valid[1] = count_valid[0];
-    count_index[1] = count_index[0] + 16'd1;
+    count_index[1] = stats_port_index(ingress_psfp_commit.in_port, STATS_RX_BYTES);
     count_amount[1] = 16'(ingress_psfp_commit.len);
 
     count_valid[2] = sched_egress_dispatch_valid && egress_sched_dispatch_ready;
-    count_index[2] = 16'(64 * dispatch_port) + 16'd2;
+    count_index[2] = stats_port_index(dispatch_port, STATS_TX_FRAMES);
     count_amount[2] = 16'd1;
     count_valid[3] = count_valid[2];
-    count_index[3] = count_index[2] + 16'd1;
+    count_index[3] = stats_port_index(dispatch_port, STATS_TX_BYTES);
     count_amount[3] = 16'(sched_egress_dispatch.entry.len);
 
     count_valid[4] = events_stats_count_valid;
@@ -1075,14 +1079,14 @@ module ptl_hub
     count_amount[4] = events_stats_count_amount;
 
     count_valid[5] = eqm_stats_ecc_corrected;
-    count_index[5] = 16'h02C4;
+    count_index[5] = 16'(STATS_QLINK_CORRECTED);
     count_amount[5] = 16'd1;
 
     count_valid[6] = eqm_stats_ecc_recovered;
-    count_index[6] = 16'h02CA;
+    count_index[6] = 16'(STATS_QLINK_SECOND_COPY);
     count_amount[6] = 16'd1;
     count_valid[7] = eqm_stats_ecc_lost;
-    count_index[7] = 16'h02CB;
+    count_index[7] = 16'(STATS_QLINK_LOST);
     count_amount[7] = 16'd1;
 
     count_valid[8] = stream_stats_count_valid;
@@ -1188,20 +1192,5 @@ module ptl_hub
       .regs_audit_enable    (regs_audit_enable),
       .regs_age_period      (regs_age_period)
   );
-
-  // Windows of features not built yet answer with an error
-  for (genvar u = 0; u < REG_UNITS; u++) begin : g_no_unit
-    if (u == UNIT_ADMIT) begin : g_absent
-      always_ff @(posedge core_clk or negedge core_rst_sync_n) begin
-        if (!core_rst_sync_n) begin
-          unit_regs_rsp[u] <= '0;
-        end else begin
-          unit_regs_rsp[u].ack   <= regs_unit_req[u].valid;
-          unit_regs_rsp[u].err   <= regs_unit_req[u].valid;
-          unit_regs_rsp[u].rdata <= '0;
-        end
-      end
-    end
-  end
 
 endmodule

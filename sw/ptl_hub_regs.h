@@ -280,10 +280,19 @@
 #define PTL_CREDIT_D3_WINDOW_MASK        0x00003FFFu
 #define PTL_CREDIT_SPACE_RESET           32u
 
-/* Threshold entry */
+/* Threshold entry: DATA0 ingress, DATA1 egress, alpha 2^(exponent - 8) */
+#define PTL_THRESH_ENTRIES               88u
+#define PTL_THRESH_D0_INGRESS            0
+#define PTL_THRESH_D1_EGRESS             1
 #define PTL_THRESH_RESERVE_MASK          0x00003FFFu
 #define PTL_THRESH_ALPHA_SHIFT           16
 #define PTL_THRESH_ALPHA_MASK            0x000F0000u
+#define PTL_THRESH_ALPHA_ONE             8u
+#define PTL_THRESH_VALUE(reserve, alpha) \
+  ((((unsigned)(alpha) << PTL_THRESH_ALPHA_SHIFT) & PTL_THRESH_ALPHA_MASK) | \
+   ((unsigned)(reserve) & PTL_THRESH_RESERVE_MASK))
+#define PTL_THRESH_INGRESS_RESET         0x00080080u
+#define PTL_THRESH_EGRESS_RESET          0x00080040u
 
 /* Statistics. Reading STAT_LO latches the high word in STAT_HI. */
 #define PTL_STAT_SEL                     0x1400u

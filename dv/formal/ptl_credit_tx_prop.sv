@@ -3,20 +3,17 @@ module ptl_credit_tx_prop
   import ptl_pkg::*;
   import ptl_credit_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic    [ NUM_LINKS-1:0] link_restart,
-    input logic    [ NUM_LINKS-1:0] link_grant,
-    input logic    [ NUM_LINKS-1:0] link_sync,
-    input logic    [ NUM_LINKS-1:0] link_giveback,
-    input class_t  [ NUM_LINKS-1:0] link_class,
-    input credit_t [ NUM_LINKS-1:0] link_value,
-    input logic    [ NUM_PAIRS-1:0] deq_hit,
-    input logic                     giveback_valid,
-    input pair_t                    giveback_pair,
-    input logic    [CELL_CNT_W-1:0] giveback_cells,
-    input credit_t [ NUM_PAIRS-1:0] cfg_space,
-    input len_t    [ NUM_PAIRS-1:0] head_len
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic    [NUM_LINKS-1:0] link_restart,
+    input logic    [NUM_LINKS-1:0] link_grant,
+    input logic    [NUM_LINKS-1:0] link_sync,
+    input logic    [NUM_LINKS-1:0] link_giveback,
+    input class_t  [NUM_LINKS-1:0] link_class,
+    input credit_t [NUM_LINKS-1:0] link_value,
+    input logic    [NUM_PAIRS-1:0] deq_hit,
+    input credit_t [NUM_PAIRS-1:0] cfg_space,
+    input len_t    [NUM_PAIRS-1:0] head_len
 );
 
   localparam int unsigned CELL_SHIFT = $clog2(CELL_BYTES);
@@ -27,24 +24,21 @@ module ptl_credit_tx_prop
   credit_err_t [NUM_LINKS-1:0] tx_err;
 
   ptl_credit_tx dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .link_restart  (link_restart),
-      .link_grant    (link_grant),
-      .link_sync     (link_sync),
-      .link_giveback (link_giveback),
-      .link_class    (link_class),
-      .link_value    (link_value),
-      .deq_hit       (deq_hit),
-      .giveback_valid(giveback_valid),
-      .giveback_pair (giveback_pair),
-      .giveback_cells(giveback_cells),
-      .cfg_space     (cfg_space),
-      .head_len      (head_len),
-      .tx_granted    (tx_granted),
-      .tx_consumed   (tx_consumed),
-      .pair_eligible (pair_eligible),
-      .tx_err        (tx_err)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link_restart (link_restart),
+      .link_grant   (link_grant),
+      .link_sync    (link_sync),
+      .link_giveback(link_giveback),
+      .link_class   (link_class),
+      .link_value   (link_value),
+      .deq_hit      (deq_hit),
+      .cfg_space    (cfg_space),
+      .head_len     (head_len),
+      .tx_granted   (tx_granted),
+      .tx_consumed  (tx_consumed),
+      .pair_eligible(pair_eligible),
+      .tx_err       (tx_err)
   );
 
   // Reset in the first cycle
@@ -80,8 +74,7 @@ module ptl_credit_tx_prop
   assign link_event = (link_class[0] == class_t'(0));
   assign head_cells = (CREDIT_W + 1)'(head_len[0][LEN_W-1:CELL_SHIFT])
                       + (CREDIT_W + 1)'(head_len[0][CELL_SHIFT-1:0] != '0);
-  assign returned = ((link_giveback[0] && link_event) ? (CREDIT_W + 1)'(link_value[0]) : '0)
-                    + ((giveback_valid && giveback_pair == '0) ? (CREDIT_W + 1)'(giveback_cells) : '0);
+  assign returned = (link_giveback[0] && link_event) ? (CREDIT_W + 1)'(link_value[0]) : '0;
 
   // Cells charged and not yet given back. Give-backs only return cells of
   // frames dequeued earlier, and the scheduler dequeues only an eligible head.

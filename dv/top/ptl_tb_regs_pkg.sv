@@ -67,6 +67,12 @@ package ptl_tb_regs_pkg;
   localparam logic [15:0] WIN_WSTATUS = 16'h04;
   localparam logic [15:0] WIN_DATA0 = 16'h10;
 
+  // Thresholds window entries: DATA0 ingress, DATA1 egress
+  localparam int THRESH_ENTRIES = 88;
+  localparam logic [31:0] THRESH_IN_RESET = 32'h0008_0080;
+  localparam logic [31:0] THRESH_EG_RESET = 32'h0008_0040;
+  localparam logic [31:0] THRESH_FIELDS = 32'h000F_3FFF;
+
   localparam int OP_READ = 0;
   localparam int OP_WRITE = 1;
   localparam int OP_INSERT = 2;
@@ -103,6 +109,14 @@ package ptl_tb_regs_pkg;
 
   function automatic logic [15:0] gcl_reg(input int port, input logic [15:0] offset);
     return GCL_BASE + PORT_STRIDE * 16'(port) + offset;
+  endfunction
+
+  function automatic int thresh_index(input int port, input int tclass);
+    return 8 * port + tclass;
+  endfunction
+
+  function automatic logic [31:0] thresh_value(input int reserve, input int exponent);
+    return (32'(exponent) << 16 | 32'(reserve)) & THRESH_FIELDS;
   endfunction
 
   function automatic int stat_index(input int port, input int counter);

@@ -495,6 +495,37 @@ package ptl_pkg;
     return CELL_CNT_W'((len + len_t'(CELL_BYTES - 1)) >> 6);
   endfunction
 
+  // Admission thresholds, a reservation plus the unpromised free cells
+  // times 2^(alpha - ALPHA_EXP_ONE)
+  typedef struct packed {
+    logic [CELL_W:0] reserve;
+    logic [3:0]      alpha;
+  } threshold_t;
+
+  localparam logic [3:0] ALPHA_EXP_ONE = 4'd8;
+  localparam threshold_t IN_THRESHOLD_RESET = '{
+      reserve: (CELL_W + 1)'(128),
+      alpha: ALPHA_EXP_ONE
+  };
+  localparam threshold_t EG_THRESHOLD_RESET = '{reserve: (CELL_W + 1)'(64), alpha: ALPHA_EXP_ONE};
+
+  // Statistics indices
+  localparam int unsigned STATS_PORT_STRIDE = 64;
+  localparam int unsigned STATS_RX_FRAMES = 0;
+  localparam int unsigned STATS_RX_BYTES = 1;
+  localparam int unsigned STATS_TX_FRAMES = 2;
+  localparam int unsigned STATS_TX_BYTES = 3;
+  localparam int unsigned STATS_CREDIT_CLAMPS = 16;
+  localparam int unsigned STATS_DROP_BASE = 32;
+  localparam int unsigned STATS_GLOBAL_BASE = 'h2C0;
+  localparam int unsigned STATS_QLINK_CORRECTED = STATS_GLOBAL_BASE + 4;
+  localparam int unsigned STATS_QLINK_SECOND_COPY = STATS_GLOBAL_BASE + 10;
+  localparam int unsigned STATS_QLINK_LOST = STATS_GLOBAL_BASE + 11;
+
+  function automatic logic [15:0] stats_port_index(input port_t port, input int unsigned counter);
+    return 16'(STATS_PORT_STRIDE * port + counter);
+  endfunction
+
   // Register write with byte strobes: merged value, and the bits written.
   // The caller has already decoded valid, write and the address.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -18,11 +18,9 @@ module ptl_admit
 
     input port_cfg_t [NUM_PORTS-1:0] cfg_admit_port,
 
-    // Thresholds per class: reservation + free * 2^(exponent - 8)
-    input logic [NUM_CLASSES-1:0][CELL_W:0] cfg_admit_eg_reserve,
-    input logic [NUM_CLASSES-1:0][     3:0] cfg_admit_eg_alpha,
-    input logic [NUM_CLASSES-1:0][CELL_W:0] cfg_admit_in_reserve,
-    input logic [NUM_CLASSES-1:0][     3:0] cfg_admit_in_alpha,
+    // Egress thresholds of every (port, class), ingress ones of the uplinks
+    input threshold_t [             NUM_QUEUES-1:0] cfg_admit_eg_threshold,
+    input threshold_t [NUM_UPLINKS*NUM_CLASSES-1:0] cfg_admit_in_threshold,
 
     // Frames from the stream units, with their stream verdict
     input  logic         frer_admit_commit_valid,
@@ -82,18 +80,29 @@ module ptl_admit
 
   localparam int unsigned USE_W = CELL_W + 1;
   localparam int unsigned THR_W = USE_W + 8;
+  localparam int unsigned SCALE_W = USE_W + 15;
   localparam int unsigned RANK_W = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned ALPHA_ONE = 8;
+  localparam int unsigned UPLINK_PAIRS = NUM_UPLINKS * NUM_CLASSES;
   localparam logic [DESC_W+1:0] DESC_RANK_MAX = (DESC_W + 2)'((1 << RANK_W) - 1);
 
   typedef logic [USE_W-1:0] use_t;
   typedef logic [THR_W-1:0] thr_t;
 
-  // Unpromised pool and thresholds, one cycle behind the counts
+  // The share of the pool is under 2^21 cells, so its upper bits stay zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic thr_t threshold_of(input threshold_t cfg, input use_t pool);
+    logic [SCALE_W-1:0] scaled;
+    scaled = (SCALE_W'(pool) << cfg.alpha) >> ALPHA_EXP_ONE;
+    return thr_t'(cfg.reserve) + thr_t'(scaled);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Unpromised pool and thresholds, one cycle behind the counts. Each
+  // threshold reads its whole entry in one cycle.
   use_t free_pool;
-  thr_t [NUM_CLASSES-1:0] eg_threshold;
-  thr_t [NUM_CLASSES-1:0] in_threshold;
+  thr_t [NUM_QUEUES-1:0] eg_threshold;
+  thr_t [UPLINK_PAIRS-1:0] in_threshold;
   logic [DESC_W:0] desc_pool;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -107,11 +116,11 @@ module ptl_admit
                    (bufmgr_admit_free_cells - credit_admit_promised_cells) : '0;
       desc_pool <= (bufmgr_admit_free_desc > credit_admit_promised_desc) ?
                    (bufmgr_admit_free_desc - credit_admit_promised_desc) : '0;
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        eg_threshold[c] <= thr_t'(cfg_admit_eg_reserve[c])
-                           + ((thr_t'(free_pool) << cfg_admit_eg_alpha[c]) >> ALPHA_ONE);
-        in_threshold[c] <= thr_t'(cfg_admit_in_reserve[c])
-                           + ((thr_t'(free_pool) << cfg_admit_in_alpha[c]) >> ALPHA_ONE);
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        eg_threshold[q] <= threshold_of(cfg_admit_eg_threshold[q], free_pool);
+      end
+      for (int unsigned k = 0; k < UPLINK_PAIRS; k++) begin
+        in_threshold[k] <= threshold_of(cfg_admit_in_threshold[k], free_pool);
       end
     end
   end
@@ -145,18 +154,20 @@ module ptl_admit
     end
   end
 
-  class_t       class_s1;
-  port_mask_t   dest_s1;
-  drop_reason_e frame_reason_s1;
-  logic         uplink_s1;
-  logic         credited_s1;
-  queue_t       in_queue_s1;
+  class_t                                  class_s1;
+  port_mask_t                              dest_s1;
+  drop_reason_e                            frame_reason_s1;
+  logic                                    uplink_s1;
+  logic                                    credited_s1;
+  queue_t                                  in_queue_s1;
+  logic         [$clog2(UPLINK_PAIRS)-1:0] uplink_pair_s1;
 
   always_comb begin
     class_s1 = frame_s1.meta.class_valid ? frame_s1.meta.tclass : frame_s1.parse.tclass;
     in_queue_s1 = queue_of(frame_s1.in_port, class_s1);
     uplink_s1 = (frame_s1.in_port >= port_t'(UPLINK_PORT_BASE))
                 && (frame_s1.in_port < port_t'(HOST_PORT));
+    uplink_pair_s1 = $bits(uplink_pair_s1)'(in_queue_s1 - queue_of(port_t'(UPLINK_PORT_BASE), '0));
     credited_s1 = (frame_s1.in_port < port_t'(NUM_LINKS))
                   && cfg_admit_port[frame_s1.in_port].hold_classes[class_s1];
 
@@ -186,7 +197,7 @@ module ptl_admit
     end else if (side_s1.reason != DROP_NONE) begin
       frame_reason_s1 = side_s1.reason;
     end else if (uplink_s1
-                 && (thr_t'(in_use[in_queue_s1]) + thr_t'(frame_s1.cells) > in_threshold[class_s1])) begin
+                 && (thr_t'(in_use[in_queue_s1]) + thr_t'(frame_s1.cells) > in_threshold[uplink_pair_s1])) begin
       frame_reason_s1 = DROP_NO_SPACE;
     end else begin
       frame_reason_s1 = DROP_NONE;
@@ -220,7 +231,7 @@ module ptl_admit
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       space_ok_s1[p] = cfg_admit_port[p].hold_classes[class_s1] ||
           (thr_t'(eg_use[queue_of(port_t'(p), class_s1)]) + thr_t'(frame_s1.cells) <=
-           eg_threshold[class_s1]);
+           eg_threshold[queue_of(port_t'(p), class_s1)]);
       admit_s1[p] = 1'b0;
       space_drop_s1[p] = 1'b0;
       desc_drop_s1[p] = 1'b0;

@@ -36,18 +36,12 @@ module ptl_credit
     /* verilator lint_on UNUSEDSIGNAL */
     output logic   [NUM_QUEUES-1:0] credit_sched_eligible,
 
-    // Cells of copies charged and never handed to the link
-    input logic                    egress_credit_giveback_valid,
-    input queue_t                  egress_credit_giveback_queue,
-    input logic   [CELL_CNT_W-1:0] egress_credit_giveback_cells,
-
     // Hub grant policy
-    input port_cfg_t [  NUM_LINKS-1:0]           cfg_credit_port,
-    input logic      [  NUM_LINKS-1:0][    31:0] cfg_credit_fanout,
-    input logic      [NUM_CLASSES-1:0][CELL_W:0] cfg_credit_in_reserve,
-    input logic      [NUM_CLASSES-1:0][     3:0] cfg_credit_in_alpha,
-    input logic      [       CELL_W:0]           bufmgr_credit_free_cells,
-    input logic      [       DESC_W:0]           bufmgr_credit_free_desc,
+    input port_cfg_t  [NUM_LINKS-1:0]       cfg_credit_port,
+    input logic       [NUM_LINKS-1:0][31:0] cfg_credit_fanout,
+    input threshold_t [NUM_PAIRS-1:0]       cfg_credit_in_threshold,
+    input logic       [     CELL_W:0]       bufmgr_credit_free_cells,
+    input logic       [     DESC_W:0]       bufmgr_credit_free_desc,
 
     // Cells in use by ingress pair
     input logic    ingress_admit_commit_valid,
@@ -73,8 +67,6 @@ module ptl_credit
     output logic [15:0] credit_stats_count_amount
 );
 
-  localparam int unsigned STATS_PORT_STRIDE = 64;
-  localparam int unsigned STATS_CREDIT_ERRORS = 16;
   localparam int unsigned PENDING_W = 8;
 
   // Link events by kind
@@ -106,27 +98,6 @@ module ptl_credit
     for (int unsigned k = 0; k < NUM_PAIRS; k++) begin
       deq_hit[k] = sched_eqm_deq_valid && eqm_sched_deq_ready
                    && (sched_eqm_deq_queue == queue_t'(k));
-    end
-  end
-
-  // Core give-back
-  logic                   giveback_valid_s1;
-  pair_t                  giveback_pair_s1;
-  logic  [CELL_CNT_W-1:0] giveback_cells_s1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      giveback_valid_s1 <= 1'b0;
-    end else begin
-      giveback_valid_s1 <= egress_credit_giveback_valid
-          && (egress_credit_giveback_queue[QUEUE_W-1:CLASS_W] < port_t'(NUM_LINKS));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (egress_credit_giveback_valid) begin
-      giveback_pair_s1  <= pair_t'(egress_credit_giveback_queue);
-      giveback_cells_s1 <= egress_credit_giveback_cells;
     end
   end
 
@@ -230,24 +201,21 @@ module ptl_credit
   credit_err_t [NUM_LINKS-1:0] tx_err;
 
   ptl_credit_tx u_tx (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .link_restart  (link_restart),
-      .link_grant    (link_grant),
-      .link_sync     (link_sync),
-      .link_giveback (link_giveback),
-      .link_class    (link_class),
-      .link_value    (link_value),
-      .deq_hit       (deq_hit),
-      .giveback_valid(giveback_valid_s1),
-      .giveback_pair (giveback_pair_s1),
-      .giveback_cells(giveback_cells_s1),
-      .cfg_space     (cfg_space),
-      .head_len      (eqm_sched_head_len[NUM_PAIRS-1:0]),
-      .tx_granted    (tx_granted),
-      .tx_consumed   (tx_consumed),
-      .pair_eligible (pair_eligible),
-      .tx_err        (tx_err)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link_restart (link_restart),
+      .link_grant   (link_grant),
+      .link_sync    (link_sync),
+      .link_giveback(link_giveback),
+      .link_class   (link_class),
+      .link_value   (link_value),
+      .deq_hit      (deq_hit),
+      .cfg_space    (cfg_space),
+      .head_len     (eqm_sched_head_len[NUM_PAIRS-1:0]),
+      .tx_granted   (tx_granted),
+      .tx_consumed  (tx_consumed),
+      .pair_eligible(pair_eligible),
+      .tx_err       (tx_err)
   );
 
   always_comb begin
@@ -286,8 +254,7 @@ module ptl_credit
       .freed_cells    (freed_cells_s1),
       .cfg_hold       (cfg_hold),
       .cfg_fanout     (cfg_fanout),
-      .cfg_reserve    (cfg_credit_in_reserve),
-      .cfg_alpha      (cfg_credit_in_alpha),
+      .cfg_threshold  (cfg_credit_in_threshold),
       .cfg_window     (cfg_window),
       .free_cells     (bufmgr_credit_free_cells),
       .free_desc      (bufmgr_credit_free_desc),
@@ -386,7 +353,7 @@ module ptl_credit
         increment = tx_err[l].over || tx_err[l].under;
         if (count_grant[l]) begin
           count_pending[l]          <= PENDING_W'(increment);
-          credit_stats_count_index  <= 16'(STATS_PORT_STRIDE * l + STATS_CREDIT_ERRORS);
+          credit_stats_count_index  <= stats_port_index(port_t'(l), STATS_CREDIT_CLAMPS);
           credit_stats_count_amount <= 16'(count_pending[l]);
         end else if (increment && (count_pending[l] != '1)) begin
           count_pending[l] <= count_pending[l] + 1'b1;

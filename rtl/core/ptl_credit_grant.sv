@@ -42,8 +42,7 @@ module ptl_credit_grant
     // Policy
     input logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] cfg_hold,
     input logic [NUM_LINKS-1:0][NUM_CLASSES-1:0][3:0] cfg_fanout,
-    input logic [NUM_CLASSES-1:0][CELL_W:0] cfg_reserve,
-    input logic [NUM_CLASSES-1:0][3:0] cfg_alpha,
+    input threshold_t [NUM_PAIRS-1:0] cfg_threshold,
     input logic [NUM_PAIRS-1:0][WINDOW_W-1:0] cfg_window,
     input logic [CELL_W:0] free_cells,
     input logic [DESC_W:0] free_desc,
@@ -67,7 +66,6 @@ module ptl_credit_grant
   localparam int unsigned GRANT_W = WINDOW_W;
   localparam int unsigned LINK_SUM_W = CREDIT_W + CLASS_W + 4;
   localparam int unsigned TOTAL_W = LINK_SUM_W + LINK_W;
-  localparam int unsigned ALPHA_UNIT = 8;
 
   typedef logic signed [ROOM_W-1:0] room_t;
 
@@ -82,18 +80,16 @@ module ptl_credit_grant
   endfunction
 
   // Per-pair state
-  credit_t     [  NUM_PAIRS-1:0]              outstanding;
-  logic        [  NUM_PAIRS-1:0][  USE_W-1:0] in_use;
-  logic        [  NUM_PAIRS-1:0]              sync_dirty;
+  credit_t     [  NUM_PAIRS-1:0]            outstanding;
+  logic        [  NUM_PAIRS-1:0][USE_W-1:0] in_use;
+  logic        [  NUM_PAIRS-1:0]            sync_dirty;
 
-  // Unpromised pool, the part of it not set aside for reservations, and the
-  // dynamic share of each class
-  logic signed [     POOL_W-1:0]              pool;
-  logic signed [     POOL_W-1:0]              shared_pool;
-  logic        [    TOTAL_W-1:0]              reserve_unused_s2;
-  logic        [NUM_CLASSES-1:0][SHARE_W-1:0] share;
-  logic signed [DESC_POOL_W-1:0]              desc_pool;
-  logic        [    SHARE_W-1:0]              desc_share;
+  // Unpromised pool and the part of it not set aside for reservations
+  logic signed [     POOL_W-1:0]            pool;
+  logic signed [     POOL_W-1:0]            shared_pool;
+  logic        [    TOTAL_W-1:0]            reserve_unused_s2;
+  logic signed [DESC_POOL_W-1:0]            desc_pool;
+  logic        [    SHARE_W-1:0]            desc_share;
 
   assign pool = POOL_W'(free_cells) - POOL_W'(promised_cells);
   assign shared_pool = pool - POOL_W'(reserve_unused_s2);
@@ -101,34 +97,51 @@ module ptl_credit_grant
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      share      <= '0;
       desc_share <= '0;
     end else begin
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        logic [SHIFT_W-1:0] scaled;
-        scaled = (SHIFT_W'(shared_pool[POOL_W-1] ? '0 : shared_pool) << cfg_alpha[c]) >> ALPHA_UNIT;
-        share[c] <= (scaled >= SHIFT_W'({SHARE_W{1'b1}})) ? '1 : SHARE_W'(scaled);
-      end
       desc_share <= desc_pool[DESC_POOL_W-1] ? '0 : SHARE_W'(desc_pool);
     end
   end
 
   // Scan: one pair every two cycles, links in turn so that one link sees a
   // decision only every sixteen cycles
-  logic   [PAIR_W:0] scan;
-  link_t             scan_link;
-  class_t            scan_class;
-  pair_t             scan_pair;
+  logic   [  PAIR_W:0] scan;
+  logic   [PAIR_W-1:0] scan_ahead;
+  link_t               scan_link;
+  class_t              scan_class;
+  pair_t               scan_pair;
+  pair_t               ahead_pair;
 
   assign scan_link  = scan[LINK_W:1];
   assign scan_class = scan[PAIR_W:LINK_W+1];
   assign scan_pair  = pair_of(scan_link, scan_class);
+  assign scan_ahead = scan[PAIR_W:1] + 1'b1;
+  assign ahead_pair = pair_of(scan_ahead[LINK_W-1:0], scan_ahead[PAIR_W-1:LINK_W]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan <= '0;
     end else begin
       scan <= scan + 1'b1;
+    end
+  end
+
+  // Reservation and dynamic share of the next pair, fetched in the cycle
+  // before its visit. Both come from one read of the entry, so a window
+  // write in between cannot pair an old reservation with a new alpha.
+  logic [  USE_W-1:0] scan_reserve;
+  logic [SHARE_W-1:0] scan_share;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_reserve <= '0;
+      scan_share   <= '0;
+    end else if (scan[0]) begin
+      logic [SHIFT_W-1:0] scaled;
+      scaled = (SHIFT_W'(shared_pool[POOL_W-1] ? '0 : shared_pool) << cfg_threshold[ahead_pair].alpha)
+               >> ALPHA_EXP_ONE;
+      scan_reserve <= cfg_threshold[ahead_pair].reserve;
+      scan_share   <= (scaled >= SHIFT_W'({SHARE_W{1'b1}})) ? '1 : SHARE_W'(scaled);
     end
   end
 
@@ -161,7 +174,7 @@ module ptl_credit_grant
 
   always_comb begin
     if (scan_hold) begin
-      scan_room = room_t'(cfg_reserve[scan_class]) + room_t'(share[scan_class])
+      scan_room = room_t'(scan_reserve) + room_t'(scan_share)
                   - room_t'(in_use[scan_pair]) - room_t'(outstanding[scan_pair]);
     end else begin
       scan_room = room_t'(cfg_window[scan_pair]) - room_t'(outstanding[scan_pair]);
@@ -418,7 +431,7 @@ module ptl_credit_grant
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           if (cfg_hold[l][c]) begin
             room_t unused;
-            unused = room_t'(cfg_reserve[c]) - room_t'(in_use[l*NUM_CLASSES+c])
+            unused = room_t'(cfg_threshold[l*NUM_CLASSES+c].reserve) - room_t'(in_use[l*NUM_CLASSES+c])
                      - room_t'(outstanding[l*NUM_CLASSES+c]);
             if (unused > 0) reserve_sum = reserve_sum + LINK_SUM_W'(unused);
             cells_sum = cells_sum + LINK_SUM_W'(outstanding[l*NUM_CLASSES+c]);

@@ -1,9 +1,9 @@
 // Credit toward the endpoints. Each (link, class) pair keeps the cumulative
 // granted count G, the consumed count C and the credit in hand G - C. Every
-// event of one cycle that touches a pair (a dequeue, give-backs, and the
-// link's grant, sync or give-back) is applied in the same update. The
-// dequeue arrives late in the cycle, so each pair computes its update both
-// with and without a dequeue of its head frame and the dequeue picks one.
+// event of one cycle that touches a pair (a dequeue and the link's grant,
+// sync or give-back) is applied in the same update. The dequeue arrives late
+// in the cycle, so each pair computes its update both with and without a
+// dequeue of its head frame and the dequeue picks one.
 module ptl_credit_tx
   import ptl_pkg::*;
   import ptl_credit_pkg::*;
@@ -19,10 +19,6 @@ module ptl_credit_tx
     input credit_t [NUM_LINKS-1:0] link_value,
 
     input logic [NUM_PAIRS-1:0] deq_hit,
-
-    input logic                   giveback_valid,
-    input pair_t                  giveback_pair,
-    input logic  [CELL_CNT_W-1:0] giveback_cells,
 
     input credit_t [NUM_PAIRS-1:0] cfg_space,
     input len_t    [NUM_PAIRS-1:0] head_len,
@@ -131,8 +127,7 @@ module ptl_credit_tx
       link  = link_t'(k >> CLASS_W);
       hit   = (link_class[link] == class_t'(k));
       delta = '0;
-      if (link_giveback[link] && hit) delta = delta - wide_t'(link_value[link]);
-      if (giveback_valid && (giveback_pair == pair_t'(k))) delta = delta - wide_t'(giveback_cells);
+      if (link_giveback[link] && hit) delta = -wide_t'(link_value[link]);
 
       idle_next[k] = update_pair(
         tx_granted[k],

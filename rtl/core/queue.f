@@ -1,4 +1,5 @@
 ptl_admit.sv
+ptl_thresholds.sv
 ptl_eqm.sv
 ptl_sched.sv
 ptl_egress_reader.sv

@@ -6,62 +6,57 @@ module tb;
   import ptl_stream_pkg::*;
 
   localparam realtime PERIOD = 3.125ns;
-  localparam int unsigned EG_RESERVE = 64;
-  localparam int unsigned IN_RESERVE = 128;
+  localparam int unsigned UPLINK_PAIRS = NUM_UPLINKS * NUM_CLASSES;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #(PERIOD / 2) clk = ~clk;
 
   // DUT connections
-  port_cfg_t    [  NUM_PORTS-1:0]           port_cfg;
-  logic                                     commit_valid;
-  commit_t                                  commit;
-  stream_side_t                             side;
-  logic                                     commit_ready;
-  logic                                     done_valid;
-  logic                                     done_admitted;
-  logic                                     desc_valid;
-  desc_idx_t                                desc_free;
-  logic                                     desc_pop;
-  logic         [       CELL_W:0]           free_cells;
-  logic         [       DESC_W:0]           free_desc;
-  logic         [       CELL_W:0]           promised_cells;
-  logic         [       DESC_W:0]           promised_desc;
-  logic                                     descwr_valid;
-  desc_idx_t                                descwr_idx;
-  desc_t                                    descwr;
-  logic                                     descwr_ready;
-  logic                                     ref_valid;
-  ref_set_t                                 ref_set;
-  logic                                     ref_ready;
-  logic                                     enq_valid;
-  enq_t                                     enq;
-  logic                                     enq_ready;
-  logic                                     learn_valid;
-  learn_t                                   learn;
-  logic                                     learn_ready;
-  logic                                     drop_valid;
-  drop_evt_t                                drop;
-  logic                                     release_valid;
-  release_t                                 release_in;
-  logic                                     release_ready;
-  logic                                     freed_valid;
-  freed_t                                   freed;
+  port_cfg_t    [   NUM_PORTS-1:0] port_cfg;
+  logic                            commit_valid;
+  commit_t                         commit;
+  stream_side_t                    side;
+  logic                            commit_ready;
+  logic                            done_valid;
+  logic                            done_admitted;
+  logic                            desc_valid;
+  desc_idx_t                       desc_free;
+  logic                            desc_pop;
+  logic         [        CELL_W:0] free_cells;
+  logic         [        DESC_W:0] free_desc;
+  logic         [        CELL_W:0] promised_cells;
+  logic         [        DESC_W:0] promised_desc;
+  logic                            descwr_valid;
+  desc_idx_t                       descwr_idx;
+  desc_t                           descwr;
+  logic                            descwr_ready;
+  logic                            ref_valid;
+  ref_set_t                        ref_set;
+  logic                            ref_ready;
+  logic                            enq_valid;
+  enq_t                            enq;
+  logic                            enq_ready;
+  logic                            learn_valid;
+  learn_t                          learn;
+  logic                            learn_ready;
+  logic                            drop_valid;
+  drop_evt_t                       drop;
+  logic                            release_valid;
+  release_t                        release_in;
+  logic                            release_ready;
+  logic                            freed_valid;
+  freed_t                          freed;
 
-  logic         [NUM_CLASSES-1:0][CELL_W:0] eg_reserve;
-  logic         [NUM_CLASSES-1:0][     3:0] eg_alpha;
-  logic         [NUM_CLASSES-1:0][CELL_W:0] in_reserve;
-  logic         [NUM_CLASSES-1:0][     3:0] in_alpha;
+  threshold_t   [  NUM_QUEUES-1:0] eg_threshold;
+  threshold_t   [UPLINK_PAIRS-1:0] in_threshold;
 
   ptl_admit dut (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .cfg_admit_port             (port_cfg),
-      .cfg_admit_eg_reserve       (eg_reserve),
-      .cfg_admit_eg_alpha         (eg_alpha),
-      .cfg_admit_in_reserve       (in_reserve),
-      .cfg_admit_in_alpha         (in_alpha),
+      .cfg_admit_eg_threshold     (eg_threshold),
+      .cfg_admit_in_threshold     (in_threshold),
       .frer_admit_commit_valid    (commit_valid),
       .frer_admit_commit          (commit),
       .frer_admit_side            (side),
@@ -133,6 +128,12 @@ module tb;
   bit threshold_mode = 1'b0;
   int fixed_port = -1;
   int fixed_dest = -1;
+  int fixed_class = 0;
+
+  // Reservation plus the pool times 2^(alpha - 8), rounded down
+  function automatic int unsigned limit_of(input threshold_t t, input int unsigned pool);
+    return int'(t.reserve) + int'((longint'(pool) << t.alpha) >> 8);
+  endfunction
 
   task automatic fail(input string message);
     errors++;
@@ -165,7 +166,9 @@ module tb;
     else if (sd.reason != DROP_NONE) reason = sd.reason;
     else if (uplink && model_in_use[queue_of(
             c.in_port, cls
-        )] + c.cells > IN_RESERVE + free_pool) begin
+        )] + c.cells > limit_of(
+            in_threshold[8*(c.in_port-8)+cls], free_pool
+        )) begin
       reason = DROP_NO_SPACE;
     end
 
@@ -187,8 +190,9 @@ module tb;
           automatic queue_t q = queue_of(port_t'(p), cls);
           automatic
           bit
-          space = port_cfg[p].hold_classes[cls]
-                                || (model_eg_use[q] + c.cells <= EG_RESERVE + free_pool);
+          space = port_cfg[p].hold_classes[cls] || (model_eg_use[q] + c.cells <= limit_of(
+              eg_threshold[q], free_pool
+          ));
           if (!space) begin
             d.reason = DROP_NO_SPACE;
             d.port   = port_t'(p);
@@ -416,7 +420,7 @@ module tb;
       c.fdb.dest_mask = port_mask_t'(1) << fixed_dest;
       c.meta.directed = 1'b0;
       c.meta.class_valid = 1'b1;
-      c.meta.tclass = '0;
+      c.meta.tclass = class_t'(fixed_class);
     end
     c.fdb.vlan_member = threshold_mode || ($urandom_range(19) != 0);
     c.fdb.stream_valid = $urandom_range(1);
@@ -555,12 +559,8 @@ module tb;
       port_cfg[p].hold_classes = (p < NUM_LINKS) ? 8'hF0 : 8'h00;
     end
     port_cfg[5].enable = 1'b0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      eg_reserve[c] = (CELL_W + 1)'(EG_RESERVE);
-      in_reserve[c] = (CELL_W + 1)'(IN_RESERVE);
-      eg_alpha[c]   = 4'd8;
-      in_alpha[c]   = 4'd8;
-    end
+    eg_threshold = {NUM_QUEUES{EG_THRESHOLD_RESET}};
+    in_threshold = {UPLINK_PAIRS{IN_THRESHOLD_RESET}};
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     run(4);
@@ -606,6 +606,60 @@ module tb;
       release_percent = 100;
       run(2000);
     end
+
+    // Thresholds of their own per (port, class): every entry random, then
+    // two drop classes filled against theirs
+    for (int round = 0; round < 2; round++) begin
+      automatic int unsigned start = drops;
+      automatic int dest = round == 0 ? 3 : 10;
+      automatic int cls = round == 0 ? 3 : 6;
+      automatic int unsigned held;
+      automatic int unsigned limit;
+      foreach (eg_threshold[q]) begin
+        eg_threshold[q].reserve = (CELL_W + 1)'($urandom_range(0, 300));
+        eg_threshold[q].alpha   = 4'($urandom_range(0, 10));
+      end
+      foreach (in_threshold[k]) begin
+        in_threshold[k].reserve = (CELL_W + 1)'($urandom_range(1500, 3000));
+        in_threshold[k].alpha   = 4'($urandom_range(0, 8));
+      end
+      eg_threshold[queue_of(port_t'(dest), class_t'(cls))] = '{
+          reserve: (CELL_W + 1)'(round == 0 ? 40 : 0), alpha: round == 0 ? 4'd4 : 4'd10};
+      release_percent = 0;
+      free_cells = 14'd200;
+      run(4);
+      held = model_eg_use[queue_of(port_t'(dest), class_t'(cls))];
+      limit = limit_of(eg_threshold[queue_of(port_t'(dest), class_t'(cls))], 200);
+      fixed_port = 8 + round;
+      fixed_dest = dest;
+      fixed_class = cls;
+      gap = 4;
+      commit_percent = 100;
+      run(3000);
+      drain();
+      $display("threshold round %0d: %0d drops, queue %0d holds %0d cells", round, drops - start,
+               queue_of(port_t'(dest), class_t'(cls)), model_eg_use[queue_of(port_t'(dest),
+                                                                             class_t'(cls))]);
+      if (drops - start == 0) fail($sformatf("threshold of round %0d never reached", round));
+      if (held <= limit && (model_eg_use[queue_of(
+              port_t'(dest), class_t'(cls)
+          )] > limit || model_eg_use[queue_of(
+              port_t'(dest), class_t'(cls)
+          )] + 24 <= limit))
+        fail($sformatf(
+             "queue of round %0d ends at %0d cells, threshold %0d",
+             round,
+             model_eg_use[queue_of(
+                 port_t'(dest), class_t'(cls)
+             )],
+             limit
+             ));
+      release_percent = 100;
+      run(2000);
+    end
+    fixed_class  = 0;
+    eg_threshold = {NUM_QUEUES{EG_THRESHOLD_RESET}};
+    in_threshold = {UPLINK_PAIRS{IN_THRESHOLD_RESET}};
 
     // Descriptor exhaustion
     begin

@@ -36,80 +36,72 @@ module tb;
   localparam int OP_WRITE = 1;
 
   // Design under test
-  logic                                 clk;
-  logic                                 rst_n;
-  logic      [        NL-1:0]           ev_valid;
-  port_evt_t [        NL-1:0]           ev;
-  logic      [        NL-1:0]           link_up;
-  logic      [        NL-1:0]           xevt_valid;
-  port_evt_t [        NL-1:0]           xevt;
-  logic      [        NL-1:0]           xevt_ready;
-  logic                                 deq_valid;
-  queue_t                               deq_queue;
-  logic                                 deq_ready;
-  len_t      [NUM_QUEUES-1:0]           head_len;
-  logic      [NUM_QUEUES-1:0]           eligible;
-  logic                                 gb_valid;
-  queue_t                               gb_queue;
-  logic      [CELL_CNT_W-1:0]           gb_cells;
-  port_cfg_t [        NL-1:0]           port_cfg;
-  logic      [        NL-1:0][    31:0] fanout;
-  logic      [        NC-1:0][CELL_W:0] reserve;
-  logic      [        NC-1:0][     3:0] alpha;
-  logic      [      CELL_W:0]           free_cells;
-  logic      [      DESC_W:0]           free_desc;
-  logic                                 commit_valid;
-  commit_t                              commit;
-  logic                                 commit_ready;
-  logic                                 freed_valid;
-  freed_t                               freed;
-  logic      [      CELL_W:0]           promised_cells;
-  logic      [      DESC_W:0]           promised_desc;
-  reg_req_t                             reg_req;
-  reg_rsp_t                             reg_rsp;
-  logic                                 err_valid;
-  err_evt_t                             err;
-  logic                                 count_valid;
-  logic      [          15:0]           count_index;
-  logic      [          15:0]           count_amount;
+  logic                              clk;
+  logic                              rst_n;
+  logic       [        NL-1:0]       ev_valid;
+  port_evt_t  [        NL-1:0]       ev;
+  logic       [        NL-1:0]       link_up;
+  logic       [        NL-1:0]       xevt_valid;
+  port_evt_t  [        NL-1:0]       xevt;
+  logic       [        NL-1:0]       xevt_ready;
+  logic                              deq_valid;
+  queue_t                            deq_queue;
+  logic                              deq_ready;
+  len_t       [NUM_QUEUES-1:0]       head_len;
+  logic       [NUM_QUEUES-1:0]       eligible;
+  port_cfg_t  [        NL-1:0]       port_cfg;
+  logic       [        NL-1:0][31:0] fanout;
+  threshold_t [        NP-1:0]       thresholds;
+  logic       [      CELL_W:0]       free_cells;
+  logic       [      DESC_W:0]       free_desc;
+  logic                              commit_valid;
+  commit_t                           commit;
+  logic                              commit_ready;
+  logic                              freed_valid;
+  freed_t                            freed;
+  logic       [      CELL_W:0]       promised_cells;
+  logic       [      DESC_W:0]       promised_desc;
+  reg_req_t                          reg_req;
+  reg_rsp_t                          reg_rsp;
+  logic                              err_valid;
+  err_evt_t                          err;
+  logic                              count_valid;
+  logic       [          15:0]       count_index;
+  logic       [          15:0]       count_amount;
 
   ptl_credit dut (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .events_credit_valid         (ev_valid),
-      .events_credit_evt           (ev),
-      .events_credit_link_up       (link_up),
-      .credit_xing_evt_valid       (xevt_valid),
-      .credit_xing_evt             (xevt),
-      .xing_credit_evt_ready       (xevt_ready),
-      .sched_eqm_deq_valid         (deq_valid),
-      .sched_eqm_deq_queue         (deq_queue),
-      .eqm_sched_deq_ready         (deq_ready),
-      .eqm_sched_head_len          (head_len),
-      .credit_sched_eligible       (eligible),
-      .egress_credit_giveback_valid(gb_valid),
-      .egress_credit_giveback_queue(gb_queue),
-      .egress_credit_giveback_cells(gb_cells),
-      .cfg_credit_port             (port_cfg),
-      .cfg_credit_fanout           (fanout),
-      .cfg_credit_in_reserve       (reserve),
-      .cfg_credit_in_alpha         (alpha),
-      .bufmgr_credit_free_cells    (free_cells),
-      .bufmgr_credit_free_desc     (free_desc),
-      .ingress_admit_commit_valid  (commit_valid),
-      .ingress_admit_commit        (commit),
-      .admit_ingress_commit_ready  (commit_ready),
-      .bufmgr_admit_freed_valid    (freed_valid),
-      .bufmgr_admit_freed          (freed),
-      .credit_admit_promised_cells (promised_cells),
-      .credit_admit_promised_desc  (promised_desc),
-      .reg_req                     (reg_req),
-      .reg_rsp                     (reg_rsp),
-      .credit_irq_err_valid        (err_valid),
-      .credit_irq_err              (err),
-      .credit_stats_count_valid    (count_valid),
-      .credit_stats_count_index    (count_index),
-      .credit_stats_count_amount   (count_amount)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .events_credit_valid        (ev_valid),
+      .events_credit_evt          (ev),
+      .events_credit_link_up      (link_up),
+      .credit_xing_evt_valid      (xevt_valid),
+      .credit_xing_evt            (xevt),
+      .xing_credit_evt_ready      (xevt_ready),
+      .sched_eqm_deq_valid        (deq_valid),
+      .sched_eqm_deq_queue        (deq_queue),
+      .eqm_sched_deq_ready        (deq_ready),
+      .eqm_sched_head_len         (head_len),
+      .credit_sched_eligible      (eligible),
+      .cfg_credit_port            (port_cfg),
+      .cfg_credit_fanout          (fanout),
+      .cfg_credit_in_threshold    (thresholds),
+      .bufmgr_credit_free_cells   (free_cells),
+      .bufmgr_credit_free_desc    (free_desc),
+      .ingress_admit_commit_valid (commit_valid),
+      .ingress_admit_commit       (commit),
+      .admit_ingress_commit_ready (commit_ready),
+      .bufmgr_admit_freed_valid   (freed_valid),
+      .bufmgr_admit_freed         (freed),
+      .credit_admit_promised_cells(promised_cells),
+      .credit_admit_promised_desc (promised_desc),
+      .reg_req                    (reg_req),
+      .reg_rsp                    (reg_rsp),
+      .credit_irq_err_valid       (err_valid),
+      .credit_irq_err             (err),
+      .credit_stats_count_valid   (count_valid),
+      .credit_stats_count_index   (count_index),
+      .credit_stats_count_amount  (count_amount)
   );
 
   initial begin
@@ -142,9 +134,6 @@ module tb;
   int m_space[NP];
   int m_window[NP];
   int m_data[4];
-  bit pipe_gb_valid;
-  int pipe_gb_pair;
-  int pipe_gb_cells;
 
   // Errors the rules predict, oldest first, and counter increments
   typedef struct {
@@ -216,9 +205,6 @@ module tb;
   bit                   snap_deq;
   int                   snap_deq_pair;
   int                   snap_deq_cells;
-  bit                   snap_gb;
-  int                   snap_gb_pair;
-  int                   snap_gb_cells;
   reg_req_t             snap_req;
 
   function automatic int pair_of(input int link, input int tclass);
@@ -249,7 +235,6 @@ module tb;
       pred_err[l].delete();
       link_q[l].delete();
     end
-    pipe_gb_valid = 0;
     inflight.delete();
     core_back.delete();
     transit.delete();
@@ -314,7 +299,6 @@ module tb;
 
     for (int k = 0; k < NP; k++) delta[k] = 0;
     if (snap_deq) delta[snap_deq_pair] += snap_deq_cells;
-    if (pipe_gb_valid) delta[pipe_gb_pair] -= pipe_gb_cells;
     if (snap_deq) begin
       int l;
       int c;
@@ -388,11 +372,6 @@ module tb;
         default:   ;
       endcase
     end
-
-    // A core give-back reaches the counts one edge later
-    pipe_gb_valid = snap_gb;
-    pipe_gb_pair  = snap_gb_pair;
-    pipe_gb_cells = snap_gb_cells;
   endfunction
 
   // Outputs taken at the edge: events to the links, errors, counters
@@ -629,13 +608,23 @@ module tb;
   function automatic void drive_inputs();
     ev_valid = '0;
     ev = '0;
-    gb_valid = 1'b0;
-    gb_queue = '0;
-    gb_cells = '0;
     commit_valid = 1'b0;
     commit = '0;
     freed_valid = 1'b0;
     freed = '0;
+
+    // Copies never handed to the link come back as link give-backs
+    if (core_back.size() != 0 && core_back[0].due <= cyc) begin
+      flight_t   f;
+      port_evt_t e;
+      f = core_back.pop_front();
+      n_core_back++;
+      e = '0;
+      e.kind = EVT_CREDIT_GIVEBACK;
+      e.tclass = class_t'(f.pair % NC);
+      e.value = 32'(f.cells);
+      link_q[f.pair/NC].push_back(e);
+    end
 
     if (endpoints_on) run_endpoints();
     run_hub_side();
@@ -657,20 +646,6 @@ module tb;
     foreach (transit[i]) transit_total += transit[i].cells;
     foreach (commit_q[i]) transit_total += commit_q[i].cells;
     if (transit_total > transit_peak) transit_peak = transit_total;
-
-    // Core give-back of copies never handed to the link
-    if (core_back.size() != 0 && core_back[0].due <= cyc) begin
-      flight_t f;
-      f = core_back.pop_front();
-      n_core_back++;
-      gb_valid = 1'b1;
-      gb_queue = queue_t'(f.pair);
-      gb_cells = CELL_CNT_W'(f.cells);
-    end else if (traffic && $urandom_range(0, 99) < 2) begin
-      gb_valid = 1'b1;
-      gb_queue = queue_t'(NP + $urandom_range(0, NUM_QUEUES - NP - 1));
-      gb_cells = CELL_CNT_W'($urandom_range(1, 24));
-    end
 
     // Commits and frees of link ingress, and of other ports now and then
     commit_ready = $urandom_range(0, 99) < 80;
@@ -784,9 +759,6 @@ module tb;
       snap_deq = deq_valid && deq_ready && deq_queue < queue_t'(NP);
       snap_deq_pair = int'(deq_queue);
       snap_deq_cells = snap_deq ? cells_of_len(int'(head_len[deq_queue])) : 0;
-      snap_gb = gb_valid && gb_queue < queue_t'(NP);
-      snap_gb_pair = int'(gb_queue);
-      snap_gb_cells = int'(gb_cells);
       snap_req = reg_req;
       if (rst_n) take_outputs();
       @(posedge clk);
@@ -970,13 +942,13 @@ module tb;
     cycle();
     if (!eligible[k]) fail("credit-sync at zero did not make the waiting frame eligible at once");
 
-    // Dequeue, core give-back and a sync in one update: the give-back is
-    // driven a cycle ahead, since it reaches the counts an edge later
+    // A sync, then a dequeue and a give-back in one update
     head_len[k] = len_t'(128);
-    core_back.push_back('{k, 3, 0, 0});
-    cycle();
     link_q[0].push_back('{kind: EVT_CREDIT_SYNC, express: 1'b0, tclass: class_t'(3), code: '0,
                         value: 32'((base_g + 9) & 'hFFFF)});
+    while (link_q[0].size() != 0) cycle();
+    link_q[0].push_back('{kind: EVT_CREDIT_GIVEBACK, express: 1'b0, tclass: class_t'(3),
+                        code: '0, value: 32'(3)});
     cycle();
     deq_valid = 1'b1;
     deq_queue = queue_t'(k);
@@ -1053,7 +1025,12 @@ module tb;
     send_event(0, EVT_CREDIT_GRANT, 5, 2);
     if (s16(m_g[k] - m_c[k]) != 3 || pred_count[0] != 13) fail("stale increment after a sync");
     check_entry(k, 0);
+
     settle_reports();
+  endtask
+
+  task automatic set_class_alpha(input int tclass, input int exponent);
+    for (int l = 0; l < NL; l++) thresholds[pair_of(l, tclass)].alpha = 4'(exponent);
   endtask
 
   // One hold pair with a small share: cells in use count against its credit
@@ -1063,19 +1040,24 @@ module tb;
     k = pair_of(1, 0);
     for (int l = 0; l < NL; l++) port_cfg[l].hold_classes = '0;
     port_cfg[1].hold_classes = 8'h01;
-    alpha[0] = 4'd0;
-    other_use = FREE_TOTAL - 400;
+    set_class_alpha(0, 0);
+    other_use  = FREE_TOTAL - 400;
     link_up[1] = 1'b1;
-    quiet_hub = 1;
+    quiet_hub  = 1;
     run(400);
     out = s16(h_tb[k] - r_deliv[k]);
     if (out < RESERVE || out > RESERVE + 2) fail($sformatf("hold pair %0d got %0d alone", k, out));
 
-    // The endpoint sends 12 cells, which stay in the buffer
+    // The endpoint sends 12 cells, which stay in the buffer. Grants wait
+    // until they are committed, because cells between the return and their
+    // commit are counted nowhere and a visit then would grant them again.
     frees_paused = 1;
+    link_up[1]   = 1'b0;
     link_q[1].push_back('{kind: EVT_CREDIT_RETURN, express: 1'b0, tclass: class_t'(0), code: '0,
                         value: 32'(12)});
-    run(400);
+    run(100);
+    link_up[1] = 1'b1;
+    run(300);
     if (in_use_tb[k] != 12) fail("returned cells not committed");
     if (s16(h_tb[k] - r_deliv[k]) != out - 12)
       fail($sformatf("pair %0d granted %0d with 12 cells in use", k, s16(h_tb[k] - r_deliv[k])));
@@ -1092,7 +1074,7 @@ module tb;
     // lowers the share after it, so the last one can pass 50 by a few cells).
     // The second still finds its reservation when its link comes up.
     port_cfg[2].hold_classes = 8'h01;
-    alpha[0] = 4'd8;
+    set_class_alpha(0, 8);
     other_use = FREE_TOTAL - 100;
     link_q[1].push_back('{kind: EVT_RESYNC, express: 1'b0, tclass: '0, code: '0, value: '0});
     run(600);
@@ -1111,8 +1093,44 @@ module tb;
     link_up[1] = 1'b0;
     link_up[2] = 1'b0;
     run(20);
+
+    // One class, two links, reservations of their own: with no share each
+    // pair is granted its own reservation
+    set_class_alpha(0, 0);
+    thresholds[pair_of(1, 0)].reserve = (CELL_W + 1)'(36);
+    thresholds[pair_of(2, 0)].reserve = (CELL_W + 1)'(8);
+    other_use = FREE_TOTAL - 400;
+    link_q[1].push_back('{kind: EVT_RESYNC, express: 1'b0, tclass: '0, code: '0, value: '0});
+    link_q[2].push_back('{kind: EVT_RESYNC, express: 1'b0, tclass: '0, code: '0, value: '0});
+    run(20);
+    link_up[1] = 1'b1;
+    link_up[2] = 1'b1;
+    run(600);
+    for (int l = 1; l <= 2; l++) begin
+      out = s16(h_tb[pair_of(l, 0)] - r_deliv[pair_of(l, 0)]);
+      if (out < int'(thresholds[pair_of(
+              l, 0
+          )].reserve) || out > int'(thresholds[pair_of(
+              l, 0
+          )].reserve) + 2)
+        fail($sformatf(
+             "pair %0d got %0d, reservation %0d",
+             pair_of(
+                 l, 0
+             ),
+             out,
+             thresholds[pair_of(
+                 l, 0
+             )].reserve
+             ));
+    end
+    link_up[1] = 1'b0;
+    link_up[2] = 1'b0;
+    run(20);
+    thresholds[pair_of(1, 0)].reserve = (CELL_W + 1)'(RESERVE);
+    thresholds[pair_of(2, 0)].reserve = (CELL_W + 1)'(RESERVE);
     quiet_hub = 0;
-    alpha[0]  = 4'(ALPHA_EXP);
+    set_class_alpha(0, ALPHA_EXP);
     other_use = 0;
     for (int l = 0; l < NL; l++) port_cfg[l].hold_classes = hold_random[l];
   endtask
@@ -1276,9 +1294,6 @@ module tb;
     deq_queue = '0;
     deq_ready = 1'b1;
     head_len = '0;
-    gb_valid = 1'b0;
-    gb_queue = '0;
-    gb_cells = '0;
     commit_valid = 1'b0;
     commit = '0;
     commit_ready = 1'b1;
@@ -1299,10 +1314,7 @@ module tb;
       fanout[l] = {8{4'(FANOUT_DEFAULT)}};
       fanout[l][4*l+:4] = 4'(l + 1);
     end
-    for (int c = 0; c < NC; c++) begin
-      reserve[c] = (CELL_W + 1)'(RESERVE);
-      alpha[c]   = 4'(ALPHA_EXP);
-    end
+    thresholds = {NP{threshold_t'('{reserve: (CELL_W + 1)'(RESERVE), alpha: 4'(ALPHA_EXP)})}};
 
     do_reset(4);
 
