@@ -440,11 +440,13 @@ The transmitter updates its counts as follows.
    * - ``CB_SYNC`` of v
      - If v is before G (v minus G, as a signed 16-bit number, is negative) or v minus C is negative, the sync is ignored and ``ERR_CREDIT_UNDER`` is raised. If v minus C exceeds the receive space, G becomes C plus the space and ``ERR_CREDIT_OVER`` is raised. Otherwise G becomes v.
    * - Packet of n cells ended by ``K_ABORT`` after k cells had at least one byte sent
-     - C decreases by n minus k (give-back).
+     - C decreases by n minus k (give-back). If G minus C would then exceed the receive space, G becomes C plus that space and ``ERR_CREDIT_OVER`` is raised.
    * - Dispatched packet that misses its window or is flushed before its first byte
      - C decreases by n.
 
 Give-back lowers the consumed count and never raises the granted count. A give-back added to G would be undone by the next sync, which carries only the grants the receiver made, and the credit would be lost for good. All events of one cycle that touch one class are applied together in that cycle, so a give-back and a dispatch never overwrite each other. The scheduler reads the credit in hand several cycles before the dispatch reaches C, so its check subtracts the cells of every dispatch of the same class that is still in its pipeline. Without that term two packets dispatched in consecutive cycles would both be checked against the same credit. A sync replaces G, and it repairs any returns that were lost on the way because the receiver counted them in its grant total. The receive space of each class is configured in the credit window. It is 32 cells after reset and must be at most 32,767 cells.
+
+A clamp on a grant or sync sets the credit in hand to the whole receive space, although cells charged to copies not yet sent may still come back as give-backs. A give-back is therefore clamped in the same way, so that after any sequence of grants, syncs, clamps and give-backs the credit in hand never exceeds the receive space. C keeps every give-back, so no credit is lost, and the next sync restores G from the receiver's own count. For example, with a space of 20, C at 4 and 4 cells still unsent, a grant that would take G past 24 is clamped to G = 24. The give-back of the 4 cells then makes C 0 and G 20. This bound is proved for any number of cycles for one (link, class) pair with the receive space held constant. A receive space written below the credit in hand is reached as the credit is used, and every later grant, sync or give-back is clamped to it.
 
 With these rules the cells in flight toward the receiver plus the cells it holds never exceed its advertised space. A credit-sync that arrives while the count is at zero with a packet waiting lets the packet go in the next cycle.
 

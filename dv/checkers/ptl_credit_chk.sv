@@ -12,6 +12,7 @@ module ptl_credit_chk
     input logic      [NUM_QUEUES-1:0] credit_sched_eligible,
     input credit_t   [ NUM_PAIRS-1:0] tx_granted,
     input credit_t   [ NUM_PAIRS-1:0] tx_consumed,
+    input credit_t   [ NUM_PAIRS-1:0] cfg_space,
     input logic      [ NUM_LINKS-1:0] link_restart,
     input logic      [ NUM_LINKS-1:0] events_credit_link_up,
     input logic      [ NUM_LINKS-1:0] credit_xing_evt_valid,
@@ -55,12 +56,37 @@ module ptl_credit_chk
   assert property (deq_link |-> credit_sched_eligible[sched_eqm_deq_queue])
   else $error("ptl_credit_chk: link queue %0d dequeued while not eligible", sched_eqm_deq_queue);
 
-  // Consumed never passes granted, and the credit in hand stays a
-  // meaningful count
+  // Consumed never passes granted, and the credit in hand never exceeds the
+  // receive space after any grant, sync, clamp or give-back. A space written
+  // below the credit in hand is exempt until the credit comes down to it.
   for (genvar k = 0; k < NUM_PAIRS; k++) begin : g_pair
+    logic space_lowered;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        space_lowered <= 1'b0;
+      end else if (hand_of(k) > int'(cfg_space[k])) begin
+        space_lowered <= space_lowered || (cfg_space[k] < $past(cfg_space[k]));
+      end else begin
+        space_lowered <= 1'b0;
+      end
+    end
+
     hand_in_range :
     assert property (hand_of(k) >= 0)
     else $error("ptl_credit_chk: pair %0d consumed %0d cells past its grant", k, -hand_of(k));
+
+    hand_within_space :
+    assert property (!space_lowered && $stable(cfg_space[k]) |-> hand_of(k) <= int'(cfg_space[k]))
+    else
+      $error(
+          "ptl_credit_chk: pair %0d holds %0d cells of credit, receive space %0d",
+          k,
+          hand_of(
+              k
+          ),
+          cfg_space[k]
+      );
   end
 
   // Events toward the links

@@ -7,7 +7,8 @@ FORMAL_PROOFS := fifo:ptl_fifo.sby \
                  rr_arb:ptl_rr_arb.sby \
                  secded_13:ptl_secded.sby:w13 \
                  secded_64:ptl_secded.sby:w64 \
-                 credit_tx:ptl_credit_tx.sby
+                 credit_tx_clamp:ptl_credit_tx.sby:clamp \
+                 credit_tx_rules:ptl_credit_tx.sby:rules
 
 .PHONY: formal
 

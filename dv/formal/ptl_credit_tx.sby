@@ -1,13 +1,19 @@
+# Credit of one pair under any endpoint (clamp) and under one that keeps the rules
+[tasks]
+clamp
+rules
+
 [options]
-mode bmc
-depth 4
-timeout 120
+mode prove
+depth 2
+timeout 1200
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang ptl_pkg.sv ptl_credit_pkg.sv ptl_credit_tx.sv ptl_credit_tx_prop.sv --top ptl_credit_tx_prop
+clamp: read_slang ptl_pkg.sv ptl_credit_pkg.sv ptl_credit_tx.sv ptl_credit_tx_prop.sv --top ptl_credit_tx_prop
+rules: read_slang -D ENDPOINT_KEEPS_RULES ptl_pkg.sv ptl_credit_pkg.sv ptl_credit_tx.sv ptl_credit_tx_prop.sv --top ptl_credit_tx_prop
 prep -flatten -top ptl_credit_tx_prop
 opt_clean -purge
 async2sync

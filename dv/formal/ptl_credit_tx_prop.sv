@@ -66,19 +66,44 @@ module ptl_credit_tx_prop
     assume (!space[CREDIT_W-1]);
   end
 
-  // Events of pair 0 in this cycle
+  // A link event is one of its kinds, and the scheduler dequeues only an
+  // eligible head
   logic              link_event;
   logic [CREDIT_W:0] head_cells;
-  logic [CREDIT_W:0] returned;
 
   assign link_event = (link_class[0] == class_t'(0));
   assign head_cells = (CREDIT_W + 1)'(head_len[0][LEN_W-1:CELL_SHIFT])
                       + (CREDIT_W + 1)'(head_len[0][CELL_SHIFT-1:0] != '0);
-  assign returned = (link_giveback[0] && link_event) ? (CREDIT_W + 1)'(link_value[0]) : '0;
 
-  // Cells charged and not yet given back. Give-backs only return cells of
-  // frames dequeued earlier, and the scheduler dequeues only an eligible head.
+  always_comb begin
+    assume ((32'(link_grant[0]) + 32'(link_sync[0]) + 32'(link_giveback[0])
+             + 32'(link_restart[0])) <= 1);
+    if (deq_hit[0]) assume (pair_eligible[0]);
+  end
+
+  // Credit in hand, read as a signed count
+  logic signed [CREDIT_W+3:0] hand;
+  logic signed [CREDIT_W+3:0] space_wide;
+
+  assign hand       = (CREDIT_W + 4)'(signed'(tx_granted[0] - tx_consumed[0]));
+  assign space_wide = (CREDIT_W + 4)'(space);
+
+  always_comb begin
+    if (started && rst_n) begin
+      assert (hand <= space_wide);
+      assert (hand >= 0);
+      assert (dut.in_hand[0] == tx_granted[0] - tx_consumed[0]);
+      if (pair_eligible[0]) assert (hand >= signed'((CREDIT_W + 4)'(head_cells)));
+    end
+  end
+
+`ifdef ENDPOINT_KEEPS_RULES
+  // Cells charged and not yet given back. The link gives back only cells of
+  // copies dequeued earlier.
+  logic [CREDIT_W:0] returned;
   logic [CREDIT_W:0] outstanding;
+
+  assign returned = (link_giveback[0] && link_event) ? (CREDIT_W + 1)'(link_value[0]) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,25 +117,20 @@ module ptl_credit_tx_prop
 
   always_comb begin
     assume (returned <= outstanding);
-    if (deq_hit[0]) assume (pair_eligible[0]);
   end
 
-  // Credit in hand, read as a signed count
-  logic signed [CREDIT_W+3:0] hand;
-  logic signed [CREDIT_W+3:0] space_wide;
+  // The endpoint frees space only for cells it received, and every cell
+  // still owed a give-back never reached it. Its grants and syncs therefore
+  // keep the credit in hand plus those cells within its space, and the
+  // clamps never act.
   logic signed [CREDIT_W+3:0] grant_wide;
   logic signed [CREDIT_W+3:0] sync_ahead;
   credit_t                    sync_step;
 
-  assign hand       = (CREDIT_W + 4)'(signed'(tx_granted[0] - tx_consumed[0]));
-  assign space_wide = (CREDIT_W + 4)'(space);
   assign grant_wide = (CREDIT_W + 4)'(link_value[0]);
   assign sync_step  = link_value[0] - tx_granted[0];
   assign sync_ahead = (CREDIT_W + 4)'(sync_step);
 
-  // The endpoint frees space only for cells it received, and every cell
-  // still owed a give-back never reached it. Its grants and syncs therefore
-  // keep the credit in hand plus those cells within its space.
   always_comb begin
     if (link_grant[0] && link_event) begin
       assume (hand + grant_wide + signed'((CREDIT_W + 4)'(outstanding)) <= space_wide);
@@ -123,13 +143,10 @@ module ptl_credit_tx_prop
 
   always_comb begin
     if (started && rst_n) begin
-      assert (hand <= space_wide);
-      assert (hand >= 0);
       assert (hand + signed'((CREDIT_W + 4)'(outstanding)) <= space_wide);
-      assert (dut.in_hand[0] == tx_granted[0] - tx_consumed[0]);
-      if (pair_eligible[0]) assert (hand >= signed'((CREDIT_W + 4)'(head_cells)));
       if (tx_err[0].tclass == class_t'(0)) assert (!tx_err[0].over && !tx_err[0].under);
     end
   end
+`endif
 
 endmodule

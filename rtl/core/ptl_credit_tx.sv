@@ -1,9 +1,10 @@
 // Credit toward the endpoints. Each (link, class) pair keeps the cumulative
-// granted count G, the consumed count C and the credit in hand G - C. Every
-// event of one cycle that touches a pair (a dequeue and the link's grant,
-// sync or give-back) is applied in the same update. The dequeue arrives late
-// in the cycle, so each pair computes its update both with and without a
-// dequeue of its head frame and the dequeue picks one.
+// granted count G, the consumed count C and the credit in hand G - C, which
+// never exceeds the receive space. Every event of one cycle that touches a
+// pair (a dequeue and the link's grant, sync or give-back) is applied in the
+// same update. The dequeue arrives late in the cycle, so each pair computes
+// its update both with and without a dequeue of its head frame and the
+// dequeue picks one.
 module ptl_credit_tx
   import ptl_pkg::*;
   import ptl_credit_pkg::*;
@@ -49,12 +50,14 @@ module ptl_credit_tx
   // Counts of one pair after the events of one cycle. Each decision is one
   // sum of values known early in the cycle, so that it takes one carry-save
   // tree and one carry-propagate adder.
-  function automatic update_t update_pair(
-      input credit_t granted, input credit_t consumed, input credit_t hand, input credit_t space,
-      input wide_t delta, input logic grant, input logic sync, input credit_t value);
+  function automatic update_t update_pair(input credit_t granted, input credit_t consumed,
+                                          input credit_t hand, input credit_t space,
+                                          input wide_t delta, input logic grant, input logic sync,
+                                          input logic giveback, input credit_t value);
     update_t result;
     wide_t   hand_wide;
     wide_t   grant_excess;
+    wide_t   giveback_excess;
     credit_t above;
     credit_t above_excess;
     credit_t ahead;
@@ -62,6 +65,7 @@ module ptl_credit_tx
 
     hand_wide       = wide_t'(signed_credit_t'(hand));
     grant_excess    = hand_wide - delta + wide_t'(value) - wide_t'(space);
+    giveback_excess = hand_wide - delta - wide_t'(space);
     above           = value - consumed - credit_t'(delta);
     above_excess    = value - consumed - credit_t'(delta) - space;
     ahead           = value - granted;
@@ -72,6 +76,15 @@ module ptl_credit_tx
     result.hand     = credit_t'(hand_wide - delta);
     result.over     = 1'b0;
     result.under    = 1'b0;
+
+    // Give-back: a clamp on an earlier grant or sync counted the cells of
+    // unsent copies as free already, so a give-back is clamped like a grant.
+    // C keeps the full give-back, and the next sync restores G.
+    if (giveback && (giveback_excess > 0)) begin
+      result.granted = clamped;
+      result.hand    = space;
+      result.over    = 1'b1;
+    end
 
     // Grant: clamp to the receive space
     if (grant) begin
@@ -137,6 +150,7 @@ module ptl_credit_tx
         delta,
         link_grant[link] && hit,
         link_sync[link] && hit,
+        link_giveback[link] && hit,
         link_value[link]
       );
       deq_next[k] = update_pair(
@@ -147,6 +161,7 @@ module ptl_credit_tx
         delta + wide_t'(head_cells[k]),
         link_grant[link] && hit,
         link_sync[link] && hit,
+        link_giveback[link] && hit,
         link_value[link]
       );
       pair_next[k] = deq_hit[k] ? deq_next[k] : idle_next[k];

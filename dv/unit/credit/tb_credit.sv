@@ -246,12 +246,17 @@ module tb;
 
   // Counts of one pair after the events of one cycle, applied together
   function automatic void apply_pair(input int k, input int delta, input bit grant, input bit sync,
-                                     input int value, input int link);
+                                     input bit giveback, input int value, input int link);
     int c_new;
     int hand;
     int ahead;
     int above;
     c_new = (m_c[k] + delta) & 'hFFFF;
+    if (giveback && s16(m_g[k] - c_new) > m_space[k]) begin
+      m_g[k] = (c_new + m_space[k]) & 'hFFFF;
+      pred_err[link].push_back('{ERR_CREDIT_OVER, k % NC});
+      pred_count[link]++;
+    end
     if (grant) begin
       hand = s16(m_g[k] - m_c[k]) - delta + value;
       if (hand > m_space[k]) begin
@@ -320,7 +325,10 @@ module tb;
       int l;
       bit grant;
       bit sync;
+      bit giveback;
       l = k / NC;
+      giveback = snap_ev_valid[l] && snap_ev[l].kind == EVT_CREDIT_GIVEBACK
+                 && snap_ev[l].tclass == k % NC;
       grant = snap_ev_valid[l] && snap_ev[l].kind == EVT_CREDIT_GRANT && snap_ev[l].tclass == k % NC;
       sync = snap_ev_valid[l] && snap_ev[l].kind == EVT_CREDIT_SYNC && snap_ev[l].tclass == k % NC;
       if (restart[l]) begin
@@ -335,7 +343,7 @@ module tb;
         int c0;
         g0 = m_g[k];
         c0 = m_c[k];
-        apply_pair(k, delta[k], grant, sync, int'(snap_ev[l].value[15:0]), l);
+        apply_pair(k, delta[k], grant, sync, giveback, int'(snap_ev[l].value[15:0]), l);
         if (s16(m_g[k] - m_c[k]) < 0)
           fail($sformatf(
                "pair %0d G %0d C %0d -> G %0d C %0d (delta %0d grant %0b sync %0b value %0d space %0d)",
@@ -1026,6 +1034,34 @@ module tb;
     if (s16(m_g[k] - m_c[k]) != 3 || pred_count[0] != 13) fail("stale increment after a sync");
     check_entry(k, 0);
 
+    // Over-return: a grant clamped to the space while 4 charged cells are
+    // unsent, then the give-back of those cells. The give-back is clamped
+    // too, or the credit in hand ends at 24 of 20, and C keeps all of it,
+    // so a later sync is taken against the cells really sent.
+    k = pair_of(0, 6);
+    set_entry(k, 20, WINDOW_RESET);
+    send_event(0, EVT_CREDIT_GRANT, 6, 10);
+    head_len[k] = len_t'(256);
+    deq_valid   = 1'b1;
+    deq_queue   = queue_t'(k);
+    deq_ready   = 1'b1;
+    cycle();
+    run(3);
+    if (m_c[k] != 4 || s16(m_g[k] - m_c[k]) != 6) fail("dequeue of 4 cells not charged");
+    send_event(0, EVT_CREDIT_GRANT, 6, 30);
+    if (s16(m_g[k] - m_c[k]) != 20 || pred_count[0] != 14) fail("over-return not clamped");
+    send_event(0, EVT_CREDIT_GIVEBACK, 6, 4);
+    if (m_g[k] != 20 || m_c[k] != 0 || pred_count[0] != 15)
+      fail($sformatf("give-back after a clamp left G %0d C %0d", m_g[k], m_c[k]));
+    check_entry(k, 0);
+    deq_valid = 1'b1;
+    deq_queue = queue_t'(k);
+    deq_ready = 1'b1;
+    cycle();
+    run(3);
+    send_event(0, EVT_CREDIT_SYNC, 6, 24);
+    if (m_g[k] != 24 || m_c[k] != 4 || pred_count[0] != 15) fail("sync after the give-back");
+    check_entry(k, 0);
     settle_reports();
   endtask
 
