@@ -908,6 +908,7 @@ module ptl_hub
       .credit_sched_eligible      (credit_sched_eligible),
       .cfg_credit_port            (regs_port_cfg[NUM_LINKS-1:0]),
       .cfg_credit_fanout          (regs_port_fanout[NUM_LINKS-1:0]),
+      .cfg_credit_sync_period     (regs_global_cfg.sync_period_ns),
       .cfg_credit_in_threshold    (thresholds_link_in),
       .bufmgr_credit_free_cells   (bufmgr_admit_free_cells),
       .bufmgr_credit_free_desc    (bufmgr_admit_free_desc),

@@ -39,6 +39,7 @@ module ptl_credit
     // Hub grant policy
     input port_cfg_t  [NUM_LINKS-1:0]       cfg_credit_port,
     input logic       [NUM_LINKS-1:0][31:0] cfg_credit_fanout,
+    input logic       [     NS_W-1:0]       cfg_credit_sync_period,
     input threshold_t [NUM_PAIRS-1:0]       cfg_credit_in_threshold,
     input logic       [     CELL_W:0]       bufmgr_credit_free_cells,
     input logic       [     DESC_W:0]       bufmgr_credit_free_desc,
@@ -241,6 +242,7 @@ module ptl_credit
       .clk            (clk),
       .rst_n          (rst_n),
       .link_up        (events_credit_link_up),
+      .cfg_sync_period(cfg_credit_sync_period),
       .link_restart   (link_restart),
       .marker_count   (marker_count),
       .return_valid   (link_return),

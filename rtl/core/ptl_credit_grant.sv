@@ -22,8 +22,9 @@ module ptl_credit_grant
     input logic clk,
     input logic rst_n,
 
-    input logic [NUM_LINKS-1:0] link_up,
-    input logic [NUM_LINKS-1:0] link_restart,
+    input logic [NUM_LINKS-1:0]       link_up,
+    input logic [     NS_W-1:0]       cfg_sync_period,
+    input logic [NUM_LINKS-1:0]       link_restart,
     input logic [NUM_LINKS-1:0][15:0] marker_count,
 
     // Cells received by the link
@@ -342,6 +343,34 @@ module ptl_credit_grant
     end
   end
 
+  // Every sync period, and whenever a link comes up with its counts kept,
+  // each class of the link sends its total again. This repairs grants lost
+  // on the way. The period is counted down in eighths of a nanosecond.
+  localparam int unsigned EIGHTHS_PER_CYCLE = 25;
+  localparam int unsigned TIMER_W = NS_W + 4;
+
+  logic signed [  TIMER_W-1:0] sync_timer;
+  logic                        sync_due;
+  logic        [NUM_LINKS-1:0] link_up_q;
+  logic        [NUM_LINKS-1:0] link_rise;
+
+  assign sync_due  = sync_timer[TIMER_W-1];
+  assign link_rise = link_up & ~link_up_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_timer <= '0;
+      link_up_q  <= '0;
+    end else begin
+      link_up_q <= link_up;
+      if (sync_due) begin
+        sync_timer <= TIMER_W'({cfg_sync_period, 3'b000}) - TIMER_W'(EIGHTHS_PER_CYCLE);
+      end else begin
+        sync_timer <= sync_timer - TIMER_W'(EIGHTHS_PER_CYCLE);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_evt_valid <= '0;
@@ -358,7 +387,7 @@ module ptl_credit_grant
           marker_pending[l] <= 1'b0;
         end
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-          if (link_restart[l]) begin
+          if (link_restart[l] || link_rise[l] || sync_due) begin
             sync_dirty[l*NUM_CLASSES+c] <= 1'b1;
           end else if (load_grant[l] && (hold_class[l] == class_t'(c))) begin
             sync_dirty[l*NUM_CLASSES+c] <= 1'b1;

@@ -20,6 +20,7 @@ module tb;
   localparam int SHARE_MAX = (FREE_TOTAL << ALPHA_EXP) >> 8;
   localparam int FANOUT_DEFAULT = 2;
   localparam int SYNC_PERIOD = 400;
+  localparam int HUB_SYNC_PERIOD_NS = 3000;
   localparam int DEQ_SPACING = 5;
   localparam int MAX_ERRORS = 20;
 
@@ -54,6 +55,7 @@ module tb;
   threshold_t [        NP-1:0]       thresholds;
   logic       [      CELL_W:0]       free_cells;
   logic       [      DESC_W:0]       free_desc;
+  logic       [      NS_W-1:0]       sync_period;
   logic                              commit_valid;
   commit_t                           commit;
   logic                              commit_ready;
@@ -85,6 +87,7 @@ module tb;
       .credit_sched_eligible      (eligible),
       .cfg_credit_port            (port_cfg),
       .cfg_credit_fanout          (fanout),
+      .cfg_credit_sync_period     (sync_period),
       .cfg_credit_in_threshold    (thresholds),
       .bufmgr_credit_free_cells   (free_cells),
       .bufmgr_credit_free_desc    (free_desc),
@@ -174,6 +177,7 @@ module tb;
   int                   transit_peak;
   int                   other_use;
   int                   grant_events;
+  int                   syncs_seen     [NP];
   // Copies dispatched to each link context and the restart marker they give
   int unsigned          disp_count     [NL] [2];
   int unsigned          marker_expect  [NL];
@@ -401,6 +405,7 @@ module tb;
                  ));
         end else if (xevt[l].kind == EVT_CREDIT_SYNC) begin
           synced[k] = 1;
+          syncs_seen[k]++;
           if (int'(xevt[l].value[15:0]) != h_tb[k])
             fail($sformatf(
                  "sync to pair %0d carries %0d, sum of grants %0d", k, xevt[l].value[15:0], h_tb[k]
@@ -1206,6 +1211,34 @@ module tb;
   endtask
 
   // Endpoints grant their space once the links are up
+  // Every sync period, and at once when a link comes up with its counts
+  // kept, each class of an up link gets a sync of its grant total
+  task automatic directed_sync();
+    int period_cycles;
+    period_cycles = int'(real'(HUB_SYNC_PERIOD_NS) / 3.125);
+    do_reset(3);
+    link_up[3] = 1'b1;
+    run(20);
+    foreach (syncs_seen[k]) syncs_seen[k] = 0;
+    run(3 * period_cycles + 20);
+    for (int k = 0; k < NP; k++) begin
+      if (k / NC == 3 && syncs_seen[k] < 3)
+        fail($sformatf("pair %0d got %0d syncs in three sync periods", k, syncs_seen[k]));
+      if (k / NC != 3 && syncs_seen[k] != 0)
+        fail($sformatf("pair %0d of a link that is down got %0d syncs", k, syncs_seen[k]));
+    end
+    link_up[3] = 1'b0;
+    run(100);
+    foreach (syncs_seen[k]) syncs_seen[k] = 0;
+    link_up[3] = 1'b1;
+    run(40);
+    for (int c = 0; c < NC; c++)
+      if (syncs_seen[pair_of(3, c)] == 0)
+        fail($sformatf("class %0d of link 3 got no sync when the link came up again", c));
+    link_up[3] = 1'b0;
+    run(20);
+  endtask
+
   task automatic start_links(input bit [NL-1:0] links);
     for (int l = 0; l < NL; l++) begin
       if (links[l]) begin
@@ -1338,6 +1371,7 @@ module tb;
     xevt_ready = '1;
     free_cells = (CELL_W + 1)'(FREE_TOTAL);
     free_desc = (DESC_W + 1)'(FREE_DESC);
+    sync_period = NS_W'(HUB_SYNC_PERIOD_NS);
     markers = 0;
     for (int l = 0; l < NL; l++) begin
       disp_count[l]  = '{0, 0};
@@ -1359,6 +1393,7 @@ module tb;
     window_cases();
     directed_rules();
     directed_hub();
+    directed_sync();
 
     // Random traffic on every link
     do_reset(3);
