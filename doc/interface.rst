@@ -417,7 +417,53 @@ A preemptable link frame in progress is ended early at its next 64-byte payload 
 
 The egress data of a packet must reach the link without a gap inside a cell. If it runs dry at a cell boundary, the link frame ends there with ``K_END_MORE`` and the packet resumes when data is back. If it runs dry inside a cell, the packet is ended with ``K_ABORT`` and its unsent cells are given back. Neither is expected while the core runs.
 
-A preemptable packet must finish while its gate is open. The scheduler dispatches it only if all of it fits before its gate closes, but express packets, holds and replays can still delay it. If its gate closes while the packet is unfinished, the transmitter ends the link frame in progress at once with ``K_ABORT``, or, if the packet is suspended between link frames, sends a link frame of that packet with no payload and ``K_ABORT`` ahead of any other preemptable link frame. The abort link frame is not gated. The copy is then put back in its queue as described under Scheduling and gating, and it is sent again from its start in a later window.
+A preemptable packet must finish while its gate is open. The scheduler dispatches it only if all of it fits before its gate closes, but express packets, holds and replays can still delay it. The link does not see the gate. It takes the close of the packet's start window as the latest time at which the packet may stand at its start, and it counts the packet's progress in projected time (see Dispatch and windows). For b payload bytes sent that is 3.2 ns per byte plus 64 ns for the first link frame and 64 ns for each full 256 bytes, where 64 ns stands for the framing and the control block slot of a link frame. The packet can still end before its gate closes as long as the port's local time, less the projected time of what has been sent, is before the close of its window. A packet that goes out without a pause keeps that difference at its start time.
+
+Once the difference reaches the window's close, the gate will close before the packet can end. The transmitter then ends the link frame in progress at once with ``K_ABORT``, or, if the packet is suspended between link frames, sends a link frame of that packet with no payload and ``K_ABORT`` ahead of any other preemptable link frame. An express packet that is ready goes first. The abort link frame is not gated and is sent during a hold too. An ungated packet, or one whose window has no close, is never aborted this way. The copy is then put back as described below, and it is sent again from its start in a later window.
+
+For example, take a gated 512-byte packet that starts 100 ns before its window closes and is cut after 128 bytes for an express burst of 160 ns. The cut link frame takes 70 words (448 ns), while its 128 bytes count 473.6 ns, so the packet stands 125.6 ns before its close when the burst starts. It passes the close 125.6 ns into the burst, and when the burst has left the link sends the empty abort link frame instead of the next fragment.
+
+Put-back
+~~~~~~~~
+
+The link puts a preemptable copy back when it aborts it at its gate close as above, or when the copy cannot start in its start window. An express copy is never put back, and one that misses its window is dropped as ``DROP_LATE``. A put-back copy gives back the credit of its cells that were not sent (n minus k as for any abort, or n for a copy that never started), and it is counted as a preemptable packet aborted at gate close or as a window miss (port counters 18 and 17).
+
+After a put-back the link discards every later copy already dispatched to its preemptable context. It takes each metadata word, discards the words of the copy, gives back all its cells and reports the copy as put back. It goes on doing so until the first copy whose metadata word carries the resume flag (bit ``META_RESUME_BIT``, 15, of ``seq_or_tag``), which it takes and sends as usual. The resume flag of a copy that arrives while the link is not discarding has no effect. The express context goes on sending throughout.
+
+The link reports the end of every copy of its preemptable context to the core as a port event (``port_evt_t``). These events cross to the core with the others and are not visible at the pins, but the scheduler's put-back depends on them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 8 10 8 14
+
+   * - Event
+     - Raised when
+     - ``express``
+     - ``tclass``
+     - ``code``
+     - ``value``
+   * - ``EVT_STARTED``
+     - The start word of the copy's first link frame is chosen.
+     - 0
+     - copy's class
+     - 0
+     - local time
+   * - ``EVT_DONE``
+     - The terminator of the copy's last link frame is chosen, or the copy is ended without a put-back (poisoned, egress data run dry, link lost, dropped at a re-sync).
+     - 0
+     - copy's class
+     - 0
+     - local time
+   * - ``EVT_PUTBACK``
+     - The copy is put back, or discarded after a put-back, and the link has taken its last word.
+     - 0
+     - copy's class
+     - 0
+     - local time
+
+Every copy whose metadata word reaches the preemptable context ends with exactly one ``EVT_DONE`` or ``EVT_PUTBACK``, and these come in dispatch order. ``EVT_MISS`` is never sent for the preemptable context. A copy that started and is then put back has already sent ``EVT_STARTED``, and its ``EVT_PUTBACK`` takes the place of ``EVT_DONE``. A copy put back before it started sends ``EVT_PUTBACK`` only. The events of one copy come in the order ``EVT_STARTED``, ``EVT_CREDIT_GIVEBACK`` (if any), then ``EVT_DONE`` or ``EVT_PUTBACK``, and the end event of a copy comes before the ``EVT_STARTED`` of the next. Express copies send ``EVT_STARTED`` and ``EVT_MISS`` as before and no end event.
+
+A reset of the link's domain empties the crossing, so no event comes for a copy dispatched before it, and the link forgets a put-back in progress. The same holds for a core reset.
 
 Credit
 ~~~~~~
@@ -441,7 +487,7 @@ The transmitter updates its counts as follows.
      - If v is before G (v minus G, as a signed 16-bit number, is negative) or v minus C is negative, the sync is ignored and ``ERR_CREDIT_UNDER`` is raised. If v minus C exceeds the receive space, G becomes C plus the space and ``ERR_CREDIT_OVER`` is raised. Otherwise G becomes v.
    * - Packet of n cells ended by ``K_ABORT`` after k cells had at least one byte sent
      - C decreases by n minus k (give-back).
-   * - Dispatched packet that misses its window or is flushed before its first byte
+   * - Dispatched packet that misses its window, is discarded after a put-back or is flushed before its first byte
      - C decreases by n.
 
 Give-back lowers the consumed count and never raises the granted count. A give-back added to G would be undone by the next sync, which carries only the grants the receiver made, and the credit would be lost for good. All events of one cycle that touch one class are applied together in that cycle, so a give-back and a dispatch never overwrite each other. The scheduler reads the credit in hand several cycles before the dispatch reaches C, so its check subtracts the cells of every dispatch of the same class that is still in its pipeline. Without that term two packets dispatched in consecutive cycles would both be checked against the same credit. A sync replaces G, and it repairs any returns that were lost on the way because the receiver counted them in its grant total. The receive space of each class is configured in the credit window. It is 32 cells after reset and must be at most 32,767 cells.
@@ -794,7 +840,7 @@ Because a control block slot is counted before every link frame, back-to-back sh
 A dispatched copy carries a start window. It opens at the latest of the projected start, the gate's opening and 160 ns after the dispatch, which is the time the port needs to fetch the first words. For a gated copy it closes at the latest start that still lets the frame end (plus guard band) before the gate closes. An ungated copy has a window with no close. The port starts the frame on the first port clock whose local time is inside the window and reports the start. A copy that cannot start in its window (a replay or an express frame held the link, or a fault) is handled as follows:
 
 * On an uplink, the host port or a link's express context it is discarded unsent and counted as ``DROP_LATE``.
-* On a link's preemptable context it is meant to be put back at the head of its queue, keeping its buffer reference, and sent later in a new window. This put-back is not built yet, so such a copy is discarded and counted as ``DROP_LATE`` as well. It can only happen when a replay or express traffic delays the packet past its window.
+* On a link's preemptable context it is put back at the head of its queue, keeping its buffer reference, and sent later in a new window (see Put-back under the endpoint link protocol). It is not counted as a drop. It can only happen when a replay or express traffic delays the packet past its window.
 
 A preemptable packet is dispatched only if all of it, at its projected time, fits before its gate closes. If express packets, holds or replays delay it past its gate's close, the link aborts it as described under Preemption, and it is put back at the head of its queue in the same way. Its credit is given back for the cells not sent, and it consumes its credit again when it is dispatched again.
 
