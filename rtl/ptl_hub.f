@@ -2,6 +2,7 @@
 port/ptl_link_rx.sv
 port/ptl_link_rx_deliver.sv
 port/ptl_link_init.sv
+port/ptl_link_hold.sv
 port/ptl_link_replay.sv
 port/ptl_link_tx_ctx.sv
 port/ptl_link_tx_blocks.sv

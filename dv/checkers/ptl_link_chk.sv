@@ -29,7 +29,9 @@ module ptl_link_chk
     input logic             fetch_pop,
     input logic             fetch_valid,
     input logic             block_start,
-    input logic             init_pending
+    input logic             init_pending,
+    input logic             preempt_taken,
+    input logic             preempt_end
 );
 
   function automatic logic known_k(input logic [7:0] code);
@@ -126,6 +128,26 @@ module ptl_link_chk
   a_fetch_pop :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_pop |-> fetch_valid);
 
+  // Every preemptable copy taken ends with exactly one end report before the
+  // next is taken. A core reset forgets the copy in hand.
+  logic preempt_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preempt_open <= 1'b0;
+    end else if (!xing_port_core_up) begin
+      preempt_open <= 1'b0;
+    end else if (preempt_taken) begin
+      preempt_open <= 1'b1;
+    end else if (preempt_end) begin
+      preempt_open <= 1'b0;
+    end
+  end
+
+  a_preempt_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (preempt_taken |-> !preempt_open) and (preempt_end |-> preempt_open && !preempt_taken));
+
   // Only CB_INIT goes out while the link is not up
   a_init_only :
   assert property (@(posedge clk) disable iff (!rst_n) block_start && !link_up |-> init_pending);
@@ -160,5 +182,7 @@ bind ptl_link ptl_link_chk u_ptl_link_chk (
     .fetch_pop             (fetch_pop),
     .fetch_valid           (fetch_valid),
     .block_start           (u_tx.block_start),
-    .init_pending          (init_pending)
+    .init_pending          (init_pending),
+    .preempt_taken         (meta_taken[1]),
+    .preempt_end           (end_valid)
 );

@@ -28,7 +28,7 @@ module ptl_link
     input  logic      xing_port_evt_ready,
 
     input  logic      xing_port_evt_valid,
-    // Core events carry a class and a value, never a code or express flag
+    // Core events carry a class, a value and the hold flag in code bit 0
     /* verilator lint_off UNUSEDSIGNAL */
     input  port_evt_t xing_port_evt,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -63,6 +63,7 @@ module ptl_link
   localparam logic [7:0] STAT_PROTOCOL = 8'd14;
   localparam logic [7:0] STAT_CORRECTED = 8'd15;
   localparam logic [7:0] STAT_MISS = 8'd17;
+  localparam logic [7:0] STAT_GATE_ABORT = 8'd18;
   localparam logic [7:0] STAT_CUT = 8'd19;
 
   // Link state
@@ -229,13 +230,16 @@ module ptl_link
   assign grant_valid = xing_port_evt_valid && (xing_port_evt.kind == EVT_CREDIT_GRANT);
   assign sync_valid = xing_port_evt_valid && (xing_port_evt.kind == EVT_CREDIT_SYNC);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold <= 1'b0;
-    end else if (xing_port_evt_valid && (xing_port_evt.kind == EVT_HOLD)) begin
-      hold <= xing_port_evt.value[0];
-    end
-  end
+  ptl_link_hold u_hold (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (!core_up_q),
+      .port_local_ctime(xing_port_local_ctime),
+      .evt_valid       (xing_port_evt_valid && (xing_port_evt.kind == EVT_HOLD)),
+      .evt_hold        (xing_port_evt.code[0]),
+      .evt_time        (xing_port_evt.value),
+      .hold            (hold)
+  );
 
   // Copies the core charged before a re-sync without state may still be on
   // their way when the link comes back up, queued behind others. They are
@@ -416,6 +420,11 @@ module ptl_link
   class_t [1:0]                 giveback_class;
   logic   [1:0][CELL_CNT_W-1:0] giveback_cells;
   logic   [1:0]                 miss_valid;
+  logic                         late_valid;
+  logic                         end_valid;
+  logic                         end_putback;
+  class_t                       end_class;
+  logic                         end_hold;
   logic                         cut_event;
   logic                         resend_event;
 
@@ -425,8 +434,10 @@ module ptl_link
       .link_active       (link_active),
       .link_up           (link_up),
       .restart           (up_restart),
+      .forget            (!core_up_q),
       .purge             (purge),
       .meta_hold         (marker_wait),
+      .end_hold          (end_hold),
       .meta_taken        (meta_taken),
       .hold              (hold),
       .port_local_ctime  (xing_port_local_ctime),
@@ -486,6 +497,10 @@ module ptl_link
       .giveback_class    (giveback_class),
       .giveback_cells    (giveback_cells),
       .miss_valid        (miss_valid),
+      .late_valid        (late_valid),
+      .end_valid         (end_valid),
+      .end_putback       (end_putback),
+      .end_class         (end_class),
       .cut_event         (cut_event),
       .resend_event      (resend_event)
   );
@@ -554,12 +569,16 @@ module ptl_link
     source_evt[8].code    = started_ts_tag;
     source_evt[8].value   = started_time;
 
-    for (int c = 0; c < 2; c++) begin
-      source_valid[9+c]       = miss_valid[c];
-      source_evt[9+c].kind    = EVT_MISS;
-      source_evt[9+c].express = (c == 0);
-      source_evt[9+c].value   = xing_port_local_ctime;
-    end
+    source_valid[9]         = miss_valid[0];
+    source_evt[9].kind      = EVT_MISS;
+    source_evt[9].express   = 1'b1;
+    source_evt[9].value     = xing_port_local_ctime;
+
+    // End of a preemptable copy, behind its start report and its give-back
+    source_valid[10]        = end_valid;
+    source_evt[10].kind     = end_putback ? EVT_PUTBACK : EVT_DONE;
+    source_evt[10].tclass   = end_class;
+    source_evt[10].value    = xing_port_local_ctime;
 
     source_valid[11] = limit_resync || resume_outside || ecc_fatal;
     source_evt[11].kind = EVT_ERROR;
@@ -587,7 +606,7 @@ module ptl_link
     source_evt[15].value = 32'd1;
 
     source_valid[16]     = dropped_valid || stat_corrected || cut_event || (miss_valid != '0) ||
-                           ((link_state == LINK_UP) && (link_state_q != LINK_UP));
+                           late_valid || ((link_state == LINK_UP) && (link_state_q != LINK_UP));
     source_evt[16].kind = EVT_STAT;
     source_evt[16].value = 32'd1;
     if (dropped_valid) begin
@@ -599,6 +618,8 @@ module ptl_link
       source_evt[16].code = STAT_CUT;
     end else if (miss_valid != '0) begin
       source_evt[16].code = STAT_MISS;
+    end else if (late_valid) begin
+      source_evt[16].code = STAT_GATE_ABORT;
     end else begin
       source_evt[16].code = STAT_LINK_UP;
     end
@@ -627,6 +648,11 @@ module ptl_link
   end
 
   assign evt_push = (pending_valid != '0) && !evt_full;
+
+  // The preemptable context takes no new copy and ends none while its start,
+  // give-back or end report still waits, so these keep their order and are
+  // never overwritten
+  assign end_hold = pending_valid[3] || pending_valid[7] || pending_valid[10];
 
   // Credit events still waiting at a restart belong to the old counts, which
   // the core is about to clear. They are dropped, so that no event of the old

@@ -13,8 +13,10 @@ module ptl_link_tx
     input  logic         link_active,
     input  logic         link_up,
     input  logic         restart,
+    input  logic         forget,
     input  logic   [1:0] purge,
     input  logic         meta_hold,
+    input  logic         end_hold,
     output logic   [1:0] meta_taken,
     input  logic         hold,
     input  ctime_t       port_local_ctime,
@@ -80,6 +82,10 @@ module ptl_link_tx
     output class_t [1:0]                 giveback_class,
     output logic   [1:0][CELL_CNT_W-1:0] giveback_cells,
     output logic   [1:0]                 miss_valid,
+    output logic                         late_valid,
+    output logic                         end_valid,
+    output logic                         end_putback,
+    output class_t                       end_class,
     output logic                         cut_event,
     output logic                         resend_event
 );
@@ -172,18 +178,33 @@ module ptl_link_tx
   logic   [1:0][            7:0] ctx_ts_tag;
   logic                          packet_end;
   logic                          underrun_abort;
+  logic                          late_stop;
   logic   [8:0]                  pay_count_n;
   logic   [1:0]                  abandon_kill;
   logic   [1:0]                  abandon_now;
+  logic   [1:0]                  late_abort;
+  logic   [1:0]                  on_wire;
+  logic   [1:0][            8:0] wire_bytes;
+  // The express context is never put back, so these stay low for it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [1:0]                  late;
+  logic   [1:0]                  ctx_late_valid;
+  logic   [1:0]                  ctx_end_valid;
+  logic   [1:0]                  ctx_end_putback;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar c = 0; c < 2; c++) begin : g_ctx
-    ptl_link_tx_ctx u_ctx (
+    ptl_link_tx_ctx #(
+        .PUT_BACK(c == 1)
+    ) u_ctx (
         .clk             (clk),
         .rst_n           (rst_n),
         .link_up         (link_up),
         .restart         (restart),
+        .forget          (forget),
         .purge           (purge[c]),
         .meta_hold       (meta_hold),
+        .end_hold        (end_hold && (c == 1)),
         .meta_taken      (meta_taken[c]),
         .port_local_ctime(port_local_ctime),
         .eg_valid        (eg_valid[c]),
@@ -196,9 +217,13 @@ module ptl_link_tx
         .packet_end      (packet_end),
         .abandon         (ctx_abandon[c]),
         .abandon_kill    (abandon_kill[c]),
+        .late_abort      (late_abort[c]),
         .kill_sent       (ctx_kill_sent[c]),
+        .on_wire         (on_wire[c]),
+        .wire_bytes      (wire_bytes[c]),
         .active          (ctx_active[c]),
         .ready           (ready[c]),
+        .late            (late[c]),
         .head_data       (head_data[c]),
         .window_soon     (window_soon[c]),
         .tclass          (ctx_class[c]),
@@ -209,10 +234,19 @@ module ptl_link_tx
         .ts_tag          (ctx_ts_tag[c]),
         .giveback_valid  (giveback_valid[c]),
         .giveback_cells  (giveback_cells[c]),
-        .miss_valid      (miss_valid[c])
+        .miss_valid      (miss_valid[c]),
+        .late_valid      (ctx_late_valid[c]),
+        .end_valid       (ctx_end_valid[c]),
+        .end_putback     (ctx_end_putback[c])
     );
     assign giveback_class[c] = ctx_class[c];
   end
+
+  // Only the preemptable context reports ends and late packets
+  assign late_valid  = ctx_late_valid[1];
+  assign end_valid   = ctx_end_valid[1];
+  assign end_putback = ctx_end_putback[1];
+  assign end_class   = ctx_class[1];
 
   // Control block requests
   logic     any_block;
@@ -317,6 +351,7 @@ module ptl_link_tx
     frame_end       = 1'b0;
     packet_end      = 1'b0;
     underrun_abort  = 1'b0;
+    late_stop       = 1'b0;
     block_start     = 1'b0;
     replay_take     = 1'b0;
     pay_count_n     = pay_count;
@@ -335,14 +370,18 @@ module ptl_link_tx
           end else if (link_up && replay_pending) begin
             replay_take = 1'b1;
             kind_n      = KIND_REPLAY;
+          end else if (link_up && new_allowed && ready[0]) begin
+            frame_start = 1'b1;
+            kind_n      = KIND_NEW;
+            current_n   = 1'b0;
           end else if (link_up && new_allowed && (kill_pending != 2'b00)) begin
             frame_start = 1'b1;
             kind_n      = KIND_KILL;
             current_n   = kill_choice;
-          end else if (link_up && new_allowed && (ready[0] || (ready[1] && !hold))) begin
+          end else if (link_up && new_allowed && ready[1] && !hold) begin
             frame_start = 1'b1;
             kind_n      = KIND_NEW;
-            current_n   = !ready[0];
+            current_n   = 1'b1;
           end else if (any_block && block_clear) begin
             block_start = 1'b1;
           end
@@ -432,8 +471,18 @@ module ptl_link_tx
         end
       end
 
+      // A preemptable packet past its gate close ends here without more payload
       TX_PAY: begin
-        if (pay_remaining >= 4'd2) begin
+        if (kind == KIND_NEW && current && late[1]) begin
+          lanes_n[0]      = lane_tail(3'd0, K_ABORT);
+          lanes_n[1]      = lane_tail(3'd1, K_ABORT);
+          frame_end       = 1'b1;
+          packet_end      = 1'b1;
+          late_stop       = 1'b1;
+          term_n          = K_ABORT;
+          tail_position_n = 3'd2;
+          state_n         = TX_TAIL;
+        end else if (pay_remaining >= 4'd2) begin
           lanes_n[0]  = lane_data(pay_data[{pay_lane, 4'd0}+:8], 1'b1);
           lanes_n[1]  = lane_data(pay_data[{pay_lane, 4'd8}+:8], 1'b1);
           pay_count_n = pay_count + 9'd2;
@@ -525,6 +574,7 @@ module ptl_link_tx
       frame_end      = 1'b0;
       packet_end     = 1'b0;
       underrun_abort = 1'b0;
+      late_stop      = 1'b0;
       cut_event      = 1'b0;
     end
   end
@@ -539,6 +589,14 @@ module ptl_link_tx
   logic [1:0] cut_closed;
 
   assign in_frame  = (state inside {TX_HDR0, TX_HDR1, TX_PAY, TX_TAIL}) && (kind != KIND_REPLAY);
+
+  // Where each context's packet stands on the wire
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      on_wire[c] = in_frame && (kind == KIND_NEW) && (current == 1'(c));
+      wire_bytes[c] = (on_wire[c] && (state != TX_TAIL)) ? pay_count : '0;
+    end
+  end
 
   // New frame cut on the wire by leaving the up state. Once its payload has
   // all gone out (tail) the context has counted it, so it is recorded whole.
@@ -574,6 +632,7 @@ module ptl_link_tx
     ctx_kill_sent = '0;
     abandon_now   = '0;
     abandon_kill  = '0;
+    late_abort    = '0;
     if (load_egress) begin
       ctx_pop[current_n] = 1'b1;
     end
@@ -586,9 +645,10 @@ module ptl_link_tx
     if ((frame_end || cut_close_now[current]) && kind == KIND_KILL) begin
       ctx_kill_sent[current] = 1'b1;
     end
-    if (underrun_abort) begin
+    if (underrun_abort || late_stop) begin
       abandon_now[current] = 1'b1;
     end
+    late_abort[1] = late_stop;
     // Losing the link abandons every packet; one cut between its link frames is
     // closed later by an empty abort frame, the one cut inside a frame by that
     // frame's abort record

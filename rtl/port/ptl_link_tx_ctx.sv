@@ -1,17 +1,24 @@
 // One egress packet context of the link transmitter (express or preemptable).
 // It takes the metadata word of the next packet, tracks its start window,
 // fragment index and byte counts, and drains the rest of a packet that is
-// abandoned, then reports the cells that never went out.
+// abandoned, then reports the cells that never went out. The preemptable
+// context also watches a started packet against its gate close, puts back a
+// packet that is late or missed its window, and then discards copies until
+// one carries the resume flag.
 module ptl_link_tx_ctx
   import ptl_pkg::*;
-(
+#(
+    parameter bit PUT_BACK = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
     input logic   link_up,
     input logic   restart,
+    input logic   forget,
     input logic   purge,
     input logic   meta_hold,
+    input logic   end_hold,
     input ctime_t port_local_ctime,
 
     input  logic   eg_valid,
@@ -29,9 +36,13 @@ module ptl_link_tx_ctx
     input  logic                     packet_end,
     input  logic                     abandon,
     input  logic                     abandon_kill,
+    input  logic                     late_abort,
     input  logic                     kill_sent,
+    input  logic                     on_wire,
+    input  logic   [            8:0] wire_bytes,
     output logic                     active,
     output logic                     ready,
+    output logic                     late,
     output logic                     head_data,
     output logic                     window_soon,
     output class_t                   tclass,
@@ -44,7 +55,10 @@ module ptl_link_tx_ctx
 
     output logic                  giveback_valid,
     output logic [CELL_CNT_W-1:0] giveback_cells,
-    output logic                  miss_valid
+    output logic                  miss_valid,
+    output logic                  late_valid,
+    output logic                  end_valid,
+    output logic                  end_putback
 );
 
   localparam int unsigned NS_PER_2SEC = 2 * NS_PER_SEC;
@@ -52,6 +66,11 @@ module ptl_link_tx_ctx
   localparam int unsigned START_LEAD_NS = 19;
   // A block started this close before a window opens would delay the frame
   localparam int unsigned BLOCK_GUARD_NS = 32;
+  // Projected progress in units of 0.2 ns: 3.2 ns a byte, 64 ns a link frame
+  localparam int unsigned UNIT_PER_NS = 5;
+  localparam int unsigned UNITS_PER_BYTE = 16;
+  localparam int unsigned UNITS_PER_FRAME = 320;
+  localparam int unsigned UNIT_W = NS_W + 4;
 
   typedef logic [NS_W:0] linear_t;
 
@@ -69,6 +88,14 @@ module ptl_link_tx_ctx
   logic                      pop_meta;
   logic                      pop_discard;
   logic                      discard_end;
+  logic                      putting_back;
+  logic                      putback_copy;
+  logic                      mute;
+  logic                      resume_flag;
+  logic                      skip_copy;
+  logic                      late_abandon;
+  logic                      put_back_now;
+  logic                      normal_end;
   // R-tag and express flags of the metadata word do not apply to a link
   /* verilator lint_off UNUSEDSIGNAL */
   eg_meta_t                  head_meta;
@@ -76,12 +103,18 @@ module ptl_link_tx_ctx
 
   assign head_meta = eg_meta_t'(eg_word.data);
   assign head_data = eg_valid && !eg_word.sof;
-  assign pop_meta = eg_valid && eg_word.sof && !active && !discard && !kill_pending && !meta_hold;
+  assign pop_meta = eg_valid && eg_word.sof && !active && !discard && !kill_pending && !meta_hold &&
+                    !end_hold;
   assign pop_discard = head_data && (discard ? !eof_seen : !active);
-  assign discard_end = discard && (eof_seen || (eg_valid && (eg_word.sof || eg_word.eof)));
+  assign discard_end = discard && !end_hold &&
+                       (eof_seen || (eg_valid && (eg_word.sof || eg_word.eof)));
   assign eg_ready = pop_data || pop_meta || pop_discard;
   assign meta_taken = pop_meta;
-  assign ready = active && head_data && (window_open || (frag != '0)) && !window_missed;
+  assign ready = active && head_data && (window_open || (frag != '0)) && !window_missed && !late;
+
+  // A copy taken while putting back is discarded unless it carries the resume flag
+  assign resume_flag = head_meta.seq_or_tag[META_RESUME_BIT];
+  assign skip_copy = PUT_BACK && putting_back && !resume_flag && !purge;
 
   // Start window on a linear time of two seconds
   function automatic linear_t linear_time(input logic sec_bit, input logic [NS_W-1:0] ns);
@@ -122,6 +155,34 @@ module ptl_link_tx_ctx
 
   assign miss_valid = window_missed && active && !started;
 
+  // Gate close of a started packet. Its start, moved on by every wait the
+  // projection does not cover, must stay before the window's close. Both
+  // sides are scaled to 0.2 ns so no divide is needed.
+  logic [     LEN_W-1:0] progress_bytes;
+  logic [    UNIT_W-1:0] earned_units;
+  logic [    UNIT_W-1:0] behind_units;
+  linear_t               behind_ns;
+
+  assign progress_bytes = sent + LEN_W'(wire_bytes);
+  assign earned_units = UNIT_W'(progress_bytes) * UNIT_W'(UNITS_PER_BYTE) +
+                        (UNIT_W'(progress_bytes[LEN_W-1:8]) + UNIT_W'(1)) * UNIT_W'(UNITS_PER_FRAME);
+  assign behind_ns = delta - span_ns;
+  assign behind_units = UNIT_W'(behind_ns) * UNIT_W'(UNIT_PER_NS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late <= 1'b0;
+    end else begin
+      late <= PUT_BACK && gated && active && started && (win_span != '1) &&
+              (delta < linear_t'(NS_PER_SEC)) && (delta >= span_ns) &&
+              (behind_units >= earned_units);
+    end
+  end
+
+  assign late_abandon = late && active && started && !on_wire;
+  assign put_back_now = PUT_BACK && active && (late_abort || late_abandon || miss_valid);
+  assign late_valid = PUT_BACK && active && (late_abort || late_abandon);
+
   // Packet state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,8 +204,8 @@ module ptl_link_tx_ctx
       started      <= 1'b0;
     end else begin
       if (pop_meta) begin
-        active   <= link_up && !purge;
-        discard  <= !link_up || purge;
+        active   <= link_up && !purge && !skip_copy;
+        discard  <= !link_up || purge || skip_copy;
         eof_seen <= 1'b0;
         silent   <= purge;
         gated    <= head_meta.gated;
@@ -158,10 +219,10 @@ module ptl_link_tx_ctx
         ts_req   <= head_meta.ts_req;
         ts_tag   <= head_meta.seq_or_tag[7:0];
         started  <= 1'b0;
-      end else if (active && (abandon || miss_valid)) begin
+      end else if (active && (abandon || miss_valid || late_abandon)) begin
         active       <= 1'b0;
         discard      <= 1'b1;
-        kill_pending <= abandon && abandon_kill && (frag != '0);
+        kill_pending <= ((abandon && abandon_kill) || late_abandon) && (frag != '0);
       end else if (discard_end) begin
         discard  <= 1'b0;
         eof_seen <= 1'b0;
@@ -170,7 +231,7 @@ module ptl_link_tx_ctx
       if (pop_data || (pop_discard && discard)) begin
         total <= total + LEN_W'((eg_word.eof && eg_word.bytes != 3'd0) ? eg_word.bytes : 4'd8);
       end
-      if (pop_data && eg_word.eof) begin
+      if ((pop_data || (pop_discard && discard)) && eg_word.eof) begin
         eof_seen <= 1'b1;
       end
 
@@ -198,6 +259,34 @@ module ptl_link_tx_ctx
       end
     end
   end
+
+  // Put-back state. A core reset empties the crossing, and the new core
+  // knows nothing of the copy in hand, so its end goes unreported.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      putting_back <= 1'b0;
+      putback_copy <= 1'b0;
+      mute         <= 1'b0;
+    end else if (forget) begin
+      putting_back <= 1'b0;
+      putback_copy <= 1'b0;
+      mute         <= active || discard;
+    end else if (pop_meta) begin
+      putback_copy <= skip_copy;
+      mute         <= 1'b0;
+      if (resume_flag) begin
+        putting_back <= 1'b0;
+      end
+    end else if (put_back_now) begin
+      putting_back <= 1'b1;
+      putback_copy <= 1'b1;
+    end
+  end
+
+  // One end report for every copy taken
+  assign normal_end  = active && frame_end && packet_end && !abandon && !late_abandon;
+  assign end_valid   = PUT_BACK && !mute && (normal_end || discard_end);
+  assign end_putback = discard_end && putback_copy;
 
   // Give-back of cells that never went out
   logic [LEN_W-1:0] total_final;

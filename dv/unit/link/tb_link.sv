@@ -71,6 +71,53 @@ module tb;
   longint                   pkt_present    [2][2] [MAX_PACKETS];
   int unsigned              express_gap;
   int unsigned              gated_pct;
+  int unsigned              express_gated_pct;
+  int unsigned              stray_resume_pct;
+  bit                       putback_check;
+
+  // Sweep mode: one preemptable packet at a time, held soon after it starts
+  // and released a little later for each packet, so that its resume falls
+  // before, at and after its gate close
+  typedef struct {
+    longint at_ns;
+    bit     hold;
+  } hold_step_t;
+
+  bit                       sweep;
+  int unsigned              sweep_step     [2];
+  hold_step_t               sweep_events   [2] [$];
+  hold_step_t               hold_log       [2] [$];
+  int unsigned              held_starts    [2];
+  int unsigned              hold_cuts      [2];
+  longint                   hold_cut_min   [2];
+  longint                   hold_cut_max   [2];
+
+  // Hold state the core asked for at a time, by the tags sent so far
+  function automatic bit held_at(input int link, input longint at_ns);
+    for (int i = hold_log[link].size() - 1; i >= 0; i--) begin
+      if (hold_log[link][i].at_ns <= at_ns) return hold_log[link][i].hold;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit held_throughout(input int link, input longint from_ns,
+                                        input longint to_ns);
+    if (!held_at(link, from_ns)) return 0;
+    foreach (hold_log[link][i]) begin
+      if (hold_log[link][i].at_ns > from_ns && hold_log[link][i].at_ns <= to_ns &&
+          !hold_log[link][i].hold) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function automatic longint hold_since(input int link, input longint at_ns);
+    for (int i = hold_log[link].size() - 1; i >= 0; i--) begin
+      if (hold_log[link][i].at_ns <= at_ns) return hold_log[link][i].at_ns;
+    end
+    return 0;
+  endfunction
   int unsigned              sent_count     [2][2];
   int                       last_id        [2][2];
   int unsigned              good_count     [2][2];
@@ -155,6 +202,10 @@ module tb;
     end
   end
 
+  function automatic ctime_t ctime_of(input longint at_ns);
+    return {2'(at_ns / NS_PER_SEC), NS_W'(at_ns % NS_PER_SEC)};
+  endfunction
+
   assign port_time.sec = SEC_W'(now_ns / NS_PER_SEC);
   assign port_time.ns = NS_W'(now_ns % NS_PER_SEC);
   assign port_ctime = {port_time.sec[1:0], port_time.ns};
@@ -186,14 +237,44 @@ module tb;
   assign {rx_k[1], rx_data[1]} = channel_out[0];
   assign pcs_up = {channel_up, channel_up};
 
-  // Egress drivers, one per link and kind
+  // Egress drivers, one per link and kind. drv_id counts the packets taken
+  // for their first dispatch, drv_cur is the copy being pushed.
   int unsigned drv_id      [2] [2];
+  int unsigned drv_cur     [2] [2];
   int unsigned drv_word    [2] [2];
   bit          drv_busy    [2] [2];
+  bit          drv_resume  [2] [2];
+
+  // The core's side of the put-back on each link's preemptable context:
+  // copies dispatched and not yet ended, copies reported put back, and the
+  // copies waiting to be dispatched again ahead of new ones
+  int          inflight      [2] [$];
+  bit          inflight_go   [2] [$];
+  int          putback_list  [2] [$];
+  int          resend        [2] [$];
+  bit          putback_wait  [2];
+  bit          resume_next   [2];
+  int unsigned putback_runs  [2];
+  int unsigned putback_multi [2];
+  // Put-backs that open a run before their copy started (window misses)
+  int unsigned putback_early [2];
+  int unsigned putback_total [2];
+  int unsigned resumes_sent  [2];
+  int unsigned stray_resumes [2];
+  int unsigned dones         [2];
+  int unsigned end_orphans   [2];
+  bit          link_was_reset;
   // Packets whose first word the link has taken
   int unsigned sof_taken   [2] [2];
   bit          traffic_on;
   longint      drv_ready_ns[2];
+
+  function automatic bit in_flight_gated(input int link);
+    foreach (inflight[link][i]) begin
+      if (pkt_gated[link][1][inflight[link][i]]) return 1;
+    end
+    return 0;
+  endfunction
 
   function automatic xword_t make_word(input int dir, input int kind, input int id, input int w);
     xword_t   word;
@@ -211,6 +292,7 @@ module tb;
         1'(pkt_open[dir][kind][id] / NS_PER_SEC), NS_W'(pkt_open[dir][kind][id] % NS_PER_SEC)
       };
       meta.win_span = WIN_SPAN_W'(span);
+      meta.seq_or_tag[META_RESUME_BIT] = drv_resume[dir][kind];
       word.data = WORD_BITS'(meta);
       word.sof = 1'b1;
       return word;
@@ -235,12 +317,28 @@ module tb;
       for (int l = 0; l < 2; l++) begin
         for (int k = 0; k < 2; k++) begin
           drv_id[l][k] = 0;
+          drv_cur[l][k] = 0;
           sof_taken[l][k] = 0;
           drv_word[l][k] = 0;
           drv_busy[l][k] = 0;
+          drv_resume[l][k] = 0;
         end
       end
     end else begin
+      // Put the reported copies back once every dispatched copy has ended
+      for (int l = 0; l < 2; l++) begin
+        if (putback_wait[l] && inflight[l].size() == 0 && !drv_busy[l][1]) begin
+          for (int i = putback_list[l].size() - 1; i >= 0; i--) begin
+            resend[l].push_front(putback_list[l][i]);
+          end
+          if (putback_list[l].size() > 1) putback_multi[l]++;
+          putback_list[l].delete();
+          putback_wait[l] = 0;
+          resume_next[l]  = 1;
+          putback_runs[l]++;
+        end
+      end
+
       for (int l = 0; l < 2; l++) begin
         for (int k = 0; k < 2; k++) begin
           bit advance;
@@ -249,25 +347,59 @@ module tb;
           if (advance) begin
             if (eg_valid[l][k] && eg_word[l][k].eof) begin
               drv_busy[l][k] = 0;
-              drv_id[l][k]++;
               if (k == 0) begin
                 drv_ready_ns[l] = now_ns + longint'(express_gap) * 64 / 10;
               end
             end
             eg_valid[l][k] <= 1'b0;
-            if (!drv_busy[l][k] && traffic_on && drv_id[l][k] < sent_count[l][k] &&
+            if (!drv_busy[l][k] && traffic_on &&
+                (drv_id[l][k] < sent_count[l][k] || (k == 1 && resend[l].size() != 0)) &&
+                !(k == 1 && putback_wait[l]) &&
+                !(k == 1 && sweep && inflight[l].size() != 0) &&
                 ($urandom % 100) >= gap_pct && (k == 1 || now_ns >= drv_ready_ns[l])) begin
+              int id;
               drv_busy[l][k] = 1;
               drv_word[l][k] = 0;
-              pkt_present[l][k][drv_id[l][k]] = now_ns;
-              if (pkt_gated[l][k][drv_id[l][k]]) begin
-                pkt_open[l][k][drv_id[l][k]] = now_ns + 200 + longint'($urandom % 3000);
+              drv_resume[l][k] = 0;
+              if (k == 1 && resend[l].size() != 0) begin
+                id = resend[l].pop_front();
+                return_expect[l][pkt_class[l][k][id]] += (pkt_len[l][k][id] + 63) / 64;
+              end else begin
+                id = int'(drv_id[l][k]);
+                drv_id[l][k]++;
+              end
+              drv_cur[l][k] = id;
+              if (k == 1) begin
+                if (resume_next[l]) begin
+                  drv_resume[l][k] = 1;
+                  resume_next[l]   = 0;
+                  resumes_sent[l]++;
+                end else if (!putback_wait[l] && !in_flight_gated(l) &&
+                             ($urandom % 100) < stray_resume_pct) begin
+                  // Only where the link cannot be discarding, as a core would
+                  // never flag a copy while a put-back may be under way. An
+                  // ungated copy is never put back.
+                  drv_resume[l][k] = 1;
+                  stray_resumes[l]++;
+                end
+                inflight[l].push_back(id);
+                inflight_go[l].push_back(0);
+              end
+              pkt_present[l][k][id] = now_ns;
+              if (pkt_gated[l][k][id] && sweep) begin
+                pkt_open[l][k][id] = now_ns + 400;
+                sweep_events[l].push_back('{pkt_open[l][k][id] + 100, 1});
+                sweep_events[l].push_back('{
+                    pkt_open[l][k][id] + 420 + 2 * longint'(sweep_step[l] % 70), 0});
+                sweep_step[l]++;
+              end else if (pkt_gated[l][k][id]) begin
+                pkt_open[l][k][id] = now_ns + 200 + longint'($urandom % 3000);
               end
             end
             // Gaps only fall on cell boundaries, as the core delivers whole cells
             if (drv_busy[l][k] && ((drv_word[l][k] % 8) != 1 || ($urandom % 100) >= gap_pct)) begin
               eg_valid[l][k] <= 1'b1;
-              eg_word[l][k]  <= make_word(l, k, int'(drv_id[l][k]), int'(drv_word[l][k]));
+              eg_word[l][k]  <= make_word(l, k, int'(drv_cur[l][k]), int'(drv_word[l][k]));
               drv_word[l][k]++;
             end
           end
@@ -338,13 +470,20 @@ module tb;
       return;
     end
     if (word.eof && word.err != WERR_NONE) begin
+      int id;
+      id = mon_id[dir][kind];
       mon_open[dir][kind] = 0;
       bad_count[dir][kind]++;
-      if (mon_id[dir][kind] >= 0 && !pkt_poison[dir][kind][mon_id[dir][kind]] && !lossy) begin
-        fail($sformatf("link %0d kind %0d: packet %0d dropped", link, kind, mon_id[dir][kind]));
+      if (id >= 0 && pkt_wire_aborts[dir][kind][id] != 0 && !pkt_poison[dir][kind][id]) begin
+        // Aborted at its gate close and put back, so it comes again
+        pkt_wire_aborts[dir][kind][id]--;
+        return;
       end
-      if (mon_id[dir][kind] >= 0) begin
-        last_id[dir][kind] = mon_id[dir][kind];
+      if (id >= 0 && !pkt_poison[dir][kind][id] && !lossy) begin
+        fail($sformatf("link %0d kind %0d: packet %0d dropped", link, kind, id));
+      end
+      if (id >= 0) begin
+        last_id[dir][kind] = id;
       end
       return;
     end
@@ -437,8 +576,17 @@ module tb;
   longint            wire_end_ns     [2];
   longint            wire_prev_end_ns[2];
   longint            express_end_ns  [2];
-  int                wire_first_id   [2] [2];
   longint            latency_max     [2];
+  int unsigned       wire_next_seq   [2];
+  int                wire_pre_id     [2];
+  longint            wire_pre_close  [2];
+  int unsigned       wire_pre_bytes  [2];
+  int unsigned       pkt_wire_aborts [2] [2] [MAX_PACKETS];
+  int unsigned       late_aborts     [2];
+  int unsigned       late_kills      [2];
+  longint            late_margin_min [2];
+  longint            late_margin_max [2];
+  longint            close_over_max  [2];
   longint            gate_delay_max  [2];
   int unsigned       gate_checked    [2];
   bit                latency_check;
@@ -448,12 +596,24 @@ module tb;
     return code == K_END_LAST || code == K_END_MORE || code == K_ABORT;
   endfunction
 
+  // Projected time of b payload bytes of a packet, as the link counts it
+  function automatic longint projected_ns(input int unsigned bytes);
+    return (longint'(bytes) * 16 + longint'(1 + bytes / 256) * 320) / 5;
+  endfunction
+
+  // Taken when the packet's first link frame leaves, because a copy put back
+  // may be dispatched again with a new window before its abort frame goes out
+  function automatic longint window_close_ns(input int link, input int id);
+    return pkt_open[link][1][id] + longint'(span) * 64;
+  endfunction
+
   task automatic wire_end_frame(input int link, input logic [7:0] term);
     logic      [31:0] crc;
     logic      [31:0] sent_crc;
     int               count;
     link_hdr_t        hdr;
     int               payload;
+    bit               is_new;
     count = wire_bytes[link].size();
     if (count < 8) begin
       fail($sformatf("link %0d sent a short link frame", link));
@@ -484,6 +644,59 @@ module tb;
     if (hdr.first != (hdr.frag == 0)) begin
       fail($sformatf("link %0d sent frag %0d with first %0d", link, hdr.frag, hdr.first));
     end
+
+    // First transmissions of preemptable packets against their gate close
+    is_new = (int'(hdr.seq) == int'(wire_next_seq[link]));
+    if (is_new) wire_next_seq[link] = (wire_next_seq[link] + 1) % 4096;
+    // Holds against the tags: no preemptable start inside a hold, and with
+    // no express traffic every cut comes from a hold, within 64 bytes and the
+    // frame's tail (35 words) and a clock of its tag
+    if (is_new && !hdr.express && !(payload == 0 && term == K_ABORT)) begin
+      if (held_throughout(link, wire_start_ns[link] - 7, wire_start_ns[link] + 7)) begin
+        held_starts[link]++;
+        fail($sformatf("link %0d started a preemptable link frame at %0d ns inside a hold", link,
+                       wire_start_ns[link]));
+      end
+      if (sweep && term == K_END_MORE && payload < 256) begin
+        longint after;
+        after = now_ns - hold_since(link, now_ns);
+        hold_cuts[link]++;
+        if (!held_at(link, now_ns - 32) || after > 231) begin
+          fail($sformatf("link %0d cut a link frame %0d ns after the hold tag", link, after));
+        end
+        if (after < hold_cut_min[link]) hold_cut_min[link] = after;
+        if (after > hold_cut_max[link]) hold_cut_max[link] = after;
+      end
+    end
+
+    if (is_new && !hdr.express) begin
+      int id;
+      if (hdr.first) begin
+        wire_pre_id[link]    = (payload >= 2) ?
+            int'({wire_bytes[link][5], wire_bytes[link][4]}) : -1;
+        wire_pre_bytes[link] = 0;
+        if (wire_pre_id[link] >= 0 && wire_pre_id[link] < int'(sent_count[link][1])) begin
+          wire_pre_close[link] = window_close_ns(link, wire_pre_id[link]);
+        end
+      end
+      wire_pre_bytes[link] += payload;
+      id = wire_pre_id[link];
+      if (id >= 0 && id < int'(sent_count[link][1]) && pkt_gated[link][1][id] && span != 1023) begin
+        longint margin;
+        margin = now_ns - projected_ns(wire_pre_bytes[link]) - wire_pre_close[link];
+        if (term == K_ABORT && !pkt_poison[link][1][id]) begin
+          pkt_wire_aborts[link][1][id]++;
+          if (payload == 0 && !hdr.first) late_kills[link]++;
+          else late_aborts[link]++;
+          if (margin < late_margin_min[link]) late_margin_min[link] = margin;
+          if (payload != 0 && margin > late_margin_max[link]) late_margin_max[link] = margin;
+        end else begin
+          longint over;
+          over = now_ns - wire_pre_close[link] - projected_ns(pkt_len[link][1][id]);
+          if (over > close_over_max[link]) close_over_max[link] = over;
+        end
+      end
+    end
     if (term == K_END_MORE && payload < 256) begin
       wire_cuts[link]++;
     end
@@ -496,8 +709,7 @@ module tb;
       int id;
       kind = hdr.express ? 0 : 1;
       id   = int'({wire_bytes[link][5], wire_bytes[link][4]});
-      if (id > wire_first_id[link][kind] && id < int'(sent_count[link][kind])) begin
-        wire_first_id[link][kind] = id;
+      if (is_new && id < int'(sent_count[link][kind])) begin
         if (pkt_gated[link][kind][id]) begin
           longint delay;
           delay = wire_start_ns[link] - pkt_open[link][kind][id];
@@ -534,7 +746,15 @@ module tb;
   int unsigned outstanding_max[2];
   int unsigned space_stalls[2];
 
+  // Which way each gate-close abort went, as seen inside the transmitter
+  int unsigned stops_in_frame[2];
+  int unsigned stops_between[2];
+
   always @(posedge clk) begin
+    if (g_link[0].u_link.u_tx.late_stop) stops_in_frame[0]++;
+    if (g_link[1].u_link.u_tx.late_stop) stops_in_frame[1]++;
+    if (g_link[0].u_link.u_tx.g_ctx[1].u_ctx.late_abandon) stops_between[0]++;
+    if (g_link[1].u_link.u_tx.g_ctx[1].u_ctx.late_abandon) stops_between[1]++;
     if (32'(g_link[0].u_link.u_replay.outstanding) > outstanding_max[0]) begin
       outstanding_max[0] = 32'(g_link[0].u_link.u_replay.outstanding);
     end
@@ -645,6 +865,7 @@ module tb;
   int unsigned restarts      [2];
   int unsigned corrected     [2];
   int unsigned hold_events   [2];
+  longint      hold_tag_ns   [2];
   int unsigned misses        [2];
   int unsigned hold_pct;
   int unsigned span;
@@ -677,14 +898,33 @@ module tb;
           marker_delay[l] = -1;
           evt_in_valid[l] <= 1'b1;
           evt_in[l] <= marker;
+        end else if (sweep_events[l].size() != 0) begin
+          hold_step_t step;
+          port_evt_t  event_word;
+          step = sweep_events[l].pop_front();
+          hold_log[l].push_back(step);
+          event_word = '0;
+          event_word.kind = EVT_HOLD;
+          event_word.code[0] = step.hold;
+          event_word.value = ctime_of(step.at_ns);
+          hold_events[l]++;
+          evt_in_valid[l] <= 1'b1;
+          evt_in[l] <= event_word;
         end else if (events_on && ($urandom % 1000) < 5) begin
           port_evt_t event_word;
           event_word        = '0;
           event_word.tclass = 3'($urandom);
           if (hold_pct != 0 && ($urandom % 100) < hold_pct) begin
-            event_word.kind  = EVT_HOLD;
-            // Holds alternate with releases, so traffic always drains
-            event_word.value = 32'(hold_events[l] % 2 == 0);
+            longint tag;
+            event_word.kind = EVT_HOLD;
+            // Holds alternate with releases, so traffic always drains. Tags
+            // lie 50 ns to 1 us ahead, as the core sends them, and never go back.
+            event_word.code[0] = (hold_events[l] % 2 == 0);
+            tag = (now_ns + 50 > hold_tag_ns[l]) ? now_ns + 50 : hold_tag_ns[l];
+            tag += longint'($urandom % 1000);
+            hold_tag_ns[l] = tag;
+            event_word.value = ctime_of(tag);
+            hold_log[l].push_back('{tag, event_word.code[0]});
             hold_events[l]++;
           end else if ($urandom % 2) begin
             event_word.kind  = EVT_CREDIT_GRANT;
@@ -715,8 +955,57 @@ module tb;
               sync_seen[1-l][evt_out[l].tclass] = int'(evt_out[l].value);
             end
             EVT_CREDIT_RETURN: return_seen[1-l][evt_out[l].tclass] += evt_out[l].value;
-            EVT_STARTED: started_seen[l]++;
-            EVT_MISS: misses[l]++;
+            EVT_STARTED: begin
+              started_seen[l]++;
+              if (!evt_out[l].express) begin
+                int at;
+                at = -1;
+                for (int i = 0; i < inflight_go[l].size(); i++) begin
+                  if (!inflight_go[l][i]) begin
+                    at = i;
+                    break;
+                  end
+                end
+                if (at >= 0) begin
+                  inflight_go[l][at] = 1;
+                end else if (!link_was_reset) begin
+                  fail($sformatf("link %0d: preemptable start with no copy waiting", l));
+                end
+              end
+            end
+            EVT_MISS: begin
+              misses[l]++;
+              if (!evt_out[l].express) begin
+                fail($sformatf("link %0d: window miss reported for the preemptable context", l));
+              end
+            end
+            EVT_DONE, EVT_PUTBACK: begin
+              if (evt_out[l].express) begin
+                fail($sformatf("link %0d: end report for the express context", l));
+              end else if (inflight[l].size() == 0) begin
+                end_orphans[l]++;
+                if (!link_was_reset) begin
+                  fail($sformatf("link %0d: end report with no copy in flight", l));
+                end
+              end else begin
+                int id;
+                bit go;
+                id = inflight[l].pop_front();
+                go = inflight_go[l].pop_front();
+                if (evt_out[l].tclass != pkt_class[l][1][id] && !link_was_reset) begin
+                  fail($sformatf("link %0d: end report of class %0d for packet %0d of class %0d",
+                                 l, evt_out[l].tclass, id, pkt_class[l][1][id]));
+                end
+                if (evt_out[l].kind == EVT_DONE) begin
+                  dones[l]++;
+                end else begin
+                  putback_list[l].push_back(id);
+                  putback_wait[l] = 1;
+                  putback_total[l]++;
+                  if (!go && putback_list[l].size() == 1) putback_early[l]++;
+                end
+              end
+            end
             EVT_CREDIT_GIVEBACK: giveback_seen[l][evt_out[l].tclass] += evt_out[l].value;
             EVT_ERROR: begin
               if (evt_out[l].code == 8'(ERR_REPLAY_ECC)) ecc_errors[l]++;
@@ -824,6 +1113,16 @@ module tb;
           rx_open[l][0] = 0;
           rx_open[l][1] = 0;
         end
+        // New link frames are numbered from zero again after a restart
+        if ((l == 0 && g_link[0].u_link.up_restart) || (l == 1 && g_link[1].u_link.up_restart)) begin
+          wire_next_seq[l] = 0;
+        end
+        // A reset empties the crossing, and the copies in it end unreported
+        if (link_reset[l] || !core_up) begin
+          link_was_reset = 1;
+          inflight[l].delete();
+          inflight_go[l].delete();
+        end
       end
     end
   end
@@ -862,7 +1161,7 @@ module tb;
         pkt_len[d][kind][id]    = len;
         pkt_class[d][kind][id]  = 3'($urandom);
         pkt_poison[d][kind][id] = ($urandom % 100) < poison_pct;
-        pkt_gated[d][kind][id]  = ($urandom % 100) < gated_pct;
+        pkt_gated[d][kind][id]  = ($urandom % 100) < (kind == 0 ? express_gated_pct : gated_pct);
         pkt_open[d][kind][id]   = 0;
         if (!pkt_poison[d][kind][id]) begin
           expect_good[d][kind]++;
@@ -875,8 +1174,9 @@ module tb;
 
   function automatic bit all_done();
     for (int d = 0; d < 2; d++) begin
+      if (resend[d].size() != 0 || putback_wait[d]) return 0;
       for (int k = 0; k < 2; k++) begin
-        if (drv_id[d][k] < sent_count[d][k]) return 0;
+        if (drv_id[d][k] < sent_count[d][k] || drv_busy[d][k]) return 0;
         if (!lossy && good_count[d][k] < expect_good[d][k]) return 0;
       end
     end
@@ -911,6 +1211,14 @@ module tb;
     if (!$value$plusargs("link_drops=%d", link_drops)) link_drops = 0;
     if (!$value$plusargs("express_gap=%d", express_gap)) express_gap = 0;
     if (!$value$plusargs("gated_pct=%d", gated_pct)) gated_pct = 0;
+    if (!$value$plusargs("express_gated_pct=%d", express_gated_pct)) express_gated_pct = gated_pct;
+    if (!$value$plusargs("stray_resume_pct=%d", stray_resume_pct)) stray_resume_pct = 0;
+    putback_check = $test$plusargs("putback_check");
+    sweep = $test$plusargs("sweep");
+    link_was_reset = 0;
+    foreach (late_margin_min[l]) late_margin_min[l] = 1_000_000;
+    foreach (wire_pre_id[l]) wire_pre_id[l] = -1;
+    foreach (hold_cut_min[l]) hold_cut_min[l] = 1_000_000;
     lossy = $test$plusargs("lossy");
     if (!$value$plusargs("ram_flips=%d", ram_flips)) ram_flips = 0;
     if (!$value$plusargs("channel_delay=%d", channel_delay)) channel_delay = 12;
@@ -926,7 +1234,6 @@ module tb;
     ram_flips_done = 0;
     latency_check = $test$plusargs("latency_check");
     gate_check = $test$plusargs("gate_check");
-    foreach (wire_first_id[l, k]) wire_first_id[l][k] = -1;
     short_packets = $test$plusargs("short");
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
@@ -1023,6 +1330,39 @@ module tb;
       end
       $display("link %0d: express start latency up to %0d ns, %0d gated starts up to %0d ns late",
                d, latency_max[d], gate_checked[d], gate_delay_max[d]);
+      $display("link %0d: %0d done, %0d put back (%0d before their start) in %0d runs, %0d with several copies",
+               d, dones[d], putback_total[d], putback_early[d], putback_runs[d], putback_multi[d]);
+      $display("link %0d: %0d gate-close aborts in a frame, %0d while suspended, margin %0d to %0d ns",
+               d, stops_in_frame[d], stops_between[d], late_margin_min[d], late_margin_max[d]);
+      $display("link %0d: %0d aborted link frames with payload, %0d empty", d, late_aborts[d],
+               late_kills[d]);
+      $display("link %0d: %0d cuts for a hold, %0d to %0d ns after its tag", d, hold_cuts[d],
+               hold_cut_min[d], hold_cut_max[d]);
+      if (sweep && hold_cuts[d] == 0) begin
+        fail($sformatf("link %0d: no link frame was cut for a hold", d));
+      end
+      $display("link %0d: %0d resume flags, %0d stray ones, %0d end reports lost to resets, last end %0d ns past the gate close",
+               d, resumes_sent[d], stray_resumes[d], end_orphans[d], close_over_max[d]);
+      if (!link_was_reset && (inflight[d].size() != 0 || putback_list[d].size() != 0)) begin
+        fail($sformatf("link %0d: %0d copies never ended", d, inflight[d].size()));
+      end
+      if (putback_check) begin
+        // Every case of the put-back must have come up
+        if (stops_between[d] == 0 || resumes_sent[d] == 0 || (sweep && stops_in_frame[d] == 0) ||
+            (!sweep && (putback_early[d] == 0 || putback_multi[d] == 0)) ||
+            (stray_resume_pct != 0 && stray_resumes[d] == 0)) begin
+          fail($sformatf("link %0d: put-back cases not all reached", d));
+        end
+        // A late packet is aborted only once it has passed its close
+        if (late_margin_min[d] < 0 || late_margin_max[d] > 64) begin
+          fail($sformatf("link %0d: gate-close abort %0d to %0d ns after the close",
+                         d, late_margin_min[d], late_margin_max[d]));
+        end
+        // Tail of the last link frame and the start lead
+        if (close_over_max[d] > 32) begin
+          fail($sformatf("link %0d: packet ended %0d ns after its gate close", d, close_over_max[d]));
+        end
+      end
       // 128 link byte times behind a preemptable frame
       if (latency_check && latency_max[d] > 409) begin
         fail($sformatf("link %0d: express start latency %0d ns", d, latency_max[d]));
