@@ -552,7 +552,7 @@ The uplinks are 10G Ethernet MACs on 64-bit XGMII with the usual control charact
 Receive
 ~~~~~~~
 
-A frame starts with the start character in lane 0 or lane 4, followed by six bytes 0x55 and the SFD 0xD5. Any other start column, or any control character other than terminate inside the frame, is a framing error. The receiver needs at least 5 bytes of gap between frames. The receive timestamp is the port time of the clock in which the start character arrives at the first input register.
+A frame starts with the start character in lane 0 or lane 4, followed by six bytes 0x55 and the SFD 0xD5. Any other start column, or any control character other than terminate inside the frame, is a framing error. The receiver needs at least 5 bytes of gap between frames. Every frame is stamped at its timestamp point (see Timestamps).
 
 .. list-table::
    :header-rows: 1
@@ -587,7 +587,7 @@ Transmit
 
 A frame starts in lane 0 or lane 4, whichever comes first after the gap. The transmitter keeps a deficit idle count, so every gap, counted from the terminate character to the next start, is 9 to 15 bytes and the average is exactly 12 bytes at full load. A frame shorter than 60 bytes is padded with zeros to 60 bytes before the R-tag is inserted. A poisoned copy is sent whole with its FCS inverted. If the egress data runs dry inside a frame (never expected), the frame is ended with an error character and a terminate, and ``ERR_FIFO_OVERFLOW`` is raised.
 
-A gated copy carries a start window. The frame starts on the first clock inside the window at which the gap allows it, and the transmit timestamp is the port time of that clock. A frame that cannot start before the window closes is discarded unsent and counted as ``DROP_LATE`` at the port.
+A gated copy carries a start window. The frame starts on the first clock inside the window at which the gap allows it. A frame that cannot start before the window closes is discarded unsent and counted as ``DROP_LATE`` at the port.
 
 Fault signalling
 ~~~~~~~~~~~~~~~~
@@ -599,7 +599,7 @@ Host port
 
 The host port carries frames without FCS on two 64-bit AXI4-Stream interfaces. ``tkeep`` must be contiguous from byte 0, all ones on every beat but the last, and not zero. A beat that breaks this rule ends its frame with a framing drop. Host frames of 1 to 1,518 bytes are taken, and a longer frame is cut at 1,518 bytes and dropped as oversize. A host frame shorter than 60 bytes is forwarded as it is, and an uplink pads it.
 
-The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the first clock of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space. The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
+The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space. The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
 
 .. list-table::
    :header-rows: 1
@@ -625,7 +625,7 @@ The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during re
    * - ``tclass``
      - Class of the frame.
    * - ``ts``
-     - Receive timestamp, PTP seconds and nanoseconds of the start of the frame at its ingress port.
+     - Receive timestamp, PTP seconds and nanoseconds of the frame's timestamp point at its ingress port (see Timestamps).
    * - ``rsvd[0]``
      - Bad-frame flag, set on the ``tlast`` beat of a poisoned copy or of a frame cut by a reset. The host must discard such a frame.
 
@@ -802,6 +802,26 @@ Time
 ~~~~
 
 The hub keeps two times. PTP time is the clock software steers with increment, rate and steps, and it is used for gate list base and swap times and for timestamps. Local time advances by exactly the same amount every core cycle but never steps. Projections, start windows and shaper credit run on local time, so a step of PTP time never moves a frame that is already dispatched and never stalls a port. Each port keeps a copy of both times, loaded every 16 core cycles and within 0.75 port clock of the core's times. A port compares start windows with its copy of local time and reports starts and misses in local time, and it stamps frames with its copy of PTP time.
+
+Timestamps
+~~~~~~~~~~
+
+A port stamps a frame with the PTP time of its message timestamp point, which 802.1AS places at the start of the frame as it crosses the port's interface. The point is a rising clock edge of the port, the one at which the interface transfers the word, column or beat given below. That is the edge at which the receiving side samples it, so on an output it comes one clock after the edge at which the hub launches the word. Transmit and receive use the same point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Port
+     - Timestamp point
+   * - Endpoint link
+     - The start word of the packet's first link frame on ``link_tx_data`` or ``link_rx_data``. A packet received again after a replay is stamped at the start word of the first link frame that was accepted.
+   * - Uplink
+     - The column on ``xgmii_txd`` or ``xgmii_rxd`` that holds the first byte after the SFD. This interface transfers all eight lanes on one rising edge, so the column is the one after the start column whether the frame starts in lane 0 or lane 4, and the point is one clock (6.4 ns) after the start character.
+   * - Host
+     - The first beat of the frame, at the edge where ``tvalid`` and ``tready`` are both high.
+
+A stamp is the port's copy of PTP time at that edge. The copy is within 0.75 port clock of the time base, so a stamp is within 6.4 ns (one port clock) of the PTP time the time base holds at the timestamp point, with no further offset. For example, an uplink that launches a start column at the edge of PTP time 1,000.0 ns has it taken by the PHY at 1,006.4 ns and the next column at 1,012.8 ns, so the transmit stamp reads between 1,006 and 1,020 ns.
 
 Gate control lists
 ~~~~~~~~~~~~~~~~~~
@@ -1205,7 +1225,7 @@ A step is loaded into the ``STEP_*`` registers and started by writing ``STEP_CTR
 Transmit timestamps
 ~~~~~~~~~~~~~~~~~~~
 
-A frame sent with a timestamp request is stamped with the PTP time at which its first byte leaves the port (the start character on XGMII, the start word on a link, the first beat on the host port). The stamp goes into a 16-entry FIFO with the port number and the request's tag. A stamp that finds the FIFO full is dropped and sets ``TXTS_STATUS.overflow``.
+A frame sent with a timestamp request is stamped at its timestamp point (see Timestamps). The stamp goes into a 16-entry FIFO with the port number and the request's tag. A stamp that finds the FIFO full is dropped and sets ``TXTS_STATUS.overflow``.
 
 .. list-table::
    :header-rows: 1
