@@ -821,7 +821,7 @@ A port stamps a frame with the PTP time of its message timestamp point, which 80
    * - Host
      - The first beat of the frame, at the edge where ``tvalid`` and ``tready`` are both high.
 
-A stamp is the port's copy of PTP time at that edge. The copy is within 0.75 port clock of the time base, so a stamp is within 6.4 ns (one port clock) of the PTP time the time base holds at the timestamp point, with no further offset. For example, an uplink that launches a start column at the edge of PTP time 1,000.0 ns has it taken by the PHY at 1,006.4 ns and the next column at 1,012.8 ns, so the transmit stamp reads between 1,006 and 1,020 ns.
+A stamp is the port's copy of PTP time at that edge. The copy is within 0.75 port clock of the time base, so a stamp is within 6.4 ns (one port clock) of the PTP time the time base holds at the timestamp point, with no further offset. For example, an uplink that launches a start column at the edge of PTP time 1,000.0 ns has it taken by the PHY at 1,006.4 ns and the next column at 1,012.8 ns, so the transmit stamp reads between 1,007 and 1,019 ns.
 
 Gate control lists
 ~~~~~~~~~~~~~~~~~~
