@@ -945,42 +945,46 @@ typedef struct {
   bit          seen;
 } stamp_expect_t;
 
-// PTP time of the hub against simulation time, from the receive stamps of
-// frames sent by uplink 8 to the host. The uplink drives a start column on
-// a rising edge and the hub's first input register takes it one clock later.
-real ptp_offset_ns;
+// PTP time as the hub's time base holds it. It is read once from the time
+// base and carried on at the nominal 3.125 ns a core cycle, so the tests that
+// use it must not step or trim the clock.
+localparam real STAMP_TOLERANCE_NS = 6.4;
+realtime ptp_edge_at;
+real     ptp_edge_ns;
 
-task automatic measure_ptp_offset();
-  tb_frame probes[$];
-  real     low;
-  real     high;
-  low  = 1e9;
-  high = -1e9;
-  for (int n = 0; n < 6; n++) begin
-    tb_frame frame;
-    frame = make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, 0), rand_range(60, 300), 3'd0);
-    void'(send(frame));
-    probes.push_back(frame);
-    #(rand_range(300, 900));
-  end
-  drain();
-  foreach (probes[i]) begin
-    real offset;
-    if (!host_receive_stamp.exists(probes[i].id)) begin
-      tb_error($sformatf("txts: probe frame %0d never reached the host", probes[i].id));
-      continue;
-    end
-    offset = (probes[i].t_first + 6.4 - core_release) -
-        real'(host_receive_stamp[probes[i].id].ts.ns);
-    if (offset < low) low = offset;
-    if (offset > high) high = offset;
-  end
-  ptp_offset_ns = (low + high) / 2.0;
-  $display("txts: simulation time less core release leads PTP time by %0.1f to %0.1f ns", low,
-           high);
-  if (high - low > 9.6)
-    tb_error($sformatf("txts: receive stamps spread over %0.1f ns", high - low));
+task automatic ptp_calibrate();
+  @(posedge core_clk);
+  #0.1;
+  ptp_edge_at = $realtime - 0.1;
+  ptp_edge_ns = real'(u_hub.timebase_time.sec) * 1.0e9 + real'(u_hub.timebase_time.ns) +
+      real'(u_hub.timebase_time.frac) / 4294967296.0;
 endtask
+
+function automatic real ptp_at(input realtime at);
+  return ptp_edge_ns + CORE_PERIOD_NS * $floor((at - ptp_edge_at) / CORE_PERIOD_NS + 1.0e-6);
+endfunction
+
+// Timestamp points in simulation time, from the times the far ends record.
+// The link and XGMII models sample the hub half a clock after the launching
+// edge and the PHY or PCS takes a word one clock after it. They drive the hub
+// on a rising edge, and the hub takes the word one clock later.
+function automatic realtime transmit_point(input int port, input realtime far_end_start);
+  if (port < NUM_LINKS) return far_end_start + 3.2;
+  return far_end_start + 9.6;
+endfunction
+
+function automatic realtime receive_point(input int port, input realtime driven);
+  if (port < NUM_LINKS) return driven + 6.4;
+  return driven + 12.8;
+endfunction
+
+function automatic bit stamp_in_tolerance(input logic [29:0] stamp_ns, input realtime point);
+  real error;
+  error = real'(stamp_ns) - ptp_at(point);
+  return error >= -STAMP_TOLERANCE_NS && error <= STAMP_TOLERANCE_NS;
+endfunction
+
+real stamp_errors[$];
 
 task automatic pop_stamps(input stamp_expect_t expected[int unsigned], input int unsigned count,
                           input bit check_time);
@@ -1010,14 +1014,16 @@ task automatic pop_stamps(input stamp_expect_t expected[int unsigned], input int
     if (stamp_sec != 0) tb_error($sformatf("txts: TXTS_SEC %0d", stamp_sec));
     if (!check_time) continue;
 
-    // The far end samples half a port clock after the edge that carries the
-    // start. Two ports' times may differ by 1.5 port clocks, being each
-    // within 0.75 of the core's.
-    seen_ns = egress_start[{32'(port), expected[{tag[7:0], port[7:0]}].id}] - core_release - 3.2 -
-        ptp_offset_ns;
-    if (real'(stamp_ns[29:0]) < seen_ns - 9.6 || real'(stamp_ns[29:0]) > seen_ns + 9.6)
+    seen_ns = ptp_at(transmit_point(
+        port, egress_start[{32'(port), expected[{tag[7:0], port[7:0]}].id}]
+    ));
+    stamp_errors.push_back(real'(stamp_ns[29:0]) - seen_ns);
+    if (!stamp_in_tolerance(
+            stamp_ns[29:0],
+            transmit_point(port, egress_start[{32'(port), expected[{tag[7:0], port[7:0]}].id}])
+        ))
       tb_error($sformatf(
-               "txts: tag %0d port %0d stamped %0d ns, start left at %0.1f ns PTP",
+               "txts: tag %0d port %0d stamped %0d ns, timestamp point at %0.1f ns PTP",
                tag,
                port,
                stamp_ns[29:0],
@@ -1067,6 +1073,48 @@ task automatic test_link_counters();
   if (injected_total == 0) tb_error("link counters: nothing was injected");
 endtask
 
+// Receive stamps of frames from every link and uplink, as the host sees
+// them, against the timestamp point where the hub took each frame
+task automatic check_receive_stamps();
+  tb_frame probes[$];
+  real     low;
+  real     high;
+  for (int n = 0; n < 40; n++) begin
+    tb_frame frame;
+    frame = make_frame(n % NUM_NET_PORTS, station_mac(HOST_PORT, 0), rand_range(60, 600), 3'd0);
+    void'(send(frame));
+    probes.push_back(frame);
+    #(rand_range(100, 600));
+  end
+  drain();
+  low  = 1e9;
+  high = -1e9;
+  foreach (probes[i]) begin
+    host_tuser_out_t stamp;
+    real             error;
+    if (!host_receive_stamp.exists(probes[i].id)) begin
+      tb_error($sformatf("txts: frame %0d from port %0d never reached the host", probes[i].id,
+                         probes[i].in_port));
+      continue;
+    end
+    stamp = host_receive_stamp[probes[i].id];
+    error = real'(stamp.ts.ns) - ptp_at(receive_point(probes[i].in_port, probes[i].t_first));
+    if (error < low) low = error;
+    if (error > high) high = error;
+    if (stamp.ts.sec != 0 ||
+        !stamp_in_tolerance(stamp.ts.ns, receive_point(probes[i].in_port, probes[i].t_first)))
+      tb_error($sformatf(
+               "txts: frame %0d from port %0d stamped %0d.%09d, timestamp point at %0.1f ns PTP",
+               probes[i].id,
+               probes[i].in_port,
+               stamp.ts.sec,
+               stamp.ts.ns,
+               ptp_at(receive_point(probes[i].in_port, probes[i].t_first))
+               ));
+  end
+  $display("txts: receive stamps %0.1f to %0.1f ns from their timestamp points", low, high);
+endtask
+
 // Transmit timestamps of host frames to links and uplinks, and the FIFO's
 // overflow
 task automatic test_txts();
@@ -1075,7 +1123,9 @@ task automatic test_txts();
   logic          [31:0] info;
   tb_frame              frame;
   learn_stations();
-  measure_ptp_offset();
+  ptp_calibrate();
+  check_receive_stamps();
+  stamp_errors.delete();
   reg_read(REG_TXTS_INFO, info);
   if (info != 0) tb_error($sformatf("txts: TXTS_INFO %08x with nothing requested", info));
   for (int round = 0; round < 2; round++) begin
@@ -1136,6 +1186,9 @@ task automatic test_txts();
   reg_read(REG_TXTS_STATUS, status);
   if (status[TXTS_OVERFLOW]) tb_error($sformatf("txts: overflow not cleared (%08x)", status));
   pop_stamps(expected, 16, 1);
+  if (stamp_errors.size() != 0)
+    $display("txts: %0d transmit stamps %0.1f to %0.1f ns from their timestamp points",
+             stamp_errors.size(), stamp_errors.min()[0], stamp_errors.max()[0]);
 endtask
 
 // Gate accuracy on an idle uplink

@@ -1,7 +1,8 @@
-// Host stream in: AXI4-Stream slave to the ingress crossing. The metadata
-// word is built from tuser of the first beat and pushed in the clock before
-// that beat is taken, so tready is low for one clock at every frame start.
-// Beats go out through a single slot, and tready follows the crossing.
+// Host stream in: AXI4-Stream slave to the ingress crossing. Beats pass a
+// stash register on their way to the output slot. The first beat of a frame
+// waits in the stash while the metadata word, built from its tuser and
+// stamped with the time of the edge that took it, goes out first, so tready
+// is low for the one clock after every first beat.
 module ptl_host_in
   import ptl_pkg::*;
 (
@@ -32,14 +33,23 @@ module ptl_host_in
   in_state_e                    state;
   logic                         accept_enable;
   logic                         slot_free;
+  logic                         meta_pending;
   logic                         meta_push;
+  logic                         stash_valid;
+  xword_t                       stash_word;
+  logic                         stash_move;
+  logic                         stash_room;
   logic                         beat_take;
+  logic                         first_take;
+  logic                         stamp_due;
+  ctime_t                       first_ts;
+  host_tuser_in_t               first_tuser;
   logic           [COUNT_W-1:0] byte_count;
+  logic           [COUNT_W-1:0] byte_count_start;
   logic           [COUNT_W-1:0] byte_count_next;
   logic           [        3:0] beat_bytes;
   logic                         keep_contiguous;
   word_err_e                    beat_err;
-  host_tuser_in_t               tuser;
   in_meta_t                     meta;
   xword_t                       meta_word;
   xword_t                       beat_word;
@@ -54,10 +64,13 @@ module ptl_host_in
   end
 
   assign slot_free = !port_xing_in_valid || xing_port_in_ready;
-  assign meta_push = accept_enable && core_up && (state == IN_START) && s_axis_tvalid && slot_free;
+  assign meta_push = meta_pending && slot_free;
+  assign stash_move = stash_valid && !meta_pending && slot_free;
+  assign stash_room = !stash_valid || stash_move;
   assign s_axis_tready = accept_enable && core_up &&
-                         ((state == IN_DISCARD) || ((state == IN_DATA) && slot_free));
+                         ((state == IN_DISCARD) || (stash_room && !meta_pending));
   assign beat_take = s_axis_tvalid && s_axis_tready;
+  assign first_take = beat_take && (state == IN_START);
 
   // Beat checks
   always_comb begin
@@ -71,7 +84,8 @@ module ptl_host_in
     end
   end
 
-  assign byte_count_next = byte_count + COUNT_W'(beat_bytes);
+  assign byte_count_start = (state == IN_START) ? '0 : byte_count;
+  assign byte_count_next  = byte_count_start + COUNT_W'(beat_bytes);
 
   always_comb begin
     if (!keep_contiguous || (!s_axis_tlast && beat_bytes != 4'd8)) begin
@@ -83,17 +97,34 @@ module ptl_host_in
     end
   end
 
-  // Words
-  assign tuser = host_tuser_in_t'(s_axis_tuser);
+  // Receive stamp. The time copy holds the time of the edge that took the
+  // first beat during the clock after it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_due <= 1'b0;
+    end else begin
+      stamp_due <= first_take;
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    if (stamp_due) begin
+      first_ts <= port_ctime;
+    end
+    if (first_take) begin
+      first_tuser <= host_tuser_in_t'(s_axis_tuser);
+    end
+  end
+
+  // Words
   always_comb begin
     meta             = '0;
-    meta.dest_mask   = tuser.dest_mask;
-    meta.directed    = tuser.directed;
-    meta.class_valid = tuser.class_valid;
-    meta.tclass      = tuser.tclass;
-    meta.seq_or_tag  = {tuser.ts_req, 7'd0, tuser.ts_tag};
-    meta.ts          = port_ctime;
+    meta.dest_mask   = first_tuser.dest_mask;
+    meta.directed    = first_tuser.directed;
+    meta.class_valid = first_tuser.class_valid;
+    meta.tclass      = first_tuser.tclass;
+    meta.seq_or_tag  = {first_tuser.ts_req, 7'd0, first_tuser.ts_tag};
+    meta.ts          = stamp_due ? port_ctime : first_ts;
     meta_word        = '0;
     meta_word.sof    = 1'b1;
     meta_word.data   = meta;
@@ -113,37 +144,53 @@ module ptl_host_in
       if (state == IN_DATA) begin
         state <= IN_DISCARD;
       end
-    end else if (meta_push) begin
-      state      <= IN_DATA;
-      byte_count <= '0;
     end else if (beat_take) begin
       byte_count <= byte_count_next;
       if (s_axis_tlast) begin
         state <= IN_START;
-      end else if (state == IN_DATA && beat_err != WERR_NONE) begin
+      end else if (state != IN_DISCARD && beat_err != WERR_NONE) begin
         state <= IN_DISCARD;
+      end else if (state == IN_START) begin
+        state <= IN_DATA;
       end
     end
   end
 
-  // Output slot
-  logic slot_load;
-
-  assign slot_load = meta_push || (beat_take && state == IN_DATA);
-
+  // Stash and output slot. A core that goes down drops both.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      meta_pending       <= 1'b0;
+      stash_valid        <= 1'b0;
       port_xing_in_valid <= 1'b0;
     end else if (!core_up) begin
+      meta_pending       <= 1'b0;
+      stash_valid        <= 1'b0;
       port_xing_in_valid <= 1'b0;
-    end else if (slot_free) begin
-      port_xing_in_valid <= slot_load;
+    end else begin
+      if (first_take) begin
+        meta_pending <= 1'b1;
+      end else if (meta_push) begin
+        meta_pending <= 1'b0;
+      end
+      if (beat_take && (state != IN_DISCARD)) begin
+        stash_valid <= 1'b1;
+      end else if (stash_move) begin
+        stash_valid <= 1'b0;
+      end
+      if (slot_free) begin
+        port_xing_in_valid <= meta_push || stash_move;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (slot_load) begin
-      port_xing_in_word <= meta_push ? meta_word : beat_word;
+    if (beat_take && (state != IN_DISCARD)) begin
+      stash_word <= beat_word;
+    end
+    if (meta_push) begin
+      port_xing_in_word <= meta_word;
+    end else if (stash_move) begin
+      port_xing_in_word <= stash_word;
     end
   end
 

@@ -2,7 +2,7 @@
 // word is absorbed into the tuser of the first beat, with the compact receive
 // timestamp widened against the host time copy. A poisoned frame is delivered
 // whole and flagged on its tlast beat, and a timestamp request is answered
-// with the time the first beat was taken.
+// with the time of the edge that transferred the first beat.
 module ptl_host_out
   import ptl_pkg::*;
 (
@@ -144,21 +144,38 @@ module ptl_host_out
     end
   end
 
-  // Transmit timestamp events, two deep
-  logic      stamp;
-  port_evt_t stamp_evt;
-  logic      spare_valid;
-  port_evt_t spare_evt;
-  logic      evt_advance;
+  // Transmit timestamp events, two deep. The time copy is read one clock
+  // after the transfer, when it holds the time of the transfer edge.
+  logic         stamp;
+  class_t       stamp_class;
+  logic   [7:0] stamp_tag;
+  port_evt_t    stamp_evt;
+  logic         spare_valid;
+  port_evt_t    spare_evt;
+  logic         evt_advance;
 
-  assign stamp       = m_axis_tvalid && m_axis_tready && out_ts_req;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp <= 1'b0;
+    end else begin
+      stamp <= m_axis_tvalid && m_axis_tready && out_ts_req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axis_tvalid && m_axis_tready) begin
+      stamp_class <= out_tclass;
+      stamp_tag   <= out_ts_tag;
+    end
+  end
+
   assign evt_advance = !port_xing_evt_valid || xing_port_evt_ready;
 
   always_comb begin
     stamp_evt        = '0;
     stamp_evt.kind   = EVT_TX_TSTAMP;
-    stamp_evt.tclass = out_tclass;
-    stamp_evt.code   = out_ts_tag;
+    stamp_evt.tclass = stamp_class;
+    stamp_evt.code   = stamp_tag;
     stamp_evt.value  = port_ctime;
   end
 

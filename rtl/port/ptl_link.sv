@@ -414,7 +414,6 @@ module ptl_link
   class_t                       started_class;
   logic                         started_ts_req;
   logic   [7:0]                 started_ts_tag;
-  ctime_t                       started_time;
   ctime_t                       started_local_time;
   logic   [1:0]                 giveback_valid;
   class_t [1:0]                 giveback_class;
@@ -441,7 +440,6 @@ module ptl_link
       .meta_taken        (meta_taken),
       .hold              (hold),
       .port_local_ctime  (xing_port_local_ctime),
-      .port_ctime        (xing_port_ctime),
       .eg_valid          (xing_port_eg_valid),
       .eg_word           (xing_port_eg_word),
       .eg_ready          (port_xing_eg_ready),
@@ -491,7 +489,6 @@ module ptl_link
       .started_class     (started_class),
       .started_ts_req    (started_ts_req),
       .started_ts_tag    (started_ts_tag),
-      .started_time      (started_time),
       .started_local_time(started_local_time),
       .giveback_valid    (giveback_valid),
       .giveback_class    (giveback_class),
@@ -504,6 +501,31 @@ module ptl_link
       .cut_event         (cut_event),
       .resend_event      (resend_event)
   );
+
+  // Transmit stamp at the edge where the PCS takes the start word, which is
+  // three clocks after the start decision. Link frames are longer than that.
+  localparam int unsigned STAMP_DELAY = 3;
+
+  logic   [STAMP_DELAY-1:0] stamp_due;
+  logic                     stamp_express;
+  class_t                   stamp_class;
+  logic   [            7:0] stamp_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_due <= '0;
+    end else begin
+      stamp_due <= {stamp_due[STAMP_DELAY-2:0], started_valid && started_ts_req};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started_valid) begin
+      stamp_express <= started_express;
+      stamp_class   <= started_class;
+      stamp_tag     <= started_ts_tag;
+    end
+  end
 
   // Event sources, lowest index first
   logic      [NUM_SOURCES-1:0] source_valid;
@@ -562,12 +584,12 @@ module ptl_link
     source_evt[7].tclass  = started_class;
     source_evt[7].value   = started_local_time;
 
-    source_valid[8]       = started_valid && started_ts_req;
+    source_valid[8]       = stamp_due[STAMP_DELAY-1];
     source_evt[8].kind    = EVT_TX_TSTAMP;
-    source_evt[8].express = started_express;
-    source_evt[8].tclass  = started_class;
-    source_evt[8].code    = started_ts_tag;
-    source_evt[8].value   = started_time;
+    source_evt[8].express = stamp_express;
+    source_evt[8].tclass  = stamp_class;
+    source_evt[8].code    = stamp_tag;
+    source_evt[8].value   = xing_port_ctime;
 
     source_valid[9]         = miss_valid[0];
     source_evt[9].kind      = EVT_MISS;

@@ -20,7 +20,6 @@ module ptl_link_tx
     output logic   [1:0] meta_taken,
     input  logic         hold,
     input  ctime_t       port_local_ctime,
-    input  ctime_t       port_ctime,
 
     input  logic   [1:0] eg_valid,
     input  xword_t [1:0] eg_word,
@@ -76,7 +75,6 @@ module ptl_link_tx
     output class_t                       started_class,
     output logic                         started_ts_req,
     output logic   [7:0]                 started_ts_tag,
-    output ctime_t                       started_time,
     output ctime_t                       started_local_time,
     output logic   [1:0]                 giveback_valid,
     output class_t [1:0]                 giveback_class,
@@ -854,7 +852,6 @@ module ptl_link_tx
   assign started_class   = hdr_n.tclass;
   assign started_ts_req  = ctx_ts_req[current_n];
   assign started_ts_tag  = ctx_ts_tag[current_n];
-  assign started_time    = port_ctime;
   assign started_local_time = port_local_ctime;
 
 endmodule

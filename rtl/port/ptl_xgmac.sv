@@ -46,6 +46,8 @@ module ptl_xgmac
 );
 
   localparam logic [1:0] FAULT_NONE = 2'd0;
+  // Start decision to the PHY's edge for the first byte after the SFD
+  localparam int unsigned TSTAMP_DELAY = 3;
 
   // Receive path
   logic          rx_valid;
@@ -200,6 +202,7 @@ module ptl_xgmac
   port_evt_t       overflow_evt;
   port_evt_t       underrun_evt;
   port_evt_t       frame_evt;
+  logic [TSTAMP_DELAY-1:0] tstamp_due;
 
   assign state_pending = !state_reported || (fault_reported != link_fault);
 
@@ -235,6 +238,20 @@ module ptl_xgmac
       tstamp_evt      <= frame_evt;
       tstamp_evt.kind <= EVT_TX_TSTAMP;
       tstamp_evt.code <= tx_meta.seq_or_tag[7:0];
+    end
+    if (tstamp_due[TSTAMP_DELAY-1]) begin
+      tstamp_evt.value <= xing_port_ctime;
+    end
+  end
+
+  // The stamp is the time of the edge at which the PHY takes the column with
+  // the first byte after the SFD. The start column leaves one clock after the
+  // start decision and that column one clock later, in either start lane.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tstamp_due <= '0;
+    end else begin
+      tstamp_due <= {tstamp_due[TSTAMP_DELAY-2:0], tx_tstamp};
     end
   end
 
@@ -309,7 +326,8 @@ module ptl_xgmac
       underrun_pending <= tx_underrun || (underrun_pending && !(evt_load && take_underrun));
       miss_pending     <= tx_miss || (miss_pending && !(evt_load && take_miss));
       started_pending  <= tx_started || (started_pending && !(evt_load && take_started));
-      tstamp_pending   <= tx_tstamp || (tstamp_pending && !(evt_load && take_tstamp));
+      tstamp_pending   <= tstamp_due[TSTAMP_DELAY-1] ||
+                          (tstamp_pending && !(evt_load && take_tstamp));
     end
   end
 

@@ -68,11 +68,12 @@ module ptl_xgmac_rx
     end
   end
 
-  // Receive timestamp
+  // Receive timestamp at the edge that takes the column after the start
+  // column, which holds the first byte after the SFD in either start lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sof_ctime <= '0;
-    end else if (start_lane0_s1 || start_lane4_s1) begin
+    end else if (start_lane0_s2 || start_lane4_s2) begin
       sof_ctime <= port_ctime;
     end
   end

@@ -785,7 +785,6 @@ module ptl_tb_link_bfm
       hdr.first = 1;
       hdr.frag  = 0;
       hub_consumed[current.tclass] += 16'(cells_of_bytes(current.data.size()));
-      current.t_first = $realtime;
     end else begin
       hdr.frag = LINK_FRAG_W'(fragment_of(current) + 1);
     end
@@ -805,6 +804,8 @@ module ptl_tb_link_bfm
       );
 
     put_word({K_SLF, K_SLF}, 2'b11, 0);
+    // Start of the packet: the edge that drives its first start word
+    if (hdr.first) current.t_first = $realtime;
     foreach (body[i]) push_byte(body[i], 0);
     position = offset_of(current);
     limit = position + LINK_MAX_PAYLOAD;

@@ -251,7 +251,8 @@ module tb;
     if (!m_in_frame) begin
       m_current           = new();
       m_current.tuser_out = host_tuser_out_t'(m_axis_tuser);
-      m_current.ts        = xing_port_ctime;
+      // The copy the port reads in the clock after the transfer edge
+      m_current.ts        = ctime_of(now_ps + PERIOD_PS);
       m_in_frame          = 1'b1;
       if (m_first_cycle < 0) m_first_cycle = longint'(cycle);
     end else if (m_axis_tuser[HOST_TUSER_OUT_W-4:0] != '0) begin
@@ -295,6 +296,7 @@ module tb;
     end
     if (s_axis_tvalid && s_axis_tready === 1'b1 && s_frames.size() != 0) begin
       if (s_first_accept_cycle < 0) s_first_accept_cycle = longint'(cycle);
+      if (s_beat == 0) s_frames[0].ts = ctime_of(now_ps + PERIOD_PS);
       s_last_accept_cycle = longint'(cycle);
       if (s_axis_tlast) begin
         void'(s_frames.pop_front());
@@ -364,7 +366,8 @@ module tb;
             received.meta.class_valid != expected.tuser_in.class_valid ||
             received.meta.tclass != expected.tuser_in.tclass ||
             received.meta.rtag_valid ||
-            received.meta.seq_or_tag != {expected.tuser_in.ts_req, 7'd0, expected.tuser_in.ts_tag}) begin
+            received.meta.seq_or_tag != {expected.tuser_in.ts_req, 7'd0, expected.tuser_in.ts_tag} ||
+            received.meta.ts != expected.ts) begin
           `TB_ERROR(
               ("%s: ingress frame %0d metadata %h does not match tuser %h", phase, index,
                      received.meta, expected.tuser_in));

@@ -199,7 +199,9 @@ module tb;
   } lane_t;
 
   lane_t  rx_lanes          [$];
-  ctime_t rx_sof_ts         [$];
+  // Time when each start column was driven, half a clock before the edge
+  // that takes it
+  longint unsigned rx_sof_ps [$];
   frame_c rx_expected       [$];
   frame_c rx_received       [$];
   frame_c rx_current;
@@ -384,14 +386,16 @@ module tb;
       rx_in_frame       = 1'b1;
       rx_words_in_frame = 0;
       if (check_ts) begin
-        if (rx_sof_ts.size() == 0) begin
+        if (rx_sof_ps.size() == 0) begin
           `TB_ERROR(("ingress: frame without a start on the line"));
         end else begin
-          ctime_t driven;
-          longint diff;
-          driven = rx_sof_ts.pop_front();
-          diff   = ctime_diff_ns(rx_current.meta.ts, driven);
-          if (diff < 0 || diff > 14) begin
+          longint unsigned driven_ps;
+          longint          diff;
+          // Stamp of the edge that takes the column after the start column,
+          // read by the MAC in the clock after it
+          driven_ps = rx_sof_ps.pop_front();
+          diff = ctime_diff_ns(rx_current.meta.ts, ctime_of(driven_ps));
+          if (rx_current.meta.ts != ctime_of(driven_ps + 2 * PERIOD_PS)) begin
             `TB_ERROR(("ingress: timestamp %0d ns from the start on the line", diff));
           end
         end
@@ -440,7 +444,7 @@ module tb;
         entry                = rx_lanes.pop_front();
         xgmii_rxd[8*lane+:8] = entry.data;
         xgmii_rxc[lane]      = entry.ctrl;
-        if (entry.ctrl && entry.data == 8'hFB) rx_sof_ts.push_back(xing_port_ctime);
+        if (entry.ctrl && entry.data == 8'hFB) rx_sof_ps.push_back(now_ps);
       end
     end else if (rx_lanes.size() != 0) begin
       $fatal(1, "receive stream not word aligned");
@@ -616,7 +620,7 @@ module tb;
     if (!keep_line) rx_lanes.delete();
     eg_queue.delete();
     rx_in_frame = 1'b0;
-    rx_sof_ts.delete();
+    rx_sof_ps.delete();
     mon_in_frame = 1'b0;
     wait_cycles(4);
     rx_expected.delete();
@@ -756,7 +760,7 @@ module tb;
     // Receive: R-tag removal after SA and after the VLAN tag
     $display("%0t phase: %s", $time, "Receive: R-tag removal after SA and after the VLAN tag");
     check_ts = 1'b1;
-    rx_sof_ts.delete();
+    rx_sof_ps.delete();
     for (int i = 0; i < 40; i++) begin
       rx_good($urandom_range(64, MAX_FRAME + 6), 1'($urandom), 1'b1, 1'($urandom), $urandom_range(
               5, 16));
@@ -947,7 +951,9 @@ module tb;
         end
         if (events[i].kind == EVT_TX_TSTAMP) begin
           if (events[i].code != 8'hA5) `TB_ERROR(("window %0d: timestamp tag", k));
-          if (events[i].value != ctime_of(frame.start_ps - PERIOD_PS))
+          // The PHY takes the column after the start column two clocks after
+          // the start is launched, and the MAC reads its copy a clock later
+          if (events[i].value != ctime_of(frame.start_ps + 2 * PERIOD_PS))
             `TB_ERROR(("window %0d: timestamp is not PTP time of the start", k));
         end
       end
@@ -994,7 +1000,7 @@ module tb;
           if (start_ns < 0 || start_ns > 13)
             `TB_ERROR(("steps: frame %0d starts %0d ns after its opening", k, start_ns));
           starts.push_back(tx_received[k].start_local_ps - PERIOD_PS);
-          stamps.push_back(tx_received[k].start_ps - PERIOD_PS);
+          stamps.push_back(tx_received[k].start_ps + 2 * PERIOD_PS);
         end
       end
       check_tx("transmit across steps");
