@@ -1,8 +1,170 @@
 // Endpoint link preemption, holds and stamps
 
+// One gate list entry of the admin bank
+task automatic gcl_entry(input int port, input int bank, input int index, input logic [7:0] gates,
+                         input int unsigned op, input int unsigned interval_ns);
+  reg_write(WIN_GCL + WIN_DATA0, {22'h0, 2'(op), gates});
+  reg_write(WIN_GCL + WIN_DATA0 + 4, interval_ns);
+  window_command(WIN_GCL, OP_WRITE, (port << 9) | (bank << 8) | index);
+endtask
+
+// A hold 500 ns ahead of an express window on link 2, released 1 us after
+// the window opens. Preemptable class 0 keeps the link busy with 600-byte
+// frames, short enough to wait out the hold inside their windows, and one
+// express class 7 frame waits for each window. We measure on the wire where
+// the preemptable stream stops and where the express frame starts.
+task automatic test_hold_timing();
+  localparam int LINK = 2;
+  localparam int unsigned CYCLE_NS = 20_000;
+  localparam int unsigned HOLD_AT_NS = 8_000;
+  localparam int unsigned WINDOW_AT_NS = 8_500;
+  localparam int unsigned RELEASE_AT_NS = 9_500;
+  localparam int unsigned CYCLES = 6;
+  // Tail of a cut link frame: 64 payload bytes, CRC and terminator, 35 words
+  localparam real CUT_NS = 224.0;
+  localparam real CLOCK_NS = 6.4;
+  logic [31:0] data;
+  logic [31:0] now_ns;
+  int          bank;
+  real         first_cycle;
+  int unsigned checked_stops;
+  int unsigned checked_starts;
+  real         worst_stop;
+  real         worst_start;
+
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h00);
+  learn_stations();
+  ptp_calibrate();
+
+  // Class 7 open only in its window, every preemptable class always open
+  reg_read(gcl_reg(LINK, GCL_CTRL), data);
+  bank = data[4] ? 0 : 1;
+  gcl_entry(LINK, bank, 0, 8'h7F, 0, HOLD_AT_NS);
+  gcl_entry(LINK, bank, 1, 8'h7F, 1, WINDOW_AT_NS - HOLD_AT_NS);
+  gcl_entry(LINK, bank, 2, 8'hFF, 0, RELEASE_AT_NS - WINDOW_AT_NS);
+  gcl_entry(LINK, bank, 3, 8'h7F, 2, CYCLE_NS - RELEASE_AT_NS);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_LEN), 4);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_BASE_NS), 0);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_BASE_SEC), 0);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_CYCLE), CYCLE_NS);
+  reg_write(gcl_reg(LINK, GCL_GUARD), 0);
+  reg_read(REG_TIME_NS, now_ns);
+  reg_write(gcl_reg(LINK, GCL_SWAP_NS), now_ns + 20_000);
+  reg_write(gcl_reg(LINK, GCL_SWAP_SEC), 0);
+  reg_write(gcl_reg(LINK, GCL_CTRL), 32'h3);
+  do reg_read(gcl_reg(LINK, GCL_CTRL), data); while (data[1]);
+
+  // Start two cycles on, so the list runs and the walker has seen it
+  first_cycle = CYCLE_NS * ($floor(ptp_at($realtime) / CYCLE_NS) + 2);
+  g_link[LINK].u_bfm.frame_log.delete();
+  g_link[LINK].u_bfm.frame_log_on = 1;
+  fork
+    begin
+      #(first_cycle - 2_000.0 - ptp_at($realtime));
+      while (ptp_at($realtime) < first_cycle + CYCLES * CYCLE_NS) begin
+        tb_frame frame;
+        frame = make_frame(HOST_PORT, station_mac(LINK, 0), 600, 3'd0);
+        frame.directed = 1;
+        frame.dest_mask = 1 << LINK;
+        frame.class_valid = 1;
+        frame.tclass = 0;
+        void'(send(frame));
+        #(1_500);
+      end
+    end
+    begin
+      for (int k = 0; k < CYCLES; k++) begin
+        tb_frame frame;
+        #(first_cycle + k * CYCLE_NS + WINDOW_AT_NS - 2_000.0 - ptp_at($realtime));
+        frame = make_frame(HOST_PORT, station_mac(LINK, 1), 200, 3'd7);
+        frame.directed = 1;
+        frame.dest_mask = 1 << LINK;
+        frame.class_valid = 1;
+        frame.tclass = 7;
+        void'(send(frame));
+      end
+    end
+  join
+  drain();
+  g_link[LINK].u_bfm.frame_log_on = 0;
+
+  // Wire times in PTP time at the launching edge. The far end samples half a
+  // clock after it.
+  checked_stops  = 0;
+  checked_starts = 0;
+  worst_stop     = -1e9;
+  worst_start    = -1e9;
+  for (int k = 0; k < CYCLES; k++) begin
+    real hold_at;
+    real window_at;
+    real release_at;
+    real last_stop;
+    real express_start;
+    hold_at       = first_cycle + k * CYCLE_NS + HOLD_AT_NS;
+    window_at     = first_cycle + k * CYCLE_NS + WINDOW_AT_NS;
+    release_at    = first_cycle + k * CYCLE_NS + RELEASE_AT_NS;
+    last_stop     = -1e9;
+    express_start = -1e9;
+    foreach (g_link[LINK].u_bfm.frame_log[i]) begin
+      real start;
+      real stop;
+      start = ptp_at(g_link[LINK].u_bfm.frame_log[i].t_start - CLOCK_NS / 2);
+      stop  = ptp_at(g_link[LINK].u_bfm.frame_log[i].t_end - CLOCK_NS / 2);
+      if (start < hold_at - CYCLE_NS / 2 || start > release_at + 2_000) continue;
+      if (g_link[LINK].u_bfm.frame_log[i].hdr.express) begin
+        if (start >= window_at - CLOCK_NS && express_start < 0) express_start = start;
+        continue;
+      end
+
+      // An abort frame would mean a put-back, which these frames never need
+      if (g_link[LINK].u_bfm.frame_log[i].term == K_ABORT) begin
+        tb_error($sformatf("hold timing: preemptable packet aborted %0.1f ns after the hold",
+                           stop - hold_at));
+        continue;
+      end
+
+      // No preemptable start from the hold to the release, and the stream runs
+      // up to the hold
+      if (start > hold_at + CLOCK_NS && start < release_at - CLOCK_NS)
+        tb_error($sformatf("hold timing: preemptable link frame starts %0.1f ns after the hold",
+                           start - hold_at));
+      if (start < release_at - CLOCK_NS && stop > last_stop) last_stop = stop;
+      if (g_link[LINK].u_bfm.frame_log[i].term == K_END_MORE &&
+          g_link[LINK].u_bfm.frame_log[i].bytes < LINK_MAX_PAYLOAD && stop < hold_at - CLOCK_NS)
+        tb_error($sformatf("hold timing: preemptable link frame cut %0.1f ns before the hold",
+                           hold_at - stop));
+    end
+
+    if (last_stop > hold_at - CUT_NS)
+      $display("hold timing: cycle %0d, preemptable stops %0.1f ns after the hold, express starts %0.1f ns after its window",
+               k, last_stop - hold_at, express_start - window_at);
+    if (last_stop > hold_at) begin
+      checked_stops++;
+      if (last_stop - hold_at > worst_stop) worst_stop = last_stop - hold_at;
+      if (last_stop > hold_at + CUT_NS + CLOCK_NS)
+        tb_error($sformatf("hold timing: preemptable stream stops %0.1f ns after the hold",
+                           last_stop - hold_at));
+    end
+    if (express_start < 0) begin
+      tb_error($sformatf("hold timing: no express frame in the window of cycle %0d", k));
+    end else begin
+      checked_starts++;
+      if (express_start - window_at > worst_start) worst_start = express_start - window_at;
+      if (express_start < window_at || express_start > window_at + 2 * CLOCK_NS ||
+          express_start < last_stop)
+        tb_error($sformatf("hold timing: express frame starts %0.1f ns after its window",
+                           express_start - window_at));
+    end
+  end
+  $display("hold timing: %0d stops up to %0.1f ns after the hold, %0d express starts up to %0.1f ns after the window",
+           checked_stops, worst_stop, checked_starts, worst_start);
+  if (checked_stops == 0) tb_error("hold timing: no preemptable frame was running at a hold");
+endtask
+
 task automatic run_link_test(input string name, output bit found);
   found = 1;
   case (name)
+    "hold_timing": test_hold_timing();
     default: found = 0;
   endcase
 endtask

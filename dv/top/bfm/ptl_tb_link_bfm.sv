@@ -78,6 +78,18 @@ module ptl_tb_link_bfm
   int unsigned        sync_timer;
   longint             cycle;
 
+  // Link frames received for the first time, kept while a test asks
+  typedef struct {
+    realtime      t_start;
+    realtime      t_end;
+    link_hdr_t    hdr;
+    int unsigned  bytes;
+    byte unsigned term;
+  } frame_note_t;
+
+  bit                 frame_log_on = 0;
+  frame_note_t        frame_log      [          $];
+
   // Progress of each partly sent packet, by identity
   tb_frame            progress_frame [          $];
   int                 progress_offset[          $];
@@ -504,9 +516,10 @@ module ptl_tb_link_bfm
           body.size() - 4,
           term
       );
-    if (seq_distance(rx_newest, hdr.seq) >= 1 && seq_distance(rx_newest, hdr.seq) < 2048)
+    if (seq_distance(rx_newest, hdr.seq) >= 1 && seq_distance(rx_newest, hdr.seq) < 2048) begin
       rx_newest = hdr.seq;
-    else link_resent_seen[PORT]++;
+      if (frame_log_on) frame_log.push_back('{start, $realtime, hdr, body.size() - 4, term});
+    end else link_resent_seen[PORT]++;
 
     // A good frame dropped on purpose, so the hub receives a nak and replays
     if (distance == 0 && !nak_sent && link_fake_naks[PORT] != 0) begin
