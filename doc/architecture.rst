@@ -201,6 +201,16 @@ transmitter resends from the oldest unacknowledged frame. Credits per class
 count 64-byte cells, and nothing is sent without credit. The wire format and
 every rule of the protocol are given in the interface specification.
 
+The receiver passes a link frame on only after its CRC check, because a bad
+link frame is replayed and must leave no trace in the ingress stream. A
+64-byte express packet therefore leaves the link 12 link clocks (24.6 core
+cycles) after the edge that takes its terminator: one clock for the frame's
+end, one for the check, and then the metadata word and eight data words at
+one word a clock into the crossing. The crossing adds about 2.5 core cycles
+and the ingress context about 5 more up to its commit. Going lower would mean
+writing the words into the crossing as they arrive and publishing them only
+after the check.
+
 A packet that the receiver has to close early (a new first frame while it is
 open, or a re-sync without state) leaves the link with the word error
 ``WERR_TRUNCATED``, and ``ptl_admit`` counts it as ``DROP_TRUNCATED``.

@@ -161,10 +161,88 @@ task automatic test_hold_timing();
   if (checked_stops == 0) tb_error("hold timing: no preemptable frame was running at a hold");
 endtask
 
+// Receive latency of 64-byte express packets from link 1 on an idle hub,
+// from the clock edge that takes the terminator at the pins to the packet's
+// last word leaving the link layer, entering the ingress context and its
+// commit, in core cycles. Each packet goes alone, so events pair up in order.
+localparam int RX_LATENCY_LINK = 1;
+
+realtime rx_terminator_at[$];
+realtime rx_link_out_at  [$];
+realtime rx_ingress_at   [$];
+realtime rx_commit_at    [$];
+bit      rx_latency_watch = 0;
+
+always @(posedge link_clk[RX_LATENCY_LINK]) begin
+  if (rx_latency_watch) begin
+    if ((link_rx_k[RX_LATENCY_LINK][0] && link_rx_data[RX_LATENCY_LINK][7:0] == K_END_LAST) ||
+        (link_rx_k[RX_LATENCY_LINK][1] && link_rx_data[RX_LATENCY_LINK][15:8] == K_END_LAST))
+      rx_terminator_at.push_back($realtime);
+    if (u_hub.g_link[RX_LATENCY_LINK].port_xing_in_valid &&
+        u_hub.g_link[RX_LATENCY_LINK].xing_port_in_ready &&
+        u_hub.g_link[RX_LATENCY_LINK].port_xing_in_word.eof)
+      rx_link_out_at.push_back($realtime);
+  end
+end
+
+always @(posedge core_clk) begin
+  if (rx_latency_watch) begin
+    if (u_hub.xing_ingress_valid[RX_LATENCY_LINK] && u_hub.ingress_xing_ready[RX_LATENCY_LINK] &&
+        u_hub.xing_ingress_word[RX_LATENCY_LINK].eof)
+      rx_ingress_at.push_back($realtime);
+    if (u_hub.ingress_psfp_commit_valid && u_hub.psfp_ingress_commit_ready &&
+        u_hub.ingress_psfp_commit.in_port == RX_LATENCY_LINK)
+      rx_commit_at.push_back($realtime);
+  end
+end
+
+task automatic test_rx_latency();
+  real worst[3];
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h00);
+  learn_stations();
+  rx_terminator_at.delete();
+  rx_link_out_at.delete();
+  rx_ingress_at.delete();
+  rx_commit_at.delete();
+  rx_latency_watch = 1;
+  for (int n = 0; n < 16; n++) begin
+    tb_frame frame;
+    frame = make_frame(RX_LATENCY_LINK, station_mac(UPLINK_PORT_BASE, 0), 64, 3'd7);
+    void'(send(frame));
+    #(2_000);
+  end
+  drain();
+  rx_latency_watch = 0;
+  worst = '{0.0, 0.0, 0.0};
+  if (rx_terminator_at.size() != 16 || rx_link_out_at.size() != 16 || rx_ingress_at.size() != 16 ||
+      rx_commit_at.size() != 16) begin
+    tb_error($sformatf("rx latency: %0d terminators, %0d link ends, %0d ingress ends, %0d commits",
+                       rx_terminator_at.size(), rx_link_out_at.size(), rx_ingress_at.size(),
+                       rx_commit_at.size()));
+    return;
+  end
+  foreach (rx_terminator_at[i]) begin
+    real step[3];
+    step[0] = (rx_link_out_at[i] - rx_terminator_at[i]) / CORE_PERIOD_NS;
+    step[1] = (rx_ingress_at[i] - rx_terminator_at[i]) / CORE_PERIOD_NS;
+    step[2] = (rx_commit_at[i] - rx_terminator_at[i]) / CORE_PERIOD_NS;
+    $display("rx latency: packet %0d leaves the link after %0.1f, enters the ingress after %0.1f, commits after %0.1f core cycles",
+             i, step[0], step[1], step[2]);
+    foreach (step[k]) if (step[k] > worst[k]) worst[k] = step[k];
+  end
+  $display("rx latency: worst %0.1f core cycles to leave the link, %0.1f to the ingress context, %0.1f to commit",
+           worst[0], worst[1], worst[2]);
+  // The architecture gives 12 link clocks from the terminator out of the link
+  if (worst[0] * CORE_PERIOD_NS > 12 * 6.4 + 0.1)
+    tb_error($sformatf("rx latency: %0.1f core cycles to leave the link, over 12 link clocks",
+                       worst[0]));
+endtask
+
 task automatic run_link_test(input string name, output bit found);
   found = 1;
   case (name)
     "hold_timing": test_hold_timing();
+    "rx_latency": test_rx_latency();
     default: found = 0;
   endcase
 endtask

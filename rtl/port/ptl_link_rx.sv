@@ -64,26 +64,15 @@ module ptl_link_rx
     return (code == K_END_LAST) || (code == K_END_MORE) || (code == K_ABORT);
   endfunction
 
-  // Input register. in_ctime is the time of the edge at which the word
-  // crossed the pins, one clock before it reached in_data.
+  // Words come straight from the link's input register, which took them at
+  // the pins together with the PCS lock flag
   logic [15:0] in_data;
   logic [ 1:0] in_k;
   logic        in_valid;
-  ctime_t      in_ctime;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid <= 1'b0;
-    end else begin
-      in_valid <= link_active;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    in_data  <= pcs_rx_data;
-    in_k     <= pcs_rx_k;
-    in_ctime <= port_ctime;
-  end
+  assign in_data  = pcs_rx_data;
+  assign in_k     = pcs_rx_k;
+  assign in_valid = link_active;
 
   // Symbol classes
   logic [7:0] byte0;
@@ -271,7 +260,7 @@ module ptl_link_rx
       pack_word <= pack_merged;
     end
     if (word_slf) begin
-      frame_ts <= in_ctime;
+      frame_ts <= port_ctime;
     end
     if (state == RX_BLOCK && word_data && block_count == 2'd0) begin
       block_high <= in_data;

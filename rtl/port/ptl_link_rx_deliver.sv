@@ -232,7 +232,12 @@ module ptl_link_rx_deliver
       .wr_data(rx_buf_wr_data)
   );
 
-  // Drain issue
+  // Drain issue. A job that arrives at an empty queue issues its first item
+  // in the same clock, as long as that item is not its last, so the queue
+  // never pops a job it has not stored yet.
+  job_t                            head;
+  logic                            head_valid;
+  logic                            bypass;
   logic                            close_done;
   logic                            meta_done;
   logic  [                    5:0] data_index;
@@ -246,22 +251,22 @@ module ptl_link_rx_deliver
   logic                            job_done;
   logic                            q1_valid;
   item_t                           q1_item;
-  logic                            q2_valid;
-  item_t                           q2_item;
-  logic  [                   63:0] q2_data;
   logic  [$clog2(OUT_DEPTH+1)-1:0] out_count;
 
-  assign need_close = job_head.close && !close_done;
-  assign need_meta = job_head.sof && !meta_done;
-  assign need_data = !job_head.skip && (data_index != job_head.nwords);
-  assign room = (32'(out_count) + 32'(q1_valid) + 32'(q2_valid)) < OUT_DEPTH;
+  assign bypass = job_empty && job_push;
+  assign head = bypass ? job_push_data : job_head;
+  assign head_valid = !job_empty || (bypass && !issue_last);
+  assign need_close = head.close && !close_done;
+  assign need_meta = head.sof && !meta_done;
+  assign need_data = !head.skip && (data_index != head.nwords);
+  assign room = (32'(out_count) + 32'(q1_valid)) < OUT_DEPTH;
 
   always_comb begin
     issue_item           = '0;
-    issue_item.express   = job_head.express;
-    issue_item.close_err = job_head.close_err;
-    issue_item.tclass    = job_head.tclass;
-    issue_item.ts        = job_head.ts;
+    issue_item.express   = head.express;
+    issue_item.close_err = head.close_err;
+    issue_item.tclass    = head.tclass;
+    issue_item.ts        = head.ts;
     issue_last           = 1'b0;
     if (need_close) begin
       issue_item.kind = ITEM_CLOSE;
@@ -271,14 +276,14 @@ module ptl_link_rx_deliver
       issue_last      = !need_data;
     end else begin
       issue_item.kind  = ITEM_DATA;
-      issue_last       = (data_index + 1'b1 == job_head.nwords);
-      issue_item.eof   = issue_last && job_head.eof;
-      issue_item.bytes = issue_item.eof ? job_head.last_bytes : 3'd0;
-      issue_item.err   = issue_item.eof ? job_head.err : WERR_NONE;
+      issue_last       = (data_index + 1'b1 == head.nwords);
+      issue_item.eof   = issue_last && head.eof;
+      issue_item.bytes = issue_item.eof ? head.last_bytes : 3'd0;
+      issue_item.err   = issue_item.eof ? head.err : WERR_NONE;
     end
   end
 
-  assign issue = !job_empty && !flush && (need_close || need_meta || need_data) && room;
+  assign issue = head_valid && !flush && (need_close || need_meta || need_data) && room;
   assign job_done = !job_empty && (flush || !(need_close || need_meta || need_data) ||
                                    (issue && issue_last));
   assign job_pop = job_done;
@@ -316,24 +321,19 @@ module ptl_link_rx_deliver
 
   assign rx_buf_rd_ptr = rd_ptr;
 
-  // Drain pipeline, the buffer read is registered before the word is formed
+  // Drain pipeline. The word is formed from the buffer's registered read
+  // data in the clock after the issue.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q1_valid <= 1'b0;
-      q2_valid <= 1'b0;
     end else begin
       q1_valid <= issue;
-      q2_valid <= q1_valid && !flush;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
       q1_item <= issue_item;
-    end
-    if (q1_valid) begin
-      q2_item <= q1_item;
-      q2_data <= buf_rd_data;
     end
   end
 
@@ -343,25 +343,25 @@ module ptl_link_rx_deliver
   always_comb begin
     out_meta              = '0;
     out_meta.class_valid  = 1'b1;
-    out_meta.tclass       = q2_item.tclass;
-    out_meta.ts           = q2_item.ts;
+    out_meta.tclass       = q1_item.tclass;
+    out_meta.ts           = q1_item.ts;
 
     out_push_word         = '0;
-    out_push_word.express = q2_item.express;
-    case (q2_item.kind)
+    out_push_word.express = q1_item.express;
+    case (q1_item.kind)
       ITEM_CLOSE: begin
         out_push_word.eof = 1'b1;
-        out_push_word.err = q2_item.close_err;
+        out_push_word.err = q1_item.close_err;
       end
       ITEM_META: begin
         out_push_word.data = WORD_BITS'(out_meta);
         out_push_word.sof  = 1'b1;
       end
       ITEM_DATA: begin
-        out_push_word.data  = q2_data;
-        out_push_word.eof   = q2_item.eof;
-        out_push_word.bytes = q2_item.bytes;
-        out_push_word.err   = q2_item.err;
+        out_push_word.data  = buf_rd_data;
+        out_push_word.eof   = q1_item.eof;
+        out_push_word.bytes = q1_item.bytes;
+        out_push_word.err   = q1_item.err;
       end
       default: ;
     endcase
@@ -383,7 +383,7 @@ module ptl_link_rx_deliver
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (q2_valid && !flush),
+      .push     (q1_valid && !flush),
       .push_data(out_push_word),
       .full     (out_full),
       .pop      (out_pop),
