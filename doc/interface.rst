@@ -345,7 +345,7 @@ A control block is a start word of two ``K_SCB`` bytes, a 4-byte body (``link_cb
    * - ``CB_INIT``
      - Bits 15:12 give the sender's init epoch, bits 11:0 its next expected sequence number.
 
-Control blocks are sent only between link frames, never inside one. The transmitter may send one control block before each link frame, and any number when it has no link frame to send. Pending blocks go in this order: ``CB_INIT``, ``CB_NAK``, ``CB_ACK``, ``CB_CREDIT`` (classes in turn), ``CB_SYNC`` (classes in turn). One pending ack is kept and updated to the newest value, and the credit returned to one class accumulates in one pending block until it is sent. Sending a ``CB_SYNC`` of a class clears that class's pending ``CB_CREDIT``, because the sync value already includes it. Sending both would count the same grant twice. Because a control block slot is allowed before every link frame, the scheduler counts 4 words for it in the projected time of every link frame, whether or not a block is sent (see Scheduling and gating). A block waits at most one link frame plus one slot, 138 words, when link frames run back to back.
+Control blocks are sent only between link frames, never inside one. The transmitter may send one control block before each link frame, and any number when it has no link frame to send. Pending blocks go in this order: ``CB_INIT``, ``CB_NAK``, ``CB_ACK``, ``CB_CREDIT`` (classes in turn), ``CB_SYNC`` (classes in turn). The one exception is that after a ``CB_ACK`` a pending ``CB_CREDIT`` or ``CB_SYNC`` goes before the next ``CB_ACK``, because under two-way traffic an ack is pending after almost every link frame and would otherwise hold the credit back for good. Delaying an ack by one slot costs nothing, since acks are cumulative. One pending ack is kept and updated to the newest value, and the credit returned to one class accumulates in one pending block until it is sent. Sending a ``CB_SYNC`` of a class clears that class's pending ``CB_CREDIT``, because the sync value already includes it. Sending both would count the same grant twice. Because a control block slot is allowed before every link frame, the scheduler counts 4 words for it in the projected time of every link frame, whether or not a block is sent (see Scheduling and gating). A block waits at most one link frame plus one slot, 138 words, when link frames run back to back.
 
 The transmitter starts no control block that would still be running when a pending start window opens, and it sends no block between the cut of a preemptable link frame and the express packet that caused the cut unless the express packet is not yet ready.
 
@@ -417,7 +417,53 @@ A preemptable link frame in progress is ended early at its next 64-byte payload 
 
 The egress data of a packet must reach the link without a gap inside a cell. If it runs dry at a cell boundary, the link frame ends there with ``K_END_MORE`` and the packet resumes when data is back. If it runs dry inside a cell, the packet is ended with ``K_ABORT`` and its unsent cells are given back. Neither is expected while the core runs.
 
-A preemptable packet must finish while its gate is open. The scheduler dispatches it only if all of it fits before its gate closes, but express packets, holds and replays can still delay it. If its gate closes while the packet is unfinished, the transmitter ends the link frame in progress at once with ``K_ABORT``, or, if the packet is suspended between link frames, sends a link frame of that packet with no payload and ``K_ABORT`` ahead of any other preemptable link frame. The abort link frame is not gated. The copy is then put back in its queue as described under Scheduling and gating, and it is sent again from its start in a later window.
+A preemptable packet must finish while its gate is open. The scheduler dispatches it only if all of it fits before its gate closes, but express packets, holds and replays can still delay it. The link does not see the gate. It takes the close of the packet's start window as the latest time at which the packet may stand at its start, and it counts the packet's progress in projected time (see Dispatch and windows). For b payload bytes sent that is 3.2 ns per byte plus 64 ns for the first link frame and 64 ns for each full 256 bytes, where 64 ns stands for the framing and the control block slot of a link frame. The packet can still end before its gate closes as long as the port's local time, less the projected time of what has been sent, is before the close of its window. A packet that goes out without a pause keeps that difference at its start time.
+
+Once the difference reaches the window's close, the gate will close before the packet can end. The transmitter then ends the link frame in progress at once with ``K_ABORT``, or, if the packet is suspended between link frames, sends a link frame of that packet with no payload and ``K_ABORT`` ahead of any other preemptable link frame. An express packet that is ready goes first. The abort link frame is not gated and is sent during a hold too. An ungated packet, or one whose window has no close, is never aborted this way. The copy is then put back as described below, and it is sent again from its start in a later window.
+
+For example, take a gated 512-byte packet that starts 100 ns before its window closes and is cut after 128 bytes for an express burst of 160 ns. The cut link frame takes 70 words (448 ns), while its 128 bytes count 473.6 ns, so the packet stands 125.6 ns before its close when the burst starts. It passes the close 125.6 ns into the burst, and when the burst has left the link sends the empty abort link frame instead of the next fragment.
+
+Put-back
+~~~~~~~~
+
+The link puts a preemptable copy back when it aborts it at its gate close as above, or when the copy cannot start in its start window. An express copy is never put back, and one that misses its window is dropped as ``DROP_LATE``. A put-back copy gives back the credit of its cells that were not sent (n minus k as for any abort, or n for a copy that never started), and it is counted as a preemptable packet aborted at gate close or as a window miss (port counters 18 and 17).
+
+After a put-back the link discards every later copy already dispatched to its preemptable context. It takes each metadata word, discards the words of the copy, gives back all its cells and reports the copy as put back. It goes on doing so until the first copy whose metadata word carries the resume flag (bit ``META_RESUME_BIT``, 15, of ``seq_or_tag``), which it takes and sends as usual. The resume flag of a copy that arrives while the link is not discarding has no effect. The express context goes on sending throughout.
+
+The link reports the end of every copy of its preemptable context to the core as a port event (``port_evt_t``). These events cross to the core with the others and are not visible at the pins, but the scheduler's put-back depends on them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 8 10 8 14
+
+   * - Event
+     - Raised when
+     - ``express``
+     - ``tclass``
+     - ``code``
+     - ``value``
+   * - ``EVT_STARTED``
+     - The start word of the copy's first link frame is chosen.
+     - 0
+     - copy's class
+     - 0
+     - local time
+   * - ``EVT_DONE``
+     - The terminator of the copy's last link frame is chosen, or the copy is ended without a put-back (poisoned, egress data run dry, link lost, dropped at a re-sync).
+     - 0
+     - copy's class
+     - 0
+     - local time
+   * - ``EVT_PUTBACK``
+     - The copy is put back, or discarded after a put-back, and the link has taken its last word.
+     - 0
+     - copy's class
+     - 0
+     - local time
+
+Every copy whose metadata word reaches the preemptable context ends with exactly one ``EVT_DONE`` or ``EVT_PUTBACK``, and these come in dispatch order. ``EVT_MISS`` is never sent for the preemptable context. A copy that started and is then put back has already sent ``EVT_STARTED``, and its ``EVT_PUTBACK`` takes the place of ``EVT_DONE``. A copy put back before it started sends ``EVT_PUTBACK`` only. The events of one copy come in the order ``EVT_STARTED``, ``EVT_CREDIT_GIVEBACK`` (if any), then ``EVT_DONE`` or ``EVT_PUTBACK``, and the end event of a copy comes before the ``EVT_STARTED`` of the next. Express copies send ``EVT_STARTED`` and ``EVT_MISS`` as before and no end event.
+
+A reset of the link's domain empties the crossing, so no event comes for a copy dispatched before it, and the link forgets a put-back in progress. The same holds for a core reset.
 
 Credit
 ~~~~~~
@@ -441,7 +487,7 @@ The transmitter updates its counts as follows.
      - If v is before G (v minus G, as a signed 16-bit number, is negative) or v minus C is negative, the sync is ignored and ``ERR_CREDIT_UNDER`` is raised. If v minus C exceeds the receive space, G becomes C plus the space and ``ERR_CREDIT_OVER`` is raised. Otherwise G becomes v.
    * - Packet of n cells ended by ``K_ABORT`` after k cells had at least one byte sent
      - C decreases by n minus k (give-back). If G minus C would then exceed the receive space, G becomes C plus that space and ``ERR_CREDIT_OVER`` is raised.
-   * - Dispatched packet that misses its window or is flushed before its first byte
+   * - Dispatched packet that misses its window, is discarded after a put-back or is flushed before its first byte
      - C decreases by n.
 
 Give-back lowers the consumed count and never raises the granted count. A give-back added to G would be undone by the next sync, which carries only the grants the receiver made, and the credit would be lost for good. All events of one cycle that touch one class are applied together in that cycle, so a give-back and a dispatch never overwrite each other. The scheduler reads the credit in hand several cycles before the dispatch reaches C, so its check subtracts the cells of every dispatch of the same class that is still in its pipeline. Without that term two packets dispatched in consecutive cycles would both be checked against the same credit. A sync replaces G, and it repairs any returns that were lost on the way because the receiver counted them in its grant total. The receive space of each class is configured in the credit window. It is 32 cells after reset and must be at most 32,767 cells.
@@ -508,7 +554,7 @@ The uplinks are 10G Ethernet MACs on 64-bit XGMII with the usual control charact
 Receive
 ~~~~~~~
 
-A frame starts with the start character in lane 0 or lane 4, followed by six bytes 0x55 and the SFD 0xD5. Any other start column, or any control character other than terminate inside the frame, is a framing error. The receiver needs at least 5 bytes of gap between frames. The receive timestamp is the port time of the clock in which the start character arrives at the first input register.
+A frame starts with the start character in lane 0 or lane 4, followed by six bytes 0x55 and the SFD 0xD5. Any other start column, or any control character other than terminate inside the frame, is a framing error. The receiver needs at least 5 bytes of gap between frames. Every frame is stamped at its timestamp point (see Timestamps).
 
 .. list-table::
    :header-rows: 1
@@ -543,7 +589,7 @@ Transmit
 
 A frame starts in lane 0 or lane 4, whichever comes first after the gap. The transmitter keeps a deficit idle count, so every gap, counted from the terminate character to the next start, is 9 to 15 bytes and the average is exactly 12 bytes at full load. A frame shorter than 60 bytes is padded with zeros to 60 bytes before the R-tag is inserted. A poisoned copy is sent whole with its FCS inverted. If the egress data runs dry inside a frame (never expected), the frame is ended with an error character and a terminate, and ``ERR_FIFO_OVERFLOW`` is raised.
 
-A gated copy carries a start window. The frame starts on the first clock inside the window at which the gap allows it, and the transmit timestamp is the port time of that clock. A frame that cannot start before the window closes is discarded unsent and counted as ``DROP_LATE`` at the port.
+A gated copy carries a start window. The frame starts on the first clock inside the window at which the gap allows it. A frame that cannot start before the window closes is discarded unsent and counted as ``DROP_LATE`` at the port.
 
 Fault signalling
 ~~~~~~~~~~~~~~~~
@@ -555,7 +601,7 @@ Host port
 
 The host port carries frames without FCS on two 64-bit AXI4-Stream interfaces. ``tkeep`` must be contiguous from byte 0, all ones on every beat but the last, and not zero. A beat that breaks this rule ends its frame with a framing drop. Host frames of 1 to 1,518 bytes are taken, and a longer frame is cut at 1,518 bytes and dropped as oversize. A host frame shorter than 60 bytes is forwarded as it is, and an uplink pads it.
 
-The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the first clock of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space. The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
+The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space. The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
 
 .. list-table::
    :header-rows: 1
@@ -581,7 +627,7 @@ The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during re
    * - ``tclass``
      - Class of the frame.
    * - ``ts``
-     - Receive timestamp, PTP seconds and nanoseconds of the start of the frame at its ingress port.
+     - Receive timestamp, PTP seconds and nanoseconds of the frame's timestamp point at its ingress port (see Timestamps).
    * - ``rsvd[0]``
      - Bad-frame flag, set on the ``tlast`` beat of a poisoned copy or of a frame cut by a reset. The host must discard such a frame.
 
@@ -763,6 +809,26 @@ Time
 
 The hub keeps two times. PTP time is the clock software steers with increment, rate and steps, and it is used for gate list base and swap times and for timestamps. Local time advances by exactly the same amount every core cycle but never steps. Projections, start windows and shaper credit run on local time, so a step of PTP time never moves a frame that is already dispatched and never stalls a port. Each port keeps a copy of both times, loaded every 16 core cycles and within 0.75 port clock of the core's times. A port compares start windows with its copy of local time and reports starts and misses in local time, and it stamps frames with its copy of PTP time.
 
+Timestamps
+~~~~~~~~~~
+
+A port stamps a frame with the PTP time of its message timestamp point, which 802.1AS places at the start of the frame as it crosses the port's interface. The point is a rising clock edge of the port, the one at which the interface transfers the word, column or beat given below. That is the edge at which the receiving side samples it, so on an output it comes one clock after the edge at which the hub launches the word. Transmit and receive use the same point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Port
+     - Timestamp point
+   * - Endpoint link
+     - The start word of the packet's first link frame on ``link_tx_data`` or ``link_rx_data``. A packet received again after a replay is stamped at the start word of the first link frame that was accepted.
+   * - Uplink
+     - The column on ``xgmii_txd`` or ``xgmii_rxd`` that holds the first byte after the SFD. This interface transfers all eight lanes on one rising edge, so the column is the one after the start column whether the frame starts in lane 0 or lane 4, and the point is one clock (6.4 ns) after the start character.
+   * - Host
+     - The first beat of the frame, at the edge where ``tvalid`` and ``tready`` are both high.
+
+A stamp is the port's copy of PTP time at that edge. The copy is within 0.75 port clock of the time base, so a stamp is within 6.4 ns (one port clock) of the PTP time the time base holds at the timestamp point, with no further offset. For example, an uplink that launches a start column at the edge of PTP time 1,000.0 ns has it taken by the PHY at 1,006.4 ns and the next column at 1,012.8 ns, so the transmit stamp reads between 1,007 and 1,019 ns.
+
 Gate control lists
 ~~~~~~~~~~~~~~~~~~
 
@@ -800,7 +866,7 @@ Because a control block slot is counted before every link frame, back-to-back sh
 A dispatched copy carries a start window. It opens at the latest of the projected start, the gate's opening and 160 ns after the dispatch, which is the time the port needs to fetch the first words. For a gated copy it closes at the latest start that still lets the frame end (plus guard band) before the gate closes. An ungated copy has a window with no close. The port starts the frame on the first port clock whose local time is inside the window and reports the start. A copy that cannot start in its window (a replay or an express frame held the link, or a fault) is handled as follows:
 
 * On an uplink, the host port or a link's express context it is discarded unsent and counted as ``DROP_LATE``.
-* On a link's preemptable context it is meant to be put back at the head of its queue, keeping its buffer reference, and sent later in a new window. This put-back is not built yet, so such a copy is discarded and counted as ``DROP_LATE`` as well. It can only happen when a replay or express traffic delays the packet past its window.
+* On a link's preemptable context it is put back at the head of its queue, keeping its buffer reference, and sent later in a new window (see Put-back under the endpoint link protocol). It is not counted as a drop. It can only happen when a replay or express traffic delays the packet past its window.
 
 A preemptable packet is dispatched only if all of it, at its projected time, fits before its gate closes. If express packets, holds or replays delay it past its gate's close, the link aborts it as described under Preemption, and it is put back at the head of its queue in the same way. Its credit is given back for the cells not sent, and it consumes its credit again when it is dispatched again.
 
@@ -809,7 +875,11 @@ The put-back, once built, works as follows. When a link puts a preemptable copy 
 Preemption hold and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A set-and-hold entry asserts hold at its start time, and a set-and-release entry releases it. Hold reaches a link with a time tag, as windows do. While hold is in effect the link cuts a preemptable packet in progress at its next 64-byte boundary and starts no preemptable link frame, so express traffic finds the link free. Hold has no effect on uplinks and the host port.
+A set-and-hold entry asserts hold at its start time, and a set-and-release entry releases it. Hold has no effect on uplinks and the host port. While hold is in effect a link cuts a preemptable packet in progress at its next 64-byte boundary and starts no preemptable link frame other than an abort link frame, so express traffic finds the link free.
+
+Hold and release reach a link ahead of time, each with the local time at which it applies (its tag), and the link applies each at its tag and not when it arrives. It compares the tag with its local time plus the 19 ns by which a start word trails the decision to send it, so the wire changes at the tag within one link clock. From the tag on no preemptable start word leaves, and the preemptable link frame in progress ends at most 64 payload bytes and its CRC and terminator later (35 words, 224 ns). Before the tag the preemptable stream runs as usual. To find the link free when an express window opens, a set-and-hold entry must therefore start at least 224 ns before the window plus the guard band the window's first frame needs. After the release tag preemptable link frames may start again. For example, with a hold tagged at 10,000 ns and a preemptable link frame that has sent 40 bytes by then, the frame ends with ``K_END_MORE`` after its 64th byte and its terminator leaves by 10,224 ns at the latest.
+
+The link keeps up to eight changes that are not yet due. A change that repeats the state before it is dropped. When a ninth arrives, the link drops the last release and the hold after it, so it only holds longer. A tag that is already due on arrival applies at once.
 
 Credit-based shaper
 ~~~~~~~~~~~~~~~~~~~
@@ -1161,7 +1231,7 @@ A step is loaded into the ``STEP_*`` registers and started by writing ``STEP_CTR
 Transmit timestamps
 ~~~~~~~~~~~~~~~~~~~
 
-A frame sent with a timestamp request is stamped with the PTP time at which its first byte leaves the port (the start character on XGMII, the start word on a link, the first beat on the host port). The stamp goes into a 16-entry FIFO with the port number and the request's tag. A stamp that finds the FIFO full is dropped and sets ``TXTS_STATUS.overflow``.
+A frame sent with a timestamp request is stamped at its timestamp point (see Timestamps). The stamp goes into a 16-entry FIFO with the port number and the request's tag. A stamp that finds the FIFO full is dropped and sets ``TXTS_STATUS.overflow``.
 
 .. list-table::
    :header-rows: 1

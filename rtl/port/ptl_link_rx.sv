@@ -64,23 +64,15 @@ module ptl_link_rx
     return (code == K_END_LAST) || (code == K_END_MORE) || (code == K_ABORT);
   endfunction
 
-  // Input register
+  // Words come straight from the link's input register, which took them at
+  // the pins together with the PCS lock flag
   logic [15:0] in_data;
   logic [ 1:0] in_k;
   logic        in_valid;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid <= 1'b0;
-    end else begin
-      in_valid <= link_active;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    in_data <= pcs_rx_data;
-    in_k    <= pcs_rx_k;
-  end
+  assign in_data  = pcs_rx_data;
+  assign in_k     = pcs_rx_k;
+  assign in_valid = link_active;
 
   // Symbol classes
   logic [7:0] byte0;
