@@ -106,6 +106,15 @@ first beat and pushes words into the context's egress FIFO. Once the last
 cell is fetched it releases the copy. Cells are freed after every copy has
 been read, while an endpoint link keeps its own copy in its replay RAM.
 
+A copy on a link's preemptable context may still be put back after it was
+read, so ``ptl_sched`` records it in a small store per link
+(``ptl_sched_putback``, 16 copies) and releases it only on the link's done
+report. A put-back report stops the context. Once every copy in the store is
+reported and read out, the put-back copies are pushed to the heads of their
+queues in ``ptl_eqm``, newest first, so each queue gets them back in their
+old order. A push waits for its queue's refill and takes the link RAM ahead
+of enqueues and flushes.
+
 Frames of one ingress context are committed in arrival order, and the copies
 in one queue leave in enqueue order. Frames from different contexts may
 commit in either order.
@@ -316,7 +325,11 @@ read only in the odd one.
      - one per cycle
    * - ``ptl_sched``
      - ``ptl_egress``
-     - ``dispatch_t``
+     - ``dispatch_t``, and ``release_t`` of reported copies
+     - one per cycle
+   * - ``ptl_sched``
+     - ``ptl_eqm``
+     - put-back push, ``qentry_t``
      - one per cycle
    * - ``ptl_egress``
      - ``ptl_bufmgr``
