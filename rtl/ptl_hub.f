@@ -48,6 +48,7 @@ core/ptl_gate_port.sv
 core/ptl_gate_track.sv
 core/ptl_cbs.sv
 core/ptl_gate.sv
+core/ptl_sched_putback.sv
 core/ptl_sched.sv
 core/ptl_egress_reader.sv
 core/ptl_egress.sv

@@ -854,6 +854,10 @@ module ptl_hub
   logic                       eqm_stats_ecc_lost;
   logic                       eqm_irq_err_valid;
   err_evt_t                   eqm_irq_err;
+  logic                       sched_eqm_push_valid;
+  queue_t                     sched_eqm_push_queue;
+  qentry_t                    sched_eqm_push_entry;
+  logic                       eqm_sched_push_ready;
 
   ptl_eqm u_eqm (
       .clk                    (core_clk),
@@ -867,6 +871,10 @@ module ptl_hub
       .eqm_sched_entry_valid  (eqm_sched_entry_valid),
       .eqm_sched_entry        (eqm_sched_entry),
       .eqm_sched_entry_queue  (eqm_sched_entry_queue),
+      .sched_eqm_push_valid   (sched_eqm_push_valid),
+      .sched_eqm_push_queue   (sched_eqm_push_queue),
+      .sched_eqm_push_entry   (sched_eqm_push_entry),
+      .eqm_sched_push_ready   (eqm_sched_push_ready),
       .eqm_sched_nonempty     (eqm_sched_nonempty),
       .eqm_sched_head_len     (eqm_sched_head_len),
       .eqm_sched_busy         (eqm_sched_busy),
@@ -932,7 +940,20 @@ module ptl_hub
   logic                    sched_irq_err_valid;
   err_evt_t                sched_irq_err;
 
-  ptl_sched u_sched (
+  // Preemptable link copies are kept until their link reports them done or
+  // put back. This needs links that send those reports for every such copy,
+  // and without them the readers release each copy once it is read.
+  localparam bit LINK_PUTBACK = 1'b0;
+
+  logic     [NUM_LINKS-1:0] egress_sched_fetch_valid;
+  logic     [NUM_LINKS-1:0] egress_sched_fetch_dropped;
+  logic                     sched_egress_release_valid;
+  release_t                 sched_egress_release;
+  logic                     egress_sched_release_ready;
+
+  ptl_sched #(
+      .PUTBACK(LINK_PUTBACK)
+  ) u_sched (
       .clk                        (core_clk),
       .rst_n                      (core_rst_sync_n),
       .cfg_sched_port             (regs_port_cfg),
@@ -957,13 +978,22 @@ module ptl_hub
       .eqm_sched_entry            (eqm_sched_entry),
       .eqm_sched_entry_queue      (eqm_sched_entry_queue),
       .gate_sched_eligible        (credit_sched_eligible),
-      .link_sched_hold            ('0),
+      .sched_eqm_push_valid       (sched_eqm_push_valid),
+      .sched_eqm_push_queue       (sched_eqm_push_queue),
+      .sched_eqm_push_entry       (sched_eqm_push_entry),
+      .eqm_sched_push_ready       (eqm_sched_push_ready),
       .port_sched_evt_valid       (events_sched_valid),
       .port_sched_evt             (events_sched_evt),
       .egress_sched_ctx_ready     (egress_sched_ctx_ready),
       .sched_egress_dispatch_valid(sched_egress_dispatch_valid),
       .sched_egress_dispatch      (sched_egress_dispatch),
-      .egress_sched_dispatch_ready(egress_sched_dispatch_ready)
+      .egress_sched_dispatch_ready(egress_sched_dispatch_ready),
+      .core_sched_port_down       (~xing_core_port_up[NUM_LINKS-1:0]),
+      .egress_sched_fetch_valid   (egress_sched_fetch_valid),
+      .egress_sched_fetch_dropped (egress_sched_fetch_dropped),
+      .sched_egress_release_valid (sched_egress_release_valid),
+      .sched_egress_release       (sched_egress_release),
+      .egress_sched_release_ready (egress_sched_release_ready)
   );
 
   // Egress readers
@@ -976,7 +1006,8 @@ module ptl_hub
 
   ptl_egress #(
       .FREE_W     (FREE_W),
-      .EARLY_WORDS(6)
+      .EARLY_WORDS(6),
+      .PUTBACK    (LINK_PUTBACK)
   ) u_egress (
       .clk                        (core_clk),
       .rst_n                      (core_rst_sync_n),
@@ -1004,6 +1035,11 @@ module ptl_hub
       .eqm_egress_flush_valid     (eqm_egress_flush_valid),
       .eqm_egress_flush           (eqm_egress_flush),
       .egress_eqm_flush_ready     (egress_eqm_flush_ready),
+      .sched_egress_release_valid (sched_egress_release_valid),
+      .sched_egress_release       (sched_egress_release),
+      .egress_sched_release_ready (egress_sched_release_ready),
+      .egress_sched_fetch_valid   (egress_sched_fetch_valid),
+      .egress_sched_fetch_dropped (egress_sched_fetch_dropped),
       .egress_xing_valid          (egress_xing_valid),
       .egress_xing_word           (egress_xing_word),
       .xing_egress_ready          (xing_egress_ready),

@@ -19,6 +19,8 @@ module ptl_eqm_chk
     input logic                                   deq_fire,
     input queue_t                                 deq_queue,
     input logic                                   flush_fire,
+    input logic                                   push_fire,
+    input queue_t                                 push_queue,
     input queue_t                                 flush_pick_queue,
     input logic     [NUM_QUEUES-1:0]              queue_down,
     input logic     [NUM_QUEUES-1:0]              queue_busy,
@@ -68,6 +70,11 @@ module ptl_eqm_chk
   no_same_queue :
   assert property (!(enq_fire && deq_fire && (enq_queue == deq_queue)))
   else $error("ptl_eqm_chk: enqueue and dequeue of queue %0d in one cycle", enq_queue);
+
+  // A put-back push has the queue and the link RAM to itself
+  push_alone :
+  assert property (push_fire |-> !queue_busy[push_queue] && !deq_fire && !enq_fire)
+  else $error("ptl_eqm_chk: put-back to queue %0d met a refill, dequeue or enqueue", push_queue);
 
   flush_only_down :
   assert property (flush_fire |-> queue_down[flush_pick_queue])

@@ -20,7 +20,8 @@ module ptl_sched_chk
     input logic                            dispatch_valid_s2,
     input ctx_t                            ctx_s2,
     input logic                            dispatch_valid_s3,
-    input ctx_t                            ctx_s3
+    input ctx_t                            ctx_s3,
+    input logic      [ NUM_LINKS-1:0]      putback_stop
 );
 
   default clocking cb @(posedge clk);
@@ -40,6 +41,14 @@ module ptl_sched_chk
   deq_not_held :
   assert property (deq_fire |-> (ctx_hold[serve_ctx] == '0))
   else $error("ptl_sched_chk: context %0d served during its hold", serve_ctx);
+
+  // A preemptable link context waits out its put-back
+  deq_not_putting_back :
+  assert property (deq_fire && (serve_ctx < ctx_t'(UPLINK_CTX_BASE)) && serve_ctx[0]
+                   |-> !putback_stop[serve_ctx[$clog2(
+      NUM_LINKS
+  ):1]])
+  else $error("ptl_sched_chk: context %0d served during its put-back", serve_ctx);
 
   // The entry read back belongs to the frame in stage 2
   entry_matches :

@@ -5,12 +5,14 @@
 module ptl_egress
   import ptl_pkg::*;
 #(
-    parameter int unsigned FREE_W = 6,
+    parameter int unsigned FREE_W         = 6,
     parameter int unsigned DISPATCH_DEPTH = 3,
-    parameter int unsigned EARLY_WORDS = 2,
-    parameter int unsigned RELEASE_DEPTH = 8,
+    parameter int unsigned EARLY_WORDS    = 2,
+    parameter int unsigned RELEASE_DEPTH  = 8,
+    // Preemptable link copies are released on their link's report instead
+    parameter bit          PUTBACK        = 1'b1,
     // Port FIFO room at which an uplink or host read goes ahead of express
-    parameter int unsigned URGENT_FREE = 2 ** (FREE_W - 2)
+    parameter int unsigned URGENT_FREE    = 2 ** (FREE_W - 2)
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,6 +52,13 @@ module ptl_egress
     input  logic     eqm_egress_flush_valid,
     input  release_t eqm_egress_flush,
     output logic     egress_eqm_flush_ready,
+    input  logic     sched_egress_release_valid,
+    input  release_t sched_egress_release,
+    output logic     egress_sched_release_ready,
+
+    // Preemptable link copies read to their end
+    output logic [NUM_LINKS-1:0] egress_sched_fetch_valid,
+    output logic [NUM_LINKS-1:0] egress_sched_fetch_dropped,
 
     // Port FIFOs
     output logic   [NUM_CTX-1:0]             egress_xing_valid,
@@ -81,6 +90,10 @@ module ptl_egress
     return (c < UPLINK_CTX_BASE) && ((c % 2) == 0);
   endfunction
 
+  function automatic bit held_ctx(input int unsigned c);
+    return PUTBACK && (c < UPLINK_CTX_BASE) && ((c % 2) == 1);
+  endfunction
+
   // Express link contexts go first, then the uplinks and the host, whose
   // ports drain a cell four times faster than a link and underrun first.
   logic [NUM_CTX-1:0] express_mask;
@@ -107,6 +120,8 @@ module ptl_egress
   logic      [  NUM_CTX-1:0] cell_grant;
   logic      [  NUM_CTX-1:0] cell_response;
   logic      [  NUM_CTX-1:0] release_valid;
+  logic      [  NUM_CTX-1:0] fetch_done;
+  logic      [  NUM_CTX-1:0] fetch_discarded;
   release_t  [  NUM_CTX-1:0] release_copy;
   logic      [  NUM_CTX-1:0] poison_valid;
   logic      [  NUM_CTX-1:0] cell_error_valid;
@@ -131,6 +146,7 @@ module ptl_egress
     ptl_egress_reader #(
         .EXPRESS_CTX    (express_ctx(c)),
         .HOST_CTX_READER(c == HOST_CTX),
+        .LINK_CTX_READER(c < UPLINK_CTX_BASE),
         .DISPATCH_DEPTH (DISPATCH_DEPTH),
         .EARLY_WORDS    (EARLY_WORDS),
         .FREE_W         (FREE_W)
@@ -158,6 +174,8 @@ module ptl_egress
         .cell_fatal      (cell_fatal),
         .release_valid   (release_valid[c]),
         .release_copy    (release_copy[c]),
+        .fetch_done      (fetch_done[c]),
+        .fetch_discarded (fetch_discarded[c]),
         .poison_valid    (poison_valid[c]),
         .cell_error_valid(cell_error_valid[c]),
         .cell_error_idx  (cell_error_idx[c]),
@@ -319,7 +337,7 @@ module ptl_egress
     release_push      = 1'b0;
     release_push_data = '0;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      if (release_valid[c]) begin
+      if (release_valid[c] && !held_ctx(c)) begin
         release_push      = 1'b1;
         release_push_data = release_copy[c];
       end
@@ -348,24 +366,36 @@ module ptl_egress
 
   assign release_room = (32'(release_fifo_count) + RELEASE_SLACK) < RELEASE_DEPTH;
 
-  // Release output register, copies ahead of flushes
+  // Fetch ends of the preemptable link contexts go to the put-back store
+  always_comb begin
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      egress_sched_fetch_valid[l]     = PUTBACK && fetch_done[2*l+1];
+      egress_sched_fetch_dropped[l] = fetch_discarded[2*l+1];
+    end
+  end
+
+  // Release output register: copies, then reported copies, then flushes
   logic release_load;
 
-  assign release_load           = !egress_bufmgr_release_valid || bufmgr_egress_release_ready;
-  assign release_fifo_pop       = release_load && !release_fifo_empty;
-  assign egress_eqm_flush_ready = release_load && release_fifo_empty;
+  assign release_load = !egress_bufmgr_release_valid || bufmgr_egress_release_ready;
+  assign release_fifo_pop = release_load && !release_fifo_empty;
+  assign egress_sched_release_ready = release_load && release_fifo_empty;
+  assign egress_eqm_flush_ready = release_load && release_fifo_empty && !sched_egress_release_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egress_bufmgr_release_valid <= 1'b0;
     end else if (release_load) begin
-      egress_bufmgr_release_valid <= !release_fifo_empty || eqm_egress_flush_valid;
+      egress_bufmgr_release_valid <= !release_fifo_empty || sched_egress_release_valid
+                                     || eqm_egress_flush_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (release_fifo_pop) begin
       egress_bufmgr_release <= release_fifo_head;
+    end else if (egress_sched_release_ready && sched_egress_release_valid) begin
+      egress_bufmgr_release <= sched_egress_release;
     end else if (egress_eqm_flush_ready && eqm_egress_flush_valid) begin
       egress_bufmgr_release <= eqm_egress_flush;
     end

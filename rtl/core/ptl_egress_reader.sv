@@ -9,6 +9,7 @@ module ptl_egress_reader
 #(
     parameter bit          EXPRESS_CTX     = 1'b0,
     parameter bit          HOST_CTX_READER = 1'b0,
+    parameter bit          LINK_CTX_READER = 1'b0,
     parameter int unsigned DISPATCH_DEPTH  = 3,
     parameter int unsigned EARLY_WORDS     = 2,
     parameter int unsigned FREE_W          = 6
@@ -47,6 +48,8 @@ module ptl_egress_reader
     // Copy done
     output logic     release_valid,
     output release_t release_copy,
+    output logic     fetch_done,
+    output logic     fetch_discarded,
     output logic     poison_valid,
     output logic     cell_error_valid,
     output cell_t    cell_error_idx,
@@ -247,8 +250,15 @@ module ptl_egress_reader
       host_meta.ts_req     = desc.ts_req;
       host_meta.ts_tag     = desc.ts_tag;
     end
-  end
 
+    // A link carries no R-tag, and the top bit of its tag field is the
+    // scheduler's resume flag
+    if (LINK_CTX_READER) begin
+      port_meta.seq_or_tag = '0;
+      port_meta.seq_or_tag[META_RESUME_BIT] = cur.meta.seq_or_tag[META_RESUME_BIT];
+      if (!desc_fatal) port_meta.seq_or_tag[7:0] = desc.ts_tag;
+    end
+  end
   always_ff @(posedge clk) begin
     if (desc_response) begin
       meta_word <= HOST_CTX_READER ? WORD_BITS'(host_meta) : WORD_BITS'(port_meta);
@@ -348,6 +358,10 @@ module ptl_egress_reader
   end
 
   assign release_valid    = cell_response && read_last;
+
+  // Last word handed on, and whether the port will see the copy
+  assign fetch_done       = push_word && stage_eof;
+  assign fetch_discarded  = frame_discard || port_down;
   assign poison_valid     = cell_response && read_last && (cur_poison || cell_fatal);
   assign cell_error_valid = cell_response && cell_fatal;
   assign cell_error_idx   = read_cell;

@@ -27,6 +27,12 @@ module ptl_eqm
     output qentry_t eqm_sched_entry,
     output queue_t  eqm_sched_entry_queue,
 
+    // Put-back at the head of a queue
+    input  logic    sched_eqm_push_valid,
+    input  queue_t  sched_eqm_push_queue,
+    input  qentry_t sched_eqm_push_entry,
+    output logic    eqm_sched_push_ready,
+
     // Queue status
     output logic [NUM_QUEUES-1:0] eqm_sched_nonempty,
     output len_t [NUM_QUEUES-1:0] eqm_sched_head_len,
@@ -180,8 +186,19 @@ module ptl_eqm
     end
   end
 
+  // Put-back to the head. It waits out a refill of its queue and any
+  // dequeue, and it takes the link RAM ahead of the flush and the enqueue.
+  logic   push_fire;
+  queue_t push_queue;
+  logic   push_needs_ram;
+
+  assign push_queue = sched_eqm_push_queue;
+  assign push_needs_ram = (queue_count[push_queue] != '0);
+  assign eqm_sched_push_ready = !queue_busy[push_queue] && !sched_fire;
+  assign push_fire = sched_eqm_push_valid && eqm_sched_push_ready;
+
   // The scheduler never targets a down port, so it wins over the flush
-  assign flush_fire = flush_pick_valid && !sched_fire && !flush_fifo_full
+  assign flush_fire = flush_pick_valid && !sched_fire && !push_fire && !flush_fifo_full
                       && flush_request[flush_pick_queue];
 
   // One dequeue a cycle
@@ -208,7 +225,7 @@ module ptl_eqm
 
   assign enq_queue = enq_head.qid;
   assign enq_needs_ram = (queue_count[enq_queue] != '0);
-  assign enq_fire = !enq_fifo_empty
+  assign enq_fire = !enq_fifo_empty && !push_fire
                     && !(deq_fire && (deq_queue == enq_queue))
                     && !(deq_fire && deq_needs_ram && enq_needs_ram);
   assign enq_pop = enq_fire;
@@ -222,12 +239,14 @@ module ptl_eqm
   logic    [NUM_QUEUES-1:0] queue_refill;
   logic    [NUM_QUEUES-1:0] queue_cut;
   logic    [NUM_QUEUES-1:0] queue_enq;
+  logic    [NUM_QUEUES-1:0] queue_push;
 
   always_comb begin
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       queue_refill[q] = refill_valid_s3 && (refill_queue_s3 == queue_t'(q));
       queue_cut[q]    = queue_refill[q] && refill_lost_s3;
       queue_enq[q]    = enq_fire && (enq_queue == queue_t'(q));
+      queue_push[q]   = push_fire && (push_queue == queue_t'(q));
     end
   end
 
@@ -243,7 +262,7 @@ module ptl_eqm
           queue_count[q] <= queue_enq[q] ? count_t'(1) : '0;
         end else if (deq_fire && (deq_queue == queue_t'(q))) begin
           queue_count[q] <= queue_count[q] - 1'b1;
-        end else if (queue_enq[q]) begin
+        end else if (queue_enq[q] || queue_push[q]) begin
           queue_count[q] <= queue_count[q] + 1'b1;
         end
 
@@ -262,10 +281,14 @@ module ptl_eqm
         queue_head[q] <= enq_head.entry;
       end else if (queue_refill[q] && !refill_lost_s3) begin
         queue_head[q] <= refill_entry_s3;
+      end else if (queue_push[q]) begin
+        queue_head[q] <= sched_eqm_push_entry;
       end
 
       if (queue_enq[q]) begin
         queue_tail[q] <= enq_head.entry.desc;
+      end else if (queue_push[q] && !push_needs_ram) begin
+        queue_tail[q] <= sched_eqm_push_entry.desc;
       end
     end
   end
@@ -284,7 +307,8 @@ module ptl_eqm
     if (!rst_n) begin
       ram_cmd_valid_s1 <= 1'b0;
     end else begin
-      ram_cmd_valid_s1 <= (deq_fire && deq_needs_ram) || (enq_fire && enq_needs_ram);
+      ram_cmd_valid_s1 <= (deq_fire && deq_needs_ram) || (enq_fire && enq_needs_ram)
+                          || (push_fire && push_needs_ram);
     end
   end
 
@@ -297,6 +321,10 @@ module ptl_eqm
       ram_cmd_write_s1 <= 1'b1;
       ram_cmd_addr_s1  <= ADDR_W'(queue_tail[enq_queue]);
       ram_cmd_entry_s1 <= enq_head.entry;
+    end else if (push_fire && push_needs_ram) begin
+      ram_cmd_write_s1 <= 1'b1;
+      ram_cmd_addr_s1  <= ADDR_W'(sched_eqm_push_entry.desc);
+      ram_cmd_entry_s1 <= queue_head[push_queue];
     end
   end
 

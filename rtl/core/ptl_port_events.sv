@@ -92,7 +92,7 @@ module ptl_port_events
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      evt_timing[p] = xing_core_evt[p].kind inside {EVT_STARTED, EVT_DONE, EVT_MISS};
+      evt_timing[p] = xing_core_evt[p].kind inside {EVT_STARTED, EVT_DONE, EVT_MISS, EVT_PUTBACK};
       evt_state[p] = (xing_core_evt[p].kind == EVT_LINK_STATE);
       evt_shared[p] = xing_core_evt[p].kind inside {EVT_ERROR, EVT_TX_TSTAMP, EVT_STAT};
       evt_credit[p] = (p < NUM_LINKS) && (xing_core_evt[p].kind inside {

@@ -6,22 +6,26 @@
 // eligible class wins. One context is served per cycle, express contexts first.
 // Gates and shapers of the network ports decide eligibility from the
 // projected start, and a gated frame's window waits for its gate to open.
+// Copies of the preemptable link contexts stay recorded until their link
+// reports them done or puts them back.
 module ptl_sched
   import ptl_pkg::*;
   import ptl_gate_pkg::*;
 #(
     // Backlog unit is 12.5 ps, which gives every port rate and the core
     // period exactly
-    parameter int unsigned FETCH_LEAD_NS = 400,
-    parameter int unsigned CORE_PERIOD_UNITS = 250,
-    parameter int unsigned LINK_WORD_UNITS = 512,
-    parameter int unsigned UPLINK_BYTE_UNITS = 64,
-    parameter int unsigned HOST_WORD_UNITS = 512,
-    parameter int unsigned LINK_FULL_FRAME_WORDS = 138,
+    parameter int unsigned FETCH_LEAD_NS          = 400,
+    parameter int unsigned CORE_PERIOD_UNITS      = 250,
+    parameter int unsigned LINK_WORD_UNITS        = 512,
+    parameter int unsigned UPLINK_BYTE_UNITS      = 64,
+    parameter int unsigned HOST_WORD_UNITS        = 512,
+    parameter int unsigned LINK_FULL_FRAME_WORDS  = 138,
     parameter int unsigned LINK_FRAME_FIXED_WORDS = 5,
-    parameter int unsigned UPLINK_FRAME_OVERHEAD = 24,
-    parameter int unsigned OUT_DEPTH = 4,
-    parameter int unsigned HORIZON_NS = 8000
+    parameter int unsigned UPLINK_FRAME_OVERHEAD  = 24,
+    parameter int unsigned OUT_DEPTH              = 4,
+    parameter int unsigned HORIZON_NS             = 8000,
+    parameter bit          PUTBACK                = 1'b1,
+    parameter int unsigned PUTBACK_DEPTH          = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,9 +53,14 @@ module ptl_sched
     input qentry_t eqm_sched_entry,
     input queue_t  eqm_sched_entry_queue,
 
-    // Eligibility from endpoint credit, and preemption hold from elsewhere
+    // Put-back to the queue heads
+    output logic    sched_eqm_push_valid,
+    output queue_t  sched_eqm_push_queue,
+    output qentry_t sched_eqm_push_entry,
+    input  logic    eqm_sched_push_ready,
+
+    // Eligibility from endpoint credit
     input logic [NUM_QUEUES-1:0] gate_sched_eligible,
-    input logic [ NUM_LINKS-1:0] link_sched_hold,
 
     // Time-tagged hold and release toward the links
     output logic      [NUM_LINKS-1:0] sched_link_evt_valid,
@@ -71,7 +80,15 @@ module ptl_sched
     input  logic      [NUM_CTX-1:0] egress_sched_ctx_ready,
     output logic                    sched_egress_dispatch_valid,
     output dispatch_t               sched_egress_dispatch,
-    input  logic                    egress_sched_dispatch_ready
+    input  logic                    egress_sched_dispatch_ready,
+
+    // Preemptable link copies read, reported and released
+    input  logic     [NUM_LINKS-1:0] core_sched_port_down,
+    input  logic     [NUM_LINKS-1:0] egress_sched_fetch_valid,
+    input  logic     [NUM_LINKS-1:0] egress_sched_fetch_dropped,
+    output logic                     sched_egress_release_valid,
+    output release_t                 sched_egress_release,
+    input  logic                     egress_sched_release_ready
 );
 
   localparam int unsigned BACKLOG_W = 24;
@@ -155,6 +172,11 @@ module ptl_sched
     end
   end
 
+  // Put-back store of the preemptable link contexts
+  logic        [    NUM_LINKS-1:0]                  putback_stop;
+  logic        [    NUM_LINKS-1:0]                  putback_resume;
+  logic        [    NUM_LINKS-1:0]                  putback_restored;
+
   // Gates and shapers
   logic        [   NUM_QUEUES-1:0]                  queue_eligible;
   logic        [    NUM_LINKS-1:0]                  link_hold;
@@ -191,7 +213,7 @@ module ptl_sched
     end
   end
 
-  assign link_hold = link_sched_hold | gate_hold;
+  assign link_hold = gate_hold;
   assign sched_link_hold = gate_hold;
 
   // Projected start of each context in ns, rounded up
@@ -256,7 +278,7 @@ module ptl_sched
       ctx_open[c] = egress_sched_ctx_ready[c] && (ctx_backlog[c] < LEAD_UNITS)
                     && (ctx_hold[c] == '0);
       if ((c < UPLINK_CTX_BASE) && ((c % 2) == 1)) begin
-        ctx_open[c] = ctx_open[c] && !link_hold[c/2];
+        ctx_open[c] = ctx_open[c] && !link_hold[c/2] && !putback_stop[c/2];
       end
     end
   end
@@ -312,6 +334,9 @@ module ptl_sched
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       serve_request[c] = pick_valid_s1[c] && (ctx_hold[c] == '0);
+      if ((c < UPLINK_CTX_BASE) && ((c % 2) == 1)) begin
+        serve_request[c] = serve_request[c] && !putback_stop[c/2];
+      end
       serve_express[c] = serve_request[c] && (c < UPLINK_CTX_BASE) && ((c % 2) == 0);
     end
   end
@@ -549,6 +574,9 @@ module ptl_sched
     dispatch_s3.meta.win_span = span;
     dispatch_s3.meta.tclass   = class_s3;
     dispatch_s3.meta.express  = express_s3;
+    if ((kind_s3 == KIND_LINK) && ctx_s3[0]) begin
+      dispatch_s3.meta.seq_or_tag[META_RESUME_BIT] = putback_resume[ctx_s3[LINK_IDX_W:1]];
+    end
   end
 
   // Shaper charge: bits on the wire, the wire time
@@ -589,6 +617,67 @@ module ptl_sched
   );
 
   assign sched_egress_dispatch_valid = !out_empty;
+
+  // Put-back store, fed at stage 3. A context's dequeue has reached the store
+  // once its hold is down.
+  if (PUTBACK) begin : g_putback
+    logic      [NUM_LINKS-1:0] link_idle;
+    logic      [NUM_LINKS-1:0] report_valid;
+    port_evt_t [NUM_LINKS-1:0] report_evt;
+
+    always_comb begin
+      for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+        link_idle[l]    = (ctx_hold[2*l+1] == '0);
+        report_valid[l] = port_sched_evt_valid[2*l+1];
+        report_evt[l]   = port_sched_evt[2*l+1];
+      end
+    end
+
+    ptl_sched_putback #(
+        .DEPTH(PUTBACK_DEPTH)
+    ) u_putback (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .port_down        (core_sched_port_down),
+        .record_valid     (dispatch_valid_s3 && (kind_s3 == KIND_LINK) && ctx_s3[0]),
+        .record_link      (ctx_s3[LINK_IDX_W:1]),
+        .record_queue     (queue_s3),
+        .record_entry     (entry_s3),
+        .fetched_valid    (egress_sched_fetch_valid),
+        .fetched_discarded(egress_sched_fetch_dropped),
+        .report_valid     (report_valid),
+        .report_evt       (report_evt),
+        .link_idle        (link_idle),
+        .link_stop        (putback_stop),
+        .link_resume      (putback_resume),
+        .link_restored    (putback_restored),
+        .release_valid    (sched_egress_release_valid),
+        .release_copy     (sched_egress_release),
+        .release_ready    (egress_sched_release_ready),
+        .push_valid       (sched_eqm_push_valid),
+        .push_queue       (sched_eqm_push_queue),
+        .push_entry       (sched_eqm_push_entry),
+        .push_ready       (eqm_sched_push_ready)
+    );
+  end else begin : g_no_putback
+    // Copies are released by their readers, and the links report nothing
+    // to keep
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_putback;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_putback = ^{core_sched_port_down, egress_sched_fetch_valid,
+                              egress_sched_fetch_dropped, egress_sched_release_ready,
+                              eqm_sched_push_ready};
+    assign putback_stop = '0;
+    assign putback_resume = '0;
+    assign putback_restored = '0;
+    assign sched_egress_release_valid = 1'b0;
+    assign sched_egress_release = '0;
+    assign sched_eqm_push_valid = 1'b0;
+    assign sched_eqm_push_queue = '0;
+    assign sched_eqm_push_entry = '0;
+  end
 
   // Stage 4: backlog charge
   logic                   charge_valid_s4;
@@ -657,6 +746,8 @@ module ptl_sched
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         if (charge_valid_s4 && (charge_ctx_s4 == ctx_t'(c))) begin
           ctx_backlog[c] <= charged_backlog;
+        end else if ((c < UPLINK_CTX_BASE) && ((c % 2) == 1) && putback_restored[c/2]) begin
+          ctx_backlog[c] <= '0;
         end else if (shift_taken[c]) begin
           ctx_backlog[c] <= shifted(ctx_backlog[c], shift_ns[c]);
         end else begin

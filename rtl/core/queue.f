@@ -1,5 +1,6 @@
 ptl_admit.sv
 ptl_eqm.sv
+ptl_sched_putback.sv
 ptl_sched.sv
 ptl_egress_reader.sv
 ptl_egress.sv

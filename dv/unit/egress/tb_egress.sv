@@ -50,6 +50,11 @@ module tb;
   err_evt_t                              cell_err;
   logic                                  desc_err_valid;
   err_evt_t                              desc_err;
+  logic                                  sched_release_valid;
+  release_t                              sched_release;
+  logic                                  sched_release_ready;
+  logic      [NUM_LINKS-1:0]             fetched_valid;
+  logic      [NUM_LINKS-1:0]             fetched_discarded;
 
   // Reads ahead as in the hub, which suits the cell latency of the model
   ptl_egress #(
@@ -82,6 +87,11 @@ module tb;
       .eqm_egress_flush_valid     (flush_valid),
       .eqm_egress_flush           (flush),
       .egress_eqm_flush_ready     (flush_ready),
+      .sched_egress_release_valid (sched_release_valid),
+      .sched_egress_release       (sched_release),
+      .egress_sched_release_ready (sched_release_ready),
+      .egress_sched_fetch_valid   (fetched_valid),
+      .egress_sched_fetch_dropped (fetched_discarded),
       .egress_xing_valid          (xing_valid),
       .egress_xing_word           (xing_word),
       .xing_egress_ready          (xing_ready),
@@ -98,6 +108,20 @@ module tb;
     if (c < UPLINK_CTX_BASE) return port_t'(c / 2);
     return port_t'(c - UPLINK_CTX_BASE + NUM_LINKS);
   endfunction
+
+  // Preemptable link copies are released by the scheduler after their
+  // report, which this testbench gives once the reader has read them out
+  function automatic bit held_ctx(input int c);
+    return (c < UPLINK_CTX_BASE) && (c % 2 == 1);
+  endfunction
+
+  dispatch_t held_copies[NUM_LINKS][$];
+  bit held_silent[NUM_LINKS][$];
+  release_t sched_releases[$];
+  int unsigned held_fetched = 0;
+  int unsigned held_discarded = 0;
+  logic sched_release_taken = 1'b0;
+  always @(posedge clk) sched_release_taken <= sched_release_valid && sched_release_ready;
 
   // Buffer model
   logic [CELL_BITS-1:0] cell_data[NUM_CELLS];
@@ -212,6 +236,12 @@ module tb;
       m.rtag_valid = 1'b0;
       m.ts_req = 1'b0;
     end
+    // A link gets its tag and the resume flag, never an R-tag sequence
+    if (d.ctx < UPLINK_CTX_BASE) begin
+      m.seq_or_tag = '0;
+      m.seq_or_tag[META_RESUME_BIT] = d.meta.seq_or_tag[META_RESUME_BIT];
+      if (!desc_bad[d.entry.desc]) m.seq_or_tag[7:0] = desc_mem[d.entry.desc].ts_tag;
+    end
     return WORD_BITS'(m);
   endfunction
 
@@ -271,6 +301,10 @@ module tb;
         cp.dispatch_cycle = cycle;
         if (cp.poison) poisoned_expected++;
         ctx_copies[dispatch.ctx].push_back(cp);
+        if (held_ctx(int'(dispatch.ctx))) begin
+          held_copies[dispatch.ctx/2].push_back(dispatch);
+          held_silent[dispatch.ctx/2].push_back(cp.silent);
+        end
         release_pending[dispatch.entry.desc] = 1'b1;
         release_copy[dispatch.entry.desc] = cp;
         copies_sent++;
@@ -379,6 +413,33 @@ module tb;
             end else begin
               word_index[c] = w + 1;
             end
+          end
+        end
+      end
+
+      // Read-out ends of preemptable link copies, in dispatch order
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        if (fetched_valid[l]) begin
+          if (held_copies[l].size() == 0) begin
+            fail($sformatf("link %0d read-out end without a copy", l));
+          end else begin
+            automatic dispatch_t d = held_copies[l].pop_front();
+            automatic bit silent = held_silent[l].pop_front();
+            automatic release_t r = '0;
+            if (silent && !fetched_discarded[l]) begin
+              fail($sformatf("link %0d copy of a down port not marked dropped", l));
+            end
+            if (!port_down[l] && !fetched_discarded[l] && cut_off[d.entry.desc]) begin
+              fail($sformatf("link %0d copy cut by a port reset not marked dropped", l));
+            end
+            r.desc    = d.entry.desc;
+            r.head    = d.entry.head;
+            r.eg_port = port_t'(l);
+            r.tclass  = d.qid[CLASS_W-1:0];
+            r.cells   = cells_of(d.entry.len);
+            sched_releases.push_back(r);
+            held_fetched++;
+            if (fetched_discarded[l]) held_discarded++;
           end
         end
       end
@@ -522,8 +583,18 @@ module tb;
           dispatch.meta.win_span = '1;
           dispatch.meta.tclass = dispatch.qid[CLASS_W-1:0];
           dispatch.meta.express = (c < UPLINK_CTX_BASE && c % 2 == 0);
+          if (held_ctx(c)) dispatch.meta.seq_or_tag[META_RESUME_BIT] = ($urandom_range(9) == 0);
           dispatch_valid = 1'b1;
         end
+      end
+    end
+
+    // Scheduler releases, held until taken
+    if (!sched_release_valid || sched_release_taken) begin
+      sched_release_valid = 1'b0;
+      if (sched_releases.size() > 0 && $urandom_range(99) < 70) begin
+        sched_release = sched_releases.pop_front();
+        sched_release_valid = 1'b1;
       end
     end
 
@@ -633,6 +704,12 @@ module tb;
     cell_jobs.delete();
     beat1_due = 1'b0;
     flush_expected.delete();
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      held_copies[l].delete();
+      held_silent[l].delete();
+    end
+    sched_releases.delete();
+    sched_release_valid = 1'b0;
     rst_n = 1'b1;
   endtask
 
@@ -652,7 +729,8 @@ module tb;
     dispatch_percent = 0;
     flush_percent = 0;
     while ((copies_open() != 0 || copies_released != copies_sent || dispatch_valid || flush_valid
-            || flush_expected.size() != 0) && guard < 100000) begin
+            || flush_expected.size() != 0 || sched_release_valid || sched_releases.size() != 0)
+           && guard < 100000) begin
       run(1);
       guard++;
     end
@@ -672,6 +750,8 @@ module tb;
     dispatch = '0;
     flush_valid = 1'b0;
     flush = '0;
+    sched_release_valid = 1'b0;
+    sched_release = '0;
     desc_valid = 1'b0;
     desc = '0;
     desc_tag = '0;
@@ -849,6 +929,10 @@ module tb;
     if (cell_errors_seen != cell_errors_expected) begin
       fail($sformatf("cell errors %0d, expected %0d", cell_errors_seen, cell_errors_expected));
     end
+    $display("preemptable link copies read out %0d, %0d of them dropped", held_fetched,
+             held_discarded);
+    if (held_fetched < 100 || held_discarded == 0) fail("too few preemptable link copies");
+
     if (errors == 0 && copies_released == copies_sent && copies_sent > 1000 && flushes_seen > 50
         && poisoned_seen > 20 && desc_errors_seen > 10) begin
       $display("copies %0d, words %0d, flushes %0d, poisoned %0d", copies_sent, words_seen,

@@ -36,6 +36,10 @@ module tb;
   logic                       ecc_lost;
   logic                       err_valid;
   err_evt_t                   err;
+  logic                       push_valid;
+  queue_t                     push_queue;
+  qentry_t                    push_entry;
+  logic                       push_ready;
 
   ptl_eqm #(
       .DESC_DEPTH(DEPTH)
@@ -51,6 +55,10 @@ module tb;
       .eqm_sched_entry_valid  (entry_valid),
       .eqm_sched_entry        (entry),
       .eqm_sched_entry_queue  (entry_queue),
+      .sched_eqm_push_valid   (push_valid),
+      .sched_eqm_push_queue   (push_queue),
+      .sched_eqm_push_entry   (push_entry),
+      .eqm_sched_push_ready   (push_ready),
       .eqm_sched_nonempty     (nonempty),
       .eqm_sched_head_len     (head_len),
       .eqm_sched_busy         (busy),
@@ -87,6 +95,16 @@ module tb;
   int unsigned     lost_count = 0;
   int unsigned     err_count = 0;
   int unsigned     errors = 0;
+
+  // Copies held back after their dequeue and put back at the head later,
+  // newest first, as the scheduler does after a put-back
+  qentry_t         held_entry            [         $];
+  queue_t          held_queue            [         $];
+  int unsigned     hold_percent = 0;
+  int unsigned     push_percent = 0;
+  int unsigned     push_count = 0;
+  logic            push_taken = 1'b0;
+  always @(posedge clk) push_taken <= push_valid && push_ready;
 
   // Link RAM faults. While injection is on, both RAM outputs are forced from
   // a testbench copy of each read, with two bits flipped for the marked
@@ -229,8 +247,13 @@ module tb;
           expect_entry   = model[deq_queue].pop_front();
           expect_queue   = deq_queue;
           expect_pending = 1'b1;
-          desc_return.push_back(expect_entry.desc);
-          desc_return_at.push_back(cycle + 8);
+          if ($urandom_range(99) < hold_percent) begin
+            held_entry.push_back(expect_entry);
+            held_queue.push_back(deq_queue);
+          end else begin
+            desc_return.push_back(expect_entry.desc);
+            desc_return_at.push_back(cycle + 8);
+          end
           deq_count++;
         end
       end
@@ -265,6 +288,11 @@ module tb;
           desc_return_at.push_back(cycle + 8);
         end
         flush_count++;
+      end
+
+      if (push_valid && push_ready) begin
+        model[push_queue].push_front(push_entry);
+        push_count++;
       end
 
       if (drop_valid) begin
@@ -334,6 +362,16 @@ module tb;
     end
 
     flush_ready = ($urandom_range(99) < flush_percent);
+
+    // Put-back, held until taken
+    if (!push_valid || push_taken) begin
+      push_valid = 1'b0;
+      if (held_entry.size() > 0 && $urandom_range(99) < push_percent) begin
+        push_entry = held_entry.pop_back();
+        push_queue = held_queue.pop_back();
+        push_valid = 1'b1;
+      end
+    end
   end
 
   // Port state changes just after an edge, before the driver picks a queue
@@ -359,13 +397,17 @@ module tb;
     if (enq_valid) desc_busy[enq.entry.desc] = 1'b1;
     desc_return.delete();
     desc_return_at.delete();
+    held_entry.delete();
+    held_queue.delete();
+    push_valid = 1'b0;
     expect_pending = 1'b0;
     rst_n = 1'b1;
   endtask
 
   task automatic wait_idle();
     int unsigned guard = 0;
-    while ((popcount_model() != 0 || enq_valid || expect_pending) && guard < 200000) begin
+    while ((popcount_model() != 0 || enq_valid || expect_pending || push_valid
+            || held_entry.size() != 0) && guard < 200000) begin
       @(posedge clk);
       #2;
       guard++;
@@ -378,22 +420,32 @@ module tb;
     deq_valid = 1'b0;
     deq_queue = '0;
     enq = '0;
+    push_valid = 1'b0;
+    push_queue = '0;
+    push_entry = '0;
     flush_ready = 1'b1;
     port_down = '0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
 
-    // Random traffic on every queue
-    enq_percent = 70;
-    deq_percent = 50;
-    deq_enable  = 1'b1;
+    // Random traffic on every queue, with put-backs to the heads
+    enq_percent  = 70;
+    deq_percent  = 50;
+    deq_enable   = 1'b1;
+    hold_percent = 10;
+    push_percent = 30;
     run(10000);
     reset_mid();
     run(10000);
     enq_percent = 40;
     deq_percent = 90;
     run(20000);
+    hold_percent = 0;
+    push_percent = 100;
+    while (held_entry.size() != 0 || push_valid) run(1);
+    push_percent = 0;
+    if (push_count < 1000) fail($sformatf("only %0d put-backs", push_count));
 
     // Port-down flush while traffic goes on elsewhere
     enq_percent = 60;
@@ -598,7 +650,8 @@ module tb;
     end
 
     if (errors == 0 && deq_count > 10000 && flush_count > 100) begin
-      $display("enqueued %0d, dequeued %0d, flushed %0d", enq_count, deq_count, flush_count);
+      $display("enqueued %0d, dequeued %0d, put back %0d, flushed %0d", enq_count, deq_count,
+               push_count, flush_count);
       $display("PASS tb_eqm");
     end else begin
       $error("tb_eqm failed: %0d errors, %0d dequeues, %0d flushes", errors, deq_count,

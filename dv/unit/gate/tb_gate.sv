@@ -64,6 +64,10 @@ module tb;
       .eqm_sched_entry_valid  (entry_valid),
       .eqm_sched_entry        (entry),
       .eqm_sched_entry_queue  (entry_queue),
+      .sched_eqm_push_valid   (1'b0),
+      .sched_eqm_push_queue   ('0),
+      .sched_eqm_push_entry   ('0),
+      .eqm_sched_push_ready   (),
       .eqm_sched_nonempty     (nonempty),
       .eqm_sched_head_len     (head_len),
       .eqm_sched_busy         (busy),
@@ -79,7 +83,8 @@ module tb;
   );
 
   ptl_sched #(
-      .FETCH_LEAD_NS(FETCH_LEAD_NS)
+      .FETCH_LEAD_NS(FETCH_LEAD_NS),
+      .PUTBACK      (1'b0)
   ) dut (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -99,7 +104,10 @@ module tb;
       .eqm_sched_entry            (entry),
       .eqm_sched_entry_queue      (entry_queue),
       .gate_sched_eligible        ('1),
-      .link_sched_hold            ('0),
+      .sched_eqm_push_valid       (),
+      .sched_eqm_push_queue       (),
+      .sched_eqm_push_entry       (),
+      .eqm_sched_push_ready       (1'b0),
       .sched_link_evt_valid       (hold_evt_valid),
       .sched_link_evt             (hold_evt),
       .link_sched_evt_ready       ('1),
@@ -111,7 +119,13 @@ module tb;
       .egress_sched_ctx_ready     (ctx_ready),
       .sched_egress_dispatch_valid(dispatch_valid),
       .sched_egress_dispatch      (dispatch),
-      .egress_sched_dispatch_ready(1'b1)
+      .egress_sched_dispatch_ready(1'b1),
+      .core_sched_port_down       ('0),
+      .egress_sched_fetch_valid   ('0),
+      .egress_sched_fetch_dropped ('0),
+      .sched_egress_release_valid (),
+      .sched_egress_release       (),
+      .egress_sched_release_ready (1'b1)
   );
 
   int unsigned errors = 0;

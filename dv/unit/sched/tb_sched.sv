@@ -42,11 +42,23 @@ module tb;
   port_cfg_t [ NUM_PORTS-1:0] port_cfg;
   ptp_time_t                  now;
   logic      [NUM_QUEUES-1:0] eligible;
-  logic      [ NUM_LINKS-1:0] hold;
   logic      [   NUM_CTX-1:0] ctx_ready;
   logic                       dispatch_valid;
   dispatch_t                  dispatch;
   logic                       dispatch_ready;
+
+  // Put-back
+  logic                       push_valid;
+  queue_t                     push_queue;
+  qentry_t                    push_entry;
+  logic                       push_ready;
+  logic      [ NUM_LINKS-1:0] link_down;
+  logic      [ NUM_LINKS-1:0] fetched_valid;
+  logic      [   NUM_CTX-1:0] report_valid;
+  port_evt_t [   NUM_CTX-1:0] report_evt;
+  logic                       release_valid;
+  release_t                   release_copy;
+  logic                       release_ready;
 
   ptl_eqm u_eqm (
       .clk                    (clk),
@@ -60,6 +72,10 @@ module tb;
       .eqm_sched_entry_valid  (entry_valid),
       .eqm_sched_entry        (entry),
       .eqm_sched_entry_queue  (entry_queue),
+      .sched_eqm_push_valid   (push_valid),
+      .sched_eqm_push_queue   (push_queue),
+      .sched_eqm_push_entry   (push_entry),
+      .eqm_sched_push_ready   (push_ready),
       .eqm_sched_nonempty     (nonempty),
       .eqm_sched_head_len     (head_len),
       .eqm_sched_busy         (busy),
@@ -95,19 +111,28 @@ module tb;
       .eqm_sched_entry            (entry),
       .eqm_sched_entry_queue      (entry_queue),
       .gate_sched_eligible        (eligible),
-      .link_sched_hold            (hold),
+      .sched_eqm_push_valid       (push_valid),
+      .sched_eqm_push_queue       (push_queue),
+      .sched_eqm_push_entry       (push_entry),
+      .eqm_sched_push_ready       (push_ready),
       .sched_link_evt_valid       (),
       .sched_link_evt             (),
       .link_sched_evt_ready       ('1),
       .sched_link_hold            (),
       .sched_irq_err_valid        (),
       .sched_irq_err              (),
-      .port_sched_evt_valid       ('0),
-      .port_sched_evt             ('0),
+      .port_sched_evt_valid       (report_valid),
+      .port_sched_evt             (report_evt),
       .egress_sched_ctx_ready     (ctx_ready),
       .sched_egress_dispatch_valid(dispatch_valid),
       .sched_egress_dispatch      (dispatch),
-      .egress_sched_dispatch_ready(dispatch_ready)
+      .egress_sched_dispatch_ready(dispatch_ready),
+      .core_sched_port_down       (link_down),
+      .egress_sched_fetch_valid   (fetched_valid),
+      .egress_sched_fetch_dropped ('0),
+      .sched_egress_release_valid (release_valid),
+      .sched_egress_release       (release_copy),
+      .egress_sched_release_ready (release_ready)
   );
 
   // Time base, started just before a seconds boundary
@@ -185,16 +210,41 @@ module tb;
 
   // Reader and port model per context
   typedef struct {
-    int unsigned     len;
+    int unsigned len;
     longint unsigned ready_ps;
+    dispatch_t dispatch;
   } frame_t;
-  int unsigned ctx_fifo[NUM_CTX][$];
+  dispatch_t ctx_fifo[NUM_CTX][$];
   longint unsigned reader_free[NUM_CTX];
   frame_t port_buffer[NUM_CTX][$];
   longint unsigned port_busy_until[NUM_CTX];
   longint unsigned port_busy_ps[NUM_CTX];
   int unsigned port_frames[NUM_CTX];
   int unsigned port_buffer_bytes[NUM_CTX];
+
+  // Link model of the preemptable contexts: done and put-back reports owed,
+  // in dispatch order, and the discard state after a put-back
+  typedef struct {
+    longint unsigned due_ps;
+    bit putback;
+    dispatch_t dispatch;
+  } report_t;
+  report_t reports[NUM_LINKS][$];
+  bit discarding[NUM_LINKS];
+  bit putback_now[NUM_LINKS];
+  bit resume_due[NUM_LINKS];
+  bit putback_active[NUM_LINKS];
+  longint unsigned putback_since[NUM_LINKS];
+  bit done_pending[NUM_DESC];
+  bit held_out[NUM_DESC];
+  int unsigned putbacks = 0;
+  int unsigned put_back_copies = 0;
+  int unsigned released = 0;
+  int unsigned putback_percent = 0;
+
+  function automatic bit held_ctx(input int c);
+    return (c < UPLINK_CTX_BASE) && (c % 2 == 1);
+  endfunction
 
   int unsigned errors = 0;
   int unsigned dispatched = 0;
@@ -204,7 +254,6 @@ module tb;
   int unsigned enq_percent = 0;
   int unsigned queue_pick = 0;  // 0 random, 1 line-rate set
   bit random_eligible = 1'b0;
-  bit random_hold = 1'b0;
   int unsigned fixed_len = 0;
 
   logic enq_taken = 1'b0;
@@ -246,8 +295,8 @@ module tb;
           fail($sformatf("dequeue of empty queue %0d", q));
         end else begin
           if (!eligible[q]) fail($sformatf("queue %0d dequeued while not eligible", q));
-          if (ctx < UPLINK_CTX_BASE && (ctx % 2) == 1 && hold[ctx/2]) begin
-            fail($sformatf("preemptable context %0d served under hold", ctx));
+          if (held_ctx(ctx) && putback_active[ctx/2] && putback_since[ctx/2] + 3 <= cycle) begin
+            fail($sformatf("context %0d served during its put-back", ctx));
           end
 
           // Strict priority: no higher class of the context may have waited
@@ -316,9 +365,52 @@ module tb;
           if (ctx_fifo[e.ctx].size() >= DISPATCH_DEPTH) begin
             fail($sformatf("context %0d dispatched while its reader was full", e.ctx));
           end
-          ctx_fifo[e.ctx].push_back(e.entry.len);
-          desc_busy[e.entry.desc] = 1'b0;
+          if (held_ctx(e.ctx)) begin
+            if (dispatch.meta.seq_or_tag[META_RESUME_BIT] !== resume_due[e.ctx/2]) begin
+              fail($sformatf(
+                   "context %0d resume flag %0b, expected %0b",
+                   e.ctx,
+                   dispatch.meta.seq_or_tag[META_RESUME_BIT],
+                   resume_due[e.ctx/2]
+                   ));
+            end
+            resume_due[e.ctx/2] = 1'b0;
+            held_out[e.entry.desc] = 1'b1;
+          end else begin
+            desc_busy[e.entry.desc] = 1'b0;
+          end
+          ctx_fifo[e.ctx].push_back(dispatch);
           dispatched++;
+        end
+      end
+
+      // Put-back pushes come newest first
+      if (push_valid && push_ready) begin
+        model[push_queue].push_front(push_entry);
+        model_time[push_queue].push_front(cycle);
+        if (!held_out[push_entry.desc])
+          fail($sformatf("descriptor %0d put back twice", push_entry.desc));
+        held_out[push_entry.desc] = 1'b0;
+        put_back_copies++;
+      end
+
+      // Releases only of copies reported done
+      if (release_valid && release_ready) begin
+        if (!done_pending[release_copy.desc]) begin
+          fail($sformatf("release of descriptor %0d not reported done", release_copy.desc));
+        end
+        done_pending[release_copy.desc] = 1'b0;
+        held_out[release_copy.desc] = 1'b0;
+        desc_busy[release_copy.desc] = 1'b0;
+        released++;
+      end
+
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        if (dut.putback_restored[l]) begin
+          if (!putback_active[l]) fail($sformatf("link %0d restored without a put-back", l));
+          putback_active[l] = 1'b0;
+          resume_due[l] = 1'b1;
+          proj_end[2*l+1] = 0;
         end
       end
 
@@ -333,7 +425,30 @@ module tb;
     #0.5;
     time_ps += PERIOD_PS;
     now = ptp_of(time_ps);
+    report_valid = '0;
+    fetched_valid = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
+      automatic int l = c / 2;
+
+      // A put-back ends the copy in progress, or the next one if none is,
+      // and every copy after it until one carries the resume flag
+      if (held_ctx(c) && putback_now[l]) begin
+        automatic bit any = 1'b0;
+        for (int i = 0; i < reports[l].size(); i++) begin
+          if (reports[l][i].due_ps > time_ps && !reports[l][i].putback) begin
+            reports[l][i].putback = 1'b1;
+            reports[l][i].due_ps = time_ps;
+            any = 1'b1;
+          end
+        end
+        if (any || port_buffer[c].size() > 0) begin
+          discarding[l] = 1'b1;
+          port_busy_until[c] = time_ps;
+          putbacks++;
+        end
+        putback_now[l] = 1'b0;
+      end
+
       // Port sends buffered frames back to back
       while (port_buffer[c].size() > 0 && port_buffer[c][0].ready_ps <= time_ps
              && port_busy_until[c] <= time_ps + PERIOD_PS) begin
@@ -342,20 +457,54 @@ module tb;
         longint unsigned
         start = (port_busy_until[c] > f.ready_ps) ? port_busy_until[c] : f.ready_ps;
         automatic longint unsigned w = wire_ps(c, f.len);
+        automatic report_t r;
+        port_buffer_bytes[c] -= f.len;
+        if (held_ctx(c) && discarding[l] && !f.dispatch.meta.seq_or_tag[META_RESUME_BIT]) begin
+          r.due_ps   = time_ps;
+          r.putback  = 1'b1;
+          r.dispatch = f.dispatch;
+          reports[l].push_back(r);
+          continue;
+        end
+        if (held_ctx(c)) begin
+          discarding[l] = 1'b0;
+          r.due_ps = start + w;
+          r.putback = 1'b0;
+          r.dispatch = f.dispatch;
+          reports[l].push_back(r);
+        end
         port_busy_until[c] = start + w;
         port_busy_ps[c] += w;
         port_frames[c]++;
-        port_buffer_bytes[c] -= f.len;
       end
+
+      // Reports, one a cycle, in dispatch order
+      if (held_ctx(c) && reports[l].size() > 0 && reports[l][0].due_ps <= time_ps) begin
+        automatic report_t r = reports[l].pop_front();
+        report_valid[c]      = 1'b1;
+        report_evt[c]        = '0;
+        report_evt[c].kind   = r.putback ? EVT_PUTBACK : EVT_DONE;
+        report_evt[c].tclass = r.dispatch.meta.tclass;
+        report_evt[c].value  = 32'(time_ps / 1000);
+        if (r.putback) begin
+          if (!putback_active[l]) putback_since[l] = cycle;
+          putback_active[l] = 1'b1;
+        end else begin
+          done_pending[r.dispatch.entry.desc] = 1'b1;
+        end
+      end
+
       // Reader takes the next copy when it is free and the port has room
       if (ctx_fifo[c].size() > 0 && reader_free[c] <= cycle
           && port_buffer_bytes[c] <= PORT_BUFFER) begin
         automatic frame_t f;
-        f.len = ctx_fifo[c].pop_front();
+        f.dispatch = ctx_fifo[c].pop_front();
+        f.len = f.dispatch.entry.len;
         f.ready_ps = time_ps + READ_LATENCY * PERIOD_PS;
         reader_free[c] = cycle + READ_FIXED + READ_PER_CELL * ((f.len + 63) / 64);
         port_buffer[c].push_back(f);
         port_buffer_bytes[c] += f.len;
+        if (held_ctx(c)) fetched_valid[l] = 1'b1;
       end
       ctx_ready[c] = (ctx_fifo[c].size() + 1 < DISPATCH_DEPTH);
     end
@@ -416,10 +565,11 @@ module tb;
     if (random_eligible && $urandom_range(9) == 0) begin
       eligible[$urandom_range(NUM_QUEUES-1)] = $urandom_range(3) != 0;
     end
-    if (random_hold && $urandom_range(49) == 0) begin
-      hold[$urandom_range(NUM_LINKS-1)] = $urandom_range(1);
+    if ($urandom_range(9999) < putback_percent) begin
+      putback_now[$urandom_range(NUM_LINKS-1)] = 1'b1;
     end
     dispatch_ready = $urandom_range(9) != 0;
+    release_ready  = $urandom_range(3) != 0;
   end
 
   // Core reset in mid-traffic, with the reader model reset as well
@@ -434,6 +584,17 @@ module tb;
     for (int d = 0; d < NUM_DESC; d++) desc_busy[d] = 1'b0;
     if (enq_valid) desc_busy[enq.entry.desc] = 1'b1;
     expected.delete();
+    for (int d = 0; d < NUM_DESC; d++) begin
+      done_pending[d] = 1'b0;
+      held_out[d] = 1'b0;
+    end
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      reports[l].delete();
+      discarding[l] = 1'b0;
+      putback_now[l] = 1'b0;
+      resume_due[l] = 1'b0;
+      putback_active[l] = 1'b0;
+    end
     for (int c = 0; c < NUM_CTX; c++) begin
       proj_end[c] = 0;
       ctx_fifo[c].delete();
@@ -465,9 +626,13 @@ module tb;
     enq_valid = 1'b0;
     enq = '0;
     port_down = '0;
+    link_down = '0;
     eligible = '1;
-    hold = '0;
     dispatch_ready = 1'b1;
+    release_ready = 1'b1;
+    report_valid = '0;
+    report_evt = '0;
+    fetched_valid = '0;
     ctx_ready = '1;
     now = ptp_of(0);
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -482,10 +647,10 @@ module tb;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
-    // Random traffic with gates, holds and reader backpressure
+    // Random traffic with gates, put-backs and reader backpressure
     enq_percent = 60;
     random_eligible = 1'b1;
-    random_hold = 1'b1;
+    putback_percent = 5;
     run(15000);
     reset_mid();
     run(15000);
@@ -495,9 +660,8 @@ module tb;
     // Drain everything
     enq_percent = 0;
     random_eligible = 1'b0;
-    random_hold = 1'b0;
+    putback_percent = 0;
     eligible = '1;
-    hold = '0;
     begin
       automatic int unsigned guard = 0;
       while ((model_total() != 0 || expected.size() != 0) && guard < 400000) begin
@@ -517,6 +681,11 @@ module tb;
       end
     end
     run(2000);
+
+    // Nothing of a preemptable link context is left unreleased
+    for (int d = 0; d < NUM_DESC; d++) begin
+      if (held_out[d]) fail($sformatf("descriptor %0d neither released nor put back", d));
+    end
 
     // Back-to-back 64-byte frames on an uplink, the host port and a link
     begin
@@ -544,6 +713,14 @@ module tb;
 
     enq_percent = 0;
     run(20000);
+
+    // Every copy of a preemptable link context was released once
+    for (int d = 0; d < NUM_DESC; d++) begin
+      if (done_pending[d]) fail($sformatf("descriptor %0d reported done but not released", d));
+    end
+    $display("put-backs %0d, copies put back %0d, released on report %0d", putbacks,
+             put_back_copies, released);
+    if (putbacks < 10 || put_back_copies < 10) fail("too few put-backs");
 
     if (errors == 0 && dispatched > 5000) begin
       $display("enqueued %0d, dispatched %0d", enqueued, dispatched);
