@@ -54,6 +54,7 @@ module tb;
   logic                       push_ready;
   logic      [ NUM_LINKS-1:0] link_down;
   logic      [ NUM_LINKS-1:0] fetched_valid;
+  logic      [ NUM_LINKS-1:0] fetched_dropped;
   logic      [   NUM_CTX-1:0] report_valid;
   port_evt_t [   NUM_CTX-1:0] report_evt;
   logic                       release_valid;
@@ -129,7 +130,7 @@ module tb;
       .egress_sched_dispatch_ready(dispatch_ready),
       .core_sched_port_down       (link_down),
       .egress_sched_fetch_valid   (fetched_valid),
-      .egress_sched_fetch_dropped ('0),
+      .egress_sched_fetch_dropped (fetched_dropped),
       .sched_egress_release_valid (release_valid),
       .sched_egress_release       (release_copy),
       .egress_sched_release_ready (release_ready)
@@ -241,6 +242,17 @@ module tb;
   int unsigned put_back_copies = 0;
   int unsigned released = 0;
   int unsigned putback_percent = 0;
+
+  // Port resets of the links. Copies read out and not yet reported, and
+  // copies the reader drops while the port is down, go without a report.
+  int unsigned down_percent = 0;
+  int unsigned down_left[NUM_LINKS];
+  int unsigned downs = 0;
+  int unsigned pb_reported[NUM_LINKS][$];
+
+  function automatic void mark_lost(input int unsigned desc);
+    done_pending[desc] = 1'b1;
+  endfunction
 
   function automatic bit held_ctx(input int c);
     return (c < UPLINK_CTX_BASE) && (c % 2 == 1);
@@ -388,6 +400,15 @@ module tb;
       if (push_valid && push_ready) begin
         model[push_queue].push_front(push_entry);
         model_time[push_queue].push_front(cycle);
+        done_pending[push_entry.desc] = 1'b0;
+        for (int l = 0; l < NUM_LINKS; l++) begin
+          for (int i = 0; i < pb_reported[l].size(); i++) begin
+            if (pb_reported[l][i] == push_entry.desc) begin
+              pb_reported[l].delete(i);
+              break;
+            end
+          end
+        end
         if (!held_out[push_entry.desc])
           fail($sformatf("descriptor %0d put back twice", push_entry.desc));
         held_out[push_entry.desc] = 1'b0;
@@ -427,6 +448,33 @@ module tb;
     now = ptp_of(time_ps);
     report_valid = '0;
     fetched_valid = '0;
+    fetched_dropped = '0;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      automatic int c = 2 * l + 1;
+      if (down_left[l] != 0) begin
+        down_left[l]--;
+        if (down_left[l] == 0) link_down[l] = 1'b0;
+      end else if ($urandom_range(99999) < down_percent) begin
+        // Everything the link held is gone
+        down_left[l] = $urandom_range(20, 400);
+        link_down[l] = 1'b1;
+        downs++;
+        for (int i = 0; i < reports[l].size(); i++) mark_lost(reports[l][i].dispatch.entry.desc);
+        for (int i = 0; i < port_buffer[c].size(); i++) begin
+          mark_lost(port_buffer[c][i].dispatch.entry.desc);
+        end
+        for (int i = 0; i < pb_reported[l].size(); i++) mark_lost(pb_reported[l][i]);
+        reports[l].delete();
+        port_buffer[c].delete();
+        pb_reported[l].delete();
+        port_buffer_bytes[c] = 0;
+        port_busy_until[c] = time_ps;
+        discarding[l] = 1'b0;
+        putback_active[l] = 1'b0;
+        resume_due[l] = 1'b0;
+        putback_now[l] = 1'b0;
+      end
+    end
     for (int c = 0; c < NUM_CTX; c++) begin
       automatic int l = c / 2;
 
@@ -489,6 +537,7 @@ module tb;
         if (r.putback) begin
           if (!putback_active[l]) putback_since[l] = cycle;
           putback_active[l] = 1'b1;
+          pb_reported[l].push_back(r.dispatch.entry.desc);
         end else begin
           done_pending[r.dispatch.entry.desc] = 1'b1;
         end
@@ -502,9 +551,14 @@ module tb;
         f.len = f.dispatch.entry.len;
         f.ready_ps = time_ps + READ_LATENCY * PERIOD_PS;
         reader_free[c] = cycle + READ_FIXED + READ_PER_CELL * ((f.len + 63) / 64);
-        port_buffer[c].push_back(f);
-        port_buffer_bytes[c] += f.len;
         if (held_ctx(c)) fetched_valid[l] = 1'b1;
+        if (held_ctx(c) && link_down[l]) begin
+          fetched_dropped[l] = 1'b1;
+          mark_lost(f.dispatch.entry.desc);
+        end else begin
+          port_buffer[c].push_back(f);
+          port_buffer_bytes[c] += f.len;
+        end
       end
       ctx_ready[c] = (ctx_fifo[c].size() + 1 < DISPATCH_DEPTH);
     end
@@ -594,6 +648,9 @@ module tb;
       putback_now[l] = 1'b0;
       resume_due[l] = 1'b0;
       putback_active[l] = 1'b0;
+      pb_reported[l].delete();
+      down_left[l] = 0;
+      link_down[l] = 1'b0;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       proj_end[c] = 0;
@@ -633,6 +690,8 @@ module tb;
     report_valid = '0;
     report_evt = '0;
     fetched_valid = '0;
+    fetched_dropped = '0;
+    for (int l = 0; l < NUM_LINKS; l++) down_left[l] = 0;
     ctx_ready = '1;
     now = ptp_of(0);
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -656,6 +715,14 @@ module tb;
     run(15000);
     enq_percent = 90;
     run(10000);
+
+    // Port resets of the links while copies are out and being put back
+    down_percent = 40;
+    enq_percent  = 60;
+    run(20000);
+    down_percent = 0;
+    run(500);
+    if (downs < 3) fail($sformatf("only %0d link resets", downs));
 
     // Drain everything
     enq_percent = 0;
@@ -718,8 +785,8 @@ module tb;
     for (int d = 0; d < NUM_DESC; d++) begin
       if (done_pending[d]) fail($sformatf("descriptor %0d reported done but not released", d));
     end
-    $display("put-backs %0d, copies put back %0d, released on report %0d", putbacks,
-             put_back_copies, released);
+    $display("put-backs %0d, copies put back %0d, released %0d, link resets %0d", putbacks,
+             put_back_copies, released, downs);
     if (putbacks < 10 || put_back_copies < 10) fail("too few put-backs");
 
     if (errors == 0 && dispatched > 5000) begin
