@@ -241,6 +241,9 @@ module tb_hub;
   // PTP time runs from zero at core reset release, one increment of
   // 3.125 ns a core cycle
   realtime         core_release = 0;
+  // The core reset synchronizer releases the time base on the second core
+  // edge, where PTP time is zero
+  realtime         ptp_zero = 0;
   bit              gate_watch = 0;
   tb_frame         gate_log              [        $];
 
@@ -496,6 +499,12 @@ module tb_hub;
     #50;
     core_rst_n   = 1;
     core_release = $realtime;
+    fork
+      begin
+        repeat (2) @(posedge core_clk);
+        ptp_zero = $realtime;
+      end
+    join_none
     wait_init_done();
     configure_links();
     link_pcs_up = active_ports[NUM_LINKS-1:0];

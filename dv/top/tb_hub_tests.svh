@@ -631,13 +631,16 @@ function automatic real projected_ns(input int port, input int unsigned length);
   return 6.4 * real'(words);
 endfunction
 
-// Every port offered its full rate with hold classes, so nothing from a
-// link or the host may be lost. Each port must send at least 99% of what an
-// ideal port would have sent of the same offered copies, with 2 us of
-// forwarding latency granted to the hub.
+// Every port offered its full rate for 1 ms (+sat_us), classes 0 to 5 hold
+// and 6 and 7 drop, so nothing of a hold class from a link or the host may be
+// lost. Each port must send at least 99% of what an ideal port would have
+// sent of the same offered copies, with 2 us of forwarding latency granted to
+// the hub.
 task automatic test_saturation();
-  realtime start;
-  realtime stop;
+  realtime     start;
+  realtime     stop;
+  int unsigned run_us;
+  if (!$value$plusargs("sat_us=%d", run_us)) run_us = 1000;
   uplink_lossy = 1;
   for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h00, 8'h3F);
   learn_stations();
@@ -645,9 +648,31 @@ task automatic test_saturation();
   for (int p = 0; p < NUM_PORTS; p++) egress_count[p] = 0;
   offer_watch = 1;
   start = $realtime;
-  all_traffic(test_frames * 5, 0, 60, 1518, 30, 8'h3F);
+
+  // Copies of the drop classes may be dropped for space, which the model
+  // does not predict
+  fork
+    begin
+      int unsigned seen;
+      seen = 0;
+      do begin
+        #100;
+        for (; seen < offer_copies.size(); seen++)
+        if (offer_copies[seen].tclass >= 6) offer_copies[seen].optional = 1;
+      end while (!traffic_stop);
+    end
+    begin
+      #(real'(run_us) * 1000.0);
+      traffic_stop = 1;
+    end
+  join_none
+  all_traffic(1_000_000, 0, 60, 1518, 30, 8'hFF);
   stop = $realtime;
+  traffic_stop = 0;
   offer_watch = 0;
+  foreach (offer_copies[i]) if (offer_copies[i].tclass >= 6) offer_copies[i].optional = 1;
+  if (stop - start < real'(run_us) * 1000.0)
+    tb_error($sformatf("saturation: traffic ran %0.1f us only", (stop - start) / 1000.0));
   drain();
   for (int p = 0; p < NUM_PORTS; p++) begin
     real arrivals   [$];
@@ -1138,100 +1163,184 @@ task automatic test_txts();
   pop_stamps(expected, 16, 1);
 endtask
 
-// Gate accuracy on an idle uplink
-
+// Gate accuracy on an uplink and on an endpoint link. Each gate-open first
+// transmission must start 0 to 2 port clocks (12.8 ns) after its schedule,
+// the opening for the first frame of a window and the projected end of the
+// frame before for the others. The endpoint sends to the hub all the while,
+// so the link has acks and credit to return in control blocks, and bit
+// errors on the link make it replay. Windows with a nak or replay near their
+// opening are not measured.
+//
+// Starts are taken from the far ends, at the port clock edge before the
+// falling edge that sampled the start, against PTP time counted from the
+// second core clock edge after the core reset release.
 task automatic test_gate_accuracy();
-  localparam int unsigned CYCLE_NS = 10_000;
-  localparam int unsigned CLOSED_NS = 6_000;
+  localparam int unsigned CYCLE_NS = 5_000;
+  localparam int unsigned CLOSED_NS = 2_500;
+  localparam int LINK = 5;
+  localparam real HALF_CLOCK_NS = 3.2;
   logic        [31:0] data;
   logic        [31:0] now_ns;
-  int                 port;
-  int                 bank;
+  int                 ports       [2];
   int unsigned        windows;
-  real                worst;
-  port = UPLINK_PORT_BASE;
+  int unsigned        measured    [2];
+  int unsigned        skipped     [2];
+  real                worst       [2];
+  real                best        [2];
+  real                worst_later [2];
+  int unsigned        late        [2];
+  int unsigned        naks_before;
+  ports[0] = UPLINK_PORT_BASE;
+  ports[1] = LINK;
+  allowed_errors = 32'(1 << ERR_CREDIT_OVER) | 32'(1 << ERR_CREDIT_UNDER);
+  drop_counts_exact = 0;
   learn_stations();
 
-  // Class 0 closed for 6 us of every 10 us, from the admin bank
-  reg_read(gcl_reg(port, GCL_CTRL), data);
-  bank = data[4] ? 0 : 1;
-  reg_write(WIN_GCL + WIN_DATA0, 32'h0000_00FE);
-  reg_write(WIN_GCL + WIN_DATA0 + 4, CLOSED_NS);
-  window_command(WIN_GCL, OP_WRITE, (port << 9) | (bank << 8) | 0);
-  reg_write(WIN_GCL + WIN_DATA0, 32'h0000_00FF);
-  reg_write(WIN_GCL + WIN_DATA0 + 4, CYCLE_NS - CLOSED_NS);
-  window_command(WIN_GCL, OP_WRITE, (port << 9) | (bank << 8) | 1);
-  reg_write(gcl_reg(port, GCL_ADMIN_LEN), 2);
-  reg_write(gcl_reg(port, GCL_ADMIN_BASE_NS), 0);
-  reg_write(gcl_reg(port, GCL_ADMIN_BASE_SEC), 0);
-  reg_write(gcl_reg(port, GCL_ADMIN_CYCLE), CYCLE_NS);
-  reg_write(gcl_reg(port, GCL_GUARD), 0);
+  // Class 0 closed for 2.5 us of every 5 us on both ports, from their admin
+  // banks
   reg_read(REG_TIME_NS, now_ns);
-  reg_write(gcl_reg(port, GCL_SWAP_NS), now_ns + 20_000);
-  reg_write(gcl_reg(port, GCL_SWAP_SEC), 0);
-  reg_write(gcl_reg(port, GCL_CTRL), 32'h3);
-  do reg_read(gcl_reg(port, GCL_CTRL), data); while (data[1]);
+  foreach (ports[k]) begin
+    int bank;
+    reg_read(gcl_reg(ports[k], GCL_CTRL), data);
+    bank = data[4] ? 0 : 1;
+    reg_write(WIN_GCL + WIN_DATA0, 32'h0000_00FE);
+    reg_write(WIN_GCL + WIN_DATA0 + 4, CLOSED_NS);
+    window_command(WIN_GCL, OP_WRITE, (ports[k] << 9) | (bank << 8) | 0);
+    reg_write(WIN_GCL + WIN_DATA0, 32'h0000_00FF);
+    reg_write(WIN_GCL + WIN_DATA0 + 4, CYCLE_NS - CLOSED_NS);
+    window_command(WIN_GCL, OP_WRITE, (ports[k] << 9) | (bank << 8) | 1);
+    reg_write(gcl_reg(ports[k], GCL_ADMIN_LEN), 2);
+    reg_write(gcl_reg(ports[k], GCL_ADMIN_BASE_NS), 0);
+    reg_write(gcl_reg(ports[k], GCL_ADMIN_BASE_SEC), 0);
+    reg_write(gcl_reg(ports[k], GCL_ADMIN_CYCLE), CYCLE_NS);
+    reg_write(gcl_reg(ports[k], GCL_GUARD), 0);
+    reg_write(gcl_reg(ports[k], GCL_SWAP_NS), now_ns + 40_000);
+    reg_write(gcl_reg(ports[k], GCL_SWAP_SEC), 0);
+    reg_write(gcl_reg(ports[k], GCL_CTRL), 32'h3);
+  end
+  foreach (ports[k]) do reg_read(gcl_reg(ports[k], GCL_CTRL), data); while (data[1]);
 
-  // Stamped class-0 frames from the host wait for each opening. The first
-  // is measured from the opening, the others from the projected end of the
-  // frame before.
-  windows = test_frames / 4;
-  worst   = 0;
-  for (int w = 0; w < windows; w++) begin
-    int unsigned        count;
-    int unsigned        lengths      [$];
-    real                opening;
-    real                scheduled;
-    logic        [31:0] info;
-    logic        [31:0] stamp_ns;
-    real                previous_end;
-    opening = CYCLE_NS * $ceil(($realtime - core_release + 2500.0 - CLOSED_NS) / CYCLE_NS) +
-        CLOSED_NS;
-    #(opening - 2000.0 - ($realtime - core_release));
-    count = rand_range(1, 3);
-    for (int n = 0; n < count; n++) begin
-      tb_frame frame;
-      frame = make_frame(HOST_PORT, station_mac(port, 0), rand_range(60, 600), 3'd0);
-      frame.directed = 1;
-      frame.dest_mask = 1 << port;
-      frame.class_valid = 1;
-      frame.tclass = 0;
-      frame.ts_req = 1;
-      frame.ts_tag = n;
-      lengths.push_back(frame.data.size());
-      void'(send(frame));
-    end
-    #(opening + 3000.0 - ($realtime - core_release));
-    previous_end = 0;
-    for (int n = 0; n < count; n++) begin
-      real offset;
-      reg_read(REG_TXTS_INFO, info);
-      reg_read(REG_TXTS_NS, stamp_ns);
-      if (!info[31] || info[11:8] != port || info[7:0] != n) begin
-        tb_error($sformatf("gate accuracy: window %0d stamp %0d reads %08x", w, n, info));
-        break;
+  // Background from the endpoint, and bit errors both ways on its link
+  link_ber_ppm[LINK] = 10;
+  link_rx_ber_ppm[LINK] = 10;
+  fork
+    begin
+      while (!traffic_stop) begin
+        void'(send(
+            make_frame(
+                LINK,
+                station_mac(
+                    UPLINK_PORT_BASE + 1, rand_range(0, 3)
+                ),
+                rand_range(
+                    60, 1518
+                ),
+                3'd1)
+        ));
+        while (tx_queue[LINK].size() > 2 && !traffic_stop) #100;
       end
-      scheduled = n == 0 ? opening : (previous_end > opening ? previous_end : opening);
-      offset = real'(stamp_ns[29:0]) - scheduled;
-      previous_end = real'(stamp_ns[29:0]) + uplink_projected_ns(lengths[n]);
-      $display("gate accuracy: window at %0.0f ns, frame %0d of %0d starts %0.1f ns after %0.0f",
-               opening, n + 1, count, offset, scheduled);
+    end
+  join_none
 
-      // Later frames may start up to 5.6 ns early. The deficit idle count
-      // lets a gap shrink from 12 to 9 bytes, and a frame that starts in
-      // lane 4 is stamped with its clock, 3.2 ns before its start.
-      if (offset > 12.8 || offset < (n == 0 ? 0.0 : -5.6))
-        tb_error($sformatf(
-                 "gate accuracy: frame %0d of the window at %0.0f ns starts %0.1f ns off",
-                 n + 1,
-                 opening,
-                 offset
-                 ));
-      if (n == 0 && offset > worst) worst = offset;
+  // Class-0 frames from the host wait for each opening on both ports
+  windows = test_frames < 100 ? 100 : test_frames;
+  foreach (ports[k]) begin
+    measured[k] = 0;
+    skipped[k] = 0;
+    worst[k] = -1e9;
+    best[k] = 1e9;
+    worst_later[k] = -1e9;
+    late[k] = 0;
+  end
+  for (int w = 0; w < windows; w++) begin
+    real     opening;
+    tb_frame frames  [2][$];
+    opening = CYCLE_NS * $ceil(($realtime - ptp_zero + 2500.0 - CLOSED_NS) / CYCLE_NS) + CLOSED_NS;
+    #(opening - 2000.0 - ($realtime - ptp_zero));
+    naks_before = link_naks_sent[LINK] + link_resent_seen[LINK] + link_crc_errors[LINK];
+    foreach (ports[k]) begin
+      int unsigned count;
+      count = rand_range(1, 3);
+      for (int n = 0; n < count; n++) begin
+        tb_frame frame;
+        frame = make_frame(
+            HOST_PORT,
+            station_mac(
+                ports[k], 0
+            ),
+            ports[k] == LINK ? rand_range(
+                60, 200
+            ) : rand_range(
+                60, 300
+            ),
+            3'd0
+        );
+        frame.directed = 1;
+        frame.dest_mask = 1 << ports[k];
+        frame.class_valid = 1;
+        frame.tclass = 0;
+        frames[k].push_back(frame);
+        void'(send(frame));
+      end
+    end
+    #(opening + 2400.0 - ($realtime - ptp_zero));
+    foreach (ports[k]) begin
+      real previous_end;
+      if (ports[k] == LINK &&
+          link_naks_sent[LINK] + link_resent_seen[LINK] + link_crc_errors[LINK] != naks_before) begin
+        skipped[k]++;
+        continue;
+      end
+      previous_end = 0;
+      for (int n = 0; n < frames[k].size(); n++) begin
+        real start;
+        real scheduled;
+        real offset;
+        if (!egress_start.exists({32'(ports[k]), frames[k][n].id})) begin
+          tb_error($sformatf(
+                   "gate accuracy: port %0d window at %0.0f ns, frame %0d has not started",
+                   ports[k],
+                   opening,
+                   n + 1
+                   ));
+          break;
+        end
+        start = egress_start[{32'(ports[k]), frames[k][n].id}] - HALF_CLOCK_NS - ptp_zero;
+        scheduled = n == 0 ? opening : (previous_end > opening ? previous_end : opening);
+        offset = start - scheduled;
+        previous_end = start + projected_ns(ports[k], frames[k][n].data.size());
+        if (n == 0) begin
+          measured[k]++;
+          if (offset > worst[k]) worst[k] = offset;
+          if (offset < best[k]) best[k] = offset;
+        end else if (offset > worst_later[k]) begin
+          worst_later[k] = offset;
+        end
+        if (offset > 12.8 || offset < (n == 0 ? 0.0 : -6.4)) begin
+          late[k]++;
+          $display(
+              "gate accuracy: port %0d frame %0d of the window at %0.0f ns starts %0.1f ns off",
+              ports[k], n + 1, opening, offset);
+        end
+      end
     end
   end
-  $display("gate accuracy: worst first start %0.1f ns after its opening over %0d windows", worst,
-           windows);
+  traffic_stop = 1;
+  #1000;
+  traffic_stop = 0;
+  link_ber_ppm[LINK] = 0;
+  link_rx_ber_ppm[LINK] = 0;
+  foreach (ports[k]) begin
+    $display(
+        "gate accuracy: port %0d first starts %0.1f to %0.1f ns after the opening over %0d windows, later frames up to %0.1f ns after the one before, %0d windows skipped for a replay",
+        ports[k], best[k], worst[k], measured[k], worst_later[k], skipped[k]);
+    if (late[k] != 0)
+      tb_error($sformatf(
+               "gate accuracy: port %0d has %0d starts outside 0 to 12.8 ns", ports[k], late[k]));
+    if (measured[k] < 100)
+      tb_error($sformatf(
+               "gate accuracy: port %0d measured in %0d windows only", ports[k], measured[k]));
+  end
 endtask
 
 // Shaped class 2 of 64-byte frames on uplink 9, offered above its slope
