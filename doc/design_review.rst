@@ -105,7 +105,7 @@ whose test does not exist yet says "not yet".
      - The transmitter starts no control block that would overlap a pending
        window start. Replays stay ungated, the gating target is measured on
        first transmissions, and a window that opens during a replay is a miss.
-     - ``link_gate`` (gated starts within two port clocks with control blocks active). A top-level run with bit errors is not yet written.
+     - ``link_gate`` (gated starts within two port clocks with control blocks active), ``hub_gate_accuracy`` (an uplink and an endpoint link over 100 windows, the link with traffic from its endpoint and bit errors both ways, windows near a nak or replay left out). The top-level test fails today, see its known issue.
    * - 12
      - A 64-byte express frame from an uplink sent to all eight endpoints
        reaches about 169 cycles for its eighth copy.

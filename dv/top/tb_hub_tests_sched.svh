@@ -33,12 +33,12 @@ task automatic test_putback_windows();
   localparam int unsigned WINDOW_NS = 10_000;
   localparam int unsigned CYCLE_NS = 2 * WINDOW_NS;
   localparam int PORT = 3;
-  logic    [31:0] data;
-  logic    [31:0] now_ns;
-  int             bank;
-  int unsigned    count;
-  tb_frame        frames  [2][$];
-  real            ideal   [$];
+  logic        [31:0] data;
+  logic        [31:0] now_ns;
+  int                 bank;
+  int unsigned        count;
+  tb_frame            frames [2] [$];
+  real                ideal  [$];
 
   for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h3F);
   learn_stations();
@@ -103,9 +103,9 @@ task automatic test_putback_windows();
              frames[c].size());
     if (allowed == 0) tb_error($sformatf("windows: class %0d had nothing to send", c));
     else if (sent < 0.99 * allowed)
-      tb_error($sformatf(
-               "windows: class %0d sent %0.2f%% of what its windows allow", c, 100.0 * sent / allowed
-               ));
+      tb_error(
+          $sformatf(
+          "windows: class %0d sent %0.2f%% of what its windows allow", c, 100.0 * sent / allowed));
   end
 endtask
 
