@@ -44,6 +44,7 @@ module ptl_gate
     input  ctx_t                    sched_gate_record_ctx,
     // The host context is never gated and its reports are not used
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [NUM_CTX-1:0] sched_gate_track_flush,
     input  logic      [NUM_CTX-1:0] port_gate_evt_valid,
     input  port_evt_t [NUM_CTX-1:0] port_gate_evt,
     output logic      [NUM_CTX-1:0] gate_sched_shift_valid,
@@ -487,6 +488,7 @@ module ptl_gate
           .record_class  (sched_gate_charge.qid[CLASS_W-1:0]),
           .record_start  (record_start),
           .record_wire_ns(sched_gate_charge.wire_ns),
+          .flush         (sched_gate_track_flush[c]),
           .evt_valid     (port_gate_evt_valid[c]),
           .evt           (port_gate_evt[c]),
           .shift_valid   (gate_sched_shift_valid[c]),

@@ -24,6 +24,8 @@ module ptl_gate_track
 
     input logic          record_valid,
     input class_t        record_class,
+    // Records left after a put-back belong to copies that never started
+    input logic          flush,
     input ltime_t        record_start,
     input logic   [15:0] record_wire_ns,
 
@@ -56,6 +58,7 @@ module ptl_gate_track
   logic    full;
   logic    evt_timing;
   logic    take;
+  logic    drop;
 
   assign record_new = '{
           tclass: record_class,
@@ -63,14 +66,28 @@ module ptl_gate_track
           shifted: shift_total,
           wire_ns: record_wire_ns
       };
-  assign evt_timing = evt_valid && (evt.kind inside {EVT_STARTED, EVT_MISS});
-  assign take = evt_timing && !empty;
-
   // A full record FIFO loses the record, and the reports then fall out of
   // step until the class check or the limit rejects them
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(DEPTH+1)-1:0] count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [$clog2(DEPTH+1)-1:0] drop_left;
+
+  assign evt_timing = evt_valid && (evt.kind inside {EVT_STARTED, EVT_MISS});
+  assign drop = (drop_left != '0) && !empty;
+  assign take = evt_timing && !empty && !drop;
+
+  // Records present at a flush are dropped one a cycle, and records of later
+  // dispatches stay
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_left <= '0;
+    end else if (flush) begin
+      drop_left <= count;
+    end else if (drop) begin
+      drop_left <= drop_left - 1'b1;
+    end else if (empty) begin
+      drop_left <= '0;
+    end
+  end
 
   ptl_fifo #(
       .WIDTH($bits(record_t)),
@@ -81,7 +98,7 @@ module ptl_gate_track
       .push     (record_valid && !full),
       .push_data(record_new),
       .full     (full),
-      .pop      (take),
+      .pop      (take || drop),
       .pop_data (head),
       .empty    (empty),
       .count    (count)

@@ -173,9 +173,16 @@ module ptl_sched
   end
 
   // Put-back store of the preemptable link contexts
-  logic        [    NUM_LINKS-1:0]                  putback_stop;
-  logic        [    NUM_LINKS-1:0]                  putback_resume;
-  logic        [    NUM_LINKS-1:0]                  putback_restored;
+  logic [NUM_LINKS-1:0] putback_stop;
+  logic [NUM_LINKS-1:0] putback_resume;
+  logic [NUM_LINKS-1:0] putback_restored;
+  logic [  NUM_CTX-1:0] track_flush;
+
+  // Start records of copies put back before they started are dropped
+  always_comb begin
+    track_flush = '0;
+    for (int unsigned l = 0; l < NUM_LINKS; l++) track_flush[2*l+1] = putback_restored[l];
+  end
 
   // Gates and shapers
   logic        [   NUM_QUEUES-1:0]                  queue_eligible;
@@ -253,6 +260,7 @@ module ptl_sched
       .sched_gate_charge      (charge),
       .sched_gate_record_valid(dispatch_valid_s3 && gated_s3),
       .sched_gate_record_ctx  (ctx_s3),
+      .sched_gate_track_flush (track_flush),
       .port_gate_evt_valid    (port_sched_evt_valid),
       .port_gate_evt          (port_sched_evt),
       .gate_sched_shift_valid (shift_valid),
