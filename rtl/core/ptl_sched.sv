@@ -389,9 +389,10 @@ module ptl_sched
   assign serve_held = (serve_ctx < ctx_t'(UPLINK_CTX_BASE)) && serve_ctx[0]
                       && link_hold[serve_ctx[LINK_IDX_W:1]];
   assign serve_any = (serve_grant != '0) && serve_room;
+  // A put-back push takes the cycle, or a busy scheduler would starve it
   assign sched_eqm_deq_valid = serve_any && eqm_sched_nonempty[serve_queue]
                                && !eqm_sched_busy[serve_queue] && queue_eligible[serve_queue]
-                               && !serve_held;
+                               && !serve_held && !sched_eqm_push_valid;
   assign sched_eqm_deq_queue = serve_queue;
   assign deq_fire = sched_eqm_deq_valid && eqm_sched_deq_ready;
 
