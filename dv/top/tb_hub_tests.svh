@@ -631,6 +631,26 @@ function automatic real projected_ns(input int port, input int unsigned length);
   return 6.4 * real'(words);
 endfunction
 
+// Random frames from one port at its full rate until traffic stops. A link's
+// far end takes frames from its queue at once, so a link port is paced at its
+// own line rate here, and the other ports by their queues.
+task automatic saturation_traffic(input int port);
+  while (!traffic_stop) begin
+    tb_frame           frame;
+    mac_t              da;
+    int unsigned       length;
+    logic        [2:0] pcp;
+    length = rand_range(60, 1518);
+    if (rand_pct(30)) da = group_mac(rand_range(0, num_groups - 1));
+    else da = station_mac(random_port(port), rand_range(0, 3));
+    pcp   = 3'(rand_range(0, 7));
+    frame = make_frame(port, da, length, pcp);
+    void'(send(frame));
+    if (port < NUM_LINKS) #(projected_ns(port, length));
+    while (tx_queue[port].size() > 4 && !traffic_stop) #100;
+  end
+endtask
+
 // Every port offered its full rate for 1 ms (+sat_us), classes 0 to 5 hold
 // and 6 and 7 drop, so nothing of a hold class from a link or the host may be
 // lost. Each port must send at least 99% of what an ideal port would have
@@ -666,7 +686,13 @@ task automatic test_saturation();
       traffic_stop = 1;
     end
   join_none
-  all_traffic(1_000_000, 0, 60, 1518, 30, 8'hFF);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    automatic int port = p;
+    fork
+      saturation_traffic(port);
+    join_none
+  end
+  wait fork;
   stop = $realtime;
   traffic_stop = 0;
   offer_watch = 0;
@@ -1220,30 +1246,26 @@ task automatic test_gate_accuracy();
   end
   foreach (ports[k]) do reg_read(gcl_reg(ports[k], GCL_CTRL), data); while (data[1]);
 
-  // Background from the endpoint, and bit errors both ways on its link
+  // Background from the endpoint at 80% of its line rate, and bit errors
+  // both ways on its link
   link_ber_ppm[LINK] = 10;
   link_rx_ber_ppm[LINK] = 10;
   fork
     begin
       while (!traffic_stop) begin
+        int unsigned length;
+        length = rand_range(60, 1518);
+        // Bit errors may hit its framing, so it need not arrive
         void'(send(
-            make_frame(
-                LINK,
-                station_mac(
-                    UPLINK_PORT_BASE + 1, rand_range(0, 3)
-                ),
-                rand_range(
-                    60, 1518
-                ),
-                3'd1)
+            make_frame(LINK, station_mac(UPLINK_PORT_BASE + 1, rand_range(0, 3)), length, 3'd1), 1
         ));
-        while (tx_queue[LINK].size() > 2 && !traffic_stop) #100;
+        #(1.25 * projected_ns(LINK, length));
       end
     end
   join_none
 
   // Class-0 frames from the host wait for each opening on both ports
-  windows = test_frames < 100 ? 100 : test_frames;
+  windows = test_frames < 110 ? 110 : test_frames;
   foreach (ports[k]) begin
     measured[k] = 0;
     skipped[k] = 0;
