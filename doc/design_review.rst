@@ -105,7 +105,7 @@ whose test does not exist yet says "not yet".
      - The transmitter starts no control block that would overlap a pending
        window start. Replays stay ungated, the gating target is measured on
        first transmissions, and a window that opens during a replay is a miss.
-     - ``link_gate`` (gated starts within two port clocks with control blocks active). A top-level run with bit errors is not yet written.
+     - ``link_gate`` (gated starts within two port clocks with control blocks active), ``hub_gate_accuracy`` (an uplink and an endpoint link over 100 windows, the link with traffic from its endpoint and bit errors both ways, windows near a nak or replay left out). The top-level test fails today, see its known issue.
    * - 12
      - A 64-byte express frame from an uplink sent to all eight endpoints
        reaches about 169 cycles for its eighth copy.
@@ -138,7 +138,7 @@ whose test does not exist yet says "not yet".
      - A preemptable frame is dispatched only if all of it fits before its
        gate closes. A frame delayed past the close, or one that misses its
        window, is aborted and requeued with its buffer reference kept.
-     - ``gate`` (preemptable frames dispatched only when they fit), ``link_putback`` and ``link_putback_sweep`` (the link aborts a late or missed copy, gives back its credit and discards copies up to the resume flag). The requeue in the core is not covered yet.
+     - ``gate`` (preemptable frames dispatched only when they fit), ``link_putback`` and ``link_putback_sweep`` (the link aborts a late or missed copy, gives back its credit and discards copies up to the resume flag), ``sched`` (put-back reports, order at the queue heads, release on the done report and the resume flag), ``eqm`` (pushes to the queue heads under random traffic), ``hub_putback_windows`` (two preemptable classes in alternating windows).
    * - 16
      - Software steps PTP time back by 1 s while traffic flows. Start windows
        and projections are now 1 s ahead, so every network port stops for 1 s.
