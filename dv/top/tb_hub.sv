@@ -821,6 +821,7 @@ module tb_hub;
   // Test selection
   initial begin
     int timeout_us;
+    int start_shift_ps;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
     if (!$value$plusargs("pcap=%s", pcap_path)) pcap_path = {test_name, "_uplinks.pcap"};
@@ -851,6 +852,11 @@ module tb_hub;
     pcap = new(pcap_path);
     running = 1;
     setup_test(test_name);
+
+    // With +start_shift_ps the whole run starts later by a part of a clock,
+    // which moves every stimulus against the free-running clocks
+    if ($value$plusargs("start_shift_ps=%d", start_shift_ps) && start_shift_ps > 0)
+      #(real'(start_shift_ps) * 0.001);
     power_on_reset();
     run_test(test_name);
     finish_test();
