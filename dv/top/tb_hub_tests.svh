@@ -1358,6 +1358,7 @@ endtask
 `include "tb_hub_tests_buffer.svh"
 `include "tb_hub_tests_corner.svh"
 `include "tb_hub_tests_cover.svh"
+`include "tb_hub_tests_recovery.svh"
 
 task automatic run_test(input string name);
   if (!$value$plusargs("frames=%d", test_frames)) test_frames = 40;
@@ -1400,6 +1401,7 @@ task automatic run_test(input string name);
       if (!found) run_buffer_test(name, found);
       if (!found) run_corner_test(name, found);
       if (!found) run_cover_test(name, found);
+      if (!found) run_recovery_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
