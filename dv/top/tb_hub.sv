@@ -164,6 +164,12 @@ module tb_hub;
     );
   end
 
+  event link_state_dump;
+
+  for (genvar i = 0; i < NUM_LINKS; i++) begin : g_link_dump
+    always @(link_state_dump) g_link[i].u_bfm.show_state();
+  end
+
   for (genvar j = 0; j < NUM_UPLINKS; j++) begin : g_xgmii
     ptl_tb_xgmii_bfm #(
         .UPLINK(j)
@@ -606,12 +612,44 @@ module tb_hub;
     return 1;
   endfunction
 
+  // Free lists, ports and the hub's credit toward stalled links
+  task automatic show_hub_state();
+    logic [31:0] cells;
+    logic [31:0] descs;
+    logic [31:0] ports;
+    logic [31:0] counts;
+    logic [31:0] grants;
+    reg_read(REG_FREE_CELLS, cells);
+    reg_read(REG_FREE_DESC, descs);
+    reg_read(REG_PORT_UP, ports);
+    $display("drain: FREE_CELLS %0d, FREE_DESC %0d, PORT_UP %03x", cells[13:0], descs[13:0],
+             ports[10:0]);
+    for (int i = 0; i < NUM_LINKS; i++) begin
+      if (tx_idle(i)) continue;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        window_command(WIN_CREDIT, OP_READ, 8 * i + c);
+        reg_read(WIN_CREDIT + WIN_DATA0 + 4, counts);
+        reg_read(WIN_CREDIT + WIN_DATA0 + 8, grants);
+        $display("drain: link %0d class %0d: G %0d, C %0d toward the endpoint, hub grant count %0d",
+                 i, c, counts[15:0], counts[31:16], grants[15:0]);
+      end
+    end
+  endtask
+
   task automatic drain(input int unsigned timeout_ns = 2_000_000);
     realtime start;
     start = $realtime;
     while (!all_tx_idle() || board.pending() != 0) begin
       if ($realtime - start > timeout_ns) begin
         tb_error($sformatf("drain: %0d copies pending after %0d ns", board.pending(), timeout_ns));
+        board.show_pending();
+        ->link_state_dump;
+        #1;
+        show_hub_state();
+        for (int p = 0; p < NUM_PORTS; p++)
+          if (!tx_idle(p))
+            $display("drain: port %0d still has %0d frames queued, %0d outstanding", p,
+                     tx_queue[p].size(), p < NUM_LINKS ? link_outstanding[p] : 0);
         break;
       end
       #200;
