@@ -451,6 +451,7 @@ module ptl_tb_link_bfm
 
   function automatic void note_bad_frame(input string text);
     link_crc_errors[PORT]++;
+    link_rx_bad_frames[PORT]++;
     if (rx_strict()) tb_error($sformatf("link %0d: %s", PORT, text));
     if (!nak_sent) begin
       nak_pending = 1;
@@ -641,7 +642,10 @@ module ptl_tb_link_bfm
     word = data;
     if (may_err && link_ber_ppm[PORT] != 0 && rand_ppm(16 * link_ber_ppm[PORT])) begin
       bit_index = rand32() % 16;
-      if (!k[bit_index/8]) word[bit_index] ^= 1'b1;
+      if (!k[bit_index/8]) begin
+        word[bit_index] ^= 1'b1;
+        link_tx_flips[PORT]++;
+      end
     end
     // A link frame cut by link loss is sent again by replay
     if (!pcs_up) begin
@@ -875,8 +879,12 @@ module ptl_tb_link_bfm
         int unsigned value;
         value = credit_pending[c] > 65535 ? 65535 : credit_pending[c];
         credit_pending[c] -= value;
-        if (!rand_pct(link_drop_credit_pct[PORT])) send_cb(CB_CREDIT, 0, c, 0, 16'(value));
-        else put_word({K_IDLE, K_IDLE}, 2'b11, 0);
+        if (!rand_pct(link_drop_credit_pct[PORT])) begin
+          send_cb(CB_CREDIT, 0, c, 0, 16'(value));
+        end else begin
+          link_credits_dropped[PORT]++;
+          put_word({K_IDLE, K_IDLE}, 2'b11, 0);
+        end
         return;
       end
     end

@@ -406,6 +406,11 @@ package ptl_tb_pkg;
   int unsigned link_hub_discards[NUM_LINKS];
   int unsigned link_resent_seen[NUM_LINKS];
 
+  // Random errors and lost credit returns actually injected
+  int unsigned link_tx_flips[NUM_LINKS];
+  int unsigned link_rx_bad_frames[NUM_LINKS];
+  int unsigned link_credits_dropped[NUM_LINKS];
+
   // Uplink knobs and counters
   int unsigned xgmii_min_ipg[NUM_UPLINKS];
   bit xgmii_cut[NUM_UPLINKS];
