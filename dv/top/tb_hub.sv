@@ -647,9 +647,13 @@ module tb_hub;
         #1;
         show_hub_state();
         for (int p = 0; p < NUM_PORTS; p++)
-          if (!tx_idle(p))
-            $display("drain: port %0d still has %0d frames queued, %0d outstanding", p,
-                     tx_queue[p].size(), p < NUM_LINKS ? link_outstanding[p] : 0);
+        if (!tx_idle(p))
+          $display(
+              "drain: port %0d still has %0d frames queued, %0d outstanding",
+              p,
+              tx_queue[p].size(),
+              p < NUM_LINKS ? link_outstanding[p] : 0
+          );
         break;
       end
       #200;

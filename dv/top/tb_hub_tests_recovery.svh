@@ -29,8 +29,7 @@ task automatic send_ring_twins(input mac_t da, input logic [15:0] seq, output re
   int      first;
   frame = new();
   frame.id = next_id++;
-  frame.data = insert_rtag(build_frame(da, 48'h0200_0000_6601, 1, 3'd5, 12'd1, 100, frame.id),
-                           seq);
+  frame.data = insert_rtag(build_frame(da, 48'h0200_0000_6601, 1, 3'd5, 12'd1, 100, frame.id), seq);
   first = UPLINK_PORT_BASE + rand_range(0, 1);
   frame.in_port = first;
   twin = frame.copy();
@@ -58,15 +57,15 @@ task automatic test_frer_wrap();
   timeout_ns = WRAP_TIMEOUT_US * 1000;
   steps = 41;
   for (int step = 0; step < steps; step++) begin
-    int              stream;
-    mac_t            listener;
-    int              pause_ns;
-    longint unsigned resets_before;
-    longint unsigned resets_after;
-    longint unsigned value;
-    logic     [15:0] seq;
-    realtime         last_first;
-    stream = 200 + step;
+    int                     stream;
+    mac_t                   listener;
+    int                     pause_ns;
+    longint unsigned        resets_before;
+    longint unsigned        resets_after;
+    longint unsigned        value;
+    logic            [15:0] seq;
+    realtime                last_first;
+    stream   = 200 + step;
     listener = 48'h0200_0000_7700 | 48'(step);
     pause_ns = int'(timeout_ns) - 2000 + 100 * step;
     recovery_stream_write(stream, WRAP_TIMEOUT_US, WRAP_HISTORY);
@@ -103,29 +102,47 @@ task automatic test_frer_wrap();
     drain();
 
     if (pause_ns < int'(timeout_ns) - WRAP_TOLERANCE_NS && resets_after != resets_before)
-      tb_error($sformatf("stream %0d: pause of %0d ns under the %0d us timeout reset recovery",
-                         stream, pause_ns, WRAP_TIMEOUT_US));
+      tb_error($sformatf(
+               "stream %0d: pause of %0d ns under the %0d us timeout reset recovery",
+               stream,
+               pause_ns,
+               WRAP_TIMEOUT_US
+               ));
     if (pause_ns > int'(timeout_ns) + WRAP_TOLERANCE_NS && resets_after != resets_before + 1)
-      tb_error($sformatf("stream %0d: pause of %0d ns over the %0d us timeout counted %0d resets",
-                         stream, pause_ns, WRAP_TIMEOUT_US, resets_after - resets_before));
+      tb_error($sformatf(
+               "stream %0d: pause of %0d ns over the %0d us timeout counted %0d resets",
+               stream,
+               pause_ns,
+               WRAP_TIMEOUT_US,
+               resets_after - resets_before
+               ));
     if (resets_after > resets_before + 1)
-      tb_error($sformatf("stream %0d: %0d resets counted across one pause", stream,
-                         resets_after - resets_before));
+      tb_error(
+          $sformatf(
+          "stream %0d: %0d resets counted across one pause", stream, resets_after - resets_before));
 
     // Stream counters: every frame passed once, every twin a duplicate
     stat_read('h1000 + 16 * stream + 1, value);
     if (value != WRAP_FRAMES_BEFORE + WRAP_FRAMES_AFTER)
-      tb_error($sformatf("stream %0d: %0d frames passed, expected %0d", stream, value,
-                         WRAP_FRAMES_BEFORE + WRAP_FRAMES_AFTER));
+      tb_error($sformatf(
+               "stream %0d: %0d frames passed, expected %0d",
+               stream,
+               value,
+               WRAP_FRAMES_BEFORE + WRAP_FRAMES_AFTER
+               ));
     stat_read('h1000 + 16 * stream + 7, value);
     if (value != WRAP_FRAMES_BEFORE + WRAP_FRAMES_AFTER)
-      tb_error($sformatf("stream %0d: %0d duplicates, expected %0d", stream, value,
-                         WRAP_FRAMES_BEFORE + WRAP_FRAMES_AFTER));
+      tb_error($sformatf(
+               "stream %0d: %0d duplicates, expected %0d",
+               stream,
+               value,
+               WRAP_FRAMES_BEFORE + WRAP_FRAMES_AFTER
+               ));
     for (int k = 8; k <= 9; k++) begin
       stat_read('h1000 + 16 * stream + k, value);
       if (value != 0)
-        tb_error($sformatf("stream %0d: %0d %s drops", stream, value,
-                           k == 8 ? "rogue" : "out-of-order"));
+        tb_error($sformatf(
+                 "stream %0d: %0d %s drops", stream, value, k == 8 ? "rogue" : "out-of-order"));
     end
     $display("pause %0d ns: %0d recovery resets", pause_ns, resets_after - resets_before);
   end

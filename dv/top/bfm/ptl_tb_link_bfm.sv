@@ -997,16 +997,29 @@ module ptl_tb_link_bfm
     string credit;
     credit = "";
     for (int c = 0; c < NUM_CLASSES; c++)
-      credit = {credit, $sformatf(" %0d", 16'(hub_granted[c] - hub_consumed[c]))};
-    $display("link %0d: state %s, sent %0d, unacked %0d, replay at %0d, express %0d, preemptable %0d, current %0d, credit by class%s",
-             PORT, state.name(), tx_seq, replay_q.size(), replay_index, express_q.size(),
-             preempt_q.size(), current != null, credit);
+    credit = {credit, $sformatf(" %0d", 16'(hub_granted[c] - hub_consumed[c]))};
+    $display(
+        "link %0d: state %s, sent %0d, unacked %0d, replay at %0d, express %0d, preemptable %0d, current %0d, credit by class%s",
+        PORT, state.name(), tx_seq, replay_q.size(), replay_index, express_q.size(),
+        preempt_q.size(), current != null, credit);
     if (preempt_q.size() != 0)
-      $display("link %0d: next preemptable packet class %0d needs %0d cells", PORT,
-               preempt_q[0].tclass, cells_of_bytes(preempt_q[0].data.size()));
+      $display(
+          "link %0d: next preemptable packet class %0d needs %0d cells",
+          PORT,
+          preempt_q[0].tclass,
+          cells_of_bytes(
+              preempt_q[0].data.size()
+          )
+      );
     if (express_q.size() != 0)
-      $display("link %0d: next express packet class %0d needs %0d cells", PORT,
-               express_q[0].tclass, cells_of_bytes(express_q[0].data.size()));
+      $display(
+          "link %0d: next express packet class %0d needs %0d cells",
+          PORT,
+          express_q[0].tclass,
+          cells_of_bytes(
+              express_q[0].data.size()
+          )
+      );
   endfunction
 
   function automatic bit data_ready();

@@ -475,14 +475,19 @@ package ptl_tb_model_pkg;
         by_out[by_key[key].out_port]++;
         by_in[by_key[key].in_port]++;
         if (shown < limit)
-          $display("pending: frame %0d from port %0d to port %0d, class %0d, %0d bytes",
-                   by_key[key].id, by_key[key].in_port, by_key[key].out_port, by_key[key].tclass,
-                   by_key[key].stored_bytes);
+          $display(
+              "pending: frame %0d from port %0d to port %0d, class %0d, %0d bytes",
+              by_key[key].id,
+              by_key[key].in_port,
+              by_key[key].out_port,
+              by_key[key].tclass,
+              by_key[key].stored_bytes
+          );
         shown++;
       end
       foreach (by_out[p])
-        if (by_out[p] != 0 || by_in[p] != 0)
-          $display("pending: port %0d, %0d copies to it, %0d from it", p, by_out[p], by_in[p]);
+      if (by_out[p] != 0 || by_in[p] != 0)
+        $display("pending: port %0d, %0d copies to it, %0d from it", p, by_out[p], by_in[p]);
     endfunction
 
     function void final_check();
