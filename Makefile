@@ -13,7 +13,7 @@ TOP_TESTS := dv/top/tests.list
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all lint lint-verilator lint-slang test elab model tool-check clean
+.PHONY: all lint lint-verilator lint-slang test test-long elab model tool-check clean
 
 all: lint test elab
 
@@ -36,6 +36,13 @@ test: tool-check
 	mkdir -p $(BUILD)/test
 	cat $(TESTS) $(TOP_TESTS) > $(BUILD)/test/all.list
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" dv/scripts/run_tests.sh $(BUILD)/test/all.list $(BUILD)/test $(JOBS)
+
+# Long top-level runs outside CI, up to four hours each
+LONG_TESTS := dv/top/tests_long.list
+
+test-long: tool-check
+	mkdir -p $(BUILD)/test-long
+	TEST_TIMEOUT=14400 SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" dv/scripts/run_tests.sh $(LONG_TESTS) $(BUILD)/test-long $(JOBS)
 
 # Whole-design read by synthesis: no latch, loop, undriven or multiply driven net
 elab: tool-check

@@ -42,7 +42,7 @@ whose test does not exist yet says "not yet".
      - High
      - A metadata word leads every frame through the port FIFOs in both
        directions.
-     - ``hub_frer`` (a stream sent on both uplinks is delivered once), ``xgmac`` (R-tag removal and insertion)
+     - ``hub_frer`` (a stream sent on both uplinks is delivered once), ``xgmac`` (R-tag removal and insertion), ``hub_recovery`` (sequence numbers kept through pass-through hubs on a four-hub ring)
    * - 4
      - Sequence 40 arrives first on a full uplink pool. Recovery marks it
        seen and admission then drops it, so its twin is discarded as a
@@ -88,7 +88,7 @@ whose test does not exist yet says "not yet".
      - High
      - A per-stream in-order mode, on by default, discards frames behind the
        last one passed and counts them as out of order.
-     - ``frer`` (in-order mode on and off with a frame lost on one path)
+     - ``frer`` (in-order mode on and off with a frame lost on one path), ``hub_recovery`` (one ring direction cut in mid-run, every frame delivered once and in order)
    * - 10
      - 65-byte frames need 8.2 M cells/s per endpoint link, which with a
        full-rate host fills 98% of the cell slots, and single-port tracking

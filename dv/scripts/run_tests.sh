@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Run the tests of a list in parallel and print one result line each.
 # Usage: run_tests.sh LIST BUILD_DIR JOBS, with the simulator command in $SIM.
+# Each test is stopped after TEST_TIMEOUT seconds (900 unless set).
 # A failure of a test named in dv/known_failures.txt is reported as KNOWN
 # and does not fail the run.
 set -u
@@ -26,7 +27,7 @@ run_one() {
     esac
   done
   set -- "${args[@]}"
-  (cd "$dir" && timeout 900 $SIM $SIM_FLAGS -F "$root/$flist" --top "$top" --seed "$seed" "$@" >run.log 2>&1)
+  (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" $SIM $SIM_FLAGS -F "$root/$flist" --top "$top" --seed "$seed" "$@" >run.log 2>&1)
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS" "$dir/run.log" && ! grep -qE "^(FAIL|ERROR)|Error:|Assertion failed" "$dir/run.log"; then
     echo "PASS $name"

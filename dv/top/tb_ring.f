@@ -1,0 +1,11 @@
+-F ../../rtl/ptl_hub.f
++incdir+.
+bfm/ptl_tb_pkg.sv
+model/ptl_tb_model_pkg.sv
+ptl_tb_regs_pkg.sv
+bfm/ptl_tb_clock.sv
+bfm/ptl_tb_link_bfm.sv
+bfm/ptl_tb_xgmii_bfm.sv
+bfm/ptl_tb_xgmii_channel.sv
+bfm/ptl_tb_apb_master.sv
+tb_ring.sv
