@@ -463,6 +463,7 @@ module ptl_tb_link_bfm
 
   function automatic void note_bad_frame(input string text);
     link_crc_errors[PORT]++;
+    link_rx_bad_frames[PORT]++;
     if (rx_strict()) tb_error($sformatf("link %0d: %s", PORT, text));
     if (!nak_sent) begin
       nak_pending = 1;
@@ -654,7 +655,10 @@ module ptl_tb_link_bfm
     word = data;
     if (may_err && link_ber_ppm[PORT] != 0 && rand_ppm(16 * link_ber_ppm[PORT])) begin
       bit_index = rand32() % 16;
-      if (!k[bit_index/8]) word[bit_index] ^= 1'b1;
+      if (!k[bit_index/8]) begin
+        word[bit_index] ^= 1'b1;
+        link_tx_flips[PORT]++;
+      end
     end
     // A link frame cut by link loss is sent again by replay
     if (!pcs_up) begin
@@ -889,8 +893,12 @@ module ptl_tb_link_bfm
         int unsigned value;
         value = credit_pending[c] > 65535 ? 65535 : credit_pending[c];
         credit_pending[c] -= value;
-        if (!rand_pct(link_drop_credit_pct[PORT])) send_cb(CB_CREDIT, 0, c, 0, 16'(value));
-        else put_word({K_IDLE, K_IDLE}, 2'b11, 0);
+        if (!rand_pct(link_drop_credit_pct[PORT])) begin
+          send_cb(CB_CREDIT, 0, c, 0, 16'(value));
+        end else begin
+          link_credits_dropped[PORT]++;
+          put_word({K_IDLE, K_IDLE}, 2'b11, 0);
+        end
         return;
       end
     end
@@ -997,6 +1005,36 @@ module ptl_tb_link_bfm
       end
     end
   end
+
+  // State dump for a stalled run
+  function automatic void show_state();
+    string credit;
+    credit = "";
+    for (int c = 0; c < NUM_CLASSES; c++)
+    credit = {credit, $sformatf(" %0d", 16'(hub_granted[c] - hub_consumed[c]))};
+    $display(
+        "link %0d: state %s, sent %0d, unacked %0d, replay at %0d, express %0d, preemptable %0d, current %0d, credit by class%s",
+        PORT, state.name(), tx_seq, replay_q.size(), replay_index, express_q.size(),
+        preempt_q.size(), current != null, credit);
+    if (preempt_q.size() != 0)
+      $display(
+          "link %0d: next preemptable packet class %0d needs %0d cells",
+          PORT,
+          preempt_q[0].tclass,
+          cells_of_bytes(
+              preempt_q[0].data.size()
+          )
+      );
+    if (express_q.size() != 0)
+      $display(
+          "link %0d: next express packet class %0d needs %0d cells",
+          PORT,
+          express_q[0].tclass,
+          cells_of_bytes(
+              express_q[0].data.size()
+          )
+      );
+  endfunction
 
   function automatic bit data_ready();
     if (replay_index >= 0) return 1;
