@@ -188,10 +188,13 @@ module tb_hub;
       .tready(s_axis_tready)
   );
 
+  // Tests may stall the hub-to-host stream, for example inside a frame
+  logic host_sink_hold = 1'b0;
+
   ptl_tb_axis_sink u_axis_sink (
       .clk   (host_clk),
       .rst_n (host_rst_n),
-      .hold  (1'b0),
+      .hold  (host_sink_hold),
       .tdata (m_axis_tdata),
       .tkeep (m_axis_tkeep),
       .tlast (m_axis_tlast),

@@ -359,7 +359,9 @@ module ptl_tb_link_bfm
   function automatic void finish_packet(input int kind, input bit aborted);
     tb_frame frame;
     if (aborted) begin
+      int unsigned id;
       link_aborts[PORT]++;
+      if (get_tag(assembly[kind], id)) link_aborted_ids[SLOT].push_back(id);
     end else if (assembly[kind].size() < MIN_FRAME_BYTES) begin
       tb_error($sformatf("link %0d: packet of %0d bytes", PORT, assembly[kind].size()));
     end else begin

@@ -396,6 +396,9 @@ package ptl_tb_pkg;
   int unsigned link_outstanding[NUM_SLOTS];
   int unsigned link_cuts_seen[NUM_LINKS];
 
+  // Identifiers of packets the hub ended with K_ABORT, as far as received
+  int unsigned link_aborted_ids[NUM_SLOTS][$];
+
   // Counted injections, and what the hub's link counters should then read
   bit link_credit_hold[NUM_LINKS];
   int unsigned link_corrupt_frames[NUM_LINKS];

@@ -279,6 +279,10 @@ package ptl_tb_model_pkg;
     int unsigned errors;
     int unsigned received                    [NUM_PORTS];
 
+    // Copies that must arrive with a bad FCS or the bad-frame flag
+    bit          poison_expected[longint unsigned];
+    bit          poison_seen[longint unsigned];
+
     function new();
       expected_count = 0;
       wild_seen = 0;
@@ -303,6 +307,10 @@ package ptl_tb_model_pkg;
       by_key[key_of(copy.out_port, copy.id)] = copy;
       order[copy.out_port][copy.in_port][copy.tclass].push_back(copy);
       expected_count++;
+    endfunction
+
+    function void expect_poison(input int port, input int unsigned id);
+      poison_expected[key_of(port, id)] = 1;
     endfunction
 
     // Copies of a frame that may be lost, for example in a reset
@@ -348,6 +356,13 @@ package ptl_tb_model_pkg;
       // A copy that may be lost may also be cut short with a bad FCS
       if (frame.bad_fcs || frame.poisoned) begin
         void'(get_tag(frame.data, frame.id));
+        if (poison_expected.exists(key_of(port, frame.id))) begin
+          if (poison_seen.exists(key_of(port, frame.id)))
+            fail($sformatf("port %0d sent poisoned frame %0d twice", port, frame.id));
+          poison_seen[key_of(port, frame.id)] = 1;
+          aborted_seen++;
+          return;
+        end
         if (wild.exists(
                 frame.id
             ) || (by_key.exists(
