@@ -2,12 +2,16 @@
 
 // Port activity seen at the pins
 int unsigned corner_link_starts [NUM_LINKS];
+realtime     corner_link_start_at[NUM_LINKS];
 int unsigned corner_uplink_starts[NUM_UPLINKS];
 int unsigned corner_host_beats = 0;
 
 for (genvar i = 0; i < NUM_LINKS; i++) begin : g_corner_link_watch
   always @(negedge link_clk[i])
-    if (link_tx_k[i] == 2'b11 && link_tx_data[i] == {K_SLF, K_SLF}) corner_link_starts[i]++;
+    if (link_tx_k[i] == 2'b11 && link_tx_data[i] == {K_SLF, K_SLF}) begin
+      corner_link_starts[i]++;
+      corner_link_start_at[i] = $realtime;
+    end
 end
 
 for (genvar j = 0; j < NUM_UPLINKS; j++) begin : g_corner_uplink_watch
@@ -17,6 +21,20 @@ for (genvar j = 0; j < NUM_UPLINKS; j++) begin : g_corner_uplink_watch
 end
 
 always @(negedge host_clk) if (m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1) corner_host_beats++;
+
+// Largest gap between control block starts on one link while watched
+int      corner_block_link = -1;
+realtime corner_block_last = 0;
+realtime corner_block_gap = 0;
+
+for (genvar i = 0; i < NUM_LINKS; i++) begin : g_corner_block_watch
+  always @(negedge link_clk[i])
+    if (corner_block_link == i && link_tx_k[i] == 2'b11 && link_tx_data[i] == {K_SCB, K_SCB}) begin
+      if (corner_block_last != 0 && $realtime - corner_block_last > corner_block_gap)
+        corner_block_gap = $realtime - corner_block_last;
+      corner_block_last = $realtime;
+    end
+end
 
 localparam int STAT_CELL_CORRECTED = STAT_BUFFER_BASE + 0;
 localparam int STAT_CELL_UNCORRECTABLE = STAT_BUFFER_BASE + 1;
@@ -57,7 +75,7 @@ task automatic corner_send_poisoned(input tb_frame frame, output port_mask_t por
 endtask
 
 function automatic bit corner_link_aborted(input int link, input int unsigned id);
-  foreach (link_aborted_ids[link][i]) if (link_aborted_ids[link][i] == id) return 1;
+  for (int i = 0; i < link_aborted_ids[link].size(); i++) if (link_aborted_ids[link][i] == id) return 1;
   return 0;
 endfunction
 
@@ -235,11 +253,460 @@ task automatic test_cell_ecc(input bit double_error);
   corner_check_tx_counters(poisoned);
 endtask
 
+// A cut preemptable fragment is nak'd by the endpoint once the express
+// packet that cut it has followed, so the replay resends the fragment, the
+// express packet and the rest in their original order.
+task automatic test_nak_cut_fragment();
+  int              link;
+  int unsigned     rounds;
+  longint unsigned naks_before;
+  longint unsigned naks_after;
+  longint unsigned resent_before;
+  longint unsigned resent_after;
+  int unsigned     ahead_before;
+  link = rand_range(0, NUM_LINKS - 1);
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'hC0, 8'h00);
+  learn_stations();
+  rounds = 4;
+  stat_read(stat_index(link, STAT_NAKS_RECEIVED), naks_before);
+  stat_read(stat_index(link, STAT_FRAMES_RESENT), resent_before);
+  ahead_before = link_ahead_discards[link];
+  for (int n = 0; n < rounds; n++) begin
+    tb_frame long_frame;
+    tb_frame express_frame;
+    realtime began;
+    link_nak_cuts[link] = 1;
+    long_frame = make_frame(UPLINK_PORT_BASE, station_mac(link, 1), rand_range(1200, 1518), 3'd1);
+    void'(send(long_frame));
+    while (long_frame.t_last == 0) #20;
+    #(rand_range(700, 2500));
+    express_frame = make_frame(UPLINK_PORT_BASE + 1, station_mac(link, 2), rand_range(60, 300),
+                               3'd7);
+    void'(send(express_frame));
+    drain();
+    began = $realtime;
+    while (link_nak_cuts[link] != 0 && $realtime - began < 5000) #100;
+    if (link_nak_cuts[link] != 0)
+      tb_error($sformatf("nak of a cut fragment: round %0d saw no cut on link %0d", n, link));
+    link_nak_cuts[link] = 0;
+  end
+  stat_read(stat_index(link, STAT_NAKS_RECEIVED), naks_after);
+  stat_read(stat_index(link, STAT_FRAMES_RESENT), resent_after);
+  $display("nak of a cut fragment: link %0d, %0d naks received, %0d link frames resent, %0d discarded ahead",
+           link, naks_after - naks_before, resent_after - resent_before,
+           link_ahead_discards[link] - ahead_before);
+  if (naks_after - naks_before != rounds)
+    tb_error($sformatf("nak of a cut fragment: hub counts %0d naks received, %0d sent",
+                       naks_after - naks_before, rounds));
+  if (resent_after - resent_before < 2 * rounds)
+    tb_error($sformatf("nak of a cut fragment: %0d link frames resent for %0d naks",
+                       resent_after - resent_before, rounds));
+  if (link_ahead_discards[link] - ahead_before < rounds)
+    tb_error("nak of a cut fragment: no express link frame went out between the cut and the replay");
+endtask
+
+// Gate list swap inside a guard band
+// The gate of class 0 on uplink 8 follows a list of two entries in a 10 us
+// cycle. Each phase records its start, base, first entry and whether the
+// first entry opens class 0.
+localparam int unsigned SWAP_CYCLE_NS = 10_000;
+localparam int unsigned SWAP_GUARD_NS = 1_500;
+localparam int unsigned SWAP_EARLY_NS = 700;
+
+real swap_phase_start[$];
+real swap_phase_base [$];
+real swap_phase_first[$];
+bit  swap_phase_open [$];
+
+function automatic bit swap_gate_open(input real ptp_ns);
+  int  k;
+  real phase;
+  k = -1;
+  foreach (swap_phase_start[i]) if (swap_phase_start[i] <= ptp_ns) k = i;
+  if (k < 0) return 1;
+  phase = ptp_ns - swap_phase_base[k];
+  phase = phase - SWAP_CYCLE_NS * $floor(phase / SWAP_CYCLE_NS);
+  return phase < swap_phase_first[k] ? swap_phase_open[k] : !swap_phase_open[k];
+endfunction
+
+task automatic swap_program(input int port, input real base_ns, input real swap_ns,
+                            input int unsigned first_ns, input bit first_open);
+  logic [31:0] data;
+  int          bank;
+  reg_read(gcl_reg(port, GCL_CTRL), data);
+  bank = data[4] ? 0 : 1;
+  reg_write(WIN_GCL + WIN_DATA0, first_open ? 32'h0000_00FF : 32'h0000_00FE);
+  reg_write(WIN_GCL + WIN_DATA0 + 4, first_ns);
+  window_command(WIN_GCL, OP_WRITE, (port << 9) | (bank << 8) | 0);
+  reg_write(WIN_GCL + WIN_DATA0, first_open ? 32'h0000_00FE : 32'h0000_00FF);
+  reg_write(WIN_GCL + WIN_DATA0 + 4, SWAP_CYCLE_NS - first_ns);
+  window_command(WIN_GCL, OP_WRITE, (port << 9) | (bank << 8) | 1);
+  reg_write(gcl_reg(port, GCL_ADMIN_LEN), 2);
+  reg_write(gcl_reg(port, GCL_ADMIN_BASE_NS), 32'(longint'(base_ns)));
+  reg_write(gcl_reg(port, GCL_ADMIN_BASE_SEC), 0);
+  reg_write(gcl_reg(port, GCL_ADMIN_CYCLE), SWAP_CYCLE_NS);
+  reg_write(gcl_reg(port, GCL_GUARD), SWAP_GUARD_NS);
+  reg_write(gcl_reg(port, GCL_SWAP_NS), 32'(longint'(swap_ns)));
+  reg_write(gcl_reg(port, GCL_SWAP_SEC), 0);
+  reg_write(gcl_reg(port, GCL_CTRL), 32'h3);
+  swap_phase_start.push_back(swap_ns);
+  swap_phase_base.push_back(base_ns);
+  swap_phase_first.push_back(first_ns);
+  swap_phase_open.push_back(first_open);
+endtask
+
+// PTP time of the hub in ns, from simulation time
+function automatic real swap_now();
+  return $realtime - core_release;
+endfunction
+
+// Class-0 frames from uplink 9 that keep uplink 8 backlogged from 4 us
+// before the swap until 4 us after it
+task automatic swap_backlog(input real swap_ns);
+  #(swap_ns - 4000.0 - swap_now());
+  for (int n = 0; n < 50; n++) begin
+    void'(send(make_frame(UPLINK_PORT_BASE + 1, station_mac(UPLINK_PORT_BASE, n % 4), 200, 3'd0)));
+  end
+  #(swap_ns + 8000.0 - swap_now());
+endtask
+
+function automatic int unsigned swap_starts_between(input real from_ns, input real to_ns);
+  int unsigned count;
+  count = 0;
+  foreach (gate_log[i]) begin
+    real start;
+    if (gate_log[i].tclass != 0) continue;
+    start = gate_log[i].t_first - core_release;
+    if (start >= from_ns && start < to_ns) count++;
+  end
+  return count;
+endfunction
+
+task automatic test_swap_guard();
+  int  port;
+  real now;
+  real swap_ns [2];
+  real close_ns;
+  port = UPLINK_PORT_BASE;
+  learn_stations();
+  gate_log.delete();
+  gate_watch = 1;
+
+  // Operating list: class 0 open for the first 6 us of every cycle
+  now = swap_now();
+  swap_program(port, 0.0, SWAP_CYCLE_NS * $ceil((now + 12_000.0) / SWAP_CYCLE_NS), 6_000, 1);
+  #(swap_phase_start[0] + 1000.0 - swap_now());
+
+  // Swap 700 ns before class 0 closes, to a list that closes it for 3 us
+  close_ns = SWAP_CYCLE_NS * $ceil((swap_now() + 14_000.0) / SWAP_CYCLE_NS) + 6_000;
+  swap_ns[0] = close_ns - SWAP_EARLY_NS;
+  swap_program(port, swap_ns[0], swap_ns[0], 3_000, 0);
+  swap_backlog(swap_ns[0]);
+
+  // Swap 700 ns before the new list closes class 0 again, to a list that
+  // keeps it open for 5 us
+  close_ns = swap_ns[0] + SWAP_CYCLE_NS * $ceil((swap_now() + 14_000.0 - swap_ns[0]) / SWAP_CYCLE_NS);
+  swap_ns[1] = close_ns - SWAP_EARLY_NS;
+  swap_program(port, swap_ns[1], swap_ns[1], 5_000, 1);
+  swap_backlog(swap_ns[1]);
+  drain();
+  gate_watch = 0;
+
+  // Every class-0 frame within its gate, guard band included, with 20 ns
+  // for the sampling half clock and the reset synchronizer
+  foreach (gate_log[i]) begin
+    real start;
+    real finish;
+    if (gate_log[i].tclass != 0) continue;
+    start  = gate_log[i].t_first - core_release;
+    finish = start + uplink_projected_ns(gate_log[i].data.size()) + SWAP_GUARD_NS;
+    for (real t = start + 20.0; t < finish - 20.0; t += 5.0) begin
+      if (!swap_gate_open(t)) begin
+        tb_error($sformatf(
+                 "swap in guard band: class 0 frame %0d from %0.1f to %0.1f ns with guard, gate closed at %0.1f",
+                 gate_log[i].id, start, finish, t));
+        break;
+      end
+    end
+  end
+
+  // First swap: the old list alone would have allowed starts up to 979 ns
+  // before the swap, the new list's closing allows none in the last 1.68 us.
+  // New list open 3 us after the swap.
+  $display("swap in guard band: swaps at %0.0f and %0.0f ns, %0d frames logged", swap_ns[0],
+           swap_ns[1], gate_log.size());
+  $display("swap in guard band: class-0 starts %0d in the first new opening, %0d before the second swap",
+           swap_starts_between(swap_ns[0] + 3_000, swap_ns[0] + 3_500),
+           swap_starts_between(swap_ns[1] - 900, swap_ns[1] - 100));
+  if (swap_starts_between(swap_ns[0] + 3_000, swap_ns[0] + 3_500) == 0)
+    tb_error("swap in guard band: no class-0 start in the first opening of the new list");
+
+  // Second swap: the new list keeps class 0 open, so starts continue up to
+  // the swap where the old list's guard band would have stopped them
+  if (swap_starts_between(swap_ns[1] - 900, swap_ns[1] - 100) == 0)
+    tb_error("swap in guard band: class 0 stopped before a swap to a list that keeps it open");
+endtask
+
+// Credit counts toward a link, G in the low half and C in the high half
+task automatic corner_read_credit(input int link, input int tclass, output logic [15:0] granted,
+                                  output logic [15:0] consumed);
+  logic [31:0] counts;
+  window_command(WIN_CREDIT, OP_READ, 8 * link + tclass);
+  reg_read(WIN_CREDIT + WIN_DATA0 + 4, counts);
+  granted  = counts[15:0];
+  consumed = counts[31:16];
+endtask
+
+// Frames of one class queued to a link until its credit is used up, with
+// the endpoint holding its returns. The last frame stays waiting.
+task automatic corner_exhaust_credit(input int link, input int tclass, input int unsigned length,
+                                     output tb_frame waiting);
+  tb_frame     frames     [$];
+  int unsigned cells;
+  int unsigned count;
+  realtime     began;
+  logic [15:0] granted;
+  logic [15:0] consumed;
+  link_credit_hold[link] = 1;
+  corner_read_credit(link, tclass, granted, consumed);
+  cells = (length + CELL_BYTES - 1) / CELL_BYTES;
+  count = 16'(granted - consumed) / cells;
+  for (int n = 0; n <= count; n++) begin
+    frames.push_back(make_frame(UPLINK_PORT_BASE, station_mac(link, n % 4), length, 3'(tclass)));
+    void'(send(frames[n]));
+  end
+  waiting = frames[count];
+  began = $realtime;
+  while (!egress_start.exists({32'(link), frames[count-1].id}) && $realtime - began < 50_000) #100;
+  #3000;
+  if (egress_start.exists({32'(link), waiting.id}))
+    tb_error($sformatf("link %0d class %0d: frame sent with no credit in hand", link, tclass));
+  corner_read_credit(link, tclass, granted, consumed);
+  if (granted != consumed)
+    tb_error($sformatf("link %0d class %0d: %0d credits left with a frame waiting", link, tclass,
+                       16'(granted - consumed)));
+endtask
+
+// A CB_SYNC arrives while the credit of a class is zero and a frame waits.
+// The frame must follow within the idle-link express latency budget of the
+// sync's last word, and G must equal the sync value.
+task automatic test_sync_at_zero();
+  int          link;
+  tb_frame     waiting;
+  logic [15:0] granted;
+  logic [15:0] consumed;
+  realtime     sync_at;
+  realtime     start_at;
+  realtime     began;
+  int unsigned starts;
+  link = rand_range(0, NUM_LINKS - 1);
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'hC0, 8'h00);
+  learn_stations();
+  for (int round = 0; round < 2; round++) begin
+    int tclass;
+    tclass = round == 0 ? 7 : 1;
+    corner_exhaust_credit(link, tclass, 1024, waiting);
+    sync_at = link_sync_sent_at[link];
+    starts = corner_link_starts[link];
+    link_sync_class[link] = tclass;
+    link_sync_grants[link] = 16;
+    began = $realtime;
+    while (link_sync_sent_at[link] == sync_at && $realtime - began < 20_000) #1;
+    sync_at = link_sync_sent_at[link];
+    while (corner_link_starts[link] == starts && $realtime - began < 20_000) #1;
+    start_at = corner_link_start_at[link];
+    $display("sync at zero: link %0d class %0d, sync of %0d at %0.1f ns, start word %0.1f ns later",
+             link, tclass, link_sync_sent_value[link], sync_at, start_at - sync_at);
+    if (corner_link_starts[link] == starts)
+      tb_error($sformatf("sync at zero: class %0d frame not sent after the sync", tclass));
+    else if (start_at - sync_at > LATENCY_TARGET_CYCLES * CORE_PERIOD_NS)
+      tb_error($sformatf("sync at zero: class %0d frame started %0.1f ns after the sync", tclass,
+                         start_at - sync_at));
+    corner_read_credit(link, tclass, granted, consumed);
+    if (granted != link_sync_sent_value[link])
+      tb_error($sformatf("sync at zero: G %0d after a sync of %0d", granted,
+                         link_sync_sent_value[link]));
+    link_credit_hold[link] = 0;
+    drain();
+    #3000;
+    corner_check_credit_rest(link, tclass, "sync at zero");
+  end
+endtask
+
+// Keep a port's far end busy with frames to one destination
+task automatic corner_feed(input int port, input int destination, input int unsigned min_length,
+                           input int unsigned max_length, input realtime stop_at,
+                           inout tb_frame sent[$]);
+  int n;
+  n = 0;
+  while ($realtime < stop_at) begin
+    tb_frame frame;
+    frame = make_frame(port, station_mac(destination, n % 4), rand_range(min_length, max_length),
+                       3'd1);
+    void'(send(frame));
+    sent.push_back(frame);
+    n++;
+    while (tx_queue[port].size() > 6 && $realtime < stop_at) #20;
+  end
+endtask
+
+function automatic int unsigned corner_count_between(input tb_frame frames[$], input realtime from,
+                                                     input realtime to);
+  int unsigned count;
+  count = 0;
+  foreach (frames[i]) if (frames[i].t_last >= from && frames[i].t_last < to) count++;
+  return count;
+endfunction
+
+// Every port receiving 65-byte frames at its full rate, the host as fast as
+// the hub takes them. Links pass to the next link, uplink 9 to uplink 8,
+// uplink 8 to the host and the host to uplink 9, all in a hold class.
+task automatic test_cell_rate();
+  localparam real LOAD_NS = 450_000.0;
+  localparam real LINK_FRAME_NS = 42 * 6.4;
+  localparam real UPLINK_FRAME_NS = (65 + 24) * 0.8;
+  tb_frame         sent           [NUM_PORTS][$];
+  realtime         load_start;
+  realtime         load_end;
+  realtime         sweep_at       [$];
+  longint unsigned sweeps;
+  longint unsigned last_sweeps;
+  real             total_cells;
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h00, 8'h3F);
+  learn_stations();
+  load_start = $realtime + 5000.0;
+  load_end = load_start + LOAD_NS;
+  stat_read(STAT_AUDIT_SWEEPS, last_sweeps);
+  fork
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic int port = p;
+      automatic int destination;
+      if (port < NUM_LINKS) destination = (port + 1) % NUM_LINKS;
+      else if (port == UPLINK_PORT_BASE) destination = HOST_PORT;
+      else if (port == UPLINK_PORT_BASE + 1) destination = UPLINK_PORT_BASE;
+      else destination = UPLINK_PORT_BASE + 1;
+      fork
+        corner_feed(port, destination, 65, 65, load_end, sent[port]);
+      join_none
+    end
+    while ($realtime < load_end) begin
+      #5000;
+      stat_read(STAT_AUDIT_SWEEPS, sweeps);
+      if (sweeps != last_sweeps) sweep_at.push_back($realtime);
+      last_sweeps = sweeps;
+    end
+  join
+  drain();
+
+  // Ingress rate of every port over the loaded time, after 5 us of start-up
+  total_cells = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    int unsigned frames;
+    real         rate;
+    real         line;
+    frames = corner_count_between(sent[p], load_start, load_end);
+    rate = real'(frames) / (load_end - load_start);
+    total_cells += 2.0 * rate;
+    line = p < NUM_LINKS ? 1.0 / LINK_FRAME_NS : p < HOST_PORT ? 1.0 / UPLINK_FRAME_NS : 1.0 / 64.0;
+    $display("cell rate: port %0d took %0d frames, %0.2f M frames/s, %0.1f%% of its rate", p,
+             frames, rate * 1000.0, 100.0 * rate / line);
+    if (p < HOST_PORT && rate < 0.99 * line)
+      tb_error($sformatf("cell rate: port %0d took 65-byte frames at %0.1f%% of its rate", p,
+                         100.0 * rate / line));
+  end
+  $display("cell rate: %0.1f M cells/s written, %0.1f%% of the %0.1f M cell slots",
+           total_cells * 1000.0, 100.0 * total_cells * CORE_PERIOD_NS * 2.0,
+           1000.0 / (2.0 * CORE_PERIOD_NS));
+
+  // No drop of any kind, and no link frame refused for room
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int r = 1; r < NUM_DROP_REASONS; r++) begin
+      longint unsigned value;
+      stat_read(stat_index(p, STAT_DROP_BASE + r), value);
+      if (value != 0)
+        tb_error($sformatf("cell rate: port %0d counts %0d drops of %s", p, value,
+                           drop_reason_e'(r).name()));
+    end
+    if (p < NUM_LINKS) check_link_counter(p, STAT_NAKS_SENT, 0, "naks sent");
+  end
+
+  // The audit keeps sweeping under load, each sweep within 0.2 ms
+  $display("cell rate: %0d audit sweeps ended during the load", sweep_at.size());
+  if (sweep_at.size() < 2) tb_error("cell rate: fewer than two audit sweeps ended under load");
+  for (int i = 1; i < sweep_at.size(); i++)
+    if (sweep_at[i] - sweep_at[i-1] > 205_000.0)
+      tb_error($sformatf("cell rate: audit sweeps %0.1f us apart under load",
+                         (sweep_at[i] - sweep_at[i-1]) / 1000.0));
+endtask
+
+// A steady backlog of short packets toward a link whose endpoint also sends
+// without pause. Acks and credit must keep flowing, so neither side replays
+// on its timer and the link never re-syncs.
+task automatic test_short_backlog();
+  localparam real LOAD_NS = 120_000.0;
+  int              link;
+  tb_frame         toward        [$];
+  tb_frame         from_link     [$];
+  tb_frame         unused        [$];
+  realtime         load_end;
+  int unsigned     resyncs;
+  int unsigned     replays;
+  int unsigned     thin_samples;
+  longint unsigned ups_before;
+  link = rand_range(0, NUM_LINKS - 1);
+  learn_stations();
+  resyncs = link_resyncs[link];
+  replays = link_replays[link];
+  stat_read(stat_index(link, STAT_LINK_UPS), ups_before);
+  load_end = $realtime + LOAD_NS;
+  thin_samples = 0;
+  fork
+    corner_feed(UPLINK_PORT_BASE, link, 60, 256, load_end, toward);
+    corner_feed(UPLINK_PORT_BASE + 1, link, 60, 256, load_end, toward);
+    corner_feed(link, UPLINK_PORT_BASE + link % 2, 60, 256, load_end, from_link);
+    begin
+      #20_000;
+      corner_block_gap = 0;
+      corner_block_last = 0;
+      corner_block_link = link;
+      while ($realtime < load_end - 5000.0) begin
+        int pending;
+        #5000;
+        pending = 0;
+        foreach (board.by_key[key]) if (board.by_key[key].out_port == link) pending++;
+        if (pending < 4) thin_samples++;
+      end
+      corner_block_link = -1;
+    end
+  join
+  drain();
+  $display("short backlog: link %0d, %0d packets toward it, %0d from it, widest gap between blocks %0.1f ns (%0.0f words)",
+           link, toward.size(), from_link.size(), corner_block_gap, corner_block_gap / 6.4);
+  if (thin_samples != 0)
+    tb_error($sformatf("short backlog: queue toward link %0d thin in %0d samples", link,
+                       thin_samples));
+  if (link_resyncs[link] != resyncs) tb_error("short backlog: the endpoint re-synced");
+  if (link_replays[link] != replays) tb_error("short backlog: the endpoint replayed");
+  check_link_counter(link, STAT_LINK_UPS, ups_before, "link up events");
+  check_link_counter(link, STAT_TIMER_REPLAYS, 0, "timer replays");
+  check_link_counter(link, STAT_NAKS_SENT, 0, "naks sent");
+
+  // A block becomes pending at the latest one endpoint link frame (134
+  // words) after the last, and then waits at most 138 words
+  if (corner_block_gap > (4 + 134 + 138) * 6.4 + 6.4)
+    tb_error($sformatf("short backlog: %0.0f words between control blocks", corner_block_gap / 6.4));
+endtask
+
 task automatic run_corner_test(input string name, output bit found);
   found = 1;
   case (name)
     "cell_ecc_double": test_cell_ecc(1);
     "cell_ecc_single": test_cell_ecc(0);
+    "nak_cut_fragment": test_nak_cut_fragment();
+    "swap_guard": test_swap_guard();
+    "sync_at_zero": test_sync_at_zero();
+    "cell_rate": test_cell_rate();
+    "short_backlog": test_short_backlog();
     default: found = 0;
   endcase
 endtask

@@ -518,6 +518,14 @@ module ptl_tb_link_bfm
       nak_sent = 1;
       return;
     end
+    if (distance == 0 && !nak_sent && link_nak_cuts[PORT] != 0 && !hdr.express &&
+        term == K_END_MORE && body.size() - 4 < LINK_MAX_PAYLOAD) begin
+      link_nak_cuts[PORT]--;
+      nak_pending = 1;
+      nak_value = rx_expected;
+      nak_sent = 1;
+      return;
+    end
     if (distance == 0) begin
       rx_expected++;
       nak_sent = 0;
@@ -527,10 +535,13 @@ module ptl_tb_link_bfm
     end else if (distance >= 2048) begin
       ack_pending = 1;
       ack_value   = rx_expected - 1;
-    end else if (!nak_sent) begin
-      nak_pending = 1;
-      nak_value = rx_expected;
-      nak_sent = 1;
+    end else begin
+      link_ahead_discards[PORT]++;
+      if (!nak_sent) begin
+        nak_pending = 1;
+        nak_value = rx_expected;
+        nak_sent = 1;
+      end
     end
   endfunction
 
@@ -847,6 +858,33 @@ module ptl_tb_link_bfm
     end
   endtask
 
+  // Cells of one class taken from the held returns and granted through the
+  // sync value alone
+  int unsigned stale_credit[NUM_CLASSES];
+
+  function automatic void grant_by_sync();
+    int unsigned tclass;
+    int unsigned granted;
+    int unsigned k;
+    tclass  = link_sync_class[PORT];
+    granted = 0;
+    k = 0;
+    while (k < credit_class_q.size() && granted < link_sync_grants[PORT]) begin
+      if (credit_class_q[k] != tclass) begin
+        k++;
+        continue;
+      end
+      granted += credit_value_q[k];
+      credit_class_q.delete(k);
+      credit_value_q.delete(k);
+      credit_due_q.delete(k);
+    end
+    rx_granted[tclass] += 16'(granted);
+    sync_pending[tclass] = 1;
+    if (link_stale_credit[PORT]) stale_credit[tclass] += granted;
+    link_sync_grants[PORT] = 0;
+  endfunction
+
   // Pick and send one control block in the order the protocol gives
   task automatic send_next_cb(output bit sent);
     sent = 1;
@@ -886,6 +924,10 @@ module ptl_tb_link_bfm
       if (sync_pending[c]) begin
         sync_pending[c] = 0;
         send_cb(CB_SYNC, 0, c, 0, rx_granted[c]);
+        link_sync_sent_at[PORT] = $realtime;
+        link_sync_sent_value[PORT] = rx_granted[c];
+        credit_pending[c] += stale_credit[c];
+        stale_credit[c] = 0;
         return;
       end
     end
@@ -944,6 +986,9 @@ module ptl_tb_link_bfm
         rx_granted[tclass] += 16'(value);
         credit_pending[tclass] += value;
       end
+
+      // Held returns granted by a sync only
+      if (state == LS_UP && link_sync_grants[PORT] != 0) grant_by_sync();
 
       // Periodic sync of every class
       if (state == LS_UP && sync_timer >= link_sync_period[PORT]) begin

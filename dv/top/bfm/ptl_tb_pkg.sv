@@ -399,6 +399,19 @@ package ptl_tb_pkg;
   // Identifiers of packets the hub ended with K_ABORT, as far as received
   int unsigned link_aborted_ids[NUM_SLOTS][$];
 
+  // Naks of the next preemptable link frame cut short by the hub, and good
+  // frames the endpoint discarded as ahead of its expected number
+  int unsigned link_nak_cuts[NUM_LINKS];
+  int unsigned link_ahead_discards[NUM_LINKS];
+
+  // Held returns of one class granted by a CB_SYNC alone, optionally
+  // followed by a stale CB_CREDIT of the same cells, and the last sync sent
+  int unsigned link_sync_grants[NUM_LINKS];
+  int unsigned link_sync_class[NUM_LINKS];
+  bit link_stale_credit[NUM_LINKS];
+  realtime link_sync_sent_at[NUM_LINKS];
+  logic [15:0] link_sync_sent_value[NUM_LINKS];
+
   // Counted injections, and what the hub's link counters should then read
   bit link_credit_hold[NUM_LINKS];
   int unsigned link_corrupt_frames[NUM_LINKS];
