@@ -247,6 +247,7 @@ module ptl_tb_link_bfm
       reset_receive_state();
     end
     state = LS_UP;
+    link_up_peer_epoch[PORT] = peer_epoch;
     kept_state = 1;
     replay_timer = 0;
     hub_es = init_flag && peer_kept ? peer_es : 12'd0;
@@ -258,6 +259,7 @@ module ptl_tb_link_bfm
   function automatic void handle_init(input link_cb_t cb);
     bit carries_mine;
     carries_mine = cb.aux[0] && cb.aux[7:4] == my_epoch;
+    if (link_restart_rule[PORT] && !cb.flag) kept_state = 0;
     // A request of the recorded epoch that has seen none of ours can only
     // come from a peer that lost its epoch count in a reset, so we take it
     // as a new re-sync. Answering it as a repeat would leave the two ends
@@ -273,6 +275,7 @@ module ptl_tb_link_bfm
     peer_es = cb.value[11:0];
     peer_kept = cb.flag;
     peer_seen = 1;
+    if (carries_mine && link_ignore_init_acks[PORT]) return;
     init_reply = 1;
     if (carries_mine) go_up();
   endfunction
@@ -303,6 +306,8 @@ module ptl_tb_link_bfm
           cb.value
       );
     if (cb.cb_type == CB_INIT) begin
+      link_init_rx[PORT].push_back(cb);
+      link_init_rx_at[PORT].push_back($realtime);
       handle_init(cb);
       return;
     end
@@ -362,6 +367,7 @@ module ptl_tb_link_bfm
       int unsigned id;
       link_aborts[PORT]++;
       if (get_tag(assembly[kind], id)) link_aborted_ids[SLOT].push_back(id);
+      if (link_orphans_after_abort[PORT]) assembly_broken[kind] = 1;
     end else if (assembly[kind].size() < MIN_FRAME_BYTES) begin
       tb_error($sformatf("link %0d: packet of %0d bytes", PORT, assembly[kind].size()));
     end else begin
@@ -492,6 +498,12 @@ module ptl_tb_link_bfm
       return;
     end
     distance = seq_distance(rx_expected, hdr.seq);
+    if (term == K_ABORT && body.size() > 4) begin
+      bit zero;
+      zero = 1;
+      for (int i = 4; i < body.size(); i++) if (body[i] != 0) zero = 0;
+      if (zero) link_zero_aborts[PORT]++;
+    end
     if (link_trace)
       $display(
           "%t link %0d rx frame seq %0d (ES %0d) express %0d class %0d frag %0d first %0d bytes %0d term %02x",
@@ -516,6 +528,18 @@ module ptl_tb_link_bfm
       nak_pending = 1;
       nak_value = rx_expected;
       nak_sent = 1;
+      return;
+    end
+    if (link_ack_ahead_at[PORT] != 0 && start > link_ack_ahead_at[PORT]) begin
+      if (hdr.seq == link_ack_ahead_seq[PORT]) link_acked_resent[PORT]++;
+      else if (seq_distance(link_ack_ahead_seq[PORT], hdr.seq) < 2048) link_after_ack_ahead[PORT]++;
+    end
+    if (distance == 0 && link_nak_all[PORT]) begin
+      if (!nak_sent) begin
+        nak_pending = 1;
+        nak_value = rx_expected;
+        nak_sent = 1;
+      end
       return;
     end
     if (distance == 0 && !nak_sent && link_nak_cuts[PORT] != 0 && !hdr.express &&
@@ -543,6 +567,24 @@ module ptl_tb_link_bfm
         nak_sent = 1;
       end
     end
+  endfunction
+
+  // A replayed link frame whose successor was also accepted gets an ack of
+  // that successor as soon as its header is in
+  bit          forced_ack_pending = 0;
+  logic [11:0] forced_ack_value;
+
+  function automatic void check_ack_ahead(input bytes_t header);
+    link_hdr_t hdr;
+    if (!link_ack_ahead[PORT] || state != LS_UP) return;
+    hdr = hdr_of(header);
+    if (seq_distance(rx_expected, hdr.seq) < 2048 ||
+        seq_distance(rx_expected, hdr.seq + 12'd1) < 2048)
+      return;
+    link_ack_ahead[PORT] = 0;
+    link_ack_ahead_seq[PORT] = hdr.seq + 12'd1;
+    forced_ack_value = hdr.seq + 12'd1;
+    forced_ack_pending = 1;
   endfunction
 
   // Receive word parser
@@ -632,6 +674,11 @@ module ptl_tb_link_bfm
               rx_state = RX_IDLE;
             end else begin
               rx_bytes.push_back(rx_word[8*lane+:8]);
+              if (rx_bytes.size() == 4) check_ack_ahead(rx_bytes);
+              if (rx_bytes.size() == 8) begin
+                link_rx_head[PORT] = rx_bytes;
+                link_rx_heads[PORT]++;
+              end
               if (rx_bytes.size() > MAX_LF_BYTES + 1) begin
                 if (state == LS_UP) note_bad_frame("link frame runs past its maximum");
                 rx_state = RX_IDLE;
@@ -737,6 +784,10 @@ module ptl_tb_link_bfm
     end
     put_word({K_SCB, K_SCB}, 2'b11, 0);
     for (int i = 0; i < 6; i += 2) put_word({body[i+1], body[i]}, 2'b00, 1);
+    if (kind == CB_INIT) begin
+      link_init_tx[PORT].push_back(cb);
+      link_init_tx_at[PORT].push_back($realtime);
+    end
   endtask
 
   function automatic bit credit_covers(input tb_frame frame);
@@ -904,6 +955,18 @@ module ptl_tb_link_bfm
       send_cb(CB_NAK, 0, 0, 0, 16'(nak_value));
       return;
     end
+    if (forced_ack_pending) begin
+      forced_ack_pending = 0;
+      send_cb(CB_ACK, 0, 0, 0, 16'(forced_ack_value));
+      link_ack_ahead_at[PORT] = $realtime;
+      return;
+    end
+    if (ack_pending && link_drop_acks[PORT] != 0) begin
+      ack_pending = 0;
+      link_drop_acks[PORT]--;
+      put_word({K_IDLE, K_IDLE}, 2'b11, 0);
+      return;
+    end
     if (ack_pending) begin
       ack_pending = 0;
       if (!rand_pct(link_drop_ack_pct[PORT])) send_cb(CB_ACK, 0, 0, 0, 16'(ack_value));
@@ -972,6 +1035,22 @@ module ptl_tb_link_bfm
         pend_k.delete();
         put_word({K_IDLE, K_IDLE}, 2'b11, 0);
         continue;
+      end
+      if (link_endpoint_reset[PORT]) begin
+        link_endpoint_reset[PORT] = 0;
+        drop_transmit_state();
+        reset_receive_state();
+        kept_state = 0;
+        my_epoch = 0;
+        peer_seen = 0;
+        state = LS_DOWN;
+      end
+      if (link_reinit_seen[PORT]) begin
+        link_reinit_seen[PORT] = 0;
+        kept_state = 0;
+        start_init();
+        peer_epoch = 4'd1;
+        peer_seen = 1;
       end
       if (state == LS_DOWN) start_init();
 

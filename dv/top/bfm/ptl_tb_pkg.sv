@@ -412,6 +412,36 @@ package ptl_tb_pkg;
   realtime link_sync_sent_at[NUM_LINKS];
   logic [15:0] link_sync_sent_value[NUM_LINKS];
 
+  // Protocol model cases: link frames discarded with one nak, counted acks
+  // dropped, an ack of the frame after the first duplicate seen, hub acks
+  // ignored while initializing, the rule that a peer's lost state ends ours,
+  // an endpoint reset, and a new epoch that keeps hub epoch 1 recorded
+  bit link_nak_all[NUM_LINKS];
+  int unsigned link_drop_acks[NUM_LINKS];
+  bit link_ack_ahead[NUM_LINKS];
+  logic [11:0] link_ack_ahead_seq[NUM_LINKS];
+  realtime link_ack_ahead_at[NUM_LINKS];
+  int unsigned link_acked_resent[NUM_LINKS];
+  int unsigned link_after_ack_ahead[NUM_LINKS];
+  bit link_ignore_init_acks[NUM_LINKS];
+  bit link_restart_rule[NUM_LINKS];
+  bit link_endpoint_reset[NUM_LINKS];
+  bit link_reinit_seen[NUM_LINKS];
+
+  // Init blocks in both directions, and the hub epoch at each entry to up
+  link_cb_t link_init_rx[NUM_LINKS][$];
+  realtime link_init_rx_at[NUM_LINKS][$];
+  link_cb_t link_init_tx[NUM_LINKS][$];
+  realtime link_init_tx_at[NUM_LINKS][$];
+  logic [3:0] link_up_peer_epoch[NUM_LINKS];
+
+  // First eight bytes of each link frame from the hub as they come in, and
+  // link frames after an aborted packet taken as the receiver drops them
+  bytes_t link_rx_head[NUM_LINKS];
+  int unsigned link_rx_heads[NUM_LINKS];
+  bit link_orphans_after_abort[NUM_LINKS];
+  int unsigned link_zero_aborts[NUM_LINKS];
+
   // Counted injections, and what the hub's link counters should then read
   bit link_credit_hold[NUM_LINKS];
   int unsigned link_corrupt_frames[NUM_LINKS];
