@@ -96,7 +96,7 @@ whose test does not exist yet says "not yet".
      - High
      - The cell link, owner, free list and frame state RAMs are 1R1W, and the
        host port gets only the write slots the network ports leave.
-     - ``ingress`` (65-byte frames at line rate on every port). The ten-port run at 65 bytes with a full-rate host is not yet written.
+     - ``ingress`` (65-byte frames at line rate on every port), ``hub_cell_rate`` (all ten ports at 65 bytes with a full-rate host, no drop, audit sweeps under load)
    * - 11
      - A control block started just before a start window delays the gated
        frame past two port clocks, and an ungated replay can run while the

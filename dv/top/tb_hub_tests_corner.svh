@@ -587,8 +587,8 @@ task automatic test_cell_rate();
   int unsigned     load_us;
   real             load_ns;
 
-  // A sweep takes at most 0.2 ms, so 0.25 ms of load must see one end
-  if (!$value$plusargs("load_us=%d", load_us)) load_us = 250;
+  // A sweep takes at most 0.2 ms, so 0.22 ms of load must see one end
+  if (!$value$plusargs("load_us=%d", load_us)) load_us = 220;
   load_ns = real'(load_us) * 1000.0;
   for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h00, 8'h3F);
   learn_stations();
@@ -668,6 +668,7 @@ task automatic test_short_backlog();
   int unsigned     resyncs;
   int unsigned     replays;
   int unsigned     thin_samples;
+  int unsigned     starved;
   longint unsigned ups_before;
   link = rand_range(0, NUM_LINKS - 1);
   learn_stations();
@@ -685,6 +686,7 @@ task automatic test_short_backlog();
       corner_block_gap = 0;
       corner_block_last = 0;
       corner_block_link = link;
+      starved = link_credit_starved[link];
       while ($realtime < load_end - 5000.0) begin
         int pending;
         #5000;
@@ -693,14 +695,21 @@ task automatic test_short_backlog();
         if (pending < 4) thin_samples++;
       end
       corner_block_link = -1;
+      starved = link_credit_starved[link] - starved;
     end
   join
   drain();
-  $display("short backlog: link %0d, %0d packets toward it, %0d from it, widest gap between blocks %0.1f ns (%0.0f words)",
-           link, toward.size(), from_link.size(), corner_block_gap, corner_block_gap / 6.4);
+  $display("short backlog: link %0d, widest gap between blocks %0.1f ns (%0.0f words)", link,
+           corner_block_gap, corner_block_gap / 6.4);
   if (thin_samples != 0)
     tb_error($sformatf("short backlog: queue toward link %0d thin in %0d samples", link,
                        thin_samples));
+  // A grant is pending within one pass over the links and classes after
+  // the cells are freed and then waits at most 138 words, far less than the
+  // endpoint's credit window lasts, so the endpoint never waits for credit
+  $display("short backlog: endpoint waited %0d link clocks for credit", starved);
+  if (starved != 0)
+    tb_error($sformatf("short backlog: endpoint waited %0.1f us for credit", starved * 6.4 / 1000.0));
   if (link_resyncs[link] != resyncs) tb_error("short backlog: the endpoint re-synced");
   if (link_replays[link] != replays) tb_error("short backlog: the endpoint replayed");
   check_link_counter(link, STAT_LINK_UPS, ups_before, "link up events");

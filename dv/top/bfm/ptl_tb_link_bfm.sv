@@ -1119,6 +1119,10 @@ module ptl_tb_link_bfm
   // Timers count link clocks
   always @(posedge clk) begin
     cycle++;
+    if (state == LS_UP && current == null && replay_index < 0 &&
+        (express_q.size() != 0 && !credit_covers(express_q[0]) ||
+         express_q.size() == 0 && preempt_q.size() != 0 && !credit_covers(preempt_q[0])))
+      link_credit_starved[PORT]++;
     if (state == LS_UP) sync_timer++;
     if (state == LS_INIT && init_timer != 0) init_timer--;
     if (replay_q.size() != 0) replay_timer++;

@@ -442,6 +442,9 @@ package ptl_tb_pkg;
   bit link_orphans_after_abort[NUM_LINKS];
   int unsigned link_zero_aborts[NUM_LINKS];
 
+  // Link clocks in which a whole packet waited for the hub's credit
+  int unsigned link_credit_starved[NUM_LINKS];
+
   // Counted injections, and what the hub's link counters should then read
   bit link_credit_hold[NUM_LINKS];
   int unsigned link_corrupt_frames[NUM_LINKS];
