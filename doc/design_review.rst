@@ -129,7 +129,7 @@ whose test does not exist yet says "not yet".
      - High
      - Control-block slots are reserved in the projected timeline at a bounded
        interval, and counted when a frame is checked against its gate.
-     - ``sched`` (one control-block slot counted per link frame). A top-level run of short back-to-back packets is not yet written.
+     - ``sched`` (one control-block slot counted per link frame), ``hub_short_backlog`` (64- to 256-byte packets backlogged toward an endpoint that also sends, no replay or re-sync)
    * - 15
      - Two preemptable classes share one egress context. A class 1 frame cut by
        its own gate closing occupies the context until the gate reopens, so

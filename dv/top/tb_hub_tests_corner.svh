@@ -1166,32 +1166,24 @@ task automatic test_model_case11();
 endtask
 
 // Replay RAM damage on one link. Each word holds 64 data bits and their
-// check bits. We find the word that holds the first eight bytes of a link
-// frame, trying both byte orders, and flip two of its bits.
+// check bits, and a link frame's payload is stored from byte 0 up in
+// little-endian words. We flip two bits of every word that holds a frame's
+// first eight payload bytes, which may also hit older copies in free space.
 localparam int REPLAY_LINK = 2;
 localparam int REPLAY_WORDS = 512;
 
-function automatic bit replay_word_matches(input logic [71:0] word, input bytes_t head);
+task automatic replay_damage_payload(input bytes_t head, output bit found);
   logic [63:0] little;
-  logic [63:0] big;
-  for (int i = 0; i < 8; i++) begin
-    little[8*i+:8] = head[i];
-    big[8*(7-i)+:8] = head[i];
-  end
-  return word[63:0] == little || word[63:0] == big || word[71:8] == little || word[71:8] == big;
-endfunction
-
-task automatic replay_damage_head(input bytes_t head, output bit found);
+  for (int i = 0; i < 8; i++) little[8*i+:8] = head[4+i];
   found = 0;
   for (int address = 0; address < REPLAY_WORDS; address++) begin
-    if (replay_word_matches(u_hub.g_link[REPLAY_LINK].u_link.u_replay.u_ram.g_flops.mem[address],
-                            head)) begin
+    if (u_hub.g_link[REPLAY_LINK].u_link.u_replay.u_ram.g_flops.mem[address][63:0] === little)
+    begin
       u_hub.g_link[REPLAY_LINK].u_link.u_replay.u_ram.g_flops.mem[address][0] ^= 1'b1;
       u_hub.g_link[REPLAY_LINK].u_link.u_replay.u_ram.g_flops.mem[address][1] ^= 1'b1;
       $display("%t replay RAM: double-bit error placed in word %0d of link %0d", $realtime,
                address, REPLAY_LINK);
       found = 1;
-      return;
     end
   end
 endtask
@@ -1238,7 +1230,7 @@ task automatic test_model_replay_ecc(input bit accepted);
   if (link_rx_heads[link] == heads || !hdr.first || hdr.express) begin
     tb_error($sformatf("%s: first link frame of the packet not seen", what));
   end else begin
-    replay_damage_head(link_rx_head[link], found);
+    replay_damage_payload(link_rx_head[link], found);
     if (!found) tb_error($sformatf("%s: first link frame not found in the replay RAM", what));
   end
   while (link_zero_aborts[link] == zero_aborts && $realtime - began < 30_000) #10;

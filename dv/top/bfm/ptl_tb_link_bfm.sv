@@ -675,7 +675,7 @@ module ptl_tb_link_bfm
             end else begin
               rx_bytes.push_back(rx_word[8*lane+:8]);
               if (rx_bytes.size() == 4) check_ack_ahead(rx_bytes);
-              if (rx_bytes.size() == 8) begin
+              if (rx_bytes.size() == 12) begin
                 link_rx_head[PORT] = rx_bytes;
                 link_rx_heads[PORT]++;
               end

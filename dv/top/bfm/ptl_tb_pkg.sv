@@ -435,7 +435,8 @@ package ptl_tb_pkg;
   realtime link_init_tx_at[NUM_LINKS][$];
   logic [3:0] link_up_peer_epoch[NUM_LINKS];
 
-  // First eight bytes of each link frame from the hub as they come in, and
+  // Header and first eight payload bytes of each link frame from the hub as
+  // they come in, and
   // link frames after an aborted packet taken as the receiver drops them
   bytes_t link_rx_head[NUM_LINKS];
   int unsigned link_rx_heads[NUM_LINKS];
