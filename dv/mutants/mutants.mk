@@ -2,12 +2,12 @@
 
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_SEED  ?= pintle-tsn-mutants
-MUTANT_UNITS ?= common admit bufmgr eqm sched egress ingress parser fdb xgmac host link psfp frer timebase irq stats regs
+MUTANT_UNITS ?= all
 EQY          ?= eqy
 
 .PHONY: mutants mutants-prove mutants-draw
 
-# Rows of the units in MUTANT_UNITS only (all runs every row)
+# Rows of the units in MUTANT_UNITS, every row by default
 mutants: tool-check
 	mkdir -p $(BUILD)/mut
 	cat $(TESTS) $(TOP_TESTS) > $(BUILD)/mut/all.list
