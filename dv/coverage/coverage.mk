@@ -1,10 +1,13 @@
-# Line and branch coverage of rtl/ under Verilator, from every unit and top-level test
+# Line and branch coverage of rtl/ under Verilator, from every unit and top-level test,
+# with the test plan's cover points of the hub
 
 COVERAGE_TARGET ?= 90
 
 .PHONY: coverage
 
 coverage:
+	@for t in $(VERILATOR) verilator_coverage perl g++ python3; do \
+	  command -v $$t >/dev/null || { echo "coverage: missing tool $$t"; exit 1; }; done
 	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS) \
 	  --verilator $(VERILATOR) --target $(COVERAGE_TARGET) \
 	  --exclusions dv/coverage/exclusions $(TESTS) $(TOP_TESTS)

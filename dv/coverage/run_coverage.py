@@ -14,10 +14,27 @@ from collections import defaultdict
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 
 BUILD_FLAGS = [
-    "--binary", "--timing", "--assert", "--coverage-line",
+    "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--output-split", "20000", "--output-split-cfuncs", "2000",
     "-o", "sim",
 ]
+
+# The generated C++ is large and runs briefly, so a light optimisation level
+# builds far sooner than Verilator's default and runs nearly as fast
+OPTIMIZE = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
+# Verilator cannot split a coroutine, and every top-level test is inlined
+# into the testbench's one initial process. Such a file alone would hold up
+# the build for many minutes at -O1, so files past this size are compiled at
+# -O0 beside the rest, from the plain header because the precompiled one is
+# built with other options.
+LARGE_CPP_BYTES = 4_000_000
+
+# Test plan cover points, bound into the hub for every build of these tops
+COVER_TOPS = {"tb_hub"}
+COVER_MODULE = os.path.join(ROOT, "dv/coverage/ptl_hub_cover.sv")
+COVER_FILES = [COVER_MODULE, os.path.join(ROOT, "dv/coverage/ptl_hub_cover_bind.sv")]
 
 # Files whose name does not start with their unit
 UNIT_ALIASES = {"cbs": "gate", "count": "stats", "port": "hub"}
@@ -64,15 +81,61 @@ def build_key(test, options):
     return key
 
 
+def make_objects(log, obj, prefix, jobs, targets, options=OPTIMIZE):
+    log.flush()
+    command = ["make", "-C", obj, "-f", f"{prefix}.mk", "--no-print-directory",
+               f"-j{jobs}", *options, *targets]
+    return subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
+
+
 def run_build(verilator, directory, test, options, make_jobs):
     os.makedirs(directory, exist_ok=True)
+    obj = os.path.join(directory, "obj")
+    prefix = "V" + test["top"]
+    cover = COVER_FILES if test["top"] in COVER_TOPS else []
     command = [verilator, *BUILD_FLAGS, "--top-module", test["top"],
-               "-F", os.path.join(ROOT, test["flist"]),
-               "-Mdir", os.path.join(directory, "obj"), "-j", str(make_jobs), *options]
+               "-F", os.path.join(ROOT, test["flist"]), *cover,
+               "-Mdir", obj, "-j", str(make_jobs), *options]
     start = time.time()
     with open(os.path.join(directory, "build.log"), "w") as log:
-        result = subprocess.run(command, cwd=directory, stdout=log, stderr=subprocess.STDOUT)
-    return result.returncode, time.time() - start
+
+        def step(processes):
+            return max((process.wait() for process in processes), default=0)
+
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        code = subprocess.run(command, cwd=directory, stdout=log,
+                              stderr=subprocess.STDOUT).returncode
+        if code:
+            return code, time.time() - start
+
+        # Precompiled headers first, then the large files and the rest side by side
+        listing = subprocess.run(
+            ["make", "-C", obj, "-f", f"{prefix}.mk", "--no-print-directory",
+             "--eval", "cover-objects: ; @echo $(VK_OBJS_FAST) $(VK_OBJS_SLOW)", "cover-objects"],
+            capture_output=True, text=True)
+        objects = listing.stdout.split()
+        if listing.returncode or not objects:
+            log.write(f"no object list from {prefix}.mk\n{listing.stdout}{listing.stderr}")
+            return 1, time.time() - start
+        large = [name for name in objects
+                 if os.path.getsize(os.path.join(obj, name[:-2] + ".cpp")) > LARGE_CPP_BYTES]
+        rest = [name for name in objects if name not in large]
+        code = step([make_objects(log, obj, prefix, 2, [f"{prefix}__pch.h.fast.gch",
+                                                   f"{prefix}__pch.h.slow.gch"])])
+        if code:
+            return code, time.time() - start
+        log.write(f"compiled at -O0: {' '.join(large) or 'none'}\n")
+        plain = [f"VK_PCH_I_FAST=-include {prefix}__pch.h", f"VK_PCH_I_SLOW=-include {prefix}__pch.h"]
+        processes = [make_objects(log, obj, prefix, 1, [name], ["OPT_FAST=-O0", "OPT_SLOW=-O0", *plain])
+                     for name in large]
+        if rest:
+            processes.append(make_objects(log, obj, prefix, max(1, make_jobs - len(large)), rest))
+        code = step(processes)
+        if code:
+            return code, time.time() - start
+        code = step([make_objects(log, obj, prefix, make_jobs, [])])
+    return code, time.time() - start
 
 
 def run_test(directory, binary, test, run_args, timeout):
@@ -132,6 +195,58 @@ def read_points(path):
                      fields.get("o", ""), tuple(sorted(lines)))
             points[point] = max(points[point], int(match.group(2)))
     return points
+
+
+def expected_bins(path):
+    """Covergroups of the cover module, each with its coverpoint.bin names in source order."""
+    groups = []
+    point = None
+    with open(path) as handle:
+        for line in handle:
+            match = re.match(r"\s*covergroup\s+(\w+)", line)
+            if match:
+                groups.append((match.group(1), []))
+                continue
+            match = re.match(r"\s*(\w+)\s*:\s*coverpoint\b", line)
+            if match:
+                point = match.group(1)
+            if groups:
+                groups[-1][1].extend(f"{point}.{name}" for name in
+                                     re.findall(r"\bbins\s+(\w+)\s*=", line))
+    return groups
+
+
+def read_bins(path):
+    """Hits of every covergroup bin, summed over instances, by group.point.bin."""
+    hits = defaultdict(int)
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            match = pattern.match(line.rstrip("\n"))
+            if not match:
+                continue
+            fields = dict(item.partition("\002")[::2] for item in match.group(1).split("\001")[1:])
+            if fields.get("t") == "covergroup" and "h" in fields:
+                hits[fields["h"]] += int(match.group(2))
+    return hits
+
+
+def cover_report(groups, hits):
+    """One line per bin, hit or missed; a bin with no data at all is absent."""
+    rows = ["cover point                                        hits  result"]
+    counts = {"HIT": 0, "MISSED": 0, "ABSENT": 0}
+    for group, bins in groups:
+        for name in bins:
+            key = f"{group}.{name}"
+            if key not in hits:
+                result = "ABSENT"
+            else:
+                result = "HIT" if hits[key] > 0 else "MISSED"
+            counts[result] += 1
+            rows.append(f"{key:<48} {hits.get(key, 0):>6}  {result}")
+    rows.append(f"cover points: {counts['HIT']} of {sum(counts.values())} bins hit, "
+                f"{counts['MISSED']} missed, {counts['ABSENT']} absent from the data")
+    return rows, counts
 
 
 def read_exclusions(path):
@@ -253,6 +368,7 @@ def main():
     start = time.time()
     failures = []
     notes = []
+    build_seconds = 0.0
 
     if not options.report_only:
         known = set()
@@ -300,6 +416,7 @@ def main():
                             failures.append(f"build {item}")
                             continue
                         print(f"built {item} ({seconds:.0f} s)", flush=True)
+                        build_seconds = max(build_seconds, seconds)
                         binary = os.path.join(build_root, item, "obj", "sim")
                         for key, test, run_args in runs:
                             if key == item:
@@ -345,6 +462,22 @@ def main():
         for source, line, column, comment in missed_branches:
             handle.write(f"branch {source}:{line}:{column} {comment}\n")
     rows = report(files, options.target)
+    if not files:
+        rows.append("FAIL no line or branch point of rtl/ in the data")
+        failures.append("line and branch data")
+    elif not rows[-1].startswith("MET"):
+        failures.append(f"line and branch target {options.target:.0f}%")
+
+    # Test plan cover points: a missed bin is reported, a missing one fails
+    groups = expected_bins(COVER_MODULE)
+    if not groups or not all(bins for _, bins in groups):
+        sys.exit(f"no covergroups or bins found in {COVER_MODULE}")
+    cover_rows, counts = cover_report(groups, read_bins(merged))
+    with open(os.path.join(build_root, "cover_points.txt"), "w") as handle:
+        handle.write("\n".join(cover_rows) + "\n")
+    rows += cover_rows
+    if counts["ABSENT"] and not options.only:
+        failures.append(f"cover point data ({counts['ABSENT']} bins absent)")
 
     # Verilator counts no continuous assignment, so a file of only those and
     # instances has no points, like a module that no test instantiates
@@ -357,7 +490,8 @@ def main():
         notes.append(f"STALE exclusion {entry}: no coverage point there")
     rows += notes
     if not options.report_only:
-        rows.append(f"run time {time.time() - start:.0f} s, {len(failures)} failed")
+        rows.append(f"build time {build_seconds:.0f} s for the longest build, "
+                    f"wall time {time.time() - start:.0f} s with {options.jobs} jobs")
     with open(os.path.join(build_root, "report.txt"), "w") as handle:
         handle.write("\n".join(rows) + "\n")
     print("\n".join(rows))
