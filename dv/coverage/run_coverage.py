@@ -16,7 +16,7 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 BUILD_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--output-split", "20000", "--output-split-cfuncs", "2000",
+    "--output-split", "20000", "--output-split-cfuncs", "2000", "--output-groups", "16",
     "-o", "sim",
 ]
 
@@ -26,10 +26,20 @@ OPTIMIZE = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 # Verilator cannot split a coroutine, and every top-level test is inlined
 # into the testbench's one initial process. Such a file alone would hold up
-# the build for many minutes at -O1, so files past this size are compiled at
-# -O0 beside the rest, from the plain header because the precompiled one is
-# built with other options.
+# the build for many minutes at -O1, so a compile unit holding a file past
+# this size is compiled at -O0 beside the rest, from the plain header because
+# the precompiled one is built with other options. Small groups keep the
+# large file apart from the rest.
 LARGE_CPP_BYTES = 4_000_000
+
+
+def largest_member(obj, name):
+    """Size of the largest .cpp in a compile unit, which may be a group of includes."""
+    path = os.path.join(obj, name[:-2] + ".cpp")
+    with open(path, errors="replace") as handle:
+        members = re.findall(r'^#include "(\w+\.cpp)"', handle.read(), re.MULTILINE)
+    return max([os.path.getsize(path)] +
+               [os.path.getsize(os.path.join(obj, member)) for member in members])
 
 # Test plan cover points, bound into the hub for every build of these tops
 COVER_TOPS = {"tb_hub"}
@@ -118,8 +128,7 @@ def run_build(verilator, directory, test, options, make_jobs):
         if listing.returncode or not objects:
             log.write(f"no object list from {prefix}.mk\n{listing.stdout}{listing.stderr}")
             return 1, time.time() - start
-        large = [name for name in objects
-                 if os.path.getsize(os.path.join(obj, name[:-2] + ".cpp")) > LARGE_CPP_BYTES]
+        large = [name for name in objects if largest_member(obj, name) > LARGE_CPP_BYTES]
         rest = [name for name in objects if name not in large]
         code = step([make_objects(log, obj, prefix, 2, [f"{prefix}__pch.h.fast.gch",
                                                    f"{prefix}__pch.h.slow.gch"])])
@@ -392,8 +401,11 @@ def main():
         if not runs:
             sys.exit("no test to run")
 
-        # Whole-hub builds are the longest, so they start first
-        order = sorted(builds, key=lambda key: (builds[key][0]["top"] == "tb", key))
+        # The build with the most tests (the hub's) is also the longest, so it starts first
+        users = defaultdict(int)
+        for key, _, _ in runs:
+            users[key] += 1
+        order = sorted(builds, key=lambda key: (-users[key], key))
         data_files = []
         # Half the jobs build, so that tests of finished builds start early
         with futures.ThreadPoolExecutor(max_workers=max(1, options.jobs // 2)) as builder, \
