@@ -56,12 +56,11 @@ export PLACE_DENSITY    = 0.50
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
-# Reduced sizes for layout runs. Every RAM stays above 4,096 bits, so each
-# one still maps to macros, at an eighth of the full depth or less.
-PTL_REDUCED_ptl_bufmgr = NUM_CELLS 1024 NUM_DESC 1024
-PTL_REDUCED_ptl_eqm    = DESC_DEPTH 1024
-PTL_REDUCED_ptl_fdb    = SETS 128 VLANS 512
-PTL_REDUCED_ptl_stats  = STREAMS 128
+# Sign-off figures for syn/check_layout.py
+export POST_FINAL_REPORT_TCL = $(PTL_ROOT)/syn/signoff.tcl
+
+# Reduced sizes for layout runs
+include $(PTL_ROOT)/syn/blocks.mk
 ifeq ($(PTL_REDUCED),1)
-export VERILOG_TOP_PARAMS = $(PTL_REDUCED_$(PTL_BLOCK))
+export VERILOG_TOP_PARAMS = $(subst =, ,$(PTL_SIZE_$(PTL_BLOCK)))
 endif
