@@ -10,12 +10,19 @@ SYNTH_TCL    := tools/synth.tcl
 SYNTH_PARAMS ?=
 UNIT_LISTS   := $(wildcard rtl/core/*.f rtl/port/*.f)
 
+# Units kept as modules in the hub netlist, for the figures per unit
+SYNTH_UNITS ?= ptl_link ptl_xgmac ptl_host ptl_port_xing ptl_port_events ptl_ingress \
+               ptl_parser ptl_fdb ptl_psfp ptl_frer ptl_frer_count ptl_admit ptl_bufmgr \
+               ptl_eqm ptl_credit ptl_sched ptl_egress ptl_count_sampler ptl_stats ptl_irq \
+               ptl_regs ptl_timebase ptl_rst_sync
+
 .PHONY: synth synth-unit
 
 synth: tool-check
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME must name the OpenROAD flow"; exit 1; }
 	mkdir -p $(SYNTH_DIR)/$(TOP)
 	$(SYNTH) $(SYNTH_TCL) $(TOP) $(RTL_F) $(SYNTH_SDC) $(SYNTH_DIR)/$(TOP) $(SYNTH_PARAMS) \
+	  $(foreach unit,$(SYNTH_UNITS),-keep $(unit)) \
 	  > $(SYNTH_DIR)/$(TOP)/synth.log 2>&1 || { tail -40 $(SYNTH_DIR)/$(TOP)/synth.log; exit 1; }
 	@grep -E "FLOW-04[0-2]" $(SYNTH_DIR)/$(TOP)/synth.log
 	@cat $(SYNTH_DIR)/$(TOP)/results.txt

@@ -1,5 +1,5 @@
 # Synthesis of one design at the ASAP7 slow corner with the PDK macros
-#   gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [-G NAME=VALUE ..]
+#   gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [-G NAME=VALUE ..] [-keep MODULE ..]
 
 lassign $argv top file_list sdc out_dir
 set parameters [lrange $argv 4 end]
@@ -73,11 +73,20 @@ foreach name $defines {
 foreach dir $includes {
   lappend options -include $dir
 }
+set kept {}
 foreach {flag value} $parameters {
-  if {$flag ne "-G"} {
+  if {$flag eq "-G"} {
+    lappend options -parameter $value
+  } elseif {$flag eq "-keep"} {
+    lappend kept $value
+  } else {
     error "unknown option $flag"
   }
-  lappend options -parameter $value
+}
+
+# Units kept as modules so that cells and registers are counted per unit
+if {[llength $kept] > 0} {
+  set_keep_hierarchy {*}$kept
 }
 # Registers keep their polarity so that equivalence checks pair them
 set_design_rules -same_polarity
@@ -95,4 +104,5 @@ report_checks -path_count 10 -digits 0 > $out_dir/paths.txt
 report_checks -path_count 200 -format end -digits 0 > $out_dir/ends.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_cell_usage > $out_dir/cells.txt
+report_memories > $out_dir/memories.txt
 write_netlist $out_dir/$top.v

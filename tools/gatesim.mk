@@ -1,0 +1,34 @@
+# Gate-level run of one top-level test on the synthesized hub netlist, in
+# Poppy with the ASAP7 cell models and no timing, started from X. A bound
+# checker asserts that every control output is known after reset.
+#   make gatesim                      hub_smoke on the netlist of make synth
+#   make gatesim GATESIM_TEST=smoke GATESIM_NETLIST=path/ptl_hub.v
+
+GATESIM_DIR     ?= $(BUILD)/gatesim
+GATESIM_NETLIST ?= $(SYNTH_DIR)/$(TOP)/$(TOP).v
+GATESIM_TEST    ?= smoke
+GATESIM_SEED    ?= 1
+GATESIM_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
+                   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: gatesim
+
+gatesim: tool-check
+	@test -n "$$FLOW_HOME" || { echo "gatesim: FLOW_HOME must name the OpenROAD flow"; exit 1; }
+	@test -s $(GATESIM_NETLIST) || { echo "gatesim: no netlist $(GATESIM_NETLIST); run make synth"; exit 1; }
+	mkdir -p $(GATESIM_DIR)
+	{ echo $(CURDIR)/rtl/common/ptl_pkg.sv; \
+	  for cell in $(GATESIM_CELLS); do echo $$cell; done; \
+	  echo -F $(CURDIR)/syn/models/models.f; \
+	  echo $(abspath $(GATESIM_NETLIST)); \
+	  echo +incdir+$(CURDIR)/dv/top; \
+	  grep -vE '^\s*(-F|\+incdir)' dv/top/tb.f | sed 's#^#$(CURDIR)/dv/top/#'; \
+	  echo $(CURDIR)/dv/checkers/ptl_hub_known_chk.sv; \
+	  echo $(CURDIR)/dv/checkers/ptl_hub_known_bind.sv; } > $(GATESIM_DIR)/gate.f
+	cd $(GATESIM_DIR) && $(SIM) $(SIM_FLAGS) -nospecify -F gate.f --top tb_hub \
+	  --seed $(GATESIM_SEED) +test=$(GATESIM_TEST) > run.log 2>&1; \
+	  rc=$$?; tail -5 run.log; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS" run.log && \
+	     ! grep -qE "^(FAIL|ERROR)|Error:|Assertion failed" run.log; then \
+	    echo "PASS gatesim $(GATESIM_TEST)"; \
+	  else echo "FAIL gatesim $(GATESIM_TEST) (exit $$rc, log $(GATESIM_DIR)/run.log)"; exit 1; fi

@@ -1,0 +1,111 @@
+#!/usr/bin/env bash
+# One block through gatesyn, the OpenROAD flow on laypnr, the report check and
+# eqcheck of the routed netlist against the RTL.
+#   tools/layout_block.sh all|eqcheck BLOCK OUT_DIR [NAME=VALUE ..]
+set -euo pipefail
+
+step=$1
+block=$2
+out=$(mkdir -p "$3" && cd "$3" && pwd)
+shift 3
+sizes=("$@")
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+top=ptl_$block
+threads=${PNR_THREADS:-4}
+: "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow}"
+reduced=0
+if [ ${#sizes[@]} -gt 0 ]; then
+  reduced=1
+fi
+nickname=$top$([ $reduced -eq 1 ] && echo _reduced || true)
+reports=$out/reports/asap7/$nickname/base
+results=$out/results/asap7/$nickname/base
+
+params=()
+for size in "${sizes[@]}"; do
+  params+=(-G "$size")
+done
+
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+cell_libs=(
+  "$lib_dir"/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  "$lib_dir"/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  "$lib_dir"/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  "$lib_dir"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  "$lib_dir"/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+)
+macro_libs=("$lib_dir"/fakeram7_*.lib "$lib_dir"/fakeregfile_*.lib)
+lib_flags=()
+for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
+  lib_flags+=(--lib "$lib")
+done
+
+if [ "$step" = all ]; then
+  # Synthesis at the layout size
+  echo "[$block] synthesis"
+  NUM_CORES=$threads gatesyn "$root/tools/synth.tcl" "$top" "$root/rtl/ptl_hub.f" \
+    "$root/syn/ptl_hub.sdc" "$out/synth" "${params[@]}" > "$out/synth.log" 2>&1 ||
+    { tail -20 "$out/synth.log"; exit 1; }
+  grep -h "^cells\|^registers\|^worst slack" "$out/synth/results.txt" | sed "s/^/[$block]   /"
+
+  # Place and route, with the router and timer of laypnr in place of openroad
+  echo "[$block] layout, log in $out/flow.log"
+  rm -rf "$out/results" "$out/logs" "$out/reports" "$out/objects"
+  start=$(date +%s)
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$out" -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$root/syn/config.mk" PTL_BLOCK="$top" PTL_REDUCED=$reduced \
+    OPENROAD_EXE="$(command -v laypnr)" SYNTH_NETLIST_FILES="$out/synth/$top.v" \
+    WORK_HOME="$out" NUM_CORES="$threads" > "$out/flow.log" 2>&1 ||
+    { tail -30 "$out/flow.log"; echo "FAIL $block: layout flow"; exit 1; }
+  echo "[$block] layout took $(( ($(date +%s) - start) / 60 )) min"
+
+  python3 "$root/syn/check_layout.py" "$block" "$reports" "$results"
+fi
+
+# Equivalence of the routed netlist. The inputs lie one folder below the
+# working folder, as eqcheck wants.
+echo "[$block] equivalence"
+eq=$out/eq
+rm -rf "$eq"
+mkdir -p "$eq/in"
+test -s "$results/6_final.v" || { echo "FAIL $block: no routed netlist"; exit 1; }
+cp "$results/6_final.v" "$eq/in/routed.v"
+cp -r "$out/synth/stages" "$eq/in/stages"
+gatesyn ref --top "$top" "${lib_flags[@]}" \
+  -D PTL_PDK_MACROS "${params[@]}" -F "$root/rtl/ptl_hub.f" -o "$eq/in/ref.v" \
+  --findings "$eq/in/findings.txt" > "$eq/ref.log" 2>&1 ||
+  { tail -20 "$eq/ref.log"; echo "FAIL $block: reference"; exit 1; }
+
+# Clocks from the layout's own report, resets by name
+clocks=$(sed -n '/^== clock ports/,/^== /{/^== /d;p}' "$reports/6_signoff.rpt")
+test -n "$clocks" || { echo "FAIL $block: no clock ports in the sign-off report"; exit 1; }
+resets=$(grep -oE "^\s*input\s+(\[[^]]*\]\s*)?[a-z_]*rst_n\b" "$eq/in/routed.v" | awk '{print $NF}' | sort -u)
+quote() { sed "s/.*/'&'/" | paste -sd, -; }
+{
+  echo "input_paths:"
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['in/routed.v', 'in/ref.v.boxes']"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
+  echo "liberty_files: [$(printf '%s\n' "${cell_libs[@]}" "${macro_libs[@]}" | quote)]"
+  echo "mode: replace"
+  echo "golden_x: free"
+  echo "coarse_cells: true"
+  echo "clock: [$(echo "$clocks" | quote)]"
+  echo "reset: {$(echo "$resets" | sed 's/.*/&: 0/' | paste -sd, - | sed 's/,/, /g')}"
+  echo "reset_cycles: 2"
+  echo "hints: ['in/stages']"
+  echo "budget_wall_s: ${EQCHECK_WALL:-1800}"
+  if [ "$(echo "$clocks" | wc -l)" -gt 1 ]; then
+    echo "control_rule: off"
+  fi
+} > "$eq/job.yaml"
+rc=0
+(cd "$eq" && eqcheck --config job.yaml > eqcheck.log 2>&1) || rc=$?
+grep "Verdict" "$eq/eqcheck.log" | sed "s/.*Verdict: /[$block]   /" | cut -c1-240 || true
+if [ $rc -ne 0 ]; then
+  echo "FAIL $block: equivalence (exit $rc, log $eq/eqcheck.log)"
+  exit 1
+fi
+echo "PASS $block equivalence"

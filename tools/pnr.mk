@@ -1,0 +1,37 @@
+# Layout of the blocks of syn/blocks.mk: gatesyn, the OpenROAD flow on
+# laypnr, the report check and eqcheck of each routed netlist.
+#   make pnr                     every block of PNR_BLOCKS
+#   make pnr PNR_BLOCKS=fdb      one block
+#   make eqcheck                 equivalence only, on layouts already built
+
+include syn/blocks.mk
+
+PNR_DIR     ?= $(BUILD)/pnr
+PNR_THREADS ?= 4
+PNR_SCRIPT  := tools/layout_block.sh
+pnr_empty   :=
+pnr_space   := $(pnr_empty) $(pnr_empty)
+# Each block with its sizes joined by '+', as fdb:SETS=128+VLANS=512
+PNR_SPECS    = $(foreach block,$(PNR_BLOCKS),$(block):$(subst $(pnr_space),+,$(strip $(PTL_SIZE_ptl_$(block)))))
+
+.PHONY: pnr eqcheck
+
+# Every block runs even if one fails, and the target fails at the end
+define pnr_run
+	@mkdir -p $(PNR_DIR); rm -f $(PNR_DIR)/$(1).txt; failed=0; \
+	for spec in $(PNR_SPECS); do \
+	  block=$${spec%%:*}; sizes=$$(echo $${spec#*:} | tr + ' '); \
+	  PNR_THREADS=$(PNR_THREADS) $(PNR_SCRIPT) $(1) $$block $(PNR_DIR)/$$block $$sizes \
+	    > $(PNR_DIR)/$$block.$(1).txt 2>&1 || failed=1; \
+	  cat $(PNR_DIR)/$$block.$(1).txt; \
+	  grep -hE "^(PASS|FAIL) " $(PNR_DIR)/$$block.$(1).txt >> $(PNR_DIR)/$(1).txt || \
+	    echo "FAIL $$block: no result" >> $(PNR_DIR)/$(1).txt; \
+	done; \
+	echo "== $(1) summary"; cat $(PNR_DIR)/$(1).txt; test $$failed -eq 0
+endef
+
+pnr: tool-check
+	$(call pnr_run,all)
+
+eqcheck: tool-check
+	$(call pnr_run,eqcheck)
