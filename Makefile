@@ -2,6 +2,8 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/gatesim.mk
 
 BUILD   ?= build
 JOBS    ?= $(shell nproc)
