@@ -105,4 +105,5 @@ report_checks -path_count 200 -format end -digits 0 > $out_dir/ends.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
+write_register_record $out_dir/registers.txt
 write_netlist $out_dir/$top.v
