@@ -1,10 +1,16 @@
 # Blocks taken through layout, each with the sizes it is laid out at.
 # A size pair is NAME=VALUE for a parameter of the block's top module.
 # Every RAM stays above 4,096 bits, so each one still maps to macros.
+# Blocks without sizes are laid out at full size.
 
-PNR_BLOCKS ?= fdb bufmgr stats eqm
+PNR_BLOCKS ?= fdb stats bufmgr eqm psfp frer frer_count timebase parser irq host xgmac \
+              regs port_events admit link egress credit ingress sched
 
 PTL_SIZE_ptl_bufmgr = NUM_CELLS=1024 NUM_DESC=1024
 PTL_SIZE_ptl_eqm    = DESC_DEPTH=1024
 PTL_SIZE_ptl_fdb    = SETS=128 VLANS=512
 PTL_SIZE_ptl_stats  = STREAMS=128
+
+# Parameters that the hub sets on its instance
+PTL_SIZE_ptl_irq    = NUM_SOURCES=7
+PTL_SIZE_ptl_egress = FREE_W=6 EARLY_WORDS=6
