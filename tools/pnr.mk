@@ -18,16 +18,18 @@ PNR_SPECS    = $(foreach block,$(PNR_BLOCKS),$(block):$(subst $(pnr_space),+,$(s
 
 # Every block runs even if one fails, and the target fails at the end
 define pnr_run
-	@mkdir -p $(PNR_DIR); rm -f $(PNR_DIR)/$(1).txt; failed=0; \
+	@mkdir -p $(PNR_DIR); failed=0; \
 	for spec in $(PNR_SPECS); do \
 	  block=$${spec%%:*}; sizes=$$(echo $${spec#*:} | tr + ' '); \
 	  PNR_THREADS=$(PNR_THREADS) $(PNR_SCRIPT) $(1) $$block $(PNR_DIR)/$$block $$sizes \
 	    > $(PNR_DIR)/$$block.$(1).txt 2>&1 || failed=1; \
 	  cat $(PNR_DIR)/$$block.$(1).txt; \
-	  grep -hE "^(PASS|FAIL) " $(PNR_DIR)/$$block.$(1).txt >> $(PNR_DIR)/$(1).txt || \
-	    echo "FAIL $$block: no result" >> $(PNR_DIR)/$(1).txt; \
 	done; \
-	echo "== $(1) summary"; cat $(PNR_DIR)/$(1).txt; test $$failed -eq 0
+	echo "== $(1) summary"; \
+	for block in $(PNR_BLOCKS); do \
+	  grep -hE "^(PASS|FAIL) " $(PNR_DIR)/$$block.$(1).txt || echo "FAIL $$block: no result"; \
+	done; \
+	test $$failed -eq 0
 endef
 
 pnr: tool-check
