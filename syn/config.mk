@@ -61,6 +61,9 @@ export POST_FINAL_REPORT_TCL = $(PTL_ROOT)/syn/signoff.tcl
 
 # Reduced sizes for layout runs
 include $(PTL_ROOT)/syn/blocks.mk
+ifneq ($(PTL_PINS_$(PTL_BLOCK)),)
+export PLACE_PINS_ARGS = $(PTL_PINS_$(PTL_BLOCK))
+endif
 ifeq ($(PTL_REDUCED),1)
 export VERILOG_TOP_PARAMS = $(subst =, ,$(PTL_SIZE_$(PTL_BLOCK)))
 endif
