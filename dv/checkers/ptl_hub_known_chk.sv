@@ -2,22 +2,22 @@
 module ptl_hub_known_chk
   import ptl_pkg::*;
 (
-    input logic                         core_rst_n,
-    input logic [  NUM_LINKS-1:0]       link_clk,
-    input logic [  NUM_LINKS-1:0]       link_rst_n,
-    input logic [  NUM_LINKS-1:0][ 1:0] link_tx_k,
-    input logic [NUM_UPLINKS-1:0]       xgmii_clk,
-    input logic [NUM_UPLINKS-1:0]       xgmii_rst_n,
-    input logic [NUM_UPLINKS-1:0][ 7:0] xgmii_txc,
-    input logic                         host_clk,
-    input logic                         host_rst_n,
-    input logic                         s_axis_tready,
-    input logic                         m_axis_tvalid,
-    input logic                         apb_clk,
-    input logic                         apb_rst_n,
-    input logic                         apb_pready,
-    input logic                         apb_pslverr,
-    input logic                         irq
+    input logic                        core_rst_n,
+    input logic [  NUM_LINKS-1:0]      link_clk,
+    input logic [  NUM_LINKS-1:0]      link_rst_n,
+    input logic [  NUM_LINKS-1:0][1:0] link_tx_k,
+    input logic [NUM_UPLINKS-1:0]      xgmii_clk,
+    input logic [NUM_UPLINKS-1:0]      xgmii_rst_n,
+    input logic [NUM_UPLINKS-1:0][7:0] xgmii_txc,
+    input logic                        host_clk,
+    input logic                        host_rst_n,
+    input logic                        s_axis_tready,
+    input logic                        m_axis_tvalid,
+    input logic                        apb_clk,
+    input logic                        apb_rst_n,
+    input logic                        apb_pready,
+    input logic                        apb_pslverr,
+    input logic                        irq
 );
 
   // Cycles of each domain's clock after both resets are released, which
@@ -44,7 +44,9 @@ module ptl_hub_known_chk
 
     a_link_k_known :
     assert property (@(posedge link_clk[link])
-      link_count_q[link] == SETTLE_W'(SETTLE_CYCLES) |-> !$isunknown(link_tx_k[link]));
+      link_count_q[link] == SETTLE_W'(SETTLE_CYCLES) |-> !$isunknown(
+        link_tx_k[link]
+    ));
   end
 
   // Uplink domains
@@ -61,7 +63,9 @@ module ptl_hub_known_chk
 
     a_xgmii_c_known :
     assert property (@(posedge xgmii_clk[uplink])
-      xgmii_count_q[uplink] == SETTLE_W'(SETTLE_CYCLES) |-> !$isunknown(xgmii_txc[uplink]));
+      xgmii_count_q[uplink] == SETTLE_W'(SETTLE_CYCLES) |-> !$isunknown(
+        xgmii_txc[uplink]
+    ));
   end
 
   // Host domain
@@ -76,8 +80,9 @@ module ptl_hub_known_chk
   end
 
   a_host_known :
-  assert property (@(posedge host_clk)
-    host_count_q == SETTLE_W'(SETTLE_CYCLES) |-> !$isunknown({s_axis_tready, m_axis_tvalid}));
+  assert property (@(posedge host_clk) host_count_q == SETTLE_W'(SETTLE_CYCLES) |-> !$isunknown(
+      {s_axis_tready, m_axis_tvalid}
+  ));
 
   // Register domain
   wire apb_core_rst_n = apb_rst_n && core_rst_n;
@@ -91,7 +96,8 @@ module ptl_hub_known_chk
   end
 
   a_apb_known :
-  assert property (@(posedge apb_clk)
-    apb_count_q == SETTLE_W'(SETTLE_CYCLES) |-> !$isunknown({apb_pready, apb_pslverr, irq}));
+  assert property (@(posedge apb_clk) apb_count_q == SETTLE_W'(SETTLE_CYCLES) |-> !$isunknown(
+      {apb_pready, apb_pslverr, irq}
+  ));
 
 endmodule
