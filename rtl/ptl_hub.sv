@@ -945,20 +945,13 @@ module ptl_hub
   logic                    sched_irq_err_valid;
   err_evt_t                sched_irq_err;
 
-  // Preemptable link copies are kept until their link reports them done or
-  // put back. This needs links that send those reports for every such copy,
-  // and without them the readers release each copy once it is read.
-  localparam bit LINK_PUTBACK = 1'b0;
-
   logic     [NUM_LINKS-1:0] egress_sched_fetch_valid;
   logic     [NUM_LINKS-1:0] egress_sched_fetch_dropped;
   logic                     sched_egress_release_valid;
   release_t                 sched_egress_release;
   logic                     egress_sched_release_ready;
 
-  ptl_sched #(
-      .PUTBACK(LINK_PUTBACK)
-  ) u_sched (
+  ptl_sched u_sched (
       .clk                        (core_clk),
       .rst_n                      (core_rst_sync_n),
       .cfg_sched_port             (regs_port_cfg),
@@ -1011,8 +1004,7 @@ module ptl_hub
 
   ptl_egress #(
       .FREE_W     (FREE_W),
-      .EARLY_WORDS(6),
-      .PUTBACK    (LINK_PUTBACK)
+      .EARLY_WORDS(6)
   ) u_egress (
       .clk                        (core_clk),
       .rst_n                      (core_rst_sync_n),
