@@ -34,7 +34,7 @@ whose test does not exist yet says "not yet".
      - Grants add to promised cell and descriptor counts. Drop classes,
        uplinks and thresholds see only unpromised space. Copies beyond the
        promise are counted as fan-out overrun.
-     - ``credit`` (hold classes with a nearly full buffer). A top-level run of this case is not yet written.
+     - ``credit`` (hold classes with a nearly full buffer), ``hub_thresh_hold_drop`` (every endpoint holds its credit while hold classes and the uplinks fill the buffer, and only the drop class loses copies)
    * - 3
      - The port FIFO has no field for the R-tag sequence or the receive
        timestamp, so recovery sees untagged frames and the generated sequence

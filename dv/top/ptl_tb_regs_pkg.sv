@@ -98,6 +98,7 @@ package ptl_tb_regs_pkg;
   localparam int STAT_TIMER_REPLAYS = 10;
   localparam int STAT_FRAMES_RESENT = 11;
   localparam int STAT_LINK_UPS = 12;
+  localparam int STAT_CREDIT_CLAMPS = 16;
   localparam int STAT_BUFFER_BASE = 'h2C0;
   localparam int STAT_LEAKS_FREED = STAT_BUFFER_BASE + 8;
   localparam int STAT_AUDIT_SWEEPS = STAT_BUFFER_BASE + 9;
