@@ -37,7 +37,7 @@ module ptl_stats
   localparam int unsigned STREAM_DEPTH = 16 * STREAMS;
   localparam int unsigned STREAM_ADDR_W = $unsigned($clog2(STREAM_DEPTH));
   localparam logic [15:0] STREAM_BASE = 16'h1000;
-  localparam logic [5:0] DROP_OFFSET = 6'd32;
+  localparam logic [5:0] DROP_OFFSET = 6'(STATS_DROP_BASE);
 
   // Lanes of the port bank: 0 to 3 hold counters 64p+0 to 64p+3, 4 the rest
   localparam int unsigned NUM_TRAFFIC_LANES = 4;
