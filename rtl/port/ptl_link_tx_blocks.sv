@@ -39,6 +39,9 @@ module ptl_link_tx_blocks
   class_t                                 sync_turn;
   class_t                                 credit_pick;
   class_t                                 sync_pick;
+  logic                                   ack_yield;
+  logic                                   returns_pending;
+  logic                                   send_ack;
 
   // Next pending class at or after the turn pointer
   function automatic class_t pick_class(input logic [NUM_CLASSES-1:0] pending, input class_t turn);
@@ -56,6 +59,10 @@ module ptl_link_tx_blocks
 
   assign credit_pick = pick_class(credit_pending, credit_turn);
   assign sync_pick = pick_class(sync_pending, sync_turn);
+
+  // After an ack, credit and sync blocks go first once
+  assign returns_pending = (credit_pending != '0) || (sync_pending != '0);
+  assign send_ack = ack_pending && !(ack_yield && returns_pending);
   assign any_block = init_pending || (link_up &&
                      (nak_pending || ack_pending || (credit_pending != '0) || (sync_pending != '0)));
 
@@ -66,7 +73,7 @@ module ptl_link_tx_blocks
     end else if (nak_pending) begin
       block_choice.cb_type = CB_NAK;
       block_choice.value   = CREDIT_W'(nak_value);
-    end else if (ack_pending) begin
+    end else if (send_ack) begin
       block_choice.cb_type = CB_ACK;
       block_choice.value   = CREDIT_W'(ack_value);
     end else if (credit_pending != '0) begin
@@ -87,16 +94,17 @@ module ptl_link_tx_blocks
 
   assign init_taken = block_start && init_pending;
   assign take_nak = block_start && !init_pending && nak_pending;
-  assign take_ack = block_start && !init_pending && !nak_pending && ack_pending;
-  assign take_credit = block_start && !init_pending && !nak_pending && !ack_pending &&
+  assign take_ack = block_start && !init_pending && !nak_pending && send_ack;
+  assign take_credit = block_start && !init_pending && !nak_pending && !send_ack &&
                        (credit_pending != '0);
-  assign take_sync   = block_start && !init_pending && !nak_pending && !ack_pending &&
+  assign take_sync   = block_start && !init_pending && !nak_pending && !send_ack &&
                        (credit_pending == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nak_pending    <= 1'b0;
       ack_pending    <= 1'b0;
+      ack_yield      <= 1'b0;
       credit_pending <= '0;
       sync_pending   <= '0;
       credit_turn    <= '0;
@@ -108,6 +116,7 @@ module ptl_link_tx_blocks
     end else if (!link_up) begin
       nak_pending    <= 1'b0;
       ack_pending    <= 1'b0;
+      ack_yield      <= 1'b0;
       credit_pending <= '0;
       credit_value   <= '0;
       sync_pending   <= '0;
@@ -123,6 +132,11 @@ module ptl_link_tx_blocks
         ack_value   <= ack_seq;
       end else if (take_ack) begin
         ack_pending <= 1'b0;
+      end
+      if (take_ack) begin
+        ack_yield <= 1'b1;
+      end else if (take_credit || take_sync) begin
+        ack_yield <= 1'b0;
       end
       if (take_credit) begin
         credit_pending[credit_pick] <= 1'b0;

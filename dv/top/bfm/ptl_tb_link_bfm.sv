@@ -859,6 +859,19 @@ module ptl_tb_link_bfm
     end
   endtask
 
+  // Turns of the credit and sync classes, and whether the last block was an
+  // ack that returns now go ahead of
+  int unsigned credit_turn = 0;
+  int unsigned sync_turn = 0;
+  bit          ack_yield = 0;
+
+  function automatic bit returns_pending();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (credit_pending[c] != 0 || sync_pending[c]) return 1;
+    end
+    return 0;
+  endfunction
+
   // Pick and send one control block in the order the protocol gives
   task automatic send_next_cb(output bit sent);
     sent = 1;
@@ -878,25 +891,35 @@ module ptl_tb_link_bfm
       send_cb(CB_NAK, 0, 0, 0, 16'(nak_value));
       return;
     end
-    if (ack_pending) begin
+    // After an ack, a pending credit or sync block goes first once
+    if (ack_pending && !(ack_yield && returns_pending())) begin
       ack_pending = 0;
+      ack_yield   = 1;
       if (!rand_pct(link_drop_ack_pct[PORT])) send_cb(CB_ACK, 0, 0, 0, 16'(ack_value));
       else put_word({K_IDLE, K_IDLE}, 2'b11, 0);
       return;
     end
-    for (int c = 0; c < NUM_CLASSES; c++) begin
+    for (int i = 0; i < NUM_CLASSES; i++) begin
+      int c;
+      c = (credit_turn + i) % NUM_CLASSES;
       if (credit_pending[c] != 0) begin
         int unsigned value;
         value = credit_pending[c] > 65535 ? 65535 : credit_pending[c];
         credit_pending[c] -= value;
+        credit_turn = (c + 1) % NUM_CLASSES;
+        ack_yield = 0;
         if (!rand_pct(link_drop_credit_pct[PORT])) send_cb(CB_CREDIT, 0, c, 0, 16'(value));
         else put_word({K_IDLE, K_IDLE}, 2'b11, 0);
         return;
       end
     end
-    for (int c = 0; c < NUM_CLASSES; c++) begin
+    for (int i = 0; i < NUM_CLASSES; i++) begin
+      int c;
+      c = (sync_turn + i) % NUM_CLASSES;
       if (sync_pending[c]) begin
         sync_pending[c] = 0;
+        sync_turn = (c + 1) % NUM_CLASSES;
+        ack_yield = 0;
         send_cb(CB_SYNC, 0, c, 0, rx_granted[c]);
         return;
       end
