@@ -264,9 +264,11 @@ code[0] the hold and value the local time tag at which it applies.
 The window of a copy opens at the latest of its projection, its gate's
 opening and a fetch floor of 160 ns after the dispatch, and a gated copy's
 window has a finite span. A context is skipped for 10 cycles after a
-dispatch, until the charge has reached its projection. Putting back a
-preemptable copy that missed its window is not built yet, so such a copy is
-dropped as late.
+dispatch, until the charge has reached its projection. A link aborts a
+preemptable copy that misses its window or can no longer end before its gate
+closes, reports it with ``EVT_PUTBACK`` and discards later copies up to the
+resume flag. The scheduler's side of the put-back, which requeues such
+copies, is not built yet.
 
 Statistics
 ----------
