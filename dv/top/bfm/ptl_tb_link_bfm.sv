@@ -954,6 +954,19 @@ module ptl_tb_link_bfm
     link_sync_grants[PORT] = 0;
   endfunction
 
+  // Turns of the credit and sync classes, and whether the last block was an
+  // ack that returns now go ahead of
+  int unsigned credit_turn = 0;
+  int unsigned sync_turn = 0;
+  bit          ack_yield = 0;
+
+  function automatic bit returns_pending();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (credit_pending[c] != 0 || sync_pending[c]) return 1;
+    end
+    return 0;
+  endfunction
+
   // Pick and send one control block in the order the protocol gives
   task automatic send_next_cb(output bit sent);
     sent = 1;
@@ -985,17 +998,22 @@ module ptl_tb_link_bfm
       put_word({K_IDLE, K_IDLE}, 2'b11, 0);
       return;
     end
-    if (ack_pending) begin
+    if (ack_pending && !(ack_yield && returns_pending())) begin
       ack_pending = 0;
+      ack_yield   = 1;
       if (!rand_pct(link_drop_ack_pct[PORT])) send_cb(CB_ACK, 0, 0, 0, 16'(ack_value));
       else put_word({K_IDLE, K_IDLE}, 2'b11, 0);
       return;
     end
-    for (int c = 0; c < NUM_CLASSES; c++) begin
+    for (int i = 0; i < NUM_CLASSES; i++) begin
+      int c;
+      c = (credit_turn + i) % NUM_CLASSES;
       if (credit_pending[c] != 0) begin
         int unsigned value;
         value = credit_pending[c] > 65535 ? 65535 : credit_pending[c];
         credit_pending[c] -= value;
+        credit_turn = (c + 1) % NUM_CLASSES;
+        ack_yield = 0;
         if (!rand_pct(link_drop_credit_pct[PORT])) begin
           send_cb(CB_CREDIT, 0, c, 0, 16'(value));
         end else begin
@@ -1005,9 +1023,13 @@ module ptl_tb_link_bfm
         return;
       end
     end
-    for (int c = 0; c < NUM_CLASSES; c++) begin
+    for (int i = 0; i < NUM_CLASSES; i++) begin
+      int c;
+      c = (sync_turn + i) % NUM_CLASSES;
       if (sync_pending[c]) begin
         sync_pending[c] = 0;
+        sync_turn = (c + 1) % NUM_CLASSES;
+        ack_yield = 0;
         send_cb(CB_SYNC, 0, c, 0, rx_granted[c]);
         link_sync_sent_at[PORT] = $realtime;
         link_sync_sent_value[PORT] = rx_granted[c];
