@@ -1482,42 +1482,54 @@ Each rule the models forced is covered by a directed test. The stimulus is given
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 50 44
+   :widths: 6 40 36 18
 
    * - Case
      - Stimulus
      - Expected
+     - Test
    * - 1
      - Endpoint grants 2 cells of class c with a ``CB_CREDIT`` pending and sends a ``CB_SYNC`` of the new total first. Then it sends no ``CB_CREDIT`` for those cells. As a negative check, the BFM also sends the stale ``CB_CREDIT`` after the sync.
      - The hub's G equals the sync value. The stale return in the negative check is clamped with ``ERR_CREDIT_OVER``, and credit in hand never exceeds the space.
+     - ``hub_model_case1``
    * - 2
      - Endpoint resets while the hub kept its state. In the new epoch the endpoint sends ``CB_INIT`` with ``flag`` 0, goes up on the hub's acknowledge, and its next ``CB_INIT`` (answer to a repeated hub request) still carries ``flag`` 0.
      - The hub restarts at zero (NS, AS, ES, G and C), drops its unacked link frames as port-down and counts them.
+     - ``hub_model_case2``
    * - 3
      - Hub reaches its replay limit (nak every replay). The endpoint answers the hub's ``CB_INIT`` (``flag`` 0), the hub goes up, and the link is lost before the endpoint receives the hub's acknowledge. The PCS comes back.
      - In the new epoch the endpoint sends ``flag`` 0 and both sides restart at zero. No ``ERR_REPLAY_LIMIT`` follows from a peer ES outside the window.
+     - ``hub_model_case3``
    * - 4
      - The hub's ``CB_INIT`` acknowledge to the endpoint is dropped after the endpoint went up and the hub did not. The endpoint BFM keeps repeating its requests.
      - The hub answers each request whose ``aux`` bit 1 is clear, the endpoint goes up, and neither side sends further ``CB_INIT`` after both are up.
+     - ``hub_model_case4``
    * - 5
      - With 2 credits in hand for class c, a 1-cell packet and then a 2-cell packet of class c are queued in consecutive core cycles, and no return arrives.
      - Only the 1-cell packet is dispatched. The 2-cell packet waits for one more credit, and the endpoint never sees more than its space.
+     - ``hub_model_case5``
    * - 6
      - During a replay after a timer expiry, the endpoint sends an ack that covers the frame at the replay pointer and the next one.
      - The transmitter skips the acknowledged frames and continues from the first unacknowledged one. No acknowledged link frame is resent after the ack has been taken.
+     - ``hub_model_case6``
    * - 7
      - Force an uncorrectable replay RAM word in the first link frame of a 3-fragment preemptable packet that the endpoint has already accepted, drop the ack, let the timer expire while the second fragment is not yet sent.
      - The substitute frame goes out with ``K_ABORT``, zero payload and a good CRC, then an empty ``K_ABORT`` continuation after the replay. The endpoint drops the packet, the hub gives back the unsent cells, raises ``ERR_REPLAY_ECC`` and keeps the link up. Credit balances when traffic stops.
+     - ``hub_model_case7``
    * - 8
      - As case 7, but the endpoint has not accepted the original frame.
      - The endpoint accepts the substitute in sequence, drops the packet and frees its cells. The credit balances in the same way.
+     - ``hub_model_case8``
    * - 9
      - Drop the ack of a link frame the endpoint accepted and let the timer expire.
      - The endpoint discards the replayed duplicate and acks ES minus 1, and the hub frees the frame without reaching its replay limit.
+     - ``hub_model_case9``
    * - 10
      - With the link up in epoch 1 on both sides and frames outstanding, reset the hub's link domain for 1 to 3 µs. The endpoint keeps its state and stays up.
      - The hub's first ``CB_INIT`` after the reset carries epoch 1 and ``aux`` bit 0 clear. The endpoint starts a new re-sync, both sides restart at zero, and no ack or nak falls outside the hub's window.
+     - ``hub_model_case10``
    * - 11
      - The endpoint is initializing with hub epoch 1 recorded and repeats its acknowledge, and the hub's link domain is reset so that the acknowledge is the first endpoint block the hub receives in its new epoch 1.
      - The hub does not go up on it. It moves to epoch 2, the handshake completes there, and both sides restart at zero.
+     - ``hub_model_case11``
 

@@ -117,7 +117,8 @@ task automatic corner_check_first_error(input int kind, input string what);
   reg_write(REG_ERR_STATUS, 32'(1) << kind);
 endtask
 
-// Frames and bytes sent, where a poisoned copy may or may not count as sent
+// Frames sent, where a copy that ended aborted or poisoned may or may not
+// count as sent
 task automatic corner_check_tx_counters(input int unsigned poisoned[NUM_PORTS]);
   for (int p = 0; p < NUM_PORTS; p++) begin
     longint unsigned frames;
@@ -1204,9 +1205,13 @@ task automatic test_model_replay_ecc(input bit accepted);
   bit              found;
   link_hdr_t       hdr;
   string           what;
+  int unsigned     ended[NUM_PORTS];
   link = REPLAY_LINK;
   what = $sformatf("model case %0d", accepted ? 7 : 8);
   allowed_errors = 32'(1) << ERR_REPLAY_ECC;
+  check_tx_stats = 0;
+  foreach (ended[p]) ended[p] = 0;
+  ended[link] = 1;
   model_case_prepare(link);
   link_orphans_after_abort[link] = 1;
   stat_read(stat_index(link, STAT_LINK_UPS), ups[0]);
@@ -1261,6 +1266,7 @@ task automatic test_model_replay_ecc(input bit accepted);
   corner_check_credit_rest(link, 1, what);
   void'(send(make_frame(UPLINK_PORT_BASE, station_mac(link, 1), 600, 3'd1)));
   drain();
+  corner_check_tx_counters(ended);
 endtask
 
 task automatic run_corner_test(input string name, output bit found);
