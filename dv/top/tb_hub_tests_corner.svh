@@ -63,14 +63,11 @@ endtask
 // A frame whose copies must all end aborted or poisoned. The model still sees
 // it, so learning and counts stay in step, but the scoreboard expects no good
 // copy anywhere.
-task automatic corner_send_poisoned(input tb_frame frame, output port_mask_t ports);
+task automatic corner_send_poisoned(input tb_frame frame);
   copy_c copies[$];
   void'(model.predict(frame, copies));
-  ports = '0;
-  foreach (copies[i]) begin
-    ports[copies[i].out_port] = 1'b1;
+  foreach (copies[i])
     if (copies[i].out_port >= NUM_LINKS) board.expect_poison(copies[i].out_port, frame.id);
-  end
   tx_queue[frame.in_port].push_back(frame);
 endtask
 
@@ -165,7 +162,6 @@ task automatic test_cell_ecc(input bit double_error);
   check_free_lists();
 
   for (int round = 0; round < 2; round++) begin
-    port_mask_t sent_to;
     stat_read(STAT_CELL_CORRECTED, corrected[0]);
     stat_read(STAT_CELL_UNCORRECTABLE, uncorrectable[0]);
     for (int p = 0; p < NUM_PORTS; p++)
@@ -176,7 +172,7 @@ task automatic test_cell_ecc(input bit double_error);
     uplink_start = corner_uplink_starts[0];
     beats = corner_host_beats;
     if (round == 1) host_sink_hold = 1'b1;
-    if (double_error) corner_send_poisoned(frames[round], sent_to);
+    if (double_error) corner_send_poisoned(frames[round]);
     else void'(send(frames[round]));
 
     // Wait until both copies are on the wire
@@ -254,9 +250,9 @@ task automatic test_cell_ecc(input bit double_error);
   corner_check_tx_counters(poisoned);
 endtask
 
-// A cut preemptable fragment is nak'd by the endpoint once the express
-// packet that cut it has followed, so the replay resends the fragment, the
-// express packet and the rest in their original order.
+// The endpoint naks a preemptable fragment cut short by an express packet.
+// The express packet is already on its way when the nak arrives, so the
+// replay resends the fragment, the express packet and the rest in order.
 task automatic test_nak_cut_fragment();
   int              link;
   int unsigned     rounds;
