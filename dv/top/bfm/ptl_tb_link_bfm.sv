@@ -259,7 +259,6 @@ module ptl_tb_link_bfm
   function automatic void handle_init(input link_cb_t cb);
     bit carries_mine;
     carries_mine = cb.aux[0] && cb.aux[7:4] == my_epoch;
-    if (link_restart_rule[PORT] && !cb.flag) kept_state = 0;
     // A request of the recorded epoch that has seen none of ours can only
     // come from a peer that lost its epoch count in a reset, so we take it
     // as a new re-sync. Answering it as a repeat would leave the two ends
@@ -271,6 +270,8 @@ module ptl_tb_link_bfm
       end
       start_init();
     end
+    // A peer that lost its state ends ours too, from the next epoch on
+    if (link_restart_rule[PORT] && !cb.flag) kept_state = 0;
     peer_epoch = cb.value[15:12];
     peer_es = cb.value[11:0];
     peer_kept = cb.flag;
