@@ -742,6 +742,7 @@ module tb_ring;
     logic [31:0] status;
     logic [31:0] first;
     logic [31:0] port_status;
+    logic [31:0] up;
     int          port;
     reg_read(hub, REG_ERR_STATUS, status);
     reg_read(hub, REG_ERR_FIRST, first);
@@ -761,6 +762,10 @@ module tb_ring;
                ));
     if (!first[31] || first[4:0] != 5'(ERR_PORT_DOWN) || first[11:8] != 4'(port))
       tb_error($sformatf("hub %0d: ERR_FIRST %08x, expected port-down of port %0d", hub, first, port
+               ));
+    reg_read(hub, REG_PORT_UP, up);
+    if (up[port])
+      tb_error($sformatf("hub %0d: PORT_UP %03x shows the faulted port %0d up", hub, up[10:0], port
                ));
     reg_read(hub, port_reg(port, PORT_STATUS), port_status);
     if (port_status[0] || !port_status[hub==cut_receiver?3 : 4])
