@@ -671,6 +671,8 @@ module tb_ring;
       cut_receiver = cut_segment - 1;
       cut_sender   = cut_segment == NUM_HUBS ? TOOL : cut_segment;
     end
+    // Ring bit errors, which hit clockwise copies only, stop well before the
+    // cut, so no frame can lose both of its copies
     #(at_ns - 30_000);
     foreach (cw_flip_ppm[s]) cw_flip_ppm[s] = 0;
     #30_000;
@@ -982,10 +984,9 @@ module tb_ring;
       end
     end
 
-    // Endpoint links at a bit error rate of 1e-5 both ways, with 5% of
-    // credit returns lost
-    // The endpoints grant the receive space the hub holds after reset, so
-    // the credit window needs no setting
+    // Endpoints grant the receive space the hub holds after reset, and their
+    // links run at a bit error rate of 1e-5 both ways with 5% of credit
+    // returns lost
     for (int i = 0; i < RING_LINKS; i++) begin
       link_rx_space[i] = 32;
       link_ber_ppm[i] = 10;
