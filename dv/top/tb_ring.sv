@@ -671,6 +671,8 @@ module tb_ring;
       cut_receiver = cut_segment - 1;
       cut_sender   = cut_segment == NUM_HUBS ? TOOL : cut_segment;
     end
+    // Ring bit errors, which hit clockwise copies only, stop well before the
+    // cut, so no frame can lose both of its copies
     #(at_ns - 30_000);
     foreach (cw_flip_ppm[s]) cw_flip_ppm[s] = 0;
     #30_000;
@@ -742,6 +744,7 @@ module tb_ring;
     logic [31:0] status;
     logic [31:0] first;
     logic [31:0] port_status;
+    logic [31:0] up;
     int          port;
     reg_read(hub, REG_ERR_STATUS, status);
     reg_read(hub, REG_ERR_FIRST, first);
@@ -761,6 +764,10 @@ module tb_ring;
                ));
     if (!first[31] || first[4:0] != 5'(ERR_PORT_DOWN) || first[11:8] != 4'(port))
       tb_error($sformatf("hub %0d: ERR_FIRST %08x, expected port-down of port %0d", hub, first, port
+               ));
+    reg_read(hub, REG_PORT_UP, up);
+    if (up[port])
+      tb_error($sformatf("hub %0d: PORT_UP %03x shows the faulted port %0d up", hub, up[10:0], port
                ));
     reg_read(hub, port_reg(port, PORT_STATUS), port_status);
     if (port_status[0] || !port_status[hub==cut_receiver?3 : 4])
@@ -977,10 +984,9 @@ module tb_ring;
       end
     end
 
-    // Endpoint links at a bit error rate of 1e-5 both ways, with 5% of
-    // credit returns lost
-    // The endpoints grant the receive space the hub holds after reset, so
-    // the credit window needs no setting
+    // Endpoints grant the receive space the hub holds after reset, and their
+    // links run at a bit error rate of 1e-5 both ways with 5% of credit
+    // returns lost
     for (int i = 0; i < RING_LINKS; i++) begin
       link_rx_space[i] = 32;
       link_ber_ppm[i] = 10;
