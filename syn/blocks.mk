@@ -17,4 +17,6 @@ PTL_SIZE_ptl_egress = FREE_W=6 EARLY_WORDS=6
 
 # Pins on every track, for blocks whose die is too small for their ports
 # at every second track
-PTL_PINS_ptl_parser = -min_distance 1 -min_distance_in_tracks
+PTL_PINS_ptl_parser      = -min_distance 1 -min_distance_in_tracks
+PTL_PINS_ptl_regs        = -min_distance 1 -min_distance_in_tracks
+PTL_PINS_ptl_port_events = -min_distance 1 -min_distance_in_tracks
