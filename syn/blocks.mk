@@ -4,7 +4,7 @@
 # Blocks without sizes are laid out at full size.
 
 PNR_BLOCKS ?= fdb stats bufmgr eqm psfp frer frer_count timebase parser irq host xgmac \
-              regs port_events admit link egress credit ingress sched
+              regs port_events admit link port_xing count_sampler egress credit ingress sched
 
 PTL_SIZE_ptl_bufmgr = NUM_CELLS=1024 NUM_DESC=1024
 PTL_SIZE_ptl_eqm    = DESC_DEPTH=1024
@@ -14,6 +14,7 @@ PTL_SIZE_ptl_stats  = STREAMS=128
 # Parameters that the hub sets on its instance
 PTL_SIZE_ptl_irq    = NUM_SOURCES=7
 PTL_SIZE_ptl_egress = FREE_W=6 EARLY_WORDS=6
+PTL_SIZE_ptl_port_xing = NUM_EG=2
 
 # Pins on every track, for blocks whose die is too small for their ports
 # at every second track

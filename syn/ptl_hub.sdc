@@ -123,7 +123,8 @@ if {[ptl_has link_clk*]} {
   } else {
     set unit_period $core_period
   }
-  set periods [list clk $unit_period core_clk $core_period apb_clk $apb_period]
+  set periods [list clk $unit_period core_clk $core_period port_clk $port_period \
+      apb_clk $apb_period]
   foreach {name period} $periods {
     if {[ptl_has $name]} {
       ptl_clock $name $period [get_ports $name]
@@ -134,26 +135,36 @@ if {[ptl_has link_clk*]} {
   set main_period [dict get $periods $main_clock]
 
   # APB side of a unit with a second clock
-  set apb_names {}
+  set side_names {}
   if {[ptl_has apb_clk] && $main_clock ne "apb_clk"} {
     set apb_inputs [ptl_ports {apb_rst_n apb_psel apb_penable apb_pwrite apb_paddr* apb_pwdata*
         apb_pstrb* apb_pprot*}]
     set apb_outputs [ptl_ports {apb_prdata* apb_pready apb_pslverr irq}]
     ptl_io apb_clk $apb_period $apb_inputs $apb_outputs
     foreach port [concat $apb_inputs $apb_outputs] {
-      lappend apb_names [get_full_name $port]
+      lappend side_names [get_full_name $port]
+    }
+  }
+
+  # Port side of a port crossing alone
+  if {[ptl_has port_clk] && $main_clock ne "port_clk"} {
+    set port_inputs [ptl_ports {port_rst_n port_xing_*}]
+    set port_outputs [ptl_ports xing_port_*]
+    ptl_io port_clk $port_period $port_inputs $port_outputs
+    foreach port [concat $port_inputs $port_outputs] {
+      lappend side_names [get_full_name $port]
     }
   }
 
   set inputs {}
   foreach port [all_inputs -no_clocks] {
-    if {[lsearch -exact $apb_names [get_full_name $port]] < 0} {
+    if {[lsearch -exact $side_names [get_full_name $port]] < 0} {
       lappend inputs $port
     }
   }
   set outputs {}
   foreach port [all_outputs] {
-    if {[lsearch -exact $apb_names [get_full_name $port]] < 0} {
+    if {[lsearch -exact $side_names [get_full_name $port]] < 0} {
       lappend outputs $port
     }
   }
