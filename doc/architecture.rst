@@ -180,10 +180,27 @@ audit never takes them.
 ``ptl_eqm`` writes every queue link entry twice, into the queue link RAM and
 into a second RAM, each copy whole and with its own SECDED code. A read that
 fails in the first RAM takes the second. If both fail, the queue is cut at its
-head. The copies behind the cut are lost, but their frames still hold a
-reference, so the audit never sees their cells as dead and they stay in use
-until the next core reset. We accept this because it needs two uncorrectable
-errors in one entry. Both events are counted.
+head and the copies behind the cut can no longer be reached. Their frames
+still hold a reference, so the cell audit would never see them as dead.
+
+To get them back we keep a tag per descriptor in a 1R1W RAM: queued, queue,
+epoch, head cell and length. An enqueue sets it with the queue's epoch, and a
+dequeue or flush clears it. A cut advances the queue's epoch, so every copy
+lost behind it is left with a set tag of an old epoch, and no copy that is
+still reachable has one. The cut also starts a sweep that reads each tag once
+and releases such copies through the flush path, which gives the release to
+the buffer manager exactly as for a port-down flush. For example, if queue 17
+holds copies 5, 9 and 12 and the link entry of 5 fails in both RAMs while 5 is
+dequeued, the epoch of queue 17 moves from 0 to 1, and the sweep finds 9 and 12
+with epoch 0 and releases them.
+
+The sweep reads one tag at a time and does not need a bypass. A tag written
+while its read is in flight belongs to a copy that is being enqueued or
+dequeued, so it is still reachable and we skip it. The dequeue clear is
+written three cycles before the cut that follows it, so the copy just handed
+out is never taken for a lost one. The three tag writers share one write
+port: a dequeue goes first, then a sweep release, and an enqueue waits for a
+free cycle.
 
 All RAMs sit behind ``ptl_ram_1rw`` and ``ptl_ram_1r1w``. Arrays of more than
 4,096 bits map to PDK macros there, and every size is a parameter so that

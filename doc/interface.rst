@@ -834,7 +834,7 @@ Every RAM of the buffer and the queues carries SECDED, and the tables carry pari
      - The copy is sent without R-tag or timestamp request and released through the head cell kept in the queue link entry.
      - ``ERR_DESC_ECC``, index = descriptor
    * - Queue link
-     - Each next-descriptor index is stored twice, in the queue link RAM and in a second RAM with its own SECDED code. Both copies hold the whole entry. When the first copy fails, the second is used, so the rest of the queue is kept. When both fail, the queue is cut at its head. The copies behind the cut are lost, and their frames stay live, so the leak audit does not recover their cells or descriptors. This is a limitation of the present design. Both cases are counted (statistics 0x2C0 + 10 and + 11).
+     - Each next-descriptor index is stored twice, in the queue link RAM and in a second RAM with its own SECDED code. Both copies hold the whole entry. When the first copy fails, the second is used, so the rest of the queue is kept. When both fail, the queue is cut at its head, and the queue sweep releases the copies behind the cut (see below). Both cases are counted (statistics 0x2C0 + 10 and + 11).
      - ``ERR_QLINK_ECC``, index = descriptor
    * - Frame state
      - The frame is quarantined and never freed, so a wrong reference count can never free cells still in use.
@@ -850,6 +850,12 @@ Every RAM of the buffer and the queues carries SECDED, and the tables carry pari
      - counted
 
 The leak audit reads the cell owner RAM in spare cycles and finishes a sweep in at most 0.2 ms. A cell that is marked allocated while its frame is not live, building or freeing with the same generation is a candidate. A candidate seen again with the same owner in the next sweep is freed, counted and reported as ``ERR_LEAK``. Cells held by an ingress context as spares are owned by that context and never taken by the audit. A context that stays idle for 1 µs returns its spare.
+
+Every descriptor also has a tag in the queue manager, written when its copy is enqueued and cleared when the copy is dequeued, flushed or released by the sweep. The tag holds the queue, the queue's epoch at the enqueue, the head cell and the frame length, under its own SECDED code. Each queue has a 3-bit epoch that a cut advances, so the copies behind a cut keep tags with an old epoch. A copy enqueued in the same cycle as the cut of its queue takes the new epoch and stays in the queue.
+
+A cut starts the queue sweep, which reads the 8,192 tags in turn, one every three core cycles, and ends 8,192 tags after the last cut (77 µs at 320 MHz). A copy whose tag is set with an old epoch of its queue is released like a port-down flush, and its frame is freed once its last copy is gone. These releases are not counted as drops. A tag that fails its check is skipped and raises ``ERR_QLINK_ECC`` with the descriptor as index, and a corrected tag is counted with the queue link corrections (0x2C0 + 4). After a cut, every cell and descriptor is free again once traffic has stopped and the sweep has ended. A copy is not released if its queue is cut eight more times before the sweep reaches its tag, because the epoch has wrapped.
+
+Because the tag RAM has one write port, an enqueue waits in a cycle in which a copy is dequeued, flushed or released by the sweep.
 
 Performance targets
 -------------------
@@ -976,7 +982,7 @@ Global registers
      - ``STATUS``
      - RO
      - 0x00000000
-     - [0] ``init_done``, set when the init sweep after core reset has finished. [1] ``audit_busy``, a leak audit sweep is running.
+     - [0] ``init_done``, set when the init sweep after core reset has finished. [1] ``audit_busy``, set while a leak audit sweep or a queue sweep runs. A leak audit sweep that has started runs to its last cell after ``AUDIT_CFG.enable`` is cleared, so the bit clears at most 0.2 ms after the enable is cleared.
    * - 0x0008
      - ``FREE_CELLS``
      - RO

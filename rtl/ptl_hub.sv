@@ -780,6 +780,7 @@ module ptl_hub
   logic      [31:0] bufmgr_regs_ecc_fatal;
   logic      [31:0] bufmgr_regs_leak_cells;
   logic      [31:0] bufmgr_regs_audit_sweeps;
+  logic             bufmgr_regs_audit_busy;
 
   ptl_bufmgr u_bufmgr (
       .clk                        (core_clk),
@@ -831,7 +832,8 @@ module ptl_hub
       .bufmgr_regs_ecc_corrected  (bufmgr_regs_ecc_corrected),
       .bufmgr_regs_ecc_fatal      (bufmgr_regs_ecc_fatal),
       .bufmgr_regs_leak_cells     (bufmgr_regs_leak_cells),
-      .bufmgr_regs_audit_sweeps   (bufmgr_regs_audit_sweeps)
+      .bufmgr_regs_audit_sweeps   (bufmgr_regs_audit_sweeps),
+      .bufmgr_regs_audit_busy     (bufmgr_regs_audit_busy)
   );
 
   // Queues
@@ -854,6 +856,7 @@ module ptl_hub
   logic                       eqm_stats_ecc_lost;
   logic                       eqm_irq_err_valid;
   err_evt_t                   eqm_irq_err;
+  logic                       eqm_regs_sweep_busy;
 
   ptl_eqm u_eqm (
       .clk                    (core_clk),
@@ -880,7 +883,8 @@ module ptl_hub
       .eqm_stats_ecc_recovered(eqm_stats_ecc_recovered),
       .eqm_stats_ecc_lost     (eqm_stats_ecc_lost),
       .eqm_irq_err_valid      (eqm_irq_err_valid),
-      .eqm_irq_err            (eqm_irq_err)
+      .eqm_irq_err            (eqm_irq_err),
+      .eqm_regs_sweep_busy    (eqm_regs_sweep_busy)
   );
 
   // Endpoint credit
@@ -1177,7 +1181,7 @@ module ptl_hub
       .regs_unit_req        (regs_unit_req),
       .unit_regs_rsp        (unit_regs_rsp),
       .core_regs_init_done  (core_init_done),
-      .core_regs_audit_busy (1'b0),
+      .core_regs_audit_busy (bufmgr_regs_audit_busy || eqm_regs_sweep_busy),
       .core_regs_free_cells (bufmgr_admit_free_cells),
       .core_regs_free_desc  (bufmgr_admit_free_desc),
       .core_regs_port_up    (events_port_ready),

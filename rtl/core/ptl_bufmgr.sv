@@ -74,7 +74,8 @@ module ptl_bufmgr
     output logic     [31:0] bufmgr_regs_ecc_corrected,
     output logic     [31:0] bufmgr_regs_ecc_fatal,
     output logic     [31:0] bufmgr_regs_leak_cells,
-    output logic     [31:0] bufmgr_regs_audit_sweeps
+    output logic     [31:0] bufmgr_regs_audit_sweeps,
+    output logic            bufmgr_regs_audit_busy
 );
 
   localparam int unsigned INIT_COUNT = (NUM_CELLS > NUM_DESC) ? NUM_CELLS : NUM_DESC;
@@ -300,7 +301,8 @@ module ptl_bufmgr
       .frame_leak_valid      (leak_valid),
       .frame_leak_cell       (leak_cell),
       .frame_leak_port       (leak_port),
-      .frame_audit_sweeps    (bufmgr_regs_audit_sweeps)
+      .frame_audit_sweeps    (bufmgr_regs_audit_sweeps),
+      .frame_audit_busy      (bufmgr_regs_audit_busy)
   );
 
   ptl_bufmgr_walk #(

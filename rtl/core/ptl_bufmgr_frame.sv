@@ -65,7 +65,8 @@ module ptl_bufmgr_frame
     output logic         frame_leak_valid,
     output cell_t        frame_leak_cell,
     output port_t        frame_leak_port,
-    output logic  [31:0] frame_audit_sweeps
+    output logic  [31:0] frame_audit_sweeps,
+    output logic         frame_audit_busy
 );
 
   typedef struct packed {
@@ -447,9 +448,14 @@ module ptl_bufmgr_frame
       .wr_data(owner_wcode)
   );
 
-  // Audit sweep, one owner read at a time
-  assign audit_issue = init_done && audit_enable && (gap_count_q == '0) && !owner_read_q &&
-      !owner_data_valid_q && (!audit_valid_q || grant_audit);
+  // Audit sweep, one owner read at a time. A sweep that has started runs to
+  // its last cell after the enable is cleared, so the busy status means a
+  // whole sweep.
+  assign audit_issue = init_done && (audit_enable || (sweep_cell_q != '0)) &&
+      (gap_count_q == '0) && !owner_read_q && !owner_data_valid_q &&
+      (!audit_valid_q || grant_audit);
+  assign frame_audit_busy = init_done && (audit_enable || (sweep_cell_q != '0) || owner_read_q ||
+      owner_data_valid_q || audit_valid_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -5,6 +5,9 @@
 // one fails, so one bad word never cuts a queue. A dequeue hands out the cached
 // head at once and refills it a few cycles later, with the queue marked busy
 // meanwhile. Queues of a port that is down are flushed one descriptor at a time.
+// When both link copies fail, the queue is cut and its epoch advances, and a
+// sweep of the descriptor tags then releases every copy still tagged with the
+// old epoch.
 module ptl_eqm
   import ptl_pkg::*;
 #(
@@ -45,7 +48,8 @@ module ptl_eqm
     output logic      eqm_stats_ecc_recovered,
     output logic      eqm_stats_ecc_lost,
     output logic      eqm_irq_err_valid,
-    output err_evt_t  eqm_irq_err
+    output err_evt_t  eqm_irq_err,
+    output logic      eqm_regs_sweep_busy
 );
 
   localparam int unsigned COUNT_W = $clog2(DESC_DEPTH + 1);
@@ -57,6 +61,45 @@ module ptl_eqm
   localparam int unsigned ENQ_DEPTH = 2;
 
   typedef logic [COUNT_W-1:0] count_t;
+
+  // Descriptor tag, set at enqueue and cleared at dequeue or release
+  localparam int unsigned EPOCH_W = 3;
+
+  typedef logic [EPOCH_W-1:0] epoch_t;
+
+  typedef struct packed {
+    logic   queued;
+    queue_t qid;
+    epoch_t epoch;
+    cell_t  head;
+    len_t   len;
+  } tag_t;
+
+  localparam int unsigned TAG_W = $bits(tag_t);
+  localparam int unsigned TAG_HAM_W = (TAG_W <= 26) ? 5 : (TAG_W <= 57) ? 6 : 7;
+  localparam int unsigned TAG_CODE_W = TAG_W + TAG_HAM_W + 1;
+
+  typedef enum logic [1:0] {
+    SWEEP_READ,
+    SWEEP_DATA,
+    SWEEP_CHECK
+  } sweep_stage_e;
+
+  // Tag init after reset
+  logic              init_active_q;
+  logic [ADDR_W-1:0] init_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active_q <= 1'b1;
+      init_addr_q   <= '0;
+    end else if (init_active_q) begin
+      init_addr_q <= init_addr_q + 1'b1;
+      if (init_addr_q == ADDR_W'(DESC_DEPTH - 1)) begin
+        init_active_q <= 1'b0;
+      end
+    end
+  end
 
   // Queue state
   count_t  [NUM_QUEUES-1:0] queue_count;
@@ -201,16 +244,16 @@ module ptl_eqm
   assign deq_entry     = sched_fire ? sched_entry : flush_entry;
   assign deq_needs_ram = sched_fire ? !queue_single[sched_queue] : !queue_single[flush_pick_queue];
 
-  // Enqueue when it does not collide with the dequeue
+  // Enqueue in a cycle without a dequeue or sweep release. All three write
+  // the tag RAM, and the dequeue also keeps the link RAM port for itself.
   queue_t enq_queue;
   logic   enq_needs_ram;
   logic   enq_fire;
+  logic   reclaim_fire;
 
   assign enq_queue = enq_head.qid;
   assign enq_needs_ram = (queue_count[enq_queue] != '0);
-  assign enq_fire = !enq_fifo_empty
-                    && !(deq_fire && (deq_queue == enq_queue))
-                    && !(deq_fire && deq_needs_ram && enq_needs_ram);
+  assign enq_fire = !enq_fifo_empty && !init_active_q && !deq_fire && !reclaim_fire;
   assign enq_pop = enq_fire;
 
   // Refill result, written back to the head cache. A refill whose link
@@ -412,8 +455,168 @@ module ptl_eqm
     end
   end
 
+  // Queue epochs, advanced by every cut
+  epoch_t [NUM_QUEUES-1:0] queue_epoch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_epoch <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        if (queue_cut[q]) begin
+          queue_epoch[q] <= queue_epoch[q] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Tag writes, one a cycle and registered before the RAM. An enqueue that
+  // meets a cut of its own queue takes the new epoch, because it stays.
+  logic                  tag_write;
+  logic [    ADDR_W-1:0] tag_write_addr;
+  tag_t                  tag_write_data;
+  logic                  tag_write_q;
+  logic [    ADDR_W-1:0] tag_write_addr_q;
+  tag_t                  tag_write_data_q;
+  logic [TAG_CODE_W-1:0] tag_wcode;
+  logic [TAG_CODE_W-1:0] tag_rdata;
+
+  logic                  sweep_read;
+  logic [    ADDR_W-1:0] sweep_addr_q;
+
+  assign tag_write = init_active_q || deq_fire || reclaim_fire || enq_fire;
+
+  always_comb begin
+    tag_write_addr = init_addr_q;
+    tag_write_data = '0;
+    if (!init_active_q) begin
+      if (deq_fire) begin
+        tag_write_addr = ADDR_W'(deq_entry.desc);
+      end else if (reclaim_fire) begin
+        tag_write_addr = sweep_addr_q;
+      end else begin
+        tag_write_addr        = ADDR_W'(enq_head.entry.desc);
+        tag_write_data.queued = 1'b1;
+        tag_write_data.qid    = enq_queue;
+        tag_write_data.epoch  = queue_epoch[enq_queue] + epoch_t'(queue_cut[enq_queue]);
+        tag_write_data.head   = enq_head.entry.head;
+        tag_write_data.len    = enq_head.entry.len;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_write_q <= 1'b0;
+    end else begin
+      tag_write_q <= tag_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_write) begin
+      tag_write_addr_q <= tag_write_addr;
+      tag_write_data_q <= tag_write_data;
+    end
+  end
+
+  ptl_secded_enc #(
+      .DATA_W(TAG_W)
+  ) u_tag_enc (
+      .data(tag_write_data_q),
+      .code(tag_wcode)
+  );
+
+  ptl_ram_1r1w #(
+      .DEPTH(DESC_DEPTH),
+      .WIDTH(TAG_CODE_W)
+  ) u_tag_ram (
+      .clk    (clk),
+      .rd_en  (sweep_read),
+      .rd_addr(sweep_addr_q),
+      .rd_data(tag_rdata),
+      .wr_en  (tag_write_q),
+      .wr_addr(tag_write_addr_q),
+      .wr_data(tag_wcode)
+  );
+
+  // Tag sweep. Every cut restarts the count, so the sweep checks each tag at
+  // least once after the last cut. A tag written while its read is in flight
+  // belongs to a copy that is still reachable, so we skip it.
+  sweep_stage_e                  sweep_stage_q;
+  logic         [      ADDR_W:0] sweep_left_q;
+  logic                          sweep_dirty_q;
+  logic                          sweep_touch;
+  logic         [TAG_CODE_W-1:0] tag_code_q;
+  tag_t                          sweep_tag;
+  logic                          sweep_corrected;
+  logic                          sweep_fatal;
+  logic                          sweep_check;
+  logic                          sweep_stale;
+  logic                          sweep_next;
+
+  assign sweep_read = (sweep_left_q != '0) && (sweep_stage_q == SWEEP_READ);
+  assign sweep_touch = (tag_write && (tag_write_addr == sweep_addr_q)) ||
+      (tag_write_q && (tag_write_addr_q == sweep_addr_q));
+
+  ptl_secded_dec #(
+      .DATA_W(TAG_W)
+  ) u_tag_dec (
+      .code     (tag_code_q),
+      .data     (sweep_tag),
+      .corrected(sweep_corrected),
+      .fatal    (sweep_fatal)
+  );
+
+  // A check waits out a refill result, so their events never meet
+  assign sweep_check = (sweep_stage_q == SWEEP_CHECK) && !refill_valid_s3;
+  assign sweep_stale = !sweep_fatal && !sweep_dirty_q && sweep_tag.queued &&
+      (sweep_tag.epoch != queue_epoch[sweep_tag.qid]);
+  assign reclaim_fire = sweep_check && sweep_stale && !deq_fire && !flush_fifo_full;
+  assign sweep_next = sweep_check && (!sweep_stale || reclaim_fire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_stage_q <= SWEEP_READ;
+      sweep_left_q  <= '0;
+      sweep_addr_q  <= '0;
+      sweep_dirty_q <= 1'b0;
+    end else begin
+      case (sweep_stage_q)
+        SWEEP_READ: begin
+          if (sweep_read) begin
+            sweep_stage_q <= SWEEP_DATA;
+          end
+        end
+        SWEEP_DATA: sweep_stage_q <= SWEEP_CHECK;
+        default: sweep_stage_q <= SWEEP_READ;
+      endcase
+
+      if (|queue_cut) begin
+        sweep_left_q <= (ADDR_W + 1)'(DESC_DEPTH);
+      end else if (sweep_next) begin
+        sweep_left_q <= sweep_left_q - 1'b1;
+      end
+
+      if (sweep_next) begin
+        sweep_addr_q <= sweep_addr_q + 1'b1;
+      end
+
+      sweep_dirty_q <= ((sweep_stage_q == SWEEP_DATA) && sweep_dirty_q) || sweep_touch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sweep_stage_q == SWEEP_DATA) begin
+      tag_code_q <= tag_rdata;
+    end
+  end
+
+  assign eqm_regs_sweep_busy = (sweep_left_q != '0);
+
   // Flushed copies
   release_t flush_release;
+  release_t reclaim_release;
 
   always_comb begin
     flush_release         = '0;
@@ -425,14 +628,24 @@ module ptl_eqm
     flush_release.flushed = 1'b1;
   end
 
+  always_comb begin
+    reclaim_release         = '0;
+    reclaim_release.desc    = desc_idx_t'(sweep_addr_q);
+    reclaim_release.head    = sweep_tag.head;
+    reclaim_release.eg_port = port_t'(sweep_tag.qid[QUEUE_W-1:CLASS_W]);
+    reclaim_release.tclass  = sweep_tag.qid[CLASS_W-1:0];
+    reclaim_release.cells   = cells_of(sweep_tag.len);
+    reclaim_release.flushed = 1'b1;
+  end
+
   ptl_fifo #(
       .WIDTH($bits(release_t)),
       .DEPTH(FLUSH_DEPTH)
   ) u_flush_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (flush_fire),
-      .push_data(flush_release),
+      .push     (flush_fire || reclaim_fire),
+      .push_data(flush_fire ? flush_release : reclaim_release),
       .full     (flush_fifo_full),
       .pop      (egress_eqm_flush_ready && !flush_fifo_empty),
       .pop_data (eqm_egress_flush),
@@ -454,6 +667,13 @@ module ptl_eqm
 
   // Counters and errors. A failure of either copy raises the error, so a
   // copy that went bad while the first one still reads clean is seen too.
+  // Tag check results count with the link entries.
+  logic sweep_corrected_event;
+  logic sweep_fatal_event;
+
+  assign sweep_corrected_event = sweep_next && sweep_corrected;
+  assign sweep_fatal_event = sweep_next && sweep_fatal;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eqm_stats_drop_valid    <= 1'b0;
@@ -462,11 +682,13 @@ module ptl_eqm
       eqm_stats_ecc_lost      <= 1'b0;
       eqm_irq_err_valid       <= 1'b0;
     end else begin
-      eqm_stats_drop_valid    <= flush_fire;
-      eqm_stats_ecc_corrected <= refill_valid_s3 && (link_first_corrected || link_copy_corrected);
+      eqm_stats_drop_valid <= flush_fire;
+      eqm_stats_ecc_corrected <= (refill_valid_s3 && (link_first_corrected || link_copy_corrected))
+          || sweep_corrected_event;
       eqm_stats_ecc_recovered <= refill_valid_s3 && refill_recovered_s3;
-      eqm_stats_ecc_lost      <= refill_valid_s3 && refill_lost_s3;
-      eqm_irq_err_valid       <= refill_valid_s3 && (link_first_fatal || link_copy_fatal);
+      eqm_stats_ecc_lost <= refill_valid_s3 && refill_lost_s3;
+      eqm_irq_err_valid       <= (refill_valid_s3 && (link_first_fatal || link_copy_fatal))
+          || sweep_fatal_event;
     end
   end
 
@@ -481,6 +703,10 @@ module ptl_eqm
       eqm_irq_err.kind  <= ERR_QLINK_ECC;
       eqm_irq_err.port  <= port_t'(refill_queue_s3[QUEUE_W-1:CLASS_W]);
       eqm_irq_err.index <= 16'(ram_addr_s3);
+    end else if (sweep_fatal_event) begin
+      eqm_irq_err.kind  <= ERR_QLINK_ECC;
+      eqm_irq_err.port  <= '0;
+      eqm_irq_err.index <= 16'(sweep_addr_q);
     end
   end
 

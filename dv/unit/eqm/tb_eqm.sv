@@ -36,6 +36,7 @@ module tb;
   logic                       ecc_lost;
   logic                       err_valid;
   err_evt_t                   err;
+  logic                       sweep_busy;
 
   ptl_eqm #(
       .DESC_DEPTH(DEPTH)
@@ -64,29 +65,41 @@ module tb;
       .eqm_stats_ecc_recovered(ecc_recovered),
       .eqm_stats_ecc_lost     (ecc_lost),
       .eqm_irq_err_valid      (err_valid),
-      .eqm_irq_err            (err)
+      .eqm_irq_err            (err),
+      .eqm_regs_sweep_busy    (sweep_busy)
   );
 
   // Reference model
-  qentry_t         model                 [NUM_QUEUES] [$];
-  bit              desc_busy             [     DEPTH];
-  int unsigned     desc_return           [         $];
-  longint unsigned desc_return_at        [         $];
+  qentry_t         model         [NUM_QUEUES] [$];
+  bit              desc_busy     [     DEPTH];
+  int unsigned     desc_return   [         $];
+  longint unsigned desc_return_at[         $];
   longint unsigned cycle = 0;
 
-  qentry_t         expect_entry;
-  queue_t          expect_queue;
-  bit              expect_pending = 1'b0;
+  // Copies cut off by a double link fault, by descriptor, with their queue.
+  // Each must come back exactly once through the flush port.
+  typedef struct {
+    qentry_t entry;
+    queue_t  qid;
+  } lost_t;
 
-  int unsigned     enq_count = 0;
-  int unsigned     deq_count = 0;
-  int unsigned     flush_count = 0;
-  int unsigned     drop_count = 0;
-  int unsigned     corrected_count = 0;
-  int unsigned     recovered_count = 0;
-  int unsigned     lost_count = 0;
-  int unsigned     err_count = 0;
-  int unsigned     errors = 0;
+  lost_t       lost                  [desc_idx_t];
+  bit          fired                 [     DEPTH];
+  int unsigned reclaim_count = 0;
+
+  qentry_t     expect_entry;
+  queue_t      expect_queue;
+  bit          expect_pending = 1'b0;
+
+  int unsigned enq_count = 0;
+  int unsigned deq_count = 0;
+  int unsigned flush_count = 0;
+  int unsigned drop_count = 0;
+  int unsigned corrected_count = 0;
+  int unsigned recovered_count = 0;
+  int unsigned lost_count = 0;
+  int unsigned err_count = 0;
+  int unsigned errors = 0;
 
   // Link RAM faults. While injection is on, both RAM outputs are forced from
   // a testbench copy of each read, with two bits flipped for the marked
@@ -179,12 +192,25 @@ module tb;
     if (rst_n) begin
       cycle++;
 
+
       // Status against the model
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (nonempty[q] && model[q].size() == 0) begin
           fail($sformatf("queue %0d shows non-empty but the model is empty", q));
         end
       end
+
+      // A cut loses every copy of its queue already linked in. A copy
+      // enqueued in the cycle of the cut stays.
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (dut.queue_cut[q]) begin
+          while (model[q].size() != 0 && fired[model[q][0].desc]) begin
+            automatic qentry_t gone = model[q].pop_front();
+            lost[gone.desc] = '{entry: gone, qid: queue_t'(q)};
+          end
+        end
+      end
+      if (dut.enq_fire) fired[dut.enq_head.entry.desc] = 1'b1;
 
       if (entry_valid) begin
         if (!expect_pending) begin
@@ -226,8 +252,9 @@ module tb;
                  model[deq_queue][0].len
                  ));
           end
-          expect_entry   = model[deq_queue].pop_front();
-          expect_queue   = deq_queue;
+          expect_entry = model[deq_queue].pop_front();
+          fired[expect_entry.desc] = 1'b0;
+          expect_queue = deq_queue;
           expect_pending = 1'b1;
           desc_return.push_back(expect_entry.desc);
           desc_return_at.push_back(cycle + 8);
@@ -235,7 +262,33 @@ module tb;
         end
       end
 
-      if (flush_valid && flush_ready) begin
+      if (flush_valid && flush_ready && lost.exists(flush.desc)) begin
+        automatic lost_t gone = lost[flush.desc];
+        if (flush.head !== gone.entry.head || flush.cells !== cells_of(
+                gone.entry.len
+            ) || queue_of(
+                flush.eg_port, flush.tclass
+            ) !== gone.qid || flush.flushed !== 1'b1) begin
+          fail($sformatf(
+               "release of lost desc %0d: head %0d cells %0d queue %0d, expected %0d %0d %0d",
+               flush.desc,
+               flush.head,
+               flush.cells,
+               queue_of(
+                   flush.eg_port, flush.tclass
+               ),
+               gone.entry.head,
+               cells_of(
+                   gone.entry.len
+               ),
+               gone.qid
+               ));
+        end
+        lost.delete(flush.desc);
+        desc_return.push_back(flush.desc);
+        desc_return_at.push_back(cycle + 8);
+        reclaim_count++;
+      end else if (flush_valid && flush_ready) begin
         automatic queue_t  q = queue_of(flush.eg_port, flush.tclass);
         automatic qentry_t front;
         if (up_cycles[flush.eg_port] > FLUSH_DRAIN_CYCLES) begin
@@ -245,6 +298,7 @@ module tb;
           fail($sformatf("flush from queue %0d that the model holds empty", q));
         end else begin
           front = model[q].pop_front();
+          fired[front.desc] = 1'b0;
           if (flush.desc !== front.desc || flush.head !== front.head || flush.cells !== cells_of(
                   front.len
               ) || flush.flushed !== 1'b1) begin
@@ -355,7 +409,11 @@ module tb;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     for (int q = 0; q < NUM_QUEUES; q++) model[q].delete();
-    for (int d = 0; d < DEPTH; d++) desc_busy[d] = 1'b0;
+    for (int d = 0; d < DEPTH; d++) begin
+      desc_busy[d] = 1'b0;
+      fired[d] = 1'b0;
+    end
+    lost.delete();
     if (enq_valid) desc_busy[enq.entry.desc] = 1'b1;
     desc_return.delete();
     desc_return_at.delete();
@@ -365,7 +423,8 @@ module tb;
 
   task automatic wait_idle();
     int unsigned guard = 0;
-    while ((popcount_model() != 0 || enq_valid || expect_pending) && guard < 200000) begin
+    while ((popcount_model() != 0 || lost.size() != 0 || sweep_busy || enq_valid || expect_pending)
+           && guard < 200000) begin
       @(posedge clk);
       #2;
       guard++;
@@ -554,15 +613,17 @@ module tb;
       automatic queue_t target = queue_of(7, 2);
       automatic int unsigned err_before = err_count;
       automatic int unsigned recovered_before = recovered_count;
+      automatic int unsigned behind;
       deq_enable  = 1'b0;
       only_queue  = int'(target);
       enq_percent = 100;
       while (model[target].size() < 6) @(posedge clk);
       enq_percent = 0;
       run(4);
-      damage_copy[model[target][0].desc]  = 1'b1;
+      behind = model[target].size() - 3;
+      damage_copy[model[target][0].desc] = 1'b1;
       damage_first[model[target][2].desc] = 1'b1;
-      damage_copy[model[target][2].desc]  = 1'b1;
+      damage_copy[model[target][2].desc] = 1'b1;
       inject_on();
       deq_limit   = 3;
       deq_enable  = 1'b1;
@@ -582,10 +643,11 @@ module tb;
         fail($sformatf(
              "queue still holds %0d after both link copies failed", dut.queue_count[target]));
       end
-      // The three copies behind the failed link are gone for good
-      while (model[target].size() != 0) begin
-        desc_busy[model[target].pop_front().desc] = 1'b0;
+      // The copies behind the failed link come back through the sweep
+      if (lost.size() != behind) begin
+        fail($sformatf("%0d copies lost at the cut, expected %0d", lost.size(), behind));
       end
+      if (!sweep_busy) fail("no tag sweep after the cut");
       enq_percent = 100;
       while (model[target].size() < 5) @(posedge clk);
       enq_percent = 0;
@@ -595,6 +657,101 @@ module tb;
       deq_percent = 100;
       wait_idle();
       only_queue = -1;
+      if (reclaim_count != behind) begin
+        fail($sformatf("%0d lost copies released, expected %0d", reclaim_count, behind));
+      end
+    end
+
+    // Double faults in mid-traffic on all queues. Both link words of a copy
+    // well inside a busy queue are damaged, and the copies behind it must all
+    // come back once, while every other copy keeps its order.
+    begin
+      automatic int unsigned faults = 0;
+      automatic int unsigned lost_before = lost_count;
+      automatic int unsigned reclaim_before = reclaim_count;
+      automatic int unsigned err_before = err_count;
+      enq_percent = 60;
+      deq_percent = 30;
+      deq_enable  = 1'b1;
+      only_queue  = -1;
+      while (faults < 6) begin
+        run(400);
+        for (int q = 0; q < NUM_QUEUES && faults < 6; q++) begin
+          if (model[q].size() >= 6 && fired[model[q][4].desc] && !dut.queue_busy[q]) begin
+            automatic desc_idx_t d = model[q][2].desc;
+            dut.u_link_ram.g_flops.mem[d][1]  = ~dut.u_link_ram.g_flops.mem[d][1];
+            dut.u_link_ram.g_flops.mem[d][7]  = ~dut.u_link_ram.g_flops.mem[d][7];
+            dut.u_copy_ram.g_flops.mem[d][2]  = ~dut.u_copy_ram.g_flops.mem[d][2];
+            dut.u_copy_ram.g_flops.mem[d][11] = ~dut.u_copy_ram.g_flops.mem[d][11];
+            faults++;
+            break;
+          end
+        end
+      end
+      run(3000);
+      enq_percent = 0;
+      deq_percent = 100;
+      wait_idle();
+      run(10);
+      $display("mid-traffic double faults: %0d cuts, %0d copies released",
+               lost_count - lost_before, reclaim_count - reclaim_before);
+      if (lost_count - lost_before != faults || err_count - err_before != faults) begin
+        fail($sformatf(
+             "%0d double faults: lost %0d, errors %0d",
+             faults,
+             lost_count - lost_before,
+             err_count - err_before
+             ));
+      end
+      if (reclaim_count - reclaim_before < 3 * faults) begin
+        fail($sformatf(
+             "only %0d copies released after %0d cuts", reclaim_count - reclaim_before, faults));
+      end
+      for (int d = 0; d < DEPTH; d++) begin
+        if (desc_busy[d]) fail($sformatf("descriptor %0d never came back", d));
+      end
+    end
+
+    // Tag check during a sweep: a double-bit error in a free descriptor's tag
+    // is reported with its index and releases nothing
+    begin
+      automatic queue_t target = queue_of(6, 1);
+      automatic int unsigned err_before = err_count;
+      automatic int unsigned reclaim_before = reclaim_count;
+      automatic desc_idx_t d;
+      automatic int unsigned behind;
+      deq_enable  = 1'b0;
+      only_queue  = int'(target);
+      enq_percent = 100;
+      while (model[target].size() < 5) @(posedge clk);
+      enq_percent = 0;
+      run(4);
+      behind = model[target].size() - 2;
+      d = model[target][1].desc;
+      dut.u_link_ram.g_flops.mem[d][3] = ~dut.u_link_ram.g_flops.mem[d][3];
+      dut.u_link_ram.g_flops.mem[d][4] = ~dut.u_link_ram.g_flops.mem[d][4];
+      dut.u_copy_ram.g_flops.mem[d][5] = ~dut.u_copy_ram.g_flops.mem[d][5];
+      dut.u_copy_ram.g_flops.mem[d][6] = ~dut.u_copy_ram.g_flops.mem[d][6];
+      begin
+        automatic int unsigned spot = 0;
+        while (desc_busy[spot]) spot++;
+        d = desc_idx_t'(spot);
+      end
+      dut.u_tag_ram.g_flops.mem[d][0] = ~dut.u_tag_ram.g_flops.mem[d][0];
+      dut.u_tag_ram.g_flops.mem[d][5] = ~dut.u_tag_ram.g_flops.mem[d][5];
+      deq_enable = 1'b1;
+      deq_percent = 100;
+      wait_idle();
+      only_queue = -1;
+      if (err_count - err_before != 2) begin
+        fail($sformatf("tag fault: %0d errors, expected the cut and the tag", err_count - err_before
+             ));
+      end
+      if (err.index != 16'(d)) fail($sformatf("tag error index %0d, expected %0d", err.index, d));
+      if (reclaim_count - reclaim_before != behind) begin
+        fail($sformatf(
+             "tag fault: %0d released, expected %0d", reclaim_count - reclaim_before, behind));
+      end
     end
 
     if (errors == 0 && deq_count > 10000 && flush_count > 100) begin
