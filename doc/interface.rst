@@ -1527,3 +1527,24 @@ Each rule the models forced is covered by a directed test. The stimulus is given
      - The endpoint is initializing with hub epoch 1 recorded and repeats its acknowledge, and the hub's link domain is reset so that the acknowledge is the first endpoint block the hub receives in its new epoch 1.
      - The hub does not go up on it. It moves to epoch 2, the handshake completes there, and both sides restart at zero.
 
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the proofs in ``dv/formal``. Each proof wraps one unit at a small size in a property module that drives it from an abstract environment, and each must finish within five minutes on one core. A proof that is bounded says so in its ``.sby`` file, and an undecided proof fails. The same properties are concurrent assertions in the bound checkers of ``dv/checkers``, so every unit test of the buffer manager and the queue manager checks them as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Proof
+     - Size and environment
+     - Properties and result
+   * - ``bufmgr_freelist``
+     - The free cell list alone at 8 cells, the RAMs uncorrupted. The environment pushes only cells that are not free and pops only when a cell is offered.
+     - The list holds exactly the free cells (conservation), a cell handed out is free, so no cell is handed out twice or is twice on the list, and no push overflows. Proved in full by k-induction at depth 3, with an invariant over every place a cell can be (list slots, read registers, prefetch).
+   * - ``eqm``
+     - The queue manager at 4 descriptors, the link RAMs uncorrupted. Copies are enqueued to queues 0 and 1 of port 0 and queue 8 of port 1, and either port may go down. The scheduler asks only for eligible queues, and a descriptor is offered again only after it has left.
+     - A copy leaves (by dequeue or by the port-down flush) only from the queue it was linked into and only once, one watched queue hands its copies out in the order they came, its count equals the copies linked in and not left, and no sweep runs. Bounded at depth 14, which leaves nine cycles of traffic after the tag init, in 90 s.
+
+The buffer manager is proved on its free list only. The frame state pipeline and the free walk, where reference counts and chains live, are checked by the conservation and reference count assertions of the buffer manager's checker in simulation, and are not proved. The queue manager's put-back is not part of the proof, and neither is the FRER unit.

@@ -227,7 +227,57 @@ module ptl_bufmgr_chk
   // Handshakes and slots
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_cellwr_slot :
+  default disable iff (!rst_n);
+
+  // The free list proof, as checked in every unit test: conservation of the
+  // cells, a cell pushed only while not free, handed out only while free,
+  // and a frame freed only with no copy pending
+  logic [CELL_W+1:0] list_held;
+
+  assign list_held = (CELL_W + 2)'(u_freelist.used) + (CELL_W + 2)'(u_freelist.read_valid_q) +
+      (CELL_W + 2)'(u_freelist.data_valid_q) + (CELL_W + 2)'(u_freelist.prefetch_count);
+
+  list_holds_free_count :
+  assert property (bufmgr_ingress_init_done |->
+                   (CELL_W + 2)'(bufmgr_admit_free_cells) ==
+                   list_held + (CELL_W + 2)'(list_ecc_fatal))
+  else begin
+    failures++;
+    $error("bufmgr_chk: free list holds %0d cells, free count %0d", list_held,
+           bufmgr_admit_free_cells);
+  end
+
+  cells_conserved :
+  assert property (bufmgr_ingress_init_done |->
+                   free_count + spare_count + frame_count + lost_count == NUM_CELLS)
+  else begin
+    failures++;
+    $error("bufmgr_chk: cells not conserved");
+  end
+
+  push_not_free :
+  assert property (freelist_push_valid && bufmgr_ingress_init_done |->
+                   cell_state[freelist_push_cell] != CELL_FREE)
+  else begin
+    failures++;
+    $error("bufmgr_chk: cell pushed twice on the free list");
+  end
+
+  pop_only_free :
+  assert property (pop_fire |-> cell_state[bufmgr_ingress_cell] == CELL_FREE)
+  else begin
+    failures++;
+    $error("bufmgr_chk: cell handed out while not free");
+  end
+
+  free_only_without_copies :
+  assert property (walk_job_valid && !walk_job.leak |-> ref_seen[walk_job.head] &&
+                   (pending[walk_job.head] == 0))
+  else begin
+    failures++;
+    $error("bufmgr_chk: frame freed with copies pending");
+  end
+  a_cellwr_slot :
   assert property (bufmgr_ingress_cellwr_ready |=> !bufmgr_ingress_cellwr_ready)
   else begin
     failures++;

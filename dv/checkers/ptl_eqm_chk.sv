@@ -2,7 +2,8 @@
 module ptl_eqm_chk
   import ptl_pkg::*;
 #(
-    parameter int unsigned COUNT_W = 14
+    parameter int unsigned COUNT_W = 14,
+    parameter int unsigned ADDR_W  = 13
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -34,7 +35,12 @@ module ptl_eqm_chk
     input logic                                   link_copy_fatal,
     input logic                                   eqm_stats_ecc_recovered,
     input logic                                   eqm_stats_ecc_lost,
-    input logic                                   eqm_irq_err_valid
+    input logic                                   eqm_irq_err_valid,
+    input enq_t                                   enq_head,
+    input qentry_t                                deq_entry,
+    input logic     [NUM_QUEUES-1:0]              queue_cut,
+    input logic                                   reclaim_fire,
+    input logic     [    ADDR_W-1:0]              sweep_addr_q
 );
 
   default clocking cb @(posedge clk);
@@ -105,7 +111,68 @@ module ptl_eqm_chk
   assert property (eqm_stats_ecc_recovered || eqm_stats_ecc_lost |-> eqm_irq_err_valid)
   else $error("ptl_eqm_chk: second link copy used without an error report");
 
+  // Shadow of every queue, the rule of the formal proof: a copy leaves its
+  // own queue once and in order, the count is what went in and has not left,
+  // and a cut loses exactly the copies linked in before it. The sweep
+  // releases only lost copies, each once.
+  desc_idx_t shadow      [NUM_QUEUES] [$];
+  desc_idx_t shadow_front[NUM_QUEUES];
+  int        shadow_size [NUM_QUEUES];
+  bit        shadow_lost [ 2**ADDR_W];
+
+  initial begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      shadow_front[q] = '0;
+      shadow_size[q]  = 0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) shadow[q].delete();
+      for (int d = 0; d < 2 ** ADDR_W; d++) shadow_lost[d] = 1'b0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (queue_cut[q]) begin
+          while (shadow[q].size() != 0) shadow_lost[ADDR_W'(shadow[q].pop_front())] = 1'b1;
+        end
+      end
+      if (deq_fire && shadow[deq_queue].size() != 0) void'(shadow[deq_queue].pop_front());
+      if (enq_fire) shadow[enq_queue].push_back(enq_head.entry.desc);
+      if (reclaim_fire) shadow_lost[sweep_addr_q] = 1'b0;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      shadow_size[q]  = shadow[q].size();
+      shadow_front[q] = (shadow[q].size() != 0) ? shadow[q][0] : '0;
+    end
+  end
+
+  leave_in_order :
+  assert property (deq_fire |-> (shadow_size[deq_queue] != 0) &&
+                   (deq_entry.desc == shadow_front[deq_queue]))
+  else
+    $error(
+        "ptl_eqm_chk: queue %0d handed out desc %0d, expected %0d",
+        deq_queue,
+        deq_entry.desc,
+        shadow_front[deq_queue]
+    );
+
+  release_only_lost :
+  assert property (reclaim_fire |-> shadow_lost[sweep_addr_q])
+  else $error("ptl_eqm_chk: sweep released desc %0d, which no cut lost", sweep_addr_q);
+
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    count_matches :
+    assert property (int'(queue_count[q]) == shadow_size[q])
+    else
+      $error(
+          "ptl_eqm_chk: queue %0d counts %0d, %0d went in and stayed",
+          q,
+          queue_count[q],
+          shadow_size[q]
+      );
+
     busy_not_empty :
     assert property (queue_busy[q] |-> (queue_count[q] != '0))
     else $error("ptl_eqm_chk: queue %0d busy while empty", q);
@@ -118,4 +185,7 @@ module ptl_eqm_chk
 
 endmodule
 
-bind ptl_eqm ptl_eqm_chk #(.COUNT_W(COUNT_W)) eqm_chk (.*);
+bind ptl_eqm ptl_eqm_chk #(
+    .COUNT_W(COUNT_W),
+    .ADDR_W (ADDR_W)
+) eqm_chk (.*);

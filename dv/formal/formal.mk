@@ -7,7 +7,9 @@ FORMAL_PROOFS := fifo:ptl_fifo.sby \
                  rr_arb:ptl_rr_arb.sby \
                  secded_13:ptl_secded.sby:w13 \
                  secded_64:ptl_secded.sby:w64 \
-                 credit_tx:ptl_credit_tx.sby
+                 credit_tx:ptl_credit_tx.sby \
+                 bufmgr_freelist:ptl_bufmgr_freelist.sby \
+                 eqm:ptl_eqm.sby
 
 .PHONY: formal
 

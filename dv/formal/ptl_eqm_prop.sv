@@ -1,0 +1,171 @@
+// Formal properties of the queue manager at a few descriptors
+module ptl_eqm_prop
+  import ptl_pkg::*;
+#(
+    parameter  int unsigned DEPTH = 4,
+    localparam int unsigned DW    = $clog2(DEPTH)
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   enq_valid,
+    input enq_t                   enq,
+    input logic                   deq_valid,
+    input queue_t                 deq_queue,
+    input logic   [NUM_PORTS-1:0] port_down,
+    input logic                   flush_ready,
+    input queue_t                 watched
+);
+
+  logic                       enq_ready;
+  logic                       deq_ready;
+  logic                       entry_valid;
+  qentry_t                    entry;
+  queue_t                     entry_queue;
+  logic      [NUM_QUEUES-1:0] nonempty;
+  len_t      [NUM_QUEUES-1:0] head_len;
+  logic      [NUM_QUEUES-1:0] busy;
+  logic                       flush_valid;
+  release_t                   flush;
+  logic                       drop_valid;
+  drop_evt_t                  drop;
+  logic                       ecc_corrected;
+  logic                       ecc_recovered;
+  logic                       ecc_lost;
+  logic                       err_valid;
+  err_evt_t                   err;
+  logic                       sweep_busy;
+
+  ptl_eqm #(
+      .DESC_DEPTH(DEPTH)
+  ) dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .admit_eqm_enq_valid    (enq_valid),
+      .admit_eqm_enq          (enq),
+      .eqm_admit_enq_ready    (enq_ready),
+      .sched_eqm_deq_valid    (deq_valid),
+      .sched_eqm_deq_queue    (deq_queue),
+      .eqm_sched_deq_ready    (deq_ready),
+      .eqm_sched_entry_valid  (entry_valid),
+      .eqm_sched_entry        (entry),
+      .eqm_sched_entry_queue  (entry_queue),
+      .eqm_sched_nonempty     (nonempty),
+      .eqm_sched_head_len     (head_len),
+      .eqm_sched_busy         (busy),
+      .core_eqm_port_down     (port_down),
+      .eqm_egress_flush_valid (flush_valid),
+      .eqm_egress_flush       (flush),
+      .egress_eqm_flush_ready (flush_ready),
+      .eqm_stats_drop_valid   (drop_valid),
+      .eqm_stats_drop         (drop),
+      .eqm_stats_ecc_corrected(ecc_corrected),
+      .eqm_stats_ecc_recovered(ecc_recovered),
+      .eqm_stats_ecc_lost     (ecc_lost),
+      .eqm_irq_err_valid      (err_valid),
+      .eqm_irq_err            (err),
+      .eqm_regs_sweep_busy    (sweep_busy)
+  );
+
+  // Reset in the first cycle, one watched queue throughout
+  logic   started;
+  queue_t watched_q;
+
+  initial started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started   <= 1'b1;
+    watched_q <= watched;
+  end
+
+  // Queues 0 and 1 share port 0, queue 8 is on port 1, and the other
+  // queues stay empty. Every queue has the same logic, so three stand for
+  // all of them.
+  function automatic logic used_queue(input queue_t q);
+    return (q == queue_t'(0)) || (q == queue_t'(1)) || (q == queue_t'(8));
+  endfunction
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+    if (started) assume (watched == watched_q);
+    assume (used_queue(watched));
+    assume (port_down[NUM_PORTS-1:2] == '0);
+  end
+
+  // Copies of each descriptor: waiting at the input, or linked into a queue
+  // at a position of the watched queue's count
+  logic   [DEPTH-1:0] offered;
+  logic   [DEPTH-1:0] linked;
+  queue_t             linked_queue  [DEPTH];
+  logic   [      3:0] position      [DEPTH];
+  logic   [      3:0] head_position;
+  logic   [      3:0] tail_position;
+  logic               enq_take;
+  logic   [   DW-1:0] enq_desc;
+  logic   [   DW-1:0] leave_desc;
+
+  assign enq_take   = enq_valid && enq_ready;
+  assign enq_desc   = enq.entry.desc[DW-1:0];
+  assign leave_desc = dut.deq_entry.desc[DW-1:0];
+
+  // Environment: a descriptor is offered only while it is nowhere in the
+  // queue manager, and the scheduler asks only for eligible queues
+  always_comb begin
+    if (enq_valid) begin
+      assume (enq.entry.desc < desc_idx_t'(DEPTH));
+      assume (used_queue(enq.qid));
+      assume (!offered[enq_desc] && !linked[enq_desc]);
+    end
+    if (deq_valid) assume (used_queue(deq_queue) && deq_ready);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered       <= '0;
+      linked        <= '0;
+      head_position <= '0;
+      tail_position <= '0;
+    end else begin
+      if (enq_take) begin
+        offered[enq_desc] <= 1'b1;
+      end
+      if (dut.enq_fire) begin
+        offered[dut.enq_head.entry.desc[DW-1:0]] <= 1'b0;
+        linked[dut.enq_head.entry.desc[DW-1:0]] <= 1'b1;
+        linked_queue[dut.enq_head.entry.desc[DW-1:0]] <= dut.enq_queue;
+        position[dut.enq_head.entry.desc[DW-1:0]] <= tail_position;
+        if (dut.enq_queue == watched) begin
+          tail_position <= tail_position + 1'b1;
+        end
+      end
+      if (dut.deq_fire) begin
+        linked[leave_desc] <= 1'b0;
+        if (dut.deq_queue == watched) begin
+          head_position <= head_position + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+      // Nothing invented or duplicated: a copy leaves its own queue once
+      if (dut.deq_fire) begin
+        assert (dut.deq_entry.desc < desc_idx_t'(DEPTH));
+        assert (linked[leave_desc] && linked_queue[leave_desc] == dut.deq_queue);
+      end
+
+      // Order: the watched queue hands out its copies as they came
+      if (dut.deq_fire && dut.deq_queue == watched) begin
+        assert (position[leave_desc] == head_position);
+      end
+
+      // Nothing lost: the count is what went in and has not left
+      assert (dut.queue_count[watched] == 14'(4'(tail_position - head_position)));
+
+      // Without link faults there is no cut and no sweep release
+      assert (!dut.reclaim_fire);
+      assert (!sweep_busy);
+    end
+  end
+
+endmodule
