@@ -100,66 +100,103 @@ module ptl_frer_chk
   assert property (admit_frer_done_valid |-> sent_count != 0)
   else $error("ptl_frer_chk: admission report without a frame");
 
-  // Stream delivery: in in-order mode every recovered stream is delivered at
-  // most once and in order between two resets of its recovery
+  // Stream delivery, the rule of the formal proof: a recovered stream is
+  // admitted at most once per sequence number between two resets of its
+  // recovery, and in order where the stream asks for it
   typedef struct packed {
-    logic    check;
+    logic    recovered;
+    logic    in_order;
     logic    reset;
     stream_t stream;
     seq_t    seq;
   } sent_t;
 
-  sent_t sent[$];
-  logic [STREAMS-1:0] known;
-  seq_t last_seq[STREAMS];
+  sent_t                     sent            [      $];
+  logic        [STREAMS-1:0] known;
+  seq_t                      last_seq        [STREAMS];
+  int unsigned               epoch           [STREAMS];
+  bit                        admitted_seen   [string];
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Oldest frame waiting for its report, as seen before this edge
+  logic                      front_valid;
+  sent_t                     front;
+  logic                      front_repeat;
+  logic                      report_admitted;
+
+  function automatic string seen_key(input stream_t stream, input int unsigned stream_epoch,
+                                     input seq_t seq);
+    return $sformatf("%0d.%0d.%0d", stream, stream_epoch, seq);
+  endfunction
+
+  initial begin
+    front_valid  = 1'b0;
+    front        = '0;
+    front_repeat = 1'b0;
+    for (int unsigned k = 0; k < STREAMS; k++) epoch[k] = 0;
+  end
+
+  assign report_admitted = admit_frer_done_valid && admit_frer_done_admitted && front_valid &&
+      front.recovered;
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent.delete();
       known <= '0;
     end else begin
       if (frer_admit_commit_valid && admit_frer_commit_ready) begin
         sent.push_back('{
-                       check:
+                       recovered:
                        out_active
                        &&
                        out_cfg.recovery
-                       &&
-                       out_cfg.in_order
                        &&
                        frer_admit_commit.meta.rtag_valid
                        && (
                        frer_admit_side.reason == DROP_NONE
                        ),
-                       reset: out_timeout, stream: frer_admit_side.stream,
-                       seq: frer_admit_commit.meta.seq_or_tag});
+                       in_order: out_cfg.in_order, reset: out_timeout,
+                       stream: frer_admit_side.stream, seq: frer_admit_commit.meta.seq_or_tag});
       end
       if (admit_frer_done_valid && sent.size() != 0) begin
         automatic sent_t frame = sent.pop_front();
-        if (frame.check && admit_frer_done_admitted) begin
-          if (known[frame.stream] && !frame.reset) begin
-            delivery_order :
-            assert ($signed(frame.seq - last_seq[frame.stream]) > 0)
-            else
-              $error(
-                  "ptl_frer_chk: stream %0d delivered %0d after %0d",
-                  frame.stream,
-                  frame.seq,
-                  last_seq[frame.stream]
-              );
-          end
+        if (frame.recovered && admit_frer_done_admitted) begin
+          if (frame.reset) epoch[frame.stream]++;
+          admitted_seen[seen_key(frame.stream, epoch[frame.stream], frame.seq)] = 1'b1;
           known[frame.stream] <= 1'b1;
           last_seq[frame.stream] <= frame.seq;
         end
       end
       if (cmd_done && cmd_write) begin
         known[cmd_index[$clog2(STREAMS)-1:0]] <= 1'b0;
+        epoch[cmd_index[$clog2(STREAMS)-1:0]]++;
       end
       if (sweep_drain) begin
         known[sweep_stream] <= 1'b0;
+        epoch[sweep_stream]++;
       end
     end
+    front_valid = (sent.size() != 0);
+    front = front_valid ? sent[0] : '0;
+    front_repeat = front_valid && !front.reset &&
+        admitted_seen.exists(seen_key(front.stream, epoch[front.stream], front.seq));
   end
+
+  delivery_once :
+  assert property (report_admitted |-> !front_repeat)
+  else $error("ptl_frer_chk: stream %0d admitted %0d twice", front.stream, front.seq);
+
+  delivery_order :
+  assert property (report_admitted && front.in_order && known[front.stream] && !front.reset |->
+                   $signed(
+      front.seq - last_seq[front.stream]
+  ) > 0)
+  else
+    $error(
+        "ptl_frer_chk: stream %0d delivered %0d after %0d",
+        front.stream,
+        front.seq,
+        last_seq[front.stream]
+    );
 
 endmodule
 

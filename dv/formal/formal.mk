@@ -9,7 +9,8 @@ FORMAL_PROOFS := fifo:ptl_fifo.sby \
                  secded_64:ptl_secded.sby:w64 \
                  credit_tx:ptl_credit_tx.sby \
                  bufmgr_freelist:ptl_bufmgr_freelist.sby \
-                 eqm:ptl_eqm.sby
+                 eqm:ptl_eqm.sby \
+                 frer:ptl_frer.sby
 
 .PHONY: formal
 

@@ -1,0 +1,22 @@
+[options]
+mode bmc
+depth 24
+timeout 300
+
+[engines]
+abc bmc3
+
+[script]
+read_slang ptl_pkg.sv ptl_stream_pkg.sv ptl_fifo.sv ptl_ram_1rw.sv ptl_psfp_window.sv ptl_frer.sv ptl_frer_prop.sv --top ptl_frer_prop
+prep -flatten -top ptl_frer_prop
+opt_clean -purge
+async2sync
+
+[files]
+../../rtl/common/ptl_pkg.sv
+../../rtl/core/ptl_stream_pkg.sv
+../../rtl/common/ptl_fifo.sv
+../../rtl/common/ptl_ram_1rw.sv
+../../rtl/core/ptl_psfp_window.sv
+../../rtl/core/ptl_frer.sv
+ptl_frer_prop.sv
