@@ -194,13 +194,18 @@ holds copies 5, 9 and 12 and the link entry of 5 fails in both RAMs while 5 is
 dequeued, the epoch of queue 17 moves from 0 to 1, and the sweep finds 9 and 12
 with epoch 0 and releases them.
 
-The sweep reads one tag at a time and does not need a bypass. A tag written
-while its read is in flight belongs to a copy that is being enqueued or
-dequeued, so it is still reachable and we skip it. The dequeue clear is
-written three cycles before the cut that follows it, so the copy just handed
-out is never taken for a lost one. The three tag writers share one write
-port: a dequeue goes first, then a sweep release, and an enqueue waits for a
-free cycle.
+The tag RAM has one write port, which an enqueue takes first. The clears of
+dequeued, flushed and released copies wait in four slots until a cycle
+without an enqueue, so an enqueue and a dequeue still share a cycle, and an
+enqueue waits only while all four slots are full. An enqueue of a descriptor
+cancels a clear of the same descriptor that is still waiting, because the
+enqueue is newer.
+
+The sweep reads one tag at a time and does not need a bypass. A tag that is
+written, or has a clear waiting, while its read is in flight belongs to a copy
+that is still reachable, so we skip it. This also covers the copy handed out
+just before a cut: its clear is either in the RAM or still waiting when the
+sweep reads it, so it is never taken for a lost one.
 
 All RAMs sit behind ``ptl_ram_1rw`` and ``ptl_ram_1r1w``. Arrays of more than
 4,096 bits map to PDK macros there, and every size is a parameter so that

@@ -855,8 +855,6 @@ Every descriptor also has a tag in the queue manager, written when its copy is e
 
 A cut starts the queue sweep, which reads the 8,192 tags in turn, one every three core cycles, and ends 8,192 tags after the last cut (77 µs at 320 MHz). A copy whose tag is set with an old epoch of its queue is released like a port-down flush, and its frame is freed once its last copy is gone. These releases are not counted as drops. A tag that fails its check is skipped and raises ``ERR_QLINK_ECC`` with the descriptor as index, and a corrected tag is counted with the queue link corrections (0x2C0 + 4). After a cut, every cell and descriptor is free again once traffic has stopped and the sweep has ended. A copy is not released if its queue is cut eight more times before the sweep reaches its tag, because the epoch has wrapped.
 
-Because the tag RAM has one write port, an enqueue waits in a cycle in which a copy is dequeued, flushed or released by the sweep.
-
 Performance targets
 -------------------
 

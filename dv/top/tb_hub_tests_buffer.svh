@@ -102,8 +102,10 @@ task automatic qlink_damage(input realtime give_up_ns);
   board.make_egress_optional(qlink_fault_queue / NUM_CLASSES);
   $display("%t queue %0d cut", $realtime, qlink_fault_queue);
 
-  // The queue sweep shows as audit_busy until it ends
+  // The queue sweep shows as audit_busy until it ends. STATUS reaches the
+  // APB side through a synchronizer, so the first read waits a little.
   start = $realtime;
+  #500;
   reg_read(REG_STATUS, status);
   if (!audit_busy_bit(status))
     tb_error($sformatf("STATUS %08x: audit_busy clear after the cut", status));

@@ -244,16 +244,19 @@ module ptl_eqm
   assign deq_entry     = sched_fire ? sched_entry : flush_entry;
   assign deq_needs_ram = sched_fire ? !queue_single[sched_queue] : !queue_single[flush_pick_queue];
 
-  // Enqueue in a cycle without a dequeue or sweep release. All three write
-  // the tag RAM, and the dequeue also keeps the link RAM port for itself.
+  // Enqueue when it does not collide with the dequeue, and while a slot is
+  // left for a tag clear
   queue_t enq_queue;
   logic   enq_needs_ram;
   logic   enq_fire;
   logic   reclaim_fire;
+  logic   clear_full;
 
   assign enq_queue = enq_head.qid;
   assign enq_needs_ram = (queue_count[enq_queue] != '0);
-  assign enq_fire = !enq_fifo_empty && !init_active_q && !deq_fire && !reclaim_fire;
+  assign enq_fire = !enq_fifo_empty && !init_active_q && !clear_full
+                    && !(deq_fire && (deq_queue == enq_queue))
+                    && !(deq_fire && deq_needs_ram && enq_needs_ram);
   assign enq_pop = enq_fire;
 
   // Refill result, written back to the head cache. A refill whose link
@@ -470,8 +473,73 @@ module ptl_eqm
     end
   end
 
-  // Tag writes, one a cycle and registered before the RAM. An enqueue that
-  // meets a cut of its own queue takes the new epoch, because it stays.
+  // Tag clears of dequeued and released copies wait in a few slots for a
+  // cycle without an enqueue, so an enqueue never waits for a dequeue. An
+  // enqueue of a descriptor cancels its waiting clear, because it is newer.
+  localparam int unsigned CLEAR_SLOTS = 4;
+
+  logic [CLEAR_SLOTS-1:0]             clear_valid_q;
+  logic [CLEAR_SLOTS-1:0][ADDR_W-1:0] clear_addr_q;
+  logic                               clear_push;
+  logic [     ADDR_W-1:0]             clear_push_addr;
+  logic [CLEAR_SLOTS-1:0]             clear_drain;
+  logic [CLEAR_SLOTS-1:0]             clear_cancel;
+  logic [CLEAR_SLOTS-1:0]             clear_take;
+  logic [CLEAR_SLOTS-1:0]             clear_match;
+  logic [     ADDR_W-1:0]             clear_drain_addr;
+  logic [     ADDR_W-1:0]             set_addr;
+
+  logic                               sweep_read;
+  logic [     ADDR_W-1:0]             sweep_addr_q;
+
+  assign clear_full = &clear_valid_q;
+  assign clear_push = deq_fire || reclaim_fire;
+  assign clear_push_addr = deq_fire ? ADDR_W'(deq_entry.desc) : sweep_addr_q;
+  assign set_addr = ADDR_W'(enq_head.entry.desc);
+
+  always_comb begin
+    clear_drain      = '0;
+    clear_take       = '0;
+    clear_drain_addr = '0;
+    for (int unsigned k = 0; k < CLEAR_SLOTS; k++) begin
+      if (!init_active_q && !enq_fire && clear_valid_q[k] && (clear_drain == '0)) begin
+        clear_drain[k]   = 1'b1;
+        clear_drain_addr = clear_addr_q[k];
+      end
+    end
+    for (int unsigned k = 0; k < CLEAR_SLOTS; k++) begin
+      clear_cancel[k] = enq_fire && clear_valid_q[k] && (clear_addr_q[k] == set_addr);
+      clear_match[k]  = clear_valid_q[k] && (clear_addr_q[k] == sweep_addr_q);
+      if (clear_push && (!clear_valid_q[k] || clear_drain[k]) && (clear_take == '0)) begin
+        clear_take[k] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_valid_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < CLEAR_SLOTS; k++) begin
+        if (clear_take[k]) begin
+          clear_valid_q[k] <= 1'b1;
+        end else if (clear_drain[k] || clear_cancel[k]) begin
+          clear_valid_q[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < CLEAR_SLOTS; k++) begin
+      if (clear_take[k]) begin
+        clear_addr_q[k] <= clear_push_addr;
+      end
+    end
+  end
+
+  // Tag RAM writes, registered before the RAM. An enqueue that meets a cut
+  // of its own queue takes the new epoch, because it stays.
   logic                  tag_write;
   logic [    ADDR_W-1:0] tag_write_addr;
   tag_t                  tag_write_data;
@@ -481,26 +549,21 @@ module ptl_eqm
   logic [TAG_CODE_W-1:0] tag_wcode;
   logic [TAG_CODE_W-1:0] tag_rdata;
 
-  logic                  sweep_read;
-  logic [    ADDR_W-1:0] sweep_addr_q;
-
-  assign tag_write = init_active_q || deq_fire || reclaim_fire || enq_fire;
+  assign tag_write = init_active_q || enq_fire || (clear_drain != '0);
 
   always_comb begin
     tag_write_addr = init_addr_q;
     tag_write_data = '0;
     if (!init_active_q) begin
-      if (deq_fire) begin
-        tag_write_addr = ADDR_W'(deq_entry.desc);
-      end else if (reclaim_fire) begin
-        tag_write_addr = sweep_addr_q;
-      end else begin
-        tag_write_addr        = ADDR_W'(enq_head.entry.desc);
+      if (enq_fire) begin
+        tag_write_addr        = set_addr;
         tag_write_data.queued = 1'b1;
         tag_write_data.qid    = enq_queue;
         tag_write_data.epoch  = queue_epoch[enq_queue] + epoch_t'(queue_cut[enq_queue]);
         tag_write_data.head   = enq_head.entry.head;
         tag_write_data.len    = enq_head.entry.len;
+      end else begin
+        tag_write_addr = clear_drain_addr;
       end
     end
   end
@@ -541,8 +604,9 @@ module ptl_eqm
   );
 
   // Tag sweep. Every cut restarts the count, so the sweep checks each tag at
-  // least once after the last cut. A tag written while its read is in flight
-  // belongs to a copy that is still reachable, so we skip it.
+  // least once after the last cut. A tag written, or with a clear waiting,
+  // while its read is in flight belongs to a copy that is still reachable, so
+  // we skip it.
   sweep_stage_e                  sweep_stage_q;
   logic         [      ADDR_W:0] sweep_left_q;
   logic                          sweep_dirty_q;
@@ -557,7 +621,8 @@ module ptl_eqm
 
   assign sweep_read = (sweep_left_q != '0) && (sweep_stage_q == SWEEP_READ);
   assign sweep_touch = (tag_write && (tag_write_addr == sweep_addr_q)) ||
-      (tag_write_q && (tag_write_addr_q == sweep_addr_q));
+      (tag_write_q && (tag_write_addr_q == sweep_addr_q)) ||
+      (clear_push && (clear_push_addr == sweep_addr_q)) || (|clear_match);
 
   ptl_secded_dec #(
       .DATA_W(TAG_W)

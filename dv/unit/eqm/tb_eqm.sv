@@ -667,6 +667,7 @@ module tb;
     // come back once, while every other copy keeps its order.
     begin
       automatic int unsigned faults = 0;
+      automatic bit damaged[NUM_QUEUES];
       automatic int unsigned lost_before = lost_count;
       automatic int unsigned reclaim_before = reclaim_count;
       automatic int unsigned err_before = err_count;
@@ -677,13 +678,15 @@ module tb;
       while (faults < 6) begin
         run(400);
         for (int q = 0; q < NUM_QUEUES && faults < 6; q++) begin
-          if (model[q].size() >= 6 && fired[model[q][4].desc] && !dut.queue_busy[q]) begin
+          if (model[q].size() >= 6 && fired[model[q][4].desc] && !dut.queue_busy[q] &&
+              !damaged[q]) begin
             automatic desc_idx_t d = model[q][2].desc;
             dut.u_link_ram.g_flops.mem[d][1]  = ~dut.u_link_ram.g_flops.mem[d][1];
             dut.u_link_ram.g_flops.mem[d][7]  = ~dut.u_link_ram.g_flops.mem[d][7];
             dut.u_copy_ram.g_flops.mem[d][2]  = ~dut.u_copy_ram.g_flops.mem[d][2];
             dut.u_copy_ram.g_flops.mem[d][11] = ~dut.u_copy_ram.g_flops.mem[d][11];
             faults++;
+            damaged[q] = 1'b1;
             break;
           end
         end
