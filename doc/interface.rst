@@ -919,7 +919,7 @@ Every RAM of the buffer and the queues carries SECDED, and the tables carry pari
      - The copy is sent without R-tag or timestamp request and released through the head cell kept in the queue link entry.
      - ``ERR_DESC_ECC``, index = descriptor
    * - Queue link
-     - Each next-descriptor index is stored twice, in the queue link RAM and in a second RAM with its own SECDED code. Both copies hold the whole entry. When the first copy fails, the second is used, so the rest of the queue is kept. When both fail, the queue is cut at its head. The copies behind the cut are lost, and their frames stay live, so the leak audit does not recover their cells or descriptors. This is a limitation of the present design. Both cases are counted (statistics 0x2C0 + 10 and + 11).
+     - Each next-descriptor index is stored twice, in the queue link RAM and in a second RAM with its own SECDED code. Both copies hold the whole entry. When the first copy fails, the second is used, so the rest of the queue is kept. When both fail, the queue is cut at its head, and the queue sweep releases the copies behind the cut (see below). Both cases are counted (statistics 0x2C0 + 10 and + 11).
      - ``ERR_QLINK_ECC``, index = descriptor
    * - Frame state
      - The frame is quarantined and never freed, so a wrong reference count can never free cells still in use.
@@ -935,6 +935,10 @@ Every RAM of the buffer and the queues carries SECDED, and the tables carry pari
      - counted
 
 The leak audit reads the cell owner RAM in spare cycles and finishes a sweep in at most 0.2 ms. A cell that is marked allocated while its frame is not live, building or freeing with the same generation is a candidate. A candidate seen again with the same owner in the next sweep is freed, counted and reported as ``ERR_LEAK``. Cells held by an ingress context as spares are owned by that context and never taken by the audit. A context that stays idle for 1 µs returns its spare.
+
+Every descriptor also has a tag in the queue manager, written when its copy is enqueued and cleared when the copy is dequeued, flushed or released by the sweep. The tag holds the queue, the queue's epoch at the enqueue, the head cell and the frame length, under its own SECDED code. Each queue has a 3-bit epoch that a cut advances, so the copies behind a cut keep tags with an old epoch. A copy enqueued in the same cycle as the cut of its queue takes the new epoch and stays in the queue.
+
+A cut starts the queue sweep, which reads the 8,192 tags in turn, one every three core cycles, and ends 8,192 tags after the last cut (77 µs at 320 MHz). A copy whose tag is set with an old epoch of its queue is released like a port-down flush, and its frame is freed once its last copy is gone. These releases are not counted as drops. A tag that fails its check is skipped and raises ``ERR_QLINK_ECC`` with the descriptor as index, and a corrected tag is counted with the queue link corrections (0x2C0 + 4). After a cut, every cell and descriptor is free again once traffic has stopped and the sweep has ended. A copy is not released if its queue is cut eight more times before the sweep reaches its tag, because the epoch has wrapped.
 
 Performance targets
 -------------------
@@ -1061,7 +1065,7 @@ Global registers
      - ``STATUS``
      - RO
      - 0x00000000
-     - [0] ``init_done``, set when the init sweep after core reset has finished. [1] ``audit_busy``, a leak audit sweep is running.
+     - [0] ``init_done``, set when the init sweep after core reset has finished. [1] ``audit_busy``, set while a leak audit sweep or a queue sweep runs. A leak audit sweep that has started runs to its last cell after ``AUDIT_CFG.enable`` is cleared, so the bit clears at most 0.2 ms after the enable is cleared.
    * - 0x0008
      - ``FREE_CELLS``
      - RO
@@ -1618,3 +1622,27 @@ Each rule the models forced is covered by a directed test. The stimulus is given
      - The hub does not go up on it. It moves to epoch 2, the handshake completes there, and both sides restart at zero.
      - ``hub_model_case11``
 
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the proofs in ``dv/formal``. Each proof wraps one unit at a small size in a property module that drives it from an abstract environment, and each must finish within five minutes on one core. A proof that is bounded says so in its ``.sby`` file, and an undecided proof fails. The same properties are concurrent assertions in the bound checkers of ``dv/checkers``, so every unit test of the buffer manager, the queue manager and the FRER unit checks them as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Proof
+     - Size and environment
+     - Properties and result
+   * - ``bufmgr_freelist``
+     - The free cell list alone at 8 cells, the RAMs uncorrupted. The environment pushes only cells that are not free and pops only when a cell is offered.
+     - The list holds exactly the free cells (conservation), a cell handed out is free, so no cell is handed out twice or is twice on the list, and no push overflows. Proved in full by k-induction at depth 3, with an invariant over every place a cell can be (list slots, read registers, prefetch).
+   * - ``eqm``
+     - The queue manager at 4 descriptors, the link RAMs uncorrupted. Copies are enqueued to queues 0 and 1 of port 0 and queue 8 of port 1, and either port may go down. The scheduler asks only for eligible queues, and a descriptor is offered again only after it has left.
+     - A copy leaves (by dequeue or by the port-down flush) only from the queue it was linked into and only once, one watched queue hands its copies out in the order they came, its count equals the copies linked in and not left, and no sweep runs. Bounded at depth 14, which leaves nine cycles of traffic after the tag init, in 90 s.
+   * - ``frer``
+     - The FRER unit at 2 streams, with a flight queue of 2 and a write buffer of 4. Before the first frame the environment may write stream 0's recovery, in-order and history length fields through the window, with the reset timeout and generation off. Frames of stream 0 or 1 carry 3-bit sequence numbers, and admission reports every frame in order and admits none that FRER marked for a drop.
+     - Stream 0 admits each sequence number at most once, and in in-order mode only in increasing order. Bounded at depth 24, in about 90 s. The second admission of stream 0 is first reachable at step 20.
+
+The buffer manager is proved on its free list only. The frame state pipeline and the free walk, where reference counts and chains live, are checked by the conservation and reference count assertions of the buffer manager's checker in simulation, and are not proved. The queue manager's put-back is not part of the proof. The FRER proof covers the elimination of one stream without recovery resets, so a reset by timeout or by a window write is checked only by the checker in simulation.

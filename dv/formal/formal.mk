@@ -8,7 +8,10 @@ FORMAL_PROOFS := fifo:ptl_fifo.sby \
                  secded_13:ptl_secded.sby:w13 \
                  secded_64:ptl_secded.sby:w64 \
                  credit_tx_clamp:ptl_credit_tx.sby:clamp \
-                 credit_tx_rules:ptl_credit_tx.sby:rules
+                 credit_tx_rules:ptl_credit_tx.sby:rules \
+                 bufmgr_freelist:ptl_bufmgr_freelist.sby \
+                 eqm:ptl_eqm.sby \
+                 frer:ptl_frer.sby
 
 .PHONY: formal
 
