@@ -42,6 +42,7 @@ core/ptl_frer.sv
 core/ptl_frer_count.sv
 core/ptl_admit.sv
 core/ptl_thresholds.sv
+core/ptl_eqm_tag.sv
 core/ptl_eqm.sv
 core/ptl_gate_pkg.sv
 core/ptl_gate_phase.sv

@@ -44,7 +44,7 @@ module ptl_eqm_chk
     input qentry_t                                deq_entry,
     input logic     [NUM_QUEUES-1:0]              queue_cut,
     input logic                                   reclaim_fire,
-    input logic     [    ADDR_W-1:0]              sweep_addr_q
+    input release_t                               reclaim_release
 );
 
   default clocking cb @(posedge clk);
@@ -156,7 +156,7 @@ module ptl_eqm_chk
       if (deq_fire && shadow[deq_queue].size() != 0) void'(shadow[deq_queue].pop_front());
       if (enq_fire) shadow[enq_queue].push_back(enq_head.entry.desc);
       if (push_fire) shadow[push_queue].push_front(sched_eqm_push_entry.desc);
-      if (reclaim_fire) shadow_lost[sweep_addr_q] = 1'b0;
+      if (reclaim_fire) shadow_lost[ADDR_W'(reclaim_release.desc)] = 1'b0;
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       shadow_size[q]  = shadow[q].size();
@@ -176,8 +176,8 @@ module ptl_eqm_chk
     );
 
   release_only_lost :
-  assert property (reclaim_fire |-> shadow_lost[sweep_addr_q])
-  else $error("ptl_eqm_chk: sweep released desc %0d, which no cut lost", sweep_addr_q);
+  assert property (reclaim_fire |-> shadow_lost[ADDR_W'(reclaim_release.desc)])
+  else $error("ptl_eqm_chk: sweep released desc %0d, which no cut lost", reclaim_release.desc);
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     count_matches :

@@ -69,44 +69,10 @@ module ptl_eqm
 
   typedef logic [COUNT_W-1:0] count_t;
 
-  // Descriptor tag, set at enqueue and cleared at dequeue or release
-  localparam int unsigned EPOCH_W = 3;
-
-  typedef logic [EPOCH_W-1:0] epoch_t;
-
-  typedef struct packed {
-    logic   queued;
-    queue_t qid;
-    epoch_t epoch;
-    cell_t  head;
-    len_t   len;
-  } tag_t;
-
-  localparam int unsigned TAG_W = $bits(tag_t);
-  localparam int unsigned TAG_HAM_W = (TAG_W <= 26) ? 5 : (TAG_W <= 57) ? 6 : 7;
-  localparam int unsigned TAG_CODE_W = TAG_W + TAG_HAM_W + 1;
-
-  typedef enum logic [1:0] {
-    SWEEP_READ,
-    SWEEP_DATA,
-    SWEEP_CHECK
-  } sweep_stage_e;
-
-  // Tag init after reset
-  logic              init_active_q;
-  logic [ADDR_W-1:0] init_addr_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_active_q <= 1'b1;
-      init_addr_q   <= '0;
-    end else if (init_active_q) begin
-      init_addr_q <= init_addr_q + 1'b1;
-      if (init_addr_q == ADDR_W'(DESC_DEPTH - 1)) begin
-        init_active_q <= 1'b0;
-      end
-    end
-  end
+  // Tag store status
+  logic init_active_q;
+  logic clear_full;
+  logic reclaim_fire;
 
   // Queue state
   count_t  [NUM_QUEUES-1:0] queue_count;
@@ -268,8 +234,6 @@ module ptl_eqm
   queue_t enq_queue;
   logic   enq_needs_ram;
   logic   enq_fire;
-  logic   reclaim_fire;
-  logic   clear_full;
 
   assign enq_queue = enq_head.qid;
   assign enq_needs_ram = (queue_count[enq_queue] != '0);
@@ -488,240 +452,40 @@ module ptl_eqm
     end
   end
 
-  // Queue epochs, advanced by every cut
-  epoch_t [NUM_QUEUES-1:0] queue_epoch;
+  // Descriptor tags and the sweep behind a cut. A check waits out a refill
+  // result, so their events never meet. A put-back holds off the clear
+  // drain, so a release in its cycle could find every clear slot taken, and
+  // we keep the release out of that cycle.
+  release_t  reclaim_release;
+  logic      sweep_corrected_event;
+  logic      sweep_fatal_event;
+  desc_idx_t sweep_desc;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_epoch <= '0;
-    end else begin
-      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-        if (queue_cut[q]) begin
-          queue_epoch[q] <= queue_epoch[q] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Tag clears of dequeued and released copies wait in a few slots for a
-  // cycle without a tag set, so an enqueue never waits for a dequeue. A set
-  // by an enqueue or a put-back cancels the waiting clear of its descriptor,
-  // because it is newer.
-  localparam int unsigned CLEAR_SLOTS = 4;
-
-  logic [CLEAR_SLOTS-1:0]             clear_valid_q;
-  logic [CLEAR_SLOTS-1:0][ADDR_W-1:0] clear_addr_q;
-  logic                               clear_push;
-  logic [     ADDR_W-1:0]             clear_push_addr;
-  logic [CLEAR_SLOTS-1:0]             clear_drain;
-  logic [CLEAR_SLOTS-1:0]             clear_cancel;
-  logic [CLEAR_SLOTS-1:0]             clear_take;
-  logic [CLEAR_SLOTS-1:0]             clear_match;
-  logic [     ADDR_W-1:0]             clear_drain_addr;
-  logic                               set_fire;
-  logic [     ADDR_W-1:0]             set_addr;
-  queue_t                             set_queue;
-  qentry_t                            set_entry;
-
-  logic                               sweep_read;
-  logic [     ADDR_W-1:0]             sweep_addr_q;
-
-  assign clear_full = &clear_valid_q;
-  assign clear_push = deq_fire || reclaim_fire;
-  assign clear_push_addr = deq_fire ? ADDR_W'(deq_entry.desc) : sweep_addr_q;
-  assign set_fire = enq_fire || push_fire;
-  assign set_queue = push_fire ? push_queue : enq_queue;
-  assign set_entry = push_fire ? sched_eqm_push_entry : enq_head.entry;
-  assign set_addr = ADDR_W'(set_entry.desc);
-
-  always_comb begin
-    clear_drain      = '0;
-    clear_take       = '0;
-    clear_drain_addr = '0;
-    for (int unsigned k = 0; k < CLEAR_SLOTS; k++) begin
-      if (!init_active_q && !set_fire && clear_valid_q[k] && (clear_drain == '0)) begin
-        clear_drain[k]   = 1'b1;
-        clear_drain_addr = clear_addr_q[k];
-      end
-    end
-    for (int unsigned k = 0; k < CLEAR_SLOTS; k++) begin
-      clear_cancel[k] = set_fire && clear_valid_q[k] && (clear_addr_q[k] == set_addr);
-      clear_match[k]  = clear_valid_q[k] && (clear_addr_q[k] == sweep_addr_q);
-      if (clear_push && (!clear_valid_q[k] || clear_drain[k]) && (clear_take == '0)) begin
-        clear_take[k] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_valid_q <= '0;
-    end else begin
-      for (int unsigned k = 0; k < CLEAR_SLOTS; k++) begin
-        if (clear_take[k]) begin
-          clear_valid_q[k] <= 1'b1;
-        end else if (clear_drain[k] || clear_cancel[k]) begin
-          clear_valid_q[k] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned k = 0; k < CLEAR_SLOTS; k++) begin
-      if (clear_take[k]) begin
-        clear_addr_q[k] <= clear_push_addr;
-      end
-    end
-  end
-
-  // Tag RAM writes, registered before the RAM. An enqueue that meets a cut
-  // of its own queue takes the new epoch, because it stays. A put-back never
-  // meets a cut of its queue, which is busy until the refill.
-  logic                  tag_write;
-  logic [    ADDR_W-1:0] tag_write_addr;
-  tag_t                  tag_write_data;
-  logic                  tag_write_q;
-  logic [    ADDR_W-1:0] tag_write_addr_q;
-  tag_t                  tag_write_data_q;
-  logic [TAG_CODE_W-1:0] tag_wcode;
-  logic [TAG_CODE_W-1:0] tag_rdata;
-
-  assign tag_write = init_active_q || set_fire || (clear_drain != '0);
-
-  always_comb begin
-    tag_write_addr = init_addr_q;
-    tag_write_data = '0;
-    if (!init_active_q) begin
-      if (set_fire) begin
-        tag_write_addr        = set_addr;
-        tag_write_data.queued = 1'b1;
-        tag_write_data.qid    = set_queue;
-        tag_write_data.epoch  = queue_epoch[set_queue] + epoch_t'(queue_cut[set_queue]);
-        tag_write_data.head   = set_entry.head;
-        tag_write_data.len    = set_entry.len;
-      end else begin
-        tag_write_addr = clear_drain_addr;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_write_q <= 1'b0;
-    end else begin
-      tag_write_q <= tag_write;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tag_write) begin
-      tag_write_addr_q <= tag_write_addr;
-      tag_write_data_q <= tag_write_data;
-    end
-  end
-
-  ptl_secded_enc #(
-      .DATA_W(TAG_W)
-  ) u_tag_enc (
-      .data(tag_write_data_q),
-      .code(tag_wcode)
+  ptl_eqm_tag #(
+      .DESC_DEPTH(DESC_DEPTH)
+  ) u_tag (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cut            (queue_cut),
+      .set_valid      (enq_fire || push_fire),
+      .set_queue      (push_fire ? push_queue : enq_queue),
+      .set_entry      (push_fire ? sched_eqm_push_entry : enq_head.entry),
+      .clear_valid    (deq_fire),
+      .clear_desc     (deq_entry.desc),
+      .release_ready  (!deq_fire && !push_fire && !flush_fifo_full),
+      .release_valid  (reclaim_fire),
+      .release_copy   (reclaim_release),
+      .init_busy      (init_active_q),
+      .clear_full     (clear_full),
+      .sweep_busy     (eqm_regs_sweep_busy),
+      .check_hold     (refill_valid_s3),
+      .check_corrected(sweep_corrected_event),
+      .check_fatal    (sweep_fatal_event),
+      .check_desc     (sweep_desc)
   );
-
-  ptl_ram_1r1w #(
-      .DEPTH(DESC_DEPTH),
-      .WIDTH(TAG_CODE_W)
-  ) u_tag_ram (
-      .clk    (clk),
-      .rd_en  (sweep_read),
-      .rd_addr(sweep_addr_q),
-      .rd_data(tag_rdata),
-      .wr_en  (tag_write_q),
-      .wr_addr(tag_write_addr_q),
-      .wr_data(tag_wcode)
-  );
-
-  // Tag sweep. Every cut restarts the count, so the sweep checks each tag at
-  // least once after the last cut. A tag written, or with a clear waiting,
-  // while its read is in flight belongs to a copy that is still reachable, so
-  // we skip it.
-  sweep_stage_e                  sweep_stage_q;
-  logic         [      ADDR_W:0] sweep_left_q;
-  logic                          sweep_dirty_q;
-  logic                          sweep_touch;
-  logic         [TAG_CODE_W-1:0] tag_code_q;
-  tag_t                          sweep_tag;
-  logic                          sweep_corrected;
-  logic                          sweep_fatal;
-  logic                          sweep_check;
-  logic                          sweep_stale;
-  logic                          sweep_next;
-
-  assign sweep_read = (sweep_left_q != '0) && (sweep_stage_q == SWEEP_READ);
-  assign sweep_touch = (tag_write && (tag_write_addr == sweep_addr_q)) ||
-      (tag_write_q && (tag_write_addr_q == sweep_addr_q)) ||
-      (clear_push && (clear_push_addr == sweep_addr_q)) || (|clear_match);
-
-  ptl_secded_dec #(
-      .DATA_W(TAG_W)
-  ) u_tag_dec (
-      .code     (tag_code_q),
-      .data     (sweep_tag),
-      .corrected(sweep_corrected),
-      .fatal    (sweep_fatal)
-  );
-
-  // A check waits out a refill result, so their events never meet
-  assign sweep_check = (sweep_stage_q == SWEEP_CHECK) && !refill_valid_s3;
-  assign sweep_stale = !sweep_fatal && !sweep_dirty_q && sweep_tag.queued &&
-      (sweep_tag.epoch != queue_epoch[sweep_tag.qid]);
-  // A put-back holds off the clear drain, so a release in its cycle could
-  // find every clear slot taken. We keep the release out of that cycle.
-  assign reclaim_fire = sweep_check && sweep_stale && !deq_fire && !push_fire && !flush_fifo_full;
-  assign sweep_next = sweep_check && (!sweep_stale || reclaim_fire);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_stage_q <= SWEEP_READ;
-      sweep_left_q  <= '0;
-      sweep_addr_q  <= '0;
-      sweep_dirty_q <= 1'b0;
-    end else begin
-      case (sweep_stage_q)
-        SWEEP_READ: begin
-          if (sweep_read) begin
-            sweep_stage_q <= SWEEP_DATA;
-          end
-        end
-        SWEEP_DATA: sweep_stage_q <= SWEEP_CHECK;
-        default: sweep_stage_q <= SWEEP_READ;
-      endcase
-
-      if (|queue_cut) begin
-        sweep_left_q <= (ADDR_W + 1)'(DESC_DEPTH);
-      end else if (sweep_next) begin
-        sweep_left_q <= sweep_left_q - 1'b1;
-      end
-
-      if (sweep_next) begin
-        sweep_addr_q <= sweep_addr_q + 1'b1;
-      end
-
-      sweep_dirty_q <= ((sweep_stage_q == SWEEP_DATA) && sweep_dirty_q) || sweep_touch;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sweep_stage_q == SWEEP_DATA) begin
-      tag_code_q <= tag_rdata;
-    end
-  end
-
-  assign eqm_regs_sweep_busy = (sweep_left_q != '0);
 
   // Flushed copies
   release_t flush_release;
-  release_t reclaim_release;
 
   always_comb begin
     flush_release         = '0;
@@ -731,16 +495,6 @@ module ptl_eqm
     flush_release.tclass  = deq_queue[CLASS_W-1:0];
     flush_release.cells   = cells_of(deq_entry.len);
     flush_release.flushed = 1'b1;
-  end
-
-  always_comb begin
-    reclaim_release         = '0;
-    reclaim_release.desc    = desc_idx_t'(sweep_addr_q);
-    reclaim_release.head    = sweep_tag.head;
-    reclaim_release.eg_port = port_t'(sweep_tag.qid[QUEUE_W-1:CLASS_W]);
-    reclaim_release.tclass  = sweep_tag.qid[CLASS_W-1:0];
-    reclaim_release.cells   = cells_of(sweep_tag.len);
-    reclaim_release.flushed = 1'b1;
   end
 
   ptl_fifo #(
@@ -773,12 +527,6 @@ module ptl_eqm
   // Counters and errors. A failure of either copy raises the error, so a
   // copy that went bad while the first one still reads clean is seen too.
   // Tag check results count with the link entries.
-  logic sweep_corrected_event;
-  logic sweep_fatal_event;
-
-  assign sweep_corrected_event = sweep_next && sweep_corrected;
-  assign sweep_fatal_event = sweep_next && sweep_fatal;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eqm_stats_drop_valid    <= 1'b0;
@@ -811,7 +559,7 @@ module ptl_eqm
     end else if (sweep_fatal_event) begin
       eqm_irq_err.kind  <= ERR_QLINK_ECC;
       eqm_irq_err.port  <= '0;
-      eqm_irq_err.index <= 16'(sweep_addr_q);
+      eqm_irq_err.index <= 16'(sweep_desc);
     end
   end
 

@@ -714,19 +714,23 @@ module tb;
       end
     end
 
-    // Double faults in mid-traffic on all queues. Both link words of a copy
-    // well inside a busy queue are damaged, and the copies behind it must all
-    // come back once, while every other copy keeps its order.
+    // Double faults in mid-traffic on all queues, with put-backs. Both link
+    // words of a copy well inside a busy queue are damaged, and the copies
+    // behind it must all come back once, while every other copy keeps its
+    // order.
     begin
       automatic int unsigned faults = 0;
       automatic bit damaged[NUM_QUEUES];
       automatic int unsigned lost_before = lost_count;
       automatic int unsigned reclaim_before = reclaim_count;
       automatic int unsigned err_before = err_count;
-      enq_percent = 60;
-      deq_percent = 30;
-      deq_enable  = 1'b1;
-      only_queue  = -1;
+      automatic int unsigned push_before = push_count;
+      enq_percent  = 60;
+      deq_percent  = 30;
+      deq_enable   = 1'b1;
+      only_queue   = -1;
+      hold_percent = 10;
+      push_percent = 30;
       while (faults < 6) begin
         run(400);
         for (int q = 0; q < NUM_QUEUES && faults < 6; q++) begin
@@ -744,12 +748,18 @@ module tb;
         end
       end
       run(3000);
-      enq_percent = 0;
-      deq_percent = 100;
+      enq_percent  = 0;
+      deq_percent  = 100;
+      hold_percent = 0;
+      push_percent = 100;
       wait_idle();
+      push_percent = 0;
       run(10);
-      $display("mid-traffic double faults: %0d cuts, %0d copies released",
-               lost_count - lost_before, reclaim_count - reclaim_before);
+      $display("mid-traffic double faults: %0d cuts, %0d copies released, %0d put back",
+               lost_count - lost_before, reclaim_count - reclaim_before, push_count - push_before);
+      if (push_count - push_before < 100) begin
+        fail($sformatf("only %0d put-backs among the faults", push_count - push_before));
+      end
       if (lost_count - lost_before != faults || err_count - err_before != faults) begin
         fail($sformatf(
              "%0d double faults: lost %0d, errors %0d",
@@ -792,8 +802,8 @@ module tb;
         while (desc_busy[spot]) spot++;
         d = desc_idx_t'(spot);
       end
-      dut.u_tag_ram.g_flops.mem[d][0] = ~dut.u_tag_ram.g_flops.mem[d][0];
-      dut.u_tag_ram.g_flops.mem[d][5] = ~dut.u_tag_ram.g_flops.mem[d][5];
+      dut.u_tag.u_tag_ram.g_flops.mem[d][0] = ~dut.u_tag.u_tag_ram.g_flops.mem[d][0];
+      dut.u_tag.u_tag_ram.g_flops.mem[d][5] = ~dut.u_tag.u_tag_ram.g_flops.mem[d][5];
       deq_enable = 1'b1;
       deq_percent = 100;
       wait_idle();
@@ -807,6 +817,78 @@ module tb;
         fail($sformatf(
              "tag fault: %0d released, expected %0d", reclaim_count - reclaim_before, behind));
       end
+    end
+
+    // A put-back behind another put-back, then a cut right behind the first.
+    // Copies 0 and 1 are dequeued, held and pushed back in reverse order, so
+    // the queue reads 0, 1, 2 and on again with 1 linked behind 0. Both link
+    // words of 0 are then damaged, and its dequeue cuts the queue. The sweep
+    // must release 1 and every copy behind it exactly once.
+    begin
+      automatic queue_t target = queue_of(1, 4);
+      automatic int unsigned reclaim_before = reclaim_count;
+      automatic int unsigned lost_before = lost_count;
+      automatic int unsigned push_before = push_count;
+      automatic int unsigned behind;
+      automatic desc_idx_t first;
+      automatic desc_idx_t second;
+      deq_enable  = 1'b0;
+      only_queue  = int'(target);
+      enq_percent = 100;
+      while (model[target].size() < 6) @(posedge clk);
+      enq_percent = 0;
+      run(4);
+      first  = model[target][0].desc;
+      second = model[target][1].desc;
+      behind = model[target].size() - 1;
+
+      hold_percent = 100;
+      deq_limit    = 2;
+      deq_enable   = 1'b1;
+      deq_percent  = 100;
+      while (deq_limit != 0) run(1);
+      deq_enable = 1'b0;
+      run(10);
+      hold_percent = 0;
+      push_percent = 100;
+      while (held_entry.size() != 0 || push_valid) run(1);
+      push_percent = 0;
+      run(4);
+      if (model[target][0].desc != first || model[target][1].desc != second ||
+          push_count - push_before != 2) begin
+        fail("put-backs did not return to the head in order");
+      end
+
+      dut.u_link_ram.g_flops.mem[first][1]  = ~dut.u_link_ram.g_flops.mem[first][1];
+      dut.u_link_ram.g_flops.mem[first][7]  = ~dut.u_link_ram.g_flops.mem[first][7];
+      dut.u_copy_ram.g_flops.mem[first][2]  = ~dut.u_copy_ram.g_flops.mem[first][2];
+      dut.u_copy_ram.g_flops.mem[first][11] = ~dut.u_copy_ram.g_flops.mem[first][11];
+      deq_limit  = 1;
+      deq_enable = 1'b1;
+      while (deq_limit != 0) run(1);
+      deq_enable = 1'b0;
+      run(6);
+      if (lost_count - lost_before != 1) fail("no cut after the put-back's link failed");
+      if (lost.size() != behind || !lost.exists(second)) begin
+        fail($sformatf(
+             "%0d copies lost behind the put-back, expected %0d with desc %0d",
+             lost.size(),
+             behind,
+             second
+             ));
+      end
+      wait_idle();
+      run(10);
+      deq_limit  = -1;
+      only_queue = -1;
+      if (reclaim_count - reclaim_before != behind) begin
+        fail($sformatf(
+             "put-back cut: %0d released, expected %0d", reclaim_count - reclaim_before, behind));
+      end
+      for (int d = 0; d < DEPTH; d++) begin
+        if (desc_busy[d]) fail($sformatf("descriptor %0d never came back", d));
+      end
+      $display("put-back cut: %0d copies behind the put-back released", behind);
     end
 
     if (errors == 0 && deq_count > 10000 && flush_count > 100) begin
