@@ -192,9 +192,10 @@ fails in the first RAM takes the second. If both fail, the queue is cut at its
 head and the copies behind the cut can no longer be reached. Their frames
 still hold a reference, so the cell audit would never see them as dead.
 
-To get them back we keep a tag per descriptor in a 1R1W RAM: queued, queue,
-epoch, head cell and length. An enqueue sets it with the queue's epoch, and a
-dequeue or flush clears it. A cut advances the queue's epoch, so every copy
+To get them back we keep a tag per descriptor in a 1R1W RAM
+(``ptl_eqm_tag``): queued, queue, epoch, head cell and length. An enqueue or a
+put-back push sets it with the queue's epoch, and a dequeue or flush clears
+it. A cut advances the queue's epoch, so every copy
 lost behind it is left with a set tag of an old epoch, and no copy that is
 still reachable has one. The cut also starts a sweep that reads each tag once
 and releases such copies through the flush path, which gives the release to
@@ -203,12 +204,27 @@ holds copies 5, 9 and 12 and the link entry of 5 fails in both RAMs while 5 is
 dequeued, the epoch of queue 17 moves from 0 to 1, and the sweep finds 9 and 12
 with epoch 0 and releases them.
 
-The tag RAM has one write port, which an enqueue takes first. The clears of
+The tag RAM has one write port, which the init sweep after reset takes
+first, then an enqueue or a push, which never share a cycle. The clears of
 dequeued, flushed and released copies wait in four slots until a cycle
-without an enqueue, so an enqueue and a dequeue still share a cycle, and an
-enqueue waits only while all four slots are full. An enqueue of a descriptor
+without a set, so an enqueue and a dequeue still share a cycle, and an
+enqueue waits only while all four slots are full. A set of a descriptor
 cancels a clear of the same descriptor that is still waiting, because the
-enqueue is newer.
+set is newer. This matters for a put-back: its clear was queued at its
+dequeue and may still wait when the copy is pushed back. A push waits for
+the end of the init sweep, so the init never overwrites its tag.
+
+A push holds off the drain of the slots, and a sweep release adds a clear.
+If the four slots were full, the release in a push cycle would find no slot
+and its tag would stay set, so the copy would be released again by the next
+sweep. To avoid this a release never takes a push cycle. It costs the sweep
+a cycle at most.
+
+For example, copies 3 and 7 of queue 40 are dequeued, the link puts both
+back, and the scheduler pushes 7 and then 3. Queue 40 now reads 3, 7 and the
+rest, with 7 linked behind 3. If the link entry of 3 then fails in both RAMs
+at its dequeue, 7 and every copy behind it are left with the old epoch, and
+the sweep releases each of them once.
 
 The sweep reads one tag at a time and does not need a bypass. A tag that is
 written, or has a clear waiting, while its read is in flight belongs to a copy
