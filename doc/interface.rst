@@ -1641,8 +1641,11 @@ Formal proofs
    * - ``eqm``
      - The queue manager at 4 descriptors, the link RAMs uncorrupted. Copies are enqueued to queues 0 and 1 of port 0 and queue 8 of port 1, and either port may go down. The scheduler asks only for eligible queues, and a descriptor is offered again only after it has left.
      - A copy leaves (by dequeue or by the port-down flush) only from the queue it was linked into and only once, one watched queue hands its copies out in the order they came, its count equals the copies linked in and not left, and no sweep runs. Bounded at depth 14, which leaves nine cycles of traffic after the tag init, in 90 s.
+   * - ``eqm_push``
+     - As for ``eqm``, and the scheduler may also put back any copy it has dequeued and not yet put back, to the queue it left.
+     - The properties of ``eqm``, with a put-back copy at the front of its queue, and a push never meets a refill of its queue, a dequeue, an enqueue or the tag init. Bounded at depth 12, in 140 s. A put-back copy is first dequeued again at step 9.
    * - ``frer``
      - The FRER unit at 2 streams, with a flight queue of 2 and a write buffer of 4. Before the first frame the environment may write stream 0's recovery, in-order and history length fields through the window, with the reset timeout and generation off. Frames of stream 0 or 1 carry 3-bit sequence numbers, and admission reports every frame in order and admits none that FRER marked for a drop.
      - Stream 0 admits each sequence number at most once, and in in-order mode only in increasing order. Bounded at depth 24, in about 90 s. The second admission of stream 0 is first reachable at step 20.
 
-The buffer manager is proved on its free list only. The frame state pipeline and the free walk, where reference counts and chains live, are checked by the conservation and reference count assertions of the buffer manager's checker in simulation, and are not proved. The queue manager's put-back is not part of the proof. The FRER proof covers the elimination of one stream without recovery resets, so a reset by timeout or by a window write is checked only by the checker in simulation.
+The buffer manager is proved on its free list only. The frame state pipeline and the free walk, where reference counts and chains live, are checked by the conservation and reference count assertions of the buffer manager's checker in simulation, and are not proved. The queue manager's put-back is proved two steps shallower than the rest of the queue manager. Neither queue manager proof damages a link entry, so the cut and the tag sweep are checked by the checkers in simulation only. The FRER proof covers the elimination of one stream without recovery resets, so a reset by timeout or by a window write is checked only by the checker in simulation.

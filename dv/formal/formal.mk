@@ -11,6 +11,7 @@ FORMAL_PROOFS := fifo:ptl_fifo.sby \
                  credit_tx_rules:ptl_credit_tx.sby:rules \
                  bufmgr_freelist:ptl_bufmgr_freelist.sby \
                  eqm:ptl_eqm.sby \
+                 eqm_push:ptl_eqm_push.sby \
                  frer:ptl_frer.sby
 
 .PHONY: formal

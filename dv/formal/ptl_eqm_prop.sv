@@ -11,6 +11,9 @@ module ptl_eqm_prop
     input enq_t                   enq,
     input logic                   deq_valid,
     input queue_t                 deq_queue,
+    input logic                   push_valid,
+    input queue_t                 push_queue,
+    input qentry_t                push_entry,
     input logic   [NUM_PORTS-1:0] port_down,
     input logic                   flush_ready,
     input queue_t                 watched
@@ -50,9 +53,9 @@ module ptl_eqm_prop
       .eqm_sched_entry_valid  (entry_valid),
       .eqm_sched_entry        (entry),
       .eqm_sched_entry_queue  (entry_queue),
-      .sched_eqm_push_valid   (1'b0),
-      .sched_eqm_push_queue   ('0),
-      .sched_eqm_push_entry   ('0),
+      .sched_eqm_push_valid   (push_valid),
+      .sched_eqm_push_queue   (push_queue),
+      .sched_eqm_push_entry   (push_entry),
       .eqm_sched_push_ready   (push_ready),
       .eqm_sched_nonempty     (nonempty),
       .eqm_sched_head_len     (head_len),
@@ -96,10 +99,13 @@ module ptl_eqm_prop
     assume (port_down[NUM_PORTS-1:2] == '0);
   end
 
-  // Copies of each descriptor: waiting at the input, or linked into a queue
-  // at a position of the watched queue's count
+  // Copies of each descriptor: waiting at the input, linked into a queue at
+  // a position of the watched queue's count, or held by the scheduler after
+  // a dequeue until it is put back
   logic   [DEPTH-1:0] offered;
   logic   [DEPTH-1:0] linked;
+  logic   [DEPTH-1:0] held;
+  queue_t             held_queue    [DEPTH];
   queue_t             linked_queue  [DEPTH];
   logic   [      3:0] position      [DEPTH];
   logic   [      3:0] head_position;
@@ -107,26 +113,37 @@ module ptl_eqm_prop
   logic               enq_take;
   logic   [   DW-1:0] enq_desc;
   logic   [   DW-1:0] leave_desc;
+  logic   [   DW-1:0] push_desc;
 
   assign enq_take   = enq_valid && enq_ready;
   assign enq_desc   = enq.entry.desc[DW-1:0];
   assign leave_desc = dut.deq_entry.desc[DW-1:0];
+  assign push_desc  = push_entry.desc[DW-1:0];
 
   // Environment: a descriptor is offered only while it is nowhere in the
-  // queue manager, and the scheduler asks only for eligible queues
+  // queue manager or the scheduler, the scheduler asks only for eligible
+  // queues, and it puts back only a copy it holds, to the queue it left
   always_comb begin
     if (enq_valid) begin
       assume (enq.entry.desc < desc_idx_t'(DEPTH));
       assume (used_queue(enq.qid));
-      assume (!offered[enq_desc] && !linked[enq_desc]);
+      assume (!offered[enq_desc] && !linked[enq_desc] && !held[enq_desc]);
     end
     if (deq_valid) assume (used_queue(deq_queue) && deq_ready);
+`ifndef PUT_BACK
+    assume (!push_valid);
+`endif
+    if (push_valid) begin
+      assume (push_entry.desc < desc_idx_t'(DEPTH));
+      assume (held[push_desc] && (push_queue == held_queue[push_desc]));
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offered       <= '0;
       linked        <= '0;
+      held          <= '0;
       head_position <= '0;
       tail_position <= '0;
     end else begin
@@ -148,6 +165,19 @@ module ptl_eqm_prop
           head_position <= head_position + 1'b1;
         end
       end
+      if (dut.sched_fire) begin
+        held[leave_desc]       <= 1'b1;
+        held_queue[leave_desc] <= dut.deq_queue;
+      end
+      if (dut.push_fire) begin
+        held[push_desc]         <= 1'b0;
+        linked[push_desc]       <= 1'b1;
+        linked_queue[push_desc] <= push_queue;
+        position[push_desc]     <= head_position - 1'b1;
+        if (push_queue == watched) begin
+          head_position <= head_position - 1'b1;
+        end
+      end
     end
   end
 
@@ -159,13 +189,19 @@ module ptl_eqm_prop
         assert (linked[leave_desc] && linked_queue[leave_desc] == dut.deq_queue);
       end
 
-      // Order: the watched queue hands out its copies as they came
+      // Order: the watched queue hands out its copies as they came, with
+      // each put-back copy ahead of the rest
       if (dut.deq_fire && dut.deq_queue == watched) begin
         assert (position[leave_desc] == head_position);
       end
 
       // Nothing lost: the count is what went in and has not left
       assert (dut.queue_count[watched] == 14'(4'(tail_position - head_position)));
+
+      // A put-back takes a queue that is idle and the tags after their init
+      if (dut.push_fire) begin
+        assert (!busy[push_queue] && !dut.init_active_q && !dut.enq_fire && !dut.deq_fire);
+      end
 
       // Without link faults there is no cut and no sweep release
       assert (!dut.reclaim_fire);

@@ -5,10 +5,9 @@
 // one fails, so one bad word never cuts a queue. A dequeue hands out the cached
 // head at once and refills it a few cycles later, with the queue marked busy
 // meanwhile. A put-back from the scheduler goes back to the head of its queue.
-// Queues of a port that is down are flushed one descriptor at a time.
-// When both link copies fail, the queue is cut and its epoch advances, and a
-// sweep of the descriptor tags then releases every copy still tagged with the
-// old epoch.
+// Queues of a port that is down are flushed one descriptor at a time. When
+// both link copies fail, the queue is cut, and the tag sweep of ptl_eqm_tag
+// releases the copies left behind it.
 module ptl_eqm
   import ptl_pkg::*;
 #(
