@@ -729,8 +729,8 @@ module tb;
       deq_percent  = 30;
       deq_enable   = 1'b1;
       only_queue   = -1;
-      hold_percent = 10;
-      push_percent = 30;
+      hold_percent = 60;
+      push_percent = 60;
       while (faults < 6) begin
         run(400);
         for (int q = 0; q < NUM_QUEUES && faults < 6; q++) begin
