@@ -89,7 +89,9 @@ cell write slots that the ten network ports leave.
 
 At the frame's end the context enters the commit pipeline with the check
 result, the length and the lookup result. ``ptl_admit`` handles one frame per
-cycle. It checks every destination against the buffer thresholds in parallel,
+cycle. It first takes out of the destinations every disabled port and every
+port whose queues the port event unit has flushed after its hold-off, and then
+checks every destination against the buffer thresholds in parallel,
 writes one copy descriptor per admitted destination at one per cycle, sets
 the reference count to the number of copies and appends each copy to queue
 (port, class) in ``ptl_eqm``. A frame with no admitted copy is freed at once.

@@ -645,6 +645,8 @@ A frame with TPID 0x8100 at bytes 12 and 13 is tagged, and its PCP and VID come 
 
 The FDB is searched with the destination address and the VID. A hit gives the entry's port mask, and a miss floods the frame to every port. The result is then reduced to the members of the VID, less the ingress port and less disabled or down ports. A frame whose ingress port is not a member of its VID is dropped. A hit also gives the stream handle, if the entry has one. Streams are therefore identified by destination address and VID.
 
+A port counts as down for the lookup once its queues have been flushed after its hold-off (``PORT_STATUS`` bit 6), and until it is up again. During the hold-off it still takes copies, so a port that comes back in time loses nothing. For example, with the default hold-off of 100 µs, an uplink whose ring segment is cut takes copies for 100 µs, which are then flushed as ``DROP_PORT_DOWN``, and from then on it is left out of every result. A frame left with no port is dropped as ``DROP_NO_ROUTE``.
+
 A frame with a unicast, non-zero source address that is not dropped by a length, CRC or VLAN check is learned. Learning writes the source address and VID with the ingress port into the way that holds the key, or else into the lowest free way, or else over the learned way with the highest age. Static entries are never changed by learning. A sweep starts every aging period and adds one to the age of every learned entry, and an entry found at age 2 is removed. An entry that has not been learned again is therefore removed after two to three periods. Learning is best effort and may be skipped under load.
 
 Stream filter and meter

@@ -731,6 +731,7 @@ module ptl_hub
       .clk                        (core_clk),
       .rst_n                      (core_rst_sync_n),
       .cfg_admit_port             (regs_port_cfg),
+      .events_admit_port_down     (events_port_flush),
       .cfg_admit_eg_threshold     (thresholds_eg),
       .cfg_admit_in_threshold     (thresholds_uplink_in),
       .frer_admit_commit_valid    (frer_admit_commit_valid),

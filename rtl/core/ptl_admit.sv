@@ -18,6 +18,9 @@ module ptl_admit
 
     input port_cfg_t [NUM_PORTS-1:0] cfg_admit_port,
 
+    // Ports whose queues were flushed after the hold-off, until they are up
+    input logic [NUM_PORTS-1:0] events_admit_port_down,
+
     // Egress thresholds of every (port, class), ingress ones of the uplinks
     input threshold_t [             NUM_QUEUES-1:0] cfg_admit_eg_threshold,
     input threshold_t [NUM_UPLINKS*NUM_CLASSES-1:0] cfg_admit_in_threshold,
@@ -177,7 +180,8 @@ module ptl_admit
       dest_s1 = frame_s1.fdb.dest_mask;
     end
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if ((frame_s1.in_port == port_t'(p)) || !cfg_admit_port[p].enable) begin
+      if ((frame_s1.in_port == port_t'(p)) || !cfg_admit_port[p].enable
+          || events_admit_port_down[p]) begin
         dest_s1[p] = 1'b0;
       end
     end

@@ -14,6 +14,7 @@ module tb;
 
   // DUT connections
   port_cfg_t    [   NUM_PORTS-1:0] port_cfg;
+  logic         [   NUM_PORTS-1:0] port_down;
   logic                            commit_valid;
   commit_t                         commit;
   stream_side_t                    side;
@@ -55,6 +56,7 @@ module tb;
       .clk                        (clk),
       .rst_n                      (rst_n),
       .cfg_admit_port             (port_cfg),
+      .events_admit_port_down     (port_down),
       .cfg_admit_eg_threshold     (eg_threshold),
       .cfg_admit_in_threshold     (in_threshold),
       .frer_admit_commit_valid    (commit_valid),
@@ -118,6 +120,7 @@ module tb;
   int unsigned frames = 0;
   int unsigned copies = 0;
   int unsigned drops = 0;
+  int unsigned down_copies = 0;
   longint unsigned cycle = 0;
 
   // Stimulus controls
@@ -155,7 +158,7 @@ module tb;
     drop_evt_t d;
 
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (p == c.in_port || !port_cfg[p].enable) dest[p] = 1'b0;
+      if (p == c.in_port || !port_cfg[p].enable || port_down[p]) dest[p] = 1'b0;
     end
     if (c.truncated) reason = DROP_TRUNCATED;
     else if (c.err == WERR_CRC) reason = DROP_CRC;
@@ -294,6 +297,8 @@ module tb;
           if (r.count == 0) pending_freed.push_back(frame_freed[r.head]);
         end
       end
+
+      if (enq_valid && enq_ready && port_down[enq.qid/NUM_CLASSES]) down_copies++;
 
       if (enq_valid && enq_ready) begin
         if (expect_enq.size() == 0) fail("unexpected enqueue");
@@ -553,6 +558,7 @@ module tb;
     free_desc = (DESC_W + 1)'(NUM_DESC);
     promised_cells = '0;
     promised_desc = '0;
+    port_down = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_cfg[p] = '0;
       port_cfg[p].enable = 1'b1;
@@ -573,6 +579,25 @@ module tb;
     reset_mid();
     run(10000);
     drain();
+
+    // Ports down past their hold-off take no copies, and frames that had
+    // only them left are dropped as routeless
+    begin
+      automatic int unsigned start = frames;
+      port_down[2] = 1'b1;
+      port_down[8] = 1'b1;
+      port_down[HOST_PORT] = 1'b1;
+      commit_percent = 80;
+      sink_percent = 70;
+      release_percent = 100;
+      run(5000);
+      drain();
+      port_down = '0;
+      $display("ports down: %0d frames, %0d copies to a down port", frames - start, down_copies);
+      if (down_copies != 0) fail("copies queued to a port that is down");
+      if (frames - start < 1000) fail("too few frames while ports were down");
+      run(4);
+    end
 
     // One frame a cycle with single destinations
     begin
