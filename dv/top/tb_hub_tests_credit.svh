@@ -375,6 +375,66 @@ task automatic test_credit_clamp_giveback();
              ));
 endtask
 
+// A link down past its hold-off is taken out of the lookup result, so
+// frames to its stations are dropped as routeless at their ingress port and
+// nothing more is queued to it and flushed
+task automatic test_port_down_lookup();
+  localparam int unsigned HOLDOFF_US = 20;
+  localparam int unsigned FRAMES = 8;
+  int                     link;
+  int                     sender;
+  longint unsigned        route_before;
+  longint unsigned        route_after;
+  longint unsigned        down_before;
+  longint unsigned        down_after;
+  logic            [31:0] status;
+  realtime                went_down;
+  drop_counts_exact = 0;
+  allowed_errors = 32'(1 << ERR_PORT_DOWN);
+  link_expect_resync = 1;
+  link = rand_range(0, NUM_LINKS - 1);
+  sender = random_port(link);
+  learn_stations();
+  reg_write(port_reg(link, PORT_HOLDOFF), HOLDOFF_US);
+
+  // Down until the flush
+  link_pcs_up[link] = 0;
+  went_down = $realtime;
+  do begin
+    #1000;
+    reg_read(port_reg(link, PORT_STATUS), status);
+  end while (!status[6] && $realtime - went_down < HOLDOFF_US * 1000 + 20_000);
+  if (!status[6])
+    tb_error($sformatf("port down: link %0d not flushed %0.0f ns after it went down", link,
+                       $realtime - went_down));
+
+  // Frames to the link's stations while it stays down
+  stat_read(stat_index(sender, STAT_DROP_BASE + DROP_NO_ROUTE), route_before);
+  stat_read(stat_index(link, STAT_DROP_BASE + DROP_PORT_DOWN), down_before);
+  for (int n = 0; n < FRAMES; n++)
+    void'(send(make_frame(sender, station_mac(link, n % 4), rand_range(60, 1518), 3'd1)));
+  board.make_egress_optional(link);
+  #20_000;
+  stat_read(stat_index(sender, STAT_DROP_BASE + DROP_NO_ROUTE), route_after);
+  stat_read(stat_index(link, STAT_DROP_BASE + DROP_PORT_DOWN), down_after);
+  $display("port down: %0d frames from port %0d to link %0d, %0d routeless, %0d port-down drops",
+           FRAMES, sender, link, route_after - route_before, down_after - down_before);
+  if (route_after - route_before != FRAMES)
+    tb_error($sformatf("port down: %0d routeless drops at port %0d for %0d frames",
+                       route_after - route_before, sender, FRAMES));
+  if (down_after != down_before)
+    tb_error($sformatf("port down: %0d copies queued to link %0d and flushed",
+                       down_after - down_before, link));
+
+  // Up again, the link takes copies
+  link_pcs_up[link] = 1;
+  wait_ports_up();
+  drain();
+  for (int n = 0; n < 4; n++)
+    void'(send(make_frame(random_port(link), station_mac(link, n), rand_range(60, 1518), 3'd1)));
+  drain();
+endtask
+
 task automatic run_credit_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -382,6 +442,7 @@ task automatic run_credit_test(input string name, output bit found);
     "thresh_hold_drop": test_thresh_hold_drop();
     "thresh_live": test_thresh_live();
     "credit_clamp_giveback": test_credit_clamp_giveback();
+    "port_down_lookup": test_port_down_lookup();
     default: found = 0;
   endcase
 endtask
