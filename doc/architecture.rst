@@ -85,7 +85,10 @@ soon as the first 32 bytes are staged the header goes to ``ptl_parser`` and
 ``ptl_fdb``, and the lookup result waits in the context. The parser also marks
 the frame express or preemptable from its class, and express frames take
 priority at every shared resource from then on. The host port gets only the
-cell write slots that the ten network ports leave.
+cell write slots that the ten network ports leave. Its context also takes no
+new cell while 32 or fewer free cells are unpromised (``ptl_admit`` raises
+the hold), because the host has no credit and would otherwise fill the cells
+the endpoints were granted.
 
 At the frame's end the context enters the commit pipeline with the check
 result, the length and the lookup result. ``ptl_admit`` handles one frame per

@@ -601,7 +601,7 @@ Host port
 
 The host port carries frames without FCS on two 64-bit AXI4-Stream interfaces. ``tkeep`` must be contiguous from byte 0, all ones on every beat but the last, and not zero. A beat that breaks this rule ends its frame with a framing drop. Host frames of 1 to 1,518 bytes are taken, and a longer frame is cut at 1,518 bytes and dropped as oversize. A host frame shorter than 60 bytes is forwarded as it is, and an uplink pads it.
 
-The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space. The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
+The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space (see Flow control and admission). The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
 
 .. list-table::
    :header-rows: 1
@@ -690,10 +690,10 @@ Each class of each port is a drop class or a hold class (``hold_classes``). A co
 
 * An endpoint link holds a class by credit. The hub grants credit to a hold class of endpoint p only while the cells of (p, class) in use plus the credit outstanding stay below its ingress reservation plus alpha times the unpromised free cells. Every grant promises its cells, and its descriptors at the port's fan-out, to that class, and drop classes and uplinks see only unpromised cells and descriptors. A drop class of an endpoint is granted its credit window (credit window, DATA3) whenever the cells come in, and its frames may be dropped for space.
   The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. A hold class is granted up to its ingress reservation plus alpha times the pool that is left after the unused reservations of all classes, less the cells it has in use and outstanding. A drop class is granted up to its credit window.
-* The host port holds by lowering ``s_axis_tready``, also inside a frame.
+* The host port holds by lowering ``s_axis_tready``, also inside a frame. The host has no credit, so its frames may use only unpromised cells. Its context takes no new cell while 32 or fewer free cells are unpromised, and the host waits until egress has freed more. Without this rule host frames to hold classes of a congested port would fill the cells promised to the endpoints, and credited frames would find no cell.
 * The uplinks have no flow control. Their frames are admitted against their ingress reservation and the unpromised pool and dropped for space when both are used up.
 
-Every threshold is a reservation plus alpha times the unpromised free cells, rounded down, and each (port, class) has its own ingress and egress pair in the thresholds window (see Table windows). Alpha is 2 to the power (e minus 8) for a 4-bit exponent e, so exponent 8 gives alpha 1, exponent 0 gives 1/256 and exponent 15 gives 128. For example, a drop class with egress reservation 16 and exponent 4 may hold 16 + 1,000 / 16 = 78 cells in its queue while 1,000 unpromised cells are free, and a copy that would take it past 78 is dropped. The egress pair of a port applies to its drop classes. The ingress pair applies to the hold classes of an endpoint link, through the grants, and to every class of an uplink. The ingress pairs of the host port and of the drop classes of an endpoint link are kept and read back but have no effect, because the host is held back through ``s_axis_tready`` whenever the core cannot take its words, and a drop class of an endpoint gets its credit window. After reset every ingress pair holds reservation 128 with exponent 8, and every egress pair reservation 64 with exponent 8.
+Every threshold is a reservation plus alpha times the unpromised free cells, rounded down, and each (port, class) has its own ingress and egress pair in the thresholds window (see Table windows). Alpha is 2 to the power (e minus 8) for a 4-bit exponent e, so exponent 8 gives alpha 1, exponent 0 gives 1/256 and exponent 15 gives 128. For example, a drop class with egress reservation 16 and exponent 4 may hold 16 + 1,000 / 16 = 78 cells in its queue while 1,000 unpromised cells are free, and a copy that would take it past 78 is dropped. The egress pair of a port applies to its drop classes. The ingress pair applies to the hold classes of an endpoint link, through the grants, and to every class of an uplink. The ingress pairs of the host port and of the drop classes of an endpoint link are kept and read back but have no effect, because the host is held back through ``s_axis_tready`` by the unpromised pool alone, and a drop class of an endpoint gets its credit window. After reset every ingress pair holds reservation 128 with exponent 8, and every egress pair reservation 64 with exponent 8.
 
 A window write replaces the whole entry, and admission and the grant scan read an entry in one cycle, so each decision uses either the old or the new entry and never a mix of the two. Every decision made after the write command's APB access has completed uses the new entry. Changing a threshold while traffic flows loses and leaks no cell: cells already counted stay counted, and only later decisions see the new limit.
 

@@ -530,6 +530,7 @@ module ptl_hub
   logic        ingress_psfp_commit_valid;
   commit_t     ingress_psfp_commit;
   logic        psfp_ingress_commit_ready;
+  logic        admit_ingress_host_hold;
   logic        admit_fdb_learn_valid;
   learn_t      admit_fdb_learn;
   logic        fdb_admit_learn_ready;
@@ -562,7 +563,8 @@ module ptl_hub
       .ingress_admit_commit_valid (ingress_psfp_commit_valid),
       .ingress_admit_commit       (ingress_psfp_commit),
       .admit_ingress_commit_ready (psfp_ingress_commit_ready),
-      .bufmgr_ingress_init_done   (core_init_done)
+      .bufmgr_ingress_init_done   (core_init_done),
+      .admit_ingress_host_hold    (admit_ingress_host_hold)
   );
 
   ptl_parser u_parser (
@@ -747,6 +749,7 @@ module ptl_hub
       .bufmgr_admit_free_desc     (bufmgr_admit_free_desc),
       .credit_admit_promised_cells(credit_admit_promised_cells),
       .credit_admit_promised_desc (credit_admit_promised_desc),
+      .admit_ingress_host_hold    (admit_ingress_host_hold),
       .admit_bufmgr_descwr_valid  (admit_bufmgr_descwr_valid),
       .admit_bufmgr_descwr_idx    (admit_bufmgr_descwr_idx),
       .admit_bufmgr_descwr        (admit_bufmgr_descwr),

@@ -11,7 +11,9 @@ module ptl_admit
   import ptl_stream_pkg::*;
 #(
     parameter int unsigned DESC_MARGIN = 4,
-    parameter int unsigned OUT_DEPTH   = 2
+    parameter int unsigned OUT_DEPTH   = 2,
+    // Unpromised cells below which the host context takes no new cell
+    parameter int unsigned HOST_MARGIN = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,6 +47,9 @@ module ptl_admit
     // Space promised to credited traffic
     input logic [CELL_W:0] credit_admit_promised_cells,
     input logic [DESC_W:0] credit_admit_promised_desc,
+
+    // Host held back for space
+    output logic admit_ingress_host_hold,
 
     // Copy descriptors and reference counts
     output logic      admit_bufmgr_descwr_valid,
@@ -125,6 +130,16 @@ module ptl_admit
       for (int unsigned k = 0; k < UPLINK_PAIRS; k++) begin
         in_threshold[k] <= threshold_of(cfg_admit_in_threshold[k], free_pool);
       end
+    end
+  end
+
+  // The host has no credit, so it may only fill the unpromised pool. The
+  // margin covers the cells it takes before the counts show them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_ingress_host_hold <= 1'b1;
+    end else begin
+      admit_ingress_host_hold <= (free_pool <= use_t'(HOST_MARGIN));
     end
   end
 

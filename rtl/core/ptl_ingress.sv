@@ -43,7 +43,8 @@ module ptl_ingress
     output commit_t ingress_admit_commit,
     input  logic    admit_ingress_commit_ready,
 
-    input logic bufmgr_ingress_init_done
+    input logic bufmgr_ingress_init_done,
+    input logic admit_ingress_host_hold
 );
 
   localparam int unsigned HDR_BYTES = 32;
@@ -164,7 +165,7 @@ module ptl_ingress
       .rst_n   (rst_n),
       .req_high(ctx_alloc_req & ctx_express & NET_MASK),
       .req_mid (ctx_alloc_req & ~ctx_express & NET_MASK),
-      .req_low (ctx_alloc_req & HOST_MASK),
+      .req_low (ctx_alloc_req & HOST_MASK & {NUM_CTX{!admit_ingress_host_hold}}),
       .take    (alloc_take),
       .grant   (alloc_grant),
       .any     (alloc_any)

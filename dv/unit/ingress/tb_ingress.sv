@@ -71,7 +71,8 @@ module tb;
       .ingress_admit_commit_valid (ingress_admit_commit_valid),
       .ingress_admit_commit       (ingress_admit_commit),
       .admit_ingress_commit_ready (admit_ingress_commit_ready),
-      .bufmgr_ingress_init_done   (bufmgr_ingress_init_done)
+      .bufmgr_ingress_init_done   (bufmgr_ingress_init_done),
+      .admit_ingress_host_hold    (1'b0)
   );
 
 `ifdef PTL_TB_FULL_LOOKUP
