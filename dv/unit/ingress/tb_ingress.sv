@@ -43,6 +43,7 @@ module tb;
   commit_t ingress_admit_commit;
   logic admit_ingress_commit_ready;
   logic bufmgr_ingress_init_done;
+  logic admit_ingress_host_hold;
 
   ptl_ingress #(
       .IDLE_CYCLES(IDLE_TICK),
@@ -72,7 +73,7 @@ module tb;
       .ingress_admit_commit       (ingress_admit_commit),
       .admit_ingress_commit_ready (admit_ingress_commit_ready),
       .bufmgr_ingress_init_done   (bufmgr_ingress_init_done),
-      .admit_ingress_host_hold    (1'b0)
+      .admit_ingress_host_hold    (admit_ingress_host_hold)
   );
 
 `ifdef PTL_TB_FULL_LOOKUP
@@ -770,6 +771,41 @@ module tb;
     xing_ingress_port_up[port] = 1'b1;
   endtask
 
+  // While the host is held it takes no new cell, so a five-cell host frame
+  // cannot complete, and the network ports carry on
+  task automatic test_host_hold();
+    longint host_before;
+    longint link_before;
+    cellwr_stall_pct = 0;
+    commit_stall_pct = 0;
+    hdr_stall_pct = 0;
+    drain(200000);
+    admit_ingress_host_hold = 1'b1;
+    host_before = frames_committed[HOST_PORT];
+    link_before = frames_committed[1];
+    for (int n = 0; n < 3; n++) begin
+      make_frame(HOST_PORT, 1'b0, 300, 1'b0, 2);
+      make_frame(1, 1'b0, 300, 1'b0, 2);
+    end
+    wait_cycles(5000);
+    if (frames_committed[HOST_PORT] != host_before) begin
+      $error("%0d host frames committed while the host was held",
+             frames_committed[HOST_PORT] - host_before);
+      errors++;
+    end
+    if (frames_committed[1] - link_before != 3) begin
+      $error("link 1 committed %0d of 3 frames while the host was held",
+             frames_committed[1] - link_before);
+      errors++;
+    end
+    admit_ingress_host_hold = 1'b0;
+    drain(200000);
+    if (frames_committed[HOST_PORT] - host_before != 3) begin
+      $error("%0d of 3 host frames committed after the hold", frames_committed[HOST_PORT] - host_before);
+      errors++;
+    end
+  endtask
+
   task automatic test_port_down();
     truncated_commits = 0;
     cellwr_stall_pct = 10;
@@ -896,6 +932,7 @@ module tb;
 `endif
     admit_ingress_commit_ready = 1'b0;
     bufmgr_ingress_init_done = 1'b0;
+    admit_ingress_host_hold = 1'b0;
     cellwr_stall_pct = 0;
     commit_stall_pct = 0;
     hdr_stall_pct = 0;
@@ -922,6 +959,7 @@ module tb;
     if (test_name == "all" || test_name == "port_down") test_port_down();
     if (test_name == "all" || test_name == "oversize") test_oversize();
     if (test_name == "all" || test_name == "reset") test_reset();
+    if (test_name == "all" || test_name == "host_hold") test_host_hold();
     if (test_name == "lookup_all") begin
       test_short_tail();
       test_random();
@@ -931,6 +969,7 @@ module tb;
       test_port_down();
       test_oversize();
       test_reset();
+      test_host_hold();
     end
     check_all_free();
 
