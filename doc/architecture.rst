@@ -85,11 +85,16 @@ soon as the first 32 bytes are staged the header goes to ``ptl_parser`` and
 ``ptl_fdb``, and the lookup result waits in the context. The parser also marks
 the frame express or preemptable from its class, and express frames take
 priority at every shared resource from then on. The host port gets only the
-cell write slots that the ten network ports leave.
+cell write slots that the ten network ports leave. Its context also takes no
+new cell while 32 or fewer free cells are unpromised (``ptl_admit`` raises
+the hold), because the host has no credit and would otherwise fill the cells
+the endpoints were granted.
 
 At the frame's end the context enters the commit pipeline with the check
 result, the length and the lookup result. ``ptl_admit`` handles one frame per
-cycle. It checks every destination against the buffer thresholds in parallel,
+cycle. It first takes out of the destinations every disabled port and every
+port whose queues the port event unit has flushed after its hold-off, and then
+checks every destination against the buffer thresholds in parallel,
 writes one copy descriptor per admitted destination at one per cycle, sets
 the reference count to the number of copies and appends each copy to queue
 (port, class) in ``ptl_eqm``. A frame with no admitted copy is freed at once.

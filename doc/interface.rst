@@ -601,7 +601,7 @@ Host port
 
 The host port carries frames without FCS on two 64-bit AXI4-Stream interfaces. ``tkeep`` must be contiguous from byte 0, all ones on every beat but the last, and not zero. A beat that breaks this rule ends its frame with a framing drop. Host frames of 1 to 1,518 bytes are taken, and a longer frame is cut at 1,518 bytes and dropped as oversize. A host frame shorter than 60 bytes is forwarded as it is, and an uplink pads it.
 
-The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space. The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
+The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space (see Flow control and admission). The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
 
 .. list-table::
    :header-rows: 1
@@ -644,6 +644,8 @@ Classification and lookup
 A frame with TPID 0x8100 at bytes 12 and 13 is tagged, and its PCP and VID come from the tag. An untagged frame, or one with VID 0, takes the port's ``pvid``, and an untagged frame has PCP 0. The class is ``pcp_to_class`` of the PCP, unless the link header or the host sideband gives one. The class is express when its bit in ``express_classes`` of the ingress port is set. An express frame takes priority over preemptable ones at every shared resource of the core, whatever port it came from.
 
 The FDB is searched with the destination address and the VID. A hit gives the entry's port mask, and a miss floods the frame to every port. The result is then reduced to the members of the VID, less the ingress port and less disabled or down ports. A frame whose ingress port is not a member of its VID is dropped. A hit also gives the stream handle, if the entry has one. Streams are therefore identified by destination address and VID.
+
+A port counts as down for the lookup once its queues have been flushed after its hold-off (``PORT_STATUS`` bit 6), and until it is up again. During the hold-off it still takes copies, so a port that comes back in time loses nothing. For example, with the default hold-off of 100 µs, an uplink whose ring segment is cut takes copies for 100 µs, which are then flushed as ``DROP_PORT_DOWN``, and from then on it is left out of every result. A frame left with no port is dropped as ``DROP_NO_ROUTE``.
 
 A frame with a unicast, non-zero source address that is not dropped by a length, CRC or VLAN check is learned. Learning writes the source address and VID with the ingress port into the way that holds the key, or else into the lowest free way, or else over the learned way with the highest age. Static entries are never changed by learning. A sweep starts every aging period and adds one to the age of every learned entry, and an entry found at age 2 is removed. An entry that has not been learned again is therefore removed after two to three periods. Learning is best effort and may be skipped under load.
 
@@ -688,10 +690,10 @@ Each class of each port is a drop class or a hold class (``hold_classes``). A co
 
 * An endpoint link holds a class by credit. The hub grants credit to a hold class of endpoint p only while the cells of (p, class) in use plus the credit outstanding stay below its ingress reservation plus alpha times the unpromised free cells. Every grant promises its cells, and its descriptors at the port's fan-out, to that class, and drop classes and uplinks see only unpromised cells and descriptors. A drop class of an endpoint is granted its credit window (credit window, DATA3) whenever the cells come in, and its frames may be dropped for space.
   The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. A hold class is granted up to its ingress reservation plus alpha times the pool that is left after the unused reservations of all classes, less the cells it has in use and outstanding. A drop class is granted up to its credit window.
-* The host port holds by lowering ``s_axis_tready``, also inside a frame.
+* The host port holds by lowering ``s_axis_tready``, also inside a frame. The host has no credit, so its frames may use only unpromised cells. Its context takes no new cell while 32 or fewer free cells are unpromised, and the host waits until egress has freed more. Without this rule host frames to hold classes of a congested port would fill the cells promised to the endpoints, and credited frames would find no cell.
 * The uplinks have no flow control. Their frames are admitted against their ingress reservation and the unpromised pool and dropped for space when both are used up.
 
-Every threshold is a reservation plus alpha times the unpromised free cells, rounded down, and each (port, class) has its own ingress and egress pair in the thresholds window (see Table windows). Alpha is 2 to the power (e minus 8) for a 4-bit exponent e, so exponent 8 gives alpha 1, exponent 0 gives 1/256 and exponent 15 gives 128. For example, a drop class with egress reservation 16 and exponent 4 may hold 16 + 1,000 / 16 = 78 cells in its queue while 1,000 unpromised cells are free, and a copy that would take it past 78 is dropped. The egress pair of a port applies to its drop classes. The ingress pair applies to the hold classes of an endpoint link, through the grants, and to every class of an uplink. The ingress pairs of the host port and of the drop classes of an endpoint link are kept and read back but have no effect, because the host is held back through ``s_axis_tready`` whenever the core cannot take its words, and a drop class of an endpoint gets its credit window. After reset every ingress pair holds reservation 128 with exponent 8, and every egress pair reservation 64 with exponent 8.
+Every threshold is a reservation plus alpha times the unpromised free cells, rounded down, and each (port, class) has its own ingress and egress pair in the thresholds window (see Table windows). Alpha is 2 to the power (e minus 8) for a 4-bit exponent e, so exponent 8 gives alpha 1, exponent 0 gives 1/256 and exponent 15 gives 128. For example, a drop class with egress reservation 16 and exponent 4 may hold 16 + 1,000 / 16 = 78 cells in its queue while 1,000 unpromised cells are free, and a copy that would take it past 78 is dropped. The egress pair of a port applies to its drop classes. The ingress pair applies to the hold classes of an endpoint link, through the grants, and to every class of an uplink. The ingress pairs of the host port and of the drop classes of an endpoint link are kept and read back but have no effect, because the host is held back through ``s_axis_tready`` by the unpromised pool alone, and a drop class of an endpoint gets its credit window. After reset every ingress pair holds reservation 128 with exponent 8, and every egress pair reservation 64 with exponent 8.
 
 A window write replaces the whole entry, and admission and the grant scan read an entry in one cycle, so each decision uses either the old or the new entry and never a mix of the two. Every decision made after the write command's APB access has completed uses the new entry. Changing a threshold while traffic flows loses and leaks no cell: cells already counted stay counted, and only later decisions see the new limit.
 

@@ -11,12 +11,17 @@ module ptl_admit
   import ptl_stream_pkg::*;
 #(
     parameter int unsigned DESC_MARGIN = 4,
-    parameter int unsigned OUT_DEPTH   = 2
+    parameter int unsigned OUT_DEPTH   = 2,
+    // Unpromised cells below which the host context takes no new cell
+    parameter int unsigned HOST_MARGIN = 32
 ) (
     input logic clk,
     input logic rst_n,
 
     input port_cfg_t [NUM_PORTS-1:0] cfg_admit_port,
+
+    // Ports whose queues were flushed after the hold-off, until they are up
+    input logic [NUM_PORTS-1:0] events_admit_port_down,
 
     // Egress thresholds of every (port, class), ingress ones of the uplinks
     input threshold_t [             NUM_QUEUES-1:0] cfg_admit_eg_threshold,
@@ -42,6 +47,9 @@ module ptl_admit
     // Space promised to credited traffic
     input logic [CELL_W:0] credit_admit_promised_cells,
     input logic [DESC_W:0] credit_admit_promised_desc,
+
+    // Host held back for space
+    output logic admit_ingress_host_hold,
 
     // Copy descriptors and reference counts
     output logic      admit_bufmgr_descwr_valid,
@@ -125,6 +133,16 @@ module ptl_admit
     end
   end
 
+  // The host has no credit, so it may only fill the unpromised pool. The
+  // margin covers the cells it takes before the counts show them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_ingress_host_hold <= 1'b1;
+    end else begin
+      admit_ingress_host_hold <= (free_pool <= use_t'(HOST_MARGIN));
+    end
+  end
+
   // Cells per egress and ingress (port, class)
   use_t [NUM_QUEUES-1:0] eg_use;
   use_t [NUM_QUEUES-1:0] in_use;
@@ -177,7 +195,8 @@ module ptl_admit
       dest_s1 = frame_s1.fdb.dest_mask;
     end
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if ((frame_s1.in_port == port_t'(p)) || !cfg_admit_port[p].enable) begin
+      if ((frame_s1.in_port == port_t'(p)) || !cfg_admit_port[p].enable
+          || events_admit_port_down[p]) begin
         dest_s1[p] = 1'b0;
       end
     end
