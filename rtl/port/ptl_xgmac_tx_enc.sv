@@ -43,6 +43,10 @@ module ptl_xgmac_tx_enc
   localparam logic [4:0] IPG_SATURATE = 5'd16;
   localparam logic [30:0] NS_SEC = 31'(NS_PER_SEC);
   localparam logic [31:0] NS_TWO_SEC = 32'(2 * 64'(NS_PER_SEC));
+  // The start character reaches the pins two clocks (12.8 ns) after the time
+  // copy that decides it. We look ahead by the whole nanoseconds of that, so
+  // the pin edge is never before the opening and at most one clock after it.
+  localparam logic [30:0] START_LEAD_NS = 31'd12;
 
   typedef enum logic [1:0] {
     ENC_IDLE,
@@ -62,8 +66,10 @@ module ptl_xgmac_tx_enc
   logic       [ 1:0] deficit;
   logic       [ 2:0] carry_term_lane;
 
-  // Window check, one clock behind the time copy
+  // Window check at the time the start would reach the pins
   logic       [30:0] open_linear;
+  logic       [30:0] now_local;
+  logic       [31:0] now_ahead;
   logic       [30:0] now_linear;
   logic       [31:0] since_open;
   logic       [31:0] since_open_wrapped;
@@ -74,8 +80,10 @@ module ptl_xgmac_tx_enc
   logic              window_inside_q;
   logic              window_closed_q;
 
-  assign now_linear = local_ctime[NS_W] ? 31'(local_ctime[NS_W-1:0]) + NS_SEC
-                                        : 31'(local_ctime[NS_W-1:0]);
+  assign now_local = local_ctime[NS_W] ? 31'(local_ctime[NS_W-1:0]) + NS_SEC
+                                       : 31'(local_ctime[NS_W-1:0]);
+  assign now_ahead = {1'b0, now_local} + {1'b0, START_LEAD_NS};
+  assign now_linear = (now_ahead >= NS_TWO_SEC) ? 31'(now_ahead - NS_TWO_SEC) : 31'(now_ahead);
   assign since_open = {1'b0, now_linear} - {1'b0, open_linear};
   assign since_open_wrapped = since_open[31] ? since_open + NS_TWO_SEC : since_open;
   assign span_ns = {meta.win_span, 6'd0};

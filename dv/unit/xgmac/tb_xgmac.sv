@@ -931,10 +931,11 @@ module tb;
         frame = new();
       end else begin
         frame = tx_received[0];
-        // The monitor samples half a clock after the clock that launched /S/
-        start_ns = longint'((frame.start_local_ps - PERIOD_PS) / PS_PER_NS) -
-            longint'(open_ps / PS_PER_NS);
-        if (start_ns < 0 || start_ns > 13)
+        // Times driven at a falling edge are those of the rising edge before
+        // it, as in the port's own copy, so the monitor reads the time of the
+        // edge that launched /S/
+        start_ns = longint'(frame.start_local_ps / PS_PER_NS) - longint'(open_ps / PS_PER_NS);
+        if (start_ns < 0 || start_ns > 12)
           `TB_ERROR(("window %0d: start %0d ns after the opening", k, start_ns));
       end
       check_tx("transmit window");
@@ -943,12 +944,10 @@ module tb;
                   ), count_events(EVT_TX_TSTAMP)));
       end
       foreach (events[i]) begin
-        if (events[i].kind == EVT_STARTED) begin
-          longint diff;
-          diff = ctime_diff_ns(events[i].value, ctime_of(open_ps));
-          if (diff < 0 || diff > 13)
-            `TB_ERROR(("window %0d: started event %0d ns after the opening", k, diff));
-        end
+        // The start is reported with the time of the clock that chose it
+        if (events[i].kind == EVT_STARTED &&
+            events[i].value != ctime_of(frame.start_local_ps - PERIOD_PS))
+          `TB_ERROR(("window %0d: started event is not local time of the start decision", k));
         if (events[i].kind == EVT_TX_TSTAMP) begin
           if (events[i].code != 8'hA5) `TB_ERROR(("window %0d: timestamp tag", k));
           // The PHY takes the column after the start column two clocks after
@@ -995,9 +994,9 @@ module tb;
         `TB_ERROR(("steps: %0d frames sent, expected 6", tx_received.size()));
       end else begin
         for (int k = 0; k < 6; k++) begin
-          start_ns = longint'((tx_received[k].start_local_ps - PERIOD_PS) / PS_PER_NS) -
+          start_ns = longint'(tx_received[k].start_local_ps / PS_PER_NS) -
               longint'(opens[k] / PS_PER_NS);
-          if (start_ns < 0 || start_ns > 13)
+          if (start_ns < 0 || start_ns > 12)
             `TB_ERROR(("steps: frame %0d starts %0d ns after its opening", k, start_ns));
           starts.push_back(tx_received[k].start_local_ps - PERIOD_PS);
           stamps.push_back(tx_received[k].start_ps + 2 * PERIOD_PS);
@@ -1009,7 +1008,8 @@ module tb;
       foreach (events[i]) begin
         if (events[i].kind == EVT_STARTED) begin
           if (started_index < starts.size() && events[i].value != ctime_of(starts[started_index]))
-            `TB_ERROR(("steps: started event %0d is not local time of the start", started_index));
+            `TB_ERROR(("steps: started event %0d is not local time of the start decision",
+                       started_index));
           started_index++;
         end else if (events[i].kind == EVT_TX_TSTAMP) begin
           if (stamp_index < stamps.size() && (events[i].value != ctime_of(
