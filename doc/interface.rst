@@ -347,7 +347,7 @@ A control block is a start word of two ``K_SCB`` bytes, a 4-byte body (``link_cb
 
 Control blocks are sent only between link frames, never inside one. The transmitter may send one control block before each link frame, and any number when it has no link frame to send. Pending blocks go in this order: ``CB_INIT``, ``CB_NAK``, ``CB_ACK``, ``CB_CREDIT`` (classes in turn), ``CB_SYNC`` (classes in turn). The one exception is that after a ``CB_ACK`` a pending ``CB_CREDIT`` or ``CB_SYNC`` goes before the next ``CB_ACK``, because under two-way traffic an ack is pending after almost every link frame and would otherwise hold the credit back for good. Delaying an ack by one slot costs nothing, since acks are cumulative. One pending ack is kept and updated to the newest value, and the credit returned to one class accumulates in one pending block until it is sent. Sending a ``CB_SYNC`` of a class clears that class's pending ``CB_CREDIT``, because the sync value already includes it. Sending both would count the same grant twice. Because a control block slot is allowed before every link frame, the scheduler counts 4 words for it in the projected time of every link frame, whether or not a block is sent (see Scheduling and gating). A block waits at most one link frame plus one slot, 138 words, when link frames run back to back.
 
-The transmitter starts no control block that would still be running when a pending start window opens, and it sends no block between the cut of a preemptable link frame and the express packet that caused the cut unless the express packet is not yet ready.
+The transmitter starts no control block that would still be running when a pending start window opens, and none while a gated packet waits to start in a window that is already open. The one exception is the slot right after a link frame. A block in that slot may run into the next window, because the projected time of the link frame before already counts it, so frames behind one another in open windows still leave room for acks and credit. The transmitter also sends no block between the cut of a preemptable link frame and the express packet that caused the cut unless the express packet is not yet ready.
 
 Sequence numbers and acknowledgement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
