@@ -168,6 +168,7 @@ module ptl_link_tx
   logic   [1:0]                  ready;
   logic   [1:0]                  head_data;
   logic   [1:0]                  window_soon;
+  logic   [1:0]                  window_due;
   class_t [1:0]                  ctx_class;
   logic   [1:0][LINK_FRAG_W-1:0] ctx_frag;
   logic   [1:0][            3:0] ctx_packet;
@@ -224,6 +225,7 @@ module ptl_link_tx
         .late            (late[c]),
         .head_data       (head_data[c]),
         .window_soon     (window_soon[c]),
+        .window_due      (window_due[c]),
         .tclass          (ctx_class[c]),
         .frag            (ctx_frag[c]),
         .packet          (ctx_packet[c]),
@@ -295,6 +297,9 @@ module ptl_link_tx
   logic        [ 2:0] tail_position;
   logic        [ 7:0] term;
   logic               slot_used;
+  logic               after_frame;
+  logic               due_now;
+  logic               due_wait;
   logic               cut_pending;
   lane_t       [ 1:0] lanes_n;
   logic               crc_reset_n;
@@ -320,6 +325,11 @@ module ptl_link_tx
 
   assign start_express = ready[0];
   assign block_clear = init_pending || (window_soon == 2'b00);
+
+  // Gated starts that a block would delay
+  assign due_now = link_up && new_allowed &&
+                   ((ready[0] && window_due[0]) || (ready[1] && window_due[1] && !hold));
+  assign due_wait = |(window_due & ~head_data);
   assign pay_remaining = pay_bytes - {1'b0, pay_lane, 1'b0};
   assign kill_choice = !kill_pending[0];
   assign replay_code = term_code(replay_term);
@@ -363,7 +373,11 @@ module ptl_link_tx
     case (state)
       TX_IDLE: begin
         if (link_active) begin
-          if (any_block && block_clear && !slot_used && !(cut_pending && start_express)) begin
+          // The slot right after a link frame is part of that frame's
+          // projected time, so it may run into the next window. Any other
+          // block waits for a gated start whose window is open.
+          if (any_block && !slot_used && !(cut_pending && start_express) &&
+              (after_frame || (block_clear && !due_now))) begin
             block_start = 1'b1;
           end else if (link_up && replay_pending) begin
             replay_take = 1'b1;
@@ -380,7 +394,7 @@ module ptl_link_tx
             frame_start = 1'b1;
             kind_n      = KIND_NEW;
             current_n   = 1'b1;
-          end else if (any_block && block_clear) begin
+          end else if (any_block && block_clear && !due_wait) begin
             block_start = 1'b1;
           end
         end
@@ -688,6 +702,7 @@ module ptl_link_tx
       tail_position <= '0;
       term          <= K_END_LAST;
       slot_used     <= 1'b0;
+      after_frame   <= 1'b0;
       cut_pending   <= 1'b0;
       replay_bad    <= 1'b0;
       recorded      <= 1'b0;
@@ -701,6 +716,7 @@ module ptl_link_tx
       tail_position <= tail_position_n;
       term          <= term_n;
       replay_bad    <= replay_bad_n;
+      after_frame <= (state == TX_TAIL) && (state_n == TX_IDLE);
       if (block_start) begin
         slot_used <= 1'b1;
       end else if (frame_start || replay_take) begin

@@ -45,6 +45,7 @@ module ptl_link_tx_ctx
     output logic                     late,
     output logic                     head_data,
     output logic                     window_soon,
+    output logic                     window_due,
     output class_t                   tclass,
     output logic   [LINK_FRAG_W-1:0] frag,
     output logic   [            3:0] packet,
@@ -154,6 +155,7 @@ module ptl_link_tx_ctx
   end
 
   assign miss_valid = window_missed && active && !started;
+  assign window_due = gated && active && !started && window_open;
 
   // Gate close of a started packet. Its start, moved on by every wait the
   // projection does not cover, must stay before the window's close. Both

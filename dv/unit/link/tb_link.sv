@@ -84,6 +84,8 @@ module tb;
   } hold_step_t;
 
   bit                       sweep;
+  bit                       chain;
+  longint                   chain_open     [2] [2];
   int unsigned              sweep_step     [2];
   hold_step_t               sweep_events   [2] [$];
   hold_step_t               hold_log       [2] [$];
@@ -392,6 +394,12 @@ module tb;
                 sweep_events[l].push_back('{
                     pkt_open[l][k][id] + 420 + 2 * longint'(sweep_step[l] % 70), 0});
                 sweep_step[l]++;
+              end else if (pkt_gated[l][k][id] && chain) begin
+                // Windows back to back at the projected ends, as the scheduler
+                // hands them out to a backlogged gated class
+                pkt_open[l][k][id] = now_ns + 200;
+                if (chain_open[l][k] > pkt_open[l][k][id]) pkt_open[l][k][id] = chain_open[l][k];
+                chain_open[l][k] = pkt_open[l][k][id] + projected_ns(pkt_len[l][k][id]);
               end else if (pkt_gated[l][k][id]) begin
                 pkt_open[l][k][id] = now_ns + 200 + longint'($urandom % 3000);
               end
@@ -588,6 +596,9 @@ module tb;
   longint            late_margin_max [2];
   longint            close_over_max  [2];
   longint            gate_delay_max  [2];
+  longint            gate_follow_max [2];
+  // Terminator word to the next start word with one block between
+  localparam longint FOLLOW_NS = 32;
   int unsigned       gate_checked    [2];
   bit                latency_check;
   bit                gate_check;
@@ -721,6 +732,15 @@ module tb;
           // Accuracy counts only where the link was free when the window opened
           if (delay > gate_delay_max[link] && wire_prev_end_ns[link] < pkt_open[link][kind][id]) begin
             gate_delay_max[link] = delay;
+          end
+          // Behind a link frame the start is due one block slot after its
+          // terminator, or at the opening if that is later
+          if (wire_prev_end_ns[link] >= pkt_open[link][kind][id] - FOLLOW_NS) begin
+            longint follow;
+            follow = wire_start_ns[link] - wire_prev_end_ns[link] - FOLLOW_NS;
+            if (pkt_open[link][kind][id] > wire_prev_end_ns[link] + FOLLOW_NS)
+              follow = wire_start_ns[link] - pkt_open[link][kind][id];
+            if (follow > gate_follow_max[link]) gate_follow_max[link] = follow;
           end
         end
         if (kind == 0) begin
@@ -1215,6 +1235,7 @@ module tb;
     if (!$value$plusargs("stray_resume_pct=%d", stray_resume_pct)) stray_resume_pct = 0;
     putback_check = $test$plusargs("putback_check");
     sweep = $test$plusargs("sweep");
+    chain = $test$plusargs("chain");
     link_was_reset = 0;
     foreach (late_margin_min[l]) late_margin_min[l] = 1_000_000;
     foreach (wire_pre_id[l]) wire_pre_id[l] = -1;
@@ -1330,6 +1351,8 @@ module tb;
       end
       $display("link %0d: express start latency up to %0d ns, %0d gated starts up to %0d ns late",
                d, latency_max[d], gate_checked[d], gate_delay_max[d]);
+      $display("link %0d: gated starts behind a link frame up to %0d ns after its slot", d,
+               gate_follow_max[d]);
       $display("link %0d: %0d done, %0d put back (%0d before their start) in %0d runs, %0d with several copies",
                d, dones[d], putback_total[d], putback_early[d], putback_runs[d], putback_multi[d]);
       $display("link %0d: %0d gate-close aborts in a frame, %0d while suspended, margin %0d to %0d ns",
@@ -1370,6 +1393,10 @@ module tb;
       // Two port clocks
       if (gate_check && gate_delay_max[d] > 12) begin
         fail($sformatf("link %0d: gated start %0d ns late", d, gate_delay_max[d]));
+      end
+      if (gate_check && gate_follow_max[d] > 12) begin
+        fail($sformatf("link %0d: gated start %0d ns after the slot behind a link frame", d,
+                       gate_follow_max[d]));
       end
       for (int c = 0; c < 8; c++) begin
         // Blocks are not resent, and a sync drops the credit waiting behind it,
