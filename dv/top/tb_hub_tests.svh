@@ -1251,8 +1251,8 @@ endtask
 // opening are not measured.
 //
 // Starts are taken from the far ends, at the port clock edge before the
-// falling edge that sampled the start, against PTP time counted from the
-// second core clock edge after the core reset release.
+// falling edge that sampled the start, against PTP time as the hub's time
+// base holds it, since the gates open on that time.
 task automatic test_gate_accuracy();
   localparam int unsigned CYCLE_NS = 5_000;
   localparam int unsigned CLOSED_NS = 2_500;
@@ -1274,6 +1274,7 @@ task automatic test_gate_accuracy();
   allowed_errors = 32'(1 << ERR_CREDIT_OVER) | 32'(1 << ERR_CREDIT_UNDER);
   drop_counts_exact = 0;
   learn_stations();
+  ptp_calibrate();
 
   // Class 0 closed for 2.5 us of every 5 us on both ports, from their admin
   // banks
@@ -1380,7 +1381,8 @@ task automatic test_gate_accuracy();
                    ));
           break;
         end
-        start = egress_start[{32'(ports[k]), frames[k][n].id}] - HALF_CLOCK_NS - ptp_zero;
+        start = ptp_edge_ns + (egress_start[{32'(ports[k]), frames[k][n].id}] - HALF_CLOCK_NS -
+                               ptp_edge_at);
         scheduled = n == 0 ? opening : (previous_end > opening ? previous_end : opening);
         offset = start - scheduled;
         previous_end = start + projected_ns(ports[k], frames[k][n].data.size());
