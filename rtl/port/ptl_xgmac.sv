@@ -48,6 +48,7 @@ module ptl_xgmac
   localparam logic [1:0] FAULT_NONE = 2'd0;
   // Start decision to the PHY's edge for the first byte after the SFD
   localparam int unsigned TSTAMP_DELAY = 3;
+  localparam logic [7:0] STAT_CRC = 8'd4;
 
   // Receive path
   logic          rx_valid;
@@ -195,6 +196,10 @@ module ptl_xgmac
   logic            miss_pending;
   logic            started_pending;
   logic            tstamp_pending;
+  logic            crc_seen;
+  logic      [7:0] crc_count;
+  logic            crc_pending;
+  port_evt_t       crc_evt;
   port_evt_t       miss_evt;
   port_evt_t       started_evt;
   port_evt_t       tstamp_evt;
@@ -206,6 +211,10 @@ module ptl_xgmac
 
   assign state_pending = !state_reported || (fault_reported != link_fault);
 
+  // Bad FCS frames, counted until the core takes them
+  assign crc_seen    = rx_valid && rx_word.eof && (rx_word.err == WERR_CRC);
+  assign crc_pending = (crc_count != '0);
+
   always_comb begin
     state_evt          = '0;
     state_evt.kind     = EVT_LINK_STATE;
@@ -216,6 +225,10 @@ module ptl_xgmac
     overflow_evt.code  = 8'(ERR_FIFO_OVERFLOW);
     underrun_evt       = overflow_evt;
     underrun_evt.value = 32'd1;
+    crc_evt            = '0;
+    crc_evt.kind       = EVT_STAT;
+    crc_evt.code       = STAT_CRC;
+    crc_evt.value      = 32'(crc_count);
     frame_evt          = '0;
     frame_evt.tclass   = tx_meta.tclass;
     frame_evt.express  = tx_meta.express;
@@ -264,6 +277,7 @@ module ptl_xgmac
   logic      take_miss;
   logic      take_started;
   logic      take_tstamp;
+  logic      take_crc;
 
   assign evt_load = xing_port_core_up && (!port_xing_evt_valid || xing_port_evt_ready);
 
@@ -274,6 +288,7 @@ module ptl_xgmac
     take_miss     = 1'b0;
     take_started  = 1'b0;
     take_tstamp   = 1'b0;
+    take_crc      = 1'b0;
     evt_next      = state_evt;
     if (state_pending) begin
       take_state = 1'b1;
@@ -292,6 +307,9 @@ module ptl_xgmac
     end else if (tstamp_pending) begin
       take_tstamp = 1'b1;
       evt_next    = tstamp_evt;
+    end else if (crc_pending) begin
+      take_crc = 1'b1;
+      evt_next = crc_evt;
     end
   end
 
@@ -304,6 +322,7 @@ module ptl_xgmac
       miss_pending        <= 1'b0;
       started_pending     <= 1'b0;
       tstamp_pending      <= 1'b0;
+      crc_count           <= '0;
       port_xing_evt_valid <= 1'b0;
     end else if (!xing_port_core_up) begin
       state_reported      <= 1'b0;
@@ -312,11 +331,12 @@ module ptl_xgmac
       miss_pending        <= 1'b0;
       started_pending     <= 1'b0;
       tstamp_pending      <= 1'b0;
+      crc_count           <= '0;
       port_xing_evt_valid <= 1'b0;
     end else begin
       if (evt_load) begin
         port_xing_evt_valid <= state_pending || overflow_pending || underrun_pending ||
-                               miss_pending || started_pending || tstamp_pending;
+                               miss_pending || started_pending || tstamp_pending || crc_pending;
         if (take_state) begin
           state_reported <= 1'b1;
           fault_reported <= link_fault;
@@ -328,6 +348,11 @@ module ptl_xgmac
       started_pending  <= tx_started || (started_pending && !(evt_load && take_started));
       tstamp_pending   <= tstamp_due[TSTAMP_DELAY-1] ||
                           (tstamp_pending && !(evt_load && take_tstamp));
+      if (evt_load && take_crc) begin
+        crc_count <= 8'(crc_seen);
+      end else if (crc_seen && (crc_count != '1)) begin
+        crc_count <= crc_count + 1'b1;
+      end
     end
   end
 

@@ -602,6 +602,15 @@ module tb;
     return count;
   endfunction
 
+  // Sum of the counts reported for one statistics counter
+  function automatic int stat_total(input int counter);
+    int total;
+    total = 0;
+    foreach (events[i])
+    if (events[i].kind == EVT_STAT && events[i].code == 8'(counter)) total += int'(events[i].value);
+    return total;
+  endfunction
+
   function automatic bit find_link_event(input int fault);
     foreach (events[i]) begin
       if (events[i].kind == EVT_LINK_STATE && events[i].code == 8'(fault) &&
@@ -711,6 +720,7 @@ module tb;
     // Receive: errors, each followed by a good frame
     $display("%0t phase: %s", $time, "Receive: errors, each followed by a good frame");
     check_ts = 1'b0;
+    events.delete();
     make_frame(bytes, 100, 1'b0, 1'b0, 16'h0, 16'h0);
     append_fcs(bytes, 1'b0);
     bytes[50] ^= 8'h10;
@@ -756,6 +766,9 @@ module tb;
     rx_word_end();
     wait_rx_idle();
     check_rx("receive errors");
+    wait_cycles(8);
+    // Only the frame with the flipped bit counts as a bad FCS (counter 4)
+    if (stat_total(4) != 1) `TB_ERROR(("receive errors: %0d bad FCS counted", stat_total(4)));
 
     // Receive: R-tag removal after SA and after the VLAN tag
     $display("%0t phase: %s", $time, "Receive: R-tag removal after SA and after the VLAN tag");
