@@ -42,7 +42,7 @@ module ptl_link
 
   localparam int unsigned BUF_DEPTH = 64;
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
-  localparam int unsigned NUM_SOURCES = 17;
+  localparam int unsigned NUM_SOURCES = 19;
   localparam int unsigned EVT_DEPTH = 8;
 
   // Link states as reported to the core
@@ -65,6 +65,7 @@ module ptl_link
   localparam logic [7:0] STAT_MISS = 8'd17;
   localparam logic [7:0] STAT_GATE_ABORT = 8'd18;
   localparam logic [7:0] STAT_CUT = 8'd19;
+  localparam logic [7:0] STAT_PORT_DOWN = 8'(STATS_DROP_BASE + DROP_PORT_DOWN);
 
   // Link state
   logic                      pcs_up_q;
@@ -353,6 +354,7 @@ module ptl_link
   logic                       ecc_fatal;
   logic      [LINK_SEQ_W-1:0] ecc_fatal_seq;
   logic      [           6:0] dropped_frames;
+  logic      [           6:0] dropped_copies;
   logic                       dropped_valid;
 
   assign ack_valid    = rx_cb_valid && (rx_cb.cb_type == CB_ACK) && link_up;
@@ -405,6 +407,7 @@ module ptl_link
       .ecc_fatal        (ecc_fatal),
       .ecc_fatal_seq    (ecc_fatal_seq),
       .dropped_frames   (dropped_frames),
+      .dropped_copies   (dropped_copies),
       .dropped_valid    (dropped_valid)
   );
 
@@ -627,14 +630,11 @@ module ptl_link
     source_evt[15].code = stat_timer_replay ? STAT_TIMER_REPLAY : STAT_RESENT;
     source_evt[15].value = 32'd1;
 
-    source_valid[16]     = dropped_valid || stat_corrected || cut_event || (miss_valid != '0) ||
-                           late_valid || ((link_state == LINK_UP) && (link_state_q != LINK_UP));
+    source_valid[16]     = stat_corrected || cut_event || (miss_valid != '0) || late_valid ||
+                           ((link_state == LINK_UP) && (link_state_q != LINK_UP));
     source_evt[16].kind = EVT_STAT;
     source_evt[16].value = 32'd1;
-    if (dropped_valid) begin
-      source_evt[16].code  = STAT_DROPPED;
-      source_evt[16].value = 32'(dropped_frames);
-    end else if (stat_corrected) begin
+    if (stat_corrected) begin
       source_evt[16].code = STAT_CORRECTED;
     end else if (cut_event) begin
       source_evt[16].code = STAT_CUT;
@@ -645,6 +645,18 @@ module ptl_link
     end else begin
       source_evt[16].code = STAT_LINK_UP;
     end
+
+    // A restart without state comes with the link-up count, so its own
+    // counts get sources of their own to avoid being overwritten
+    source_valid[17]     = dropped_valid;
+    source_evt[17].kind  = EVT_STAT;
+    source_evt[17].code  = STAT_DROPPED;
+    source_evt[17].value = 32'(dropped_frames);
+
+    source_valid[18]     = dropped_valid && (dropped_copies != '0);
+    source_evt[18].kind  = EVT_STAT;
+    source_evt[18].code  = STAT_PORT_DOWN;
+    source_evt[18].value = 32'(dropped_copies);
   end
 
   // Queue toward the core

@@ -67,6 +67,7 @@ module ptl_link_replay
     output logic                  ecc_fatal,
     output logic [LINK_SEQ_W-1:0] ecc_fatal_seq,
     output logic [           6:0] dropped_frames,
+    output logic [           6:0] dropped_copies,
     output logic                  dropped_valid
 );
 
@@ -79,6 +80,7 @@ module ptl_link_replay
   localparam logic [23:0] TIMER_STEP = 24'(PORT_PERIOD_PS / 100);
   localparam logic [ADDR_W:0] ONE_WORD = 1;
   localparam logic [ADDR_W:0] TWO_WORDS = 2;
+  localparam logic [1:0] TERM_LAST = 2'd0;
 
   typedef logic [LINK_SEQ_W-1:0] seq_t;
 
@@ -292,6 +294,34 @@ module ptl_link_replay
 
   assign dropped_valid  = restart && (outstanding != '0);
   assign dropped_frames = 7'(outstanding);
+
+  // Copies whose last link frame is still unacknowledged, kept a clock ahead
+  // for a restart. Nothing is sent or acked while the link initializes, so
+  // the count is still right when the restart comes.
+  logic [TABLE_SIZE-1:0] unacked_end;
+  logic [   TABLE_W-1:0] unacked_age;
+  logic [           6:0] unacked_copies;
+  logic [           6:0] unacked_copies_q;
+
+  always_comb begin
+    unacked_copies = '0;
+    unacked_age    = '0;
+    for (int i = 0; i < int'(TABLE_SIZE); i++) begin
+      unacked_age    = TABLE_W'(i) - slot(as_seq);
+      unacked_end[i] = (seq_t'(unacked_age) < outstanding) && (side[i].term == TERM_LAST);
+      unacked_copies = unacked_copies + 7'(unacked_end[i]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unacked_copies_q <= '0;
+    end else begin
+      unacked_copies_q <= unacked_copies;
+    end
+  end
+
+  assign dropped_copies = unacked_copies_q;
 
   // Frame handed to the transmitter
   side_t replay_side;
