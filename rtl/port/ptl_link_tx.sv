@@ -329,7 +329,7 @@ module ptl_link_tx
   // Gated starts that a block would delay
   assign due_now = link_up && new_allowed &&
                    ((ready[0] && window_due[0]) || (ready[1] && window_due[1] && !hold));
-  assign due_wait = |(window_due & ~head_data);
+  assign due_wait = link_up && !init_pending && |(window_due & ~head_data);
   assign pay_remaining = pay_bytes - {1'b0, pay_lane, 1'b0};
   assign kill_choice = !kill_pending[0];
   assign replay_code = term_code(replay_term);
