@@ -1,0 +1,547 @@
+Sign-off
+========
+
+The hub is signed off on the ASAP7 PDK in four steps, each run by its own
+make target outside CI. Synthesis takes the whole hub at full size. Layout
+takes it unit by unit, because the full hub is about 1.5 M cells, far past
+what one layout run can take, and the units with large RAMs are laid out at
+reduced depths. Each routed netlist is then proved equal to its RTL, and the
+synthesized RTL runs one top-level test at gate level. The tools behind each
+target and their versions are listed in the tools notes.
+
+Every figure below names the target that measured it.
+
+Constraints
+-----------
+
+All steps read one constraints file, ``syn/ptl_hub.sdc``, which times the hub
+and each unit alone. A unit is clocked by ``clk`` at the core rate, or at the
+port rate when it holds the port side of a crossing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Period
+     - Ports timed against it
+   * - ``core_clk``
+     - 3,125 ps (320 MHz)
+     - ``core_rst_n``
+   * - ``link_clk[i]``, ``xgmii_clk[j]``, ``host_clk``
+     - 6,400 ps (156.25 MHz)
+     - the PCS, XGMII and AXI4-Stream ports of that port
+   * - ``apb_clk``
+     - 10,000 ps
+     - APB4 and ``irq``
+
+Every input and output has its own minimum and maximum delay. Logic outside
+takes at most 30% of the period on either side (the maximum delay) and holds
+an input for at least 5% of it (the minimum input delay). An output must stay
+valid 50 ps past the edge for the hold time of the receiver and the skew
+between the blocks (a minimum output delay of -50 ps). The setup uncertainty
+is 60 ps and the hold uncertainty 10 ps.
+
+There are two timing exceptions, each with its reason in the constraints file:
+
+* every clock is asynchronous to every other, because data crosses only
+  through the synchronizers and gray-coded FIFOs of the port crossings;
+* no path from a reset input is timed, because resets are asserted
+  asynchronously and released through a reset synchronizer. The synchronized
+  reset tree inside the block is timed once the layout has built it.
+
+Synthesis
+---------
+
+``make synth`` synthesizes the whole hub at full size at the slow corner (RVT,
+SS, 0.63 V, 100 C), with every RAM over 4,096 bits mapped to the PDK's macros.
+The units stay modules in the netlist, so that they can be counted one by one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Measured by
+   * - Cells, with registers and macros
+     - 1,545,853
+     - ``make synth``
+   * - Registers
+     - 360,849
+     - ``make synth``
+   * - RAM macros
+     - 471
+     - ``make synth``
+   * - Area
+     - 712,395 um²
+     - ``make synth``
+   * - Core clock by the layout estimate of synthesis (wires, clock tree,
+       buffers on high fan-out nets)
+     - 320 MHz met with 169 ps to spare
+     - ``make synth``
+
+The figures per unit come from the same run. ``ptl_sched`` contains the gate
+walkers (``ptl_gate``) and the shapers (``ptl_cbs``), and ``ptl_port_xing``
+is the clock crossing of each port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+     - Registers
+     - RAM macros
+   * - ``ptl_sched``
+     - 1
+     - 398,791
+     - 86,547
+     - 40
+   * - ``ptl_link``
+     - 8
+     - 307,842
+     - 78,704
+     - 48
+   * - ``ptl_port_xing``
+     - 11
+     - 298,738
+     - 81,525
+     - 0
+   * - ``ptl_ingress``
+     - 1
+     - 114,986
+     - 28,913
+     - 0
+   * - ``ptl_credit``
+     - 1
+     - 109,006
+     - 9,606
+     - 0
+   * - ``ptl_egress``
+     - 1
+     - 73,906
+     - 21,241
+     - 0
+   * - ``ptl_stats``
+     - 1
+     - 50,131
+     - 12,782
+     - 136
+   * - ``ptl_eqm``
+     - 1
+     - 32,608
+     - 6,425
+     - 16
+   * - ``ptl_frer``
+     - 1
+     - 30,906
+     - 8,435
+     - 4
+   * - ``ptl_admit``
+     - 1
+     - 23,223
+     - 3,568
+     - 0
+   * - ``ptl_bufmgr``
+     - 1
+     - 22,606
+     - 4,390
+     - 212
+   * - ``ptl_psfp``
+     - 1
+     - 21,700
+     - 5,741
+     - 5
+   * - ``ptl_xgmac``
+     - 2
+     - 21,587
+     - 3,484
+     - 0
+   * - ``ptl_fdb``
+     - 1
+     - 12,075
+     - 2,719
+     - 10
+   * - ``ptl_port_events``
+     - 1
+     - 10,657
+     - 3,016
+     - 0
+   * - ``ptl_regs``
+     - 1
+     - 6,176
+     - 1,504
+     - 0
+   * - ``ptl_timebase``
+     - 1
+     - 5,767
+     - 1,232
+     - 0
+   * - ``ptl_host``
+     - 1
+     - 1,506
+     - 433
+     - 0
+   * - ``ptl_parser``
+     - 1
+     - 790
+     - 122
+     - 0
+   * - ``ptl_count_sampler``
+     - 1
+     - 722
+     - 137
+     - 0
+   * - ``ptl_irq``
+     - 1
+     - 604
+     - 75
+     - 0
+   * - ``ptl_frer_count``
+     - 1
+     - 123
+     - 29
+     - 0
+   * - top level and reset synchronizers
+     - 1
+     - 500
+     - 5
+     - 0
+
+State arrays in flops
+~~~~~~~~~~~~~~~~~~~~~
+
+The wrappers map an array to macros only above 4,096 bits. We listed every
+register array of more than about 1,000 bits from the register record of each
+unit synthesized alone (``make synth-unit``), and the one array over 4,096 bits
+is in ``ptl_frer``. The others are either under the limit or have to be read
+in parallel, which a RAM can't do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Array
+     - Bits
+     - Copies in the hub
+     - Why it stays in flops
+   * - ``ptl_frer``
+     - flight queue (``queue``)
+     - 4,256
+     - 1
+     - Over the limit, and not moved this round. Every entry is compared with
+       the incoming stream for the hazard check, the head and the entry at
+       the send pointer are read in the same cycle, and the queue shifts on
+       each admission report. The payload could move to a 1R1W RAM with the
+       stream and active bits kept in flops, which needs a circular queue
+       and an output register in front of admission.
+   * - ``ptl_link``
+     - delivery buffer (``u_deliver.u_buffer``)
+     - 4,096
+     - 8
+     - Already behind ``ptl_ram_1r1w``, and exactly at the limit.
+   * - ``ptl_port_xing``
+     - storage of each clock crossing FIFO
+     - 2,336
+     - 30
+     - Written and read under two clocks, and the wrappers have no
+       two-clock RAM.
+   * - ``ptl_eqm``
+     - queue heads (``queue_head``)
+     - 3,256
+     - 1
+     - Under the limit.
+   * - ``ptl_link``
+     - replay side records (``u_replay.side``)
+     - 2,240
+     - 8
+     - Under the limit.
+   * - ``ptl_psfp``
+     - output FIFO
+     - 2,216
+     - 1
+     - Under the limit.
+   * - ``ptl_sched``
+     - gate spans per port (``span_open``, ``span_close``)
+     - 1,536 each
+     - 10
+     - Under the limit, and every class's interval is read in each cycle.
+   * - ``ptl_ingress``
+     - cell assembly buffer per context (``buf_data``)
+     - 1,024
+     - 19
+     - Under the limit, and each context writes its own buffer in the same
+       cycle as the others.
+   * - ``ptl_credit``
+     - counts per link and class (``tx_granted``, ``tx_consumed``,
+       ``in_hand``, ``hub_granted``, ``outstanding``, ``cfg_space``)
+     - 1,024 each
+     - 1
+     - Under the limit.
+   * - ``ptl_stats``
+     - counter lanes (``g_traffic_lane``)
+     - 1,024
+     - 4
+     - Already behind ``ptl_ram_1r1w``, under the limit.
+
+Layout
+------
+
+``make pnr`` takes each block of ``syn/blocks.mk`` through synthesis at its
+layout size and the stock OpenROAD flow on ASAP7, configured by
+``syn/config.mk``, to a merged GDS. Setup is timed at the slow corner (WC)
+and the fast corner (BC), and so is hold. The flow's last step writes a
+sign-off report (``syn/signoff.tcl``), and ``syn/check_layout.py`` fails the
+block on a missing section or line it cannot read, on negative setup or hold
+slack at either corner, on a router DRC violation, on an unrouted net, on a
+port without both a minimum and a maximum delay, and on a missing GDS. The
+flow runs on ``PNR_THREADS`` threads, 4 by default. The figures below come
+from ``make pnr`` with a list of blocks in ``PNR_BLOCKS``, run two blocks at a
+time on 2 threads each, and each block took 1 to 21 minutes of layout on the
+shared machine.
+
+The blocks with large RAMs are laid out at reduced depths, set in
+``syn/blocks.mk``. Every RAM stays above 4,096 bits there, so the same macro
+tiling is exercised. For example, the buffer manager is laid out with 1,024
+cells and 1,024 descriptors instead of 8,192 each. The parameters of
+``ptl_irq``, ``ptl_egress`` and ``ptl_port_xing`` are those that the hub sets
+on its instances (the link form for the port crossing), not reductions. Cells
+are counted after synthesis, before layout adds buffers and the clock tree.
+Slack is the worst over all path groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Parameters
+     - Cells
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Router DRC, unrouted nets
+     - Equivalence
+   * - ``ptl_fdb``
+     - ``SETS=128``, ``VLANS=512``
+     - 11,531
+     - 926 ps
+     - 44 ps
+     - 1133 ps
+     - 10 ps
+     - 0, 0
+     - proved
+   * - ``ptl_stats``
+     - ``STREAMS=128``
+     - 44,013
+     - 718 ps
+     - 46 ps
+     - 1470 ps
+     - 13 ps
+     - 0, 0
+     - proved
+   * - ``ptl_bufmgr``
+     - ``NUM_CELLS=1024``, ``NUM_DESC=1024``
+     - 19,549
+     - 638 ps
+     - 34 ps
+     - 932 ps
+     - 17 ps
+     - 0, 0
+     - proved
+   * - ``ptl_eqm``
+     - ``DESC_DEPTH=1024``
+     - 27,271
+     - 678 ps
+     - 64 ps
+     - 950 ps
+     - 19 ps
+     - 0, 0
+     - not proved
+   * - ``ptl_psfp``
+     - full
+     - 22,649
+     - 950 ps
+     - 52 ps
+     - 1622 ps
+     - 17 ps
+     - 0, 0
+     - proved
+   * - ``ptl_frer``
+     - full
+     - 34,174
+     - 754 ps
+     - 64 ps
+     - 984 ps
+     - 22 ps
+     - 0, 0
+     - proved
+   * - ``ptl_frer_count``
+     - full
+     - 150
+     - 721 ps
+     - 66 ps
+     - 974 ps
+     - 13 ps
+     - 0, 0
+     - proved
+   * - ``ptl_timebase``
+     - full
+     - 5,034
+     - 450 ps
+     - 62 ps
+     - 1788 ps
+     - 23 ps
+     - 0, 0
+     - proved
+   * - ``ptl_parser``
+     - full
+     - 751
+     - 1086 ps
+     - 77 ps
+     - 1142 ps
+     - 30 ps
+     - 0, 0
+     - proved
+   * - ``ptl_irq``
+     - ``NUM_SOURCES=7``
+     - 608
+     - 1418 ps
+     - 58 ps
+     - 1790 ps
+     - 21 ps
+     - 0, 0
+     - proved
+   * - ``ptl_host``
+     - full
+     - 1,525
+     - 1611 ps
+     - 70 ps
+     - 2282 ps
+     - 28 ps
+     - 0, 0
+     - proved
+   * - ``ptl_xgmac``
+     - full
+     - 10,040
+     - 2544 ps
+     - 46 ps
+     - 3522 ps
+     - 14 ps
+     - 0, 0
+     - proved
+   * - ``ptl_regs``
+     - full
+     - 6,522
+     - 1754 ps
+     - 57 ps
+     - 1964 ps
+     - 21 ps
+     - 0, 0
+     - proved
+   * - ``ptl_port_events``
+     - full
+     - 12,114
+     - 876 ps
+     - 35 ps
+     - 1084 ps
+     - 21 ps
+     - 0, 0
+     - proved
+   * - ``ptl_admit``
+     - full
+     - 23,976
+     - 604 ps
+     - 37 ps
+     - 1028 ps
+     - 23 ps
+     - 0, 0
+     - proved
+   * - ``ptl_link``
+     - full
+     - 38,540
+     - 1936 ps
+     - 50 ps
+     - 2229 ps
+     - 18 ps
+     - 0, 0
+     - proved
+   * - ``ptl_port_xing``
+     - ``NUM_EG=2``
+     - 31,492
+     - 1132 ps
+     - 40 ps
+     - 1632 ps
+     - 17 ps
+     - 0, 0
+     - proved
+
+The proof of ``ptl_eqm`` ran out of its 30-minute budget without an answer,
+so it counts as failed. No layout failed its report check, and no path had
+to be fixed in the RTL.
+
+Equivalence
+-----------
+
+Each routed netlist (``6_final.v``) is proved equal to the RTL of its block at
+the same sizes, with the macros compared at their pins. The proof lets the
+registers of the two designs differ one for one, starts both from their
+resets (held for two clocks in a block with one clock), and passes only on a
+complete proof. For a block
+with several clocks the check of pulses on clocks and crossings is switched
+off, so its crossings are covered by the simulations only. ``make pnr`` runs
+the proof after each layout, and ``make eqcheck`` repeats it on layouts
+already built. The results are in the layout table above.
+
+Gate-level simulation
+---------------------
+
+``make gatesim`` runs ``hub_smoke`` at gate level with the PDK's cell models
+and no timing, from an all-X start. A checker bound into the hub asserts that
+every control output (``link_tx_k``, ``xgmii_txc``, ``s_axis_tready``,
+``m_axis_tvalid``, ``apb_pready``, ``apb_pslverr`` and ``irq``) is known 16
+clocks after its own domain and the core leave reset, and stays known for the
+rest of the test.
+
+The full hub netlist of ``make synth`` could not be simulated on the shared
+build machine. Its compile had taken 2.9 GB within two minutes while the
+machine had no memory left, so we stopped it. Instead the test runs on the
+RTL hub with the largest set of units swapped for their netlists, each
+synthesized alone at full size with the same script and constraints. A unit
+whose instance sets parameters keeps its RTL, because its netlist has none.
+These are ``ptl_egress``, ``ptl_stats``, ``ptl_irq``, ``ptl_regs``,
+``ptl_count_sampler`` and the port crossings. Each row below was run with
+``make gatesim`` and ``GATESIM_UNITS`` naming its units, and the hub of
+``make synth`` has 1,545,853 cells for comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units at gate level
+     - Gate-level cells
+     - Result
+   * - ``ptl_link`` (8), ``ptl_xgmac`` (2), ``ptl_host``, ``ptl_ingress``,
+       ``ptl_parser``, ``ptl_fdb``, ``ptl_psfp``, ``ptl_frer``,
+       ``ptl_frer_count``, ``ptl_timebase``
+     - 527,178
+     - passed, every control output known (17 minutes)
+   * - the above, with ``ptl_sched``, ``ptl_credit``, ``ptl_admit``,
+       ``ptl_bufmgr``, ``ptl_eqm`` and ``ptl_port_events``
+     - 1,122,739
+     - stopped unfinished after 47 minutes
+
+Not run
+-------
+
+* The hub was not laid out whole. At 1.5 M cells it is far past the 40,000
+  cells up to which one layout run is taken, and its RAM depths are package
+  constants, so it cannot be reduced as a whole.
+* ``ptl_sched``, with the gate walkers and shapers, was not laid out. It is
+  about 400,000 cells, no parameter of its own makes it smaller (the number
+  of ports and classes is fixed by the package), and at the layout speed of
+  the shared machine one run would take well over an hour.
+* The port crossings were laid out in their link form (two egress FIFOs).
+  The uplink and host forms hold one egress FIFO fewer and were not run
+  alone.
+* No equivalence check covers the hub netlist of ``make synth`` as a whole.
+  Each laid-out block is proved against its own RTL instead.
+* The flight queue of ``ptl_frer`` (4,256 bits) stays in flops, as described
+  above.
