@@ -473,9 +473,37 @@ Slack is the worst over all path groups.
      - 17 ps
      - 0, 0
      - proved
+   * - ``ptl_count_sampler``
+     - full
+     - 216
+     - 1230 ps
+     - 79 ps
+     - 1687 ps
+     - 14 ps
+     - 0, 0
+     - proved
+   * - ``ptl_egress``
+     - ``FREE_W=6``, ``EARLY_WORDS=6``
+     - 78,933
+     - 885 ps
+     - 24 ps
+     - 1036 ps
+     - 19 ps
+     - 0, 0
+     - not finished
+   * - ``ptl_ingress``
+     - full
+     - 122,347
+     - 712 ps
+     - 34 ps
+     - 942 ps
+     - 24 ps
+     - 0, 0
+     - not finished
 
 The proof of ``ptl_eqm`` ran out of its 30-minute budget without an answer,
-so it counts as failed. No layout failed its report check, and no path had
+so it counts as failed. The proofs of ``ptl_egress`` and ``ptl_ingress`` were
+still running when these results were taken, and are not counted as passed. No layout failed its report check, and no path had
 to be fixed in the RTL.
 
 Equivalence
@@ -523,7 +551,11 @@ These are ``ptl_egress``, ``ptl_stats``, ``ptl_irq``, ``ptl_regs``,
        ``ptl_frer_count``, ``ptl_timebase``
      - 527,178
      - passed, every control output known (17 minutes)
-   * - the above, with ``ptl_sched``, ``ptl_credit``, ``ptl_admit``,
+   * - the above, with ``ptl_credit``, ``ptl_admit``, ``ptl_bufmgr``,
+       ``ptl_eqm`` and ``ptl_port_events``
+     - 720,419
+     - passed, every control output known (29 minutes)
+   * - the units of the first row, with ``ptl_sched``, ``ptl_credit``, ``ptl_admit``,
        ``ptl_bufmgr``, ``ptl_eqm`` and ``ptl_port_events``
      - 1,122,739
      - stopped unfinished after 47 minutes
@@ -538,6 +570,7 @@ Not run
   about 400,000 cells, no parameter of its own makes it smaller (the number
   of ports and classes is fixed by the package), and at the layout speed of
   the shared machine one run would take well over an hour.
+* ``ptl_credit`` (104,405 cells) was not laid out in the time available.
 * The port crossings were laid out in their link form (two egress FIFOs).
   The uplink and host forms hold one egress FIFO fewer and were not run
   alone.
