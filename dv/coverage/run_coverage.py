@@ -152,7 +152,10 @@ def run_test(directory, binary, test, run_args, timeout):
     data = os.path.join(directory, "coverage.dat")
     if os.path.exists(data):
         os.remove(data)
-    command = [binary, f"+verilator+seed+{test['seed']}", *run_args]
+    # Verilator stops at the first $error, so a failing test would end early
+    # and leave no coverage data. The limit lets it run on as in the simulator,
+    # and the failure is still read from the log.
+    command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+error+limit+100000", *run_args]
     log_path = os.path.join(directory, "run.log")
     start = time.time()
     with open(log_path, "w") as log:
