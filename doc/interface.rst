@@ -1118,6 +1118,8 @@ Interrupts and first error
 
 Every error event sets the sticky bit of its kind in ``ERR_STATUS``. ``irq`` is high while any bit of ``ERR_STATUS`` that is also set in ``ERR_ENABLE`` is set. It is a level output in the APB clock domain. The first error after the capture was cleared fills ``ERR_FIRST`` and ``ERR_FIRST_INDEX``, which then hold until software writes 1 to ``ERR_FIRST.valid``. Bit k of ``ERR_STATUS`` belongs to the error kind with code k in ``err_kind_e``.
 
+A port raises ``ERR_PORT_DOWN`` each time bit 0 (up) of its ``PORT_STATUS`` falls, whatever the cause: loss of the PCS or PHY, a port reset, a re-sync of an endpoint link or a fault on an uplink. The error carries the port, and ``ERR_FIRST_INDEX`` reads 0 for it. Ports that go down together raise one error each, lowest port first, and a port that goes down again before its error is raised raises it once. A core reset raises nothing.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 18 6 12 56

@@ -542,15 +542,22 @@ module tb_hub;
     end
   endtask
 
-  // Sticky errors other than those the test provokes
+  // Sticky errors other than those the test provokes, and those it must see
   logic [31:0] allowed_errors = 32'h0;
+  logic [31:0] required_errors = 32'h0;
 
   task automatic check_error_status();
     logic [31:0] status;
     reg_read(REG_ERR_STATUS, status);
-    if ((status & ~allowed_errors) != 0)
+    if ((status & ~(allowed_errors | required_errors)) != 0)
       tb_error($sformatf(
-               "ERR_STATUS reads %08x, of which %08x unexpected", status, status & ~allowed_errors
+               "ERR_STATUS reads %08x, of which %08x unexpected",
+               status,
+               status & ~(allowed_errors | required_errors)
+               ));
+    if ((status & required_errors) != required_errors)
+      tb_error($sformatf(
+               "ERR_STATUS reads %08x, %08x missing", status, required_errors & ~status
                ));
   endtask
 

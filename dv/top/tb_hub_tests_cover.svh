@@ -31,7 +31,7 @@ task automatic test_port_events();
   logic            [31:0] status;
   longint unsigned        ups;
   int unsigned            resyncs;
-  allowed_errors = 32'(1 << ERR_PORT_DOWN);
+  required_errors = 32'(1 << ERR_PORT_DOWN);
   link_expect_resync = 1;
   link = rand_range(0, NUM_LINKS - 1);
   learn_stations();

@@ -322,7 +322,8 @@ task automatic test_credit_clamp_giveback();
   logic            [31:0] counts;
   longint unsigned        clamps;
 
-  allowed_errors = 32'(1 << ERR_CREDIT_OVER) | 32'(1 << ERR_PORT_DOWN);
+  allowed_errors  = 32'(1 << ERR_CREDIT_OVER);
+  required_errors = 32'(1 << ERR_PORT_DOWN);
   link_expect_resync = 1;
   link = rand_range(0, NUM_LINKS - 1);
   if (!$value$plusargs("clamp_space=%d", space)) space = 16;

@@ -257,22 +257,60 @@ module ptl_port_events
     end
   end
 
+  // Port-down errors wait per port for a cycle without a port error. A port
+  // that goes down again before its error is out raises it once.
+  logic  [NUM_PORTS-1:0] ready_q;
+  logic  [NUM_PORTS-1:0] down_pending;
+  logic  [NUM_PORTS-1:0] down_sent;
+  logic                  shared_error;
+  logic                  down_send;
+  port_t                 down_port;
+
+  assign shared_error = shared_advance && (shared_evt.kind == EVT_ERROR);
+  assign down_send = (down_pending != '0) && !shared_error;
+
+  // Lowest port first
+  always_comb begin
+    down_port = '0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (down_pending[p]) down_port = port_t'(p);
+    end
+    down_sent = '0;
+    down_sent[down_port] = down_send;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q      <= '0;
+      down_pending <= '0;
+    end else begin
+      ready_q      <= events_port_ready;
+      down_pending <= (down_pending & ~down_sent) | (ready_q & ~events_port_ready);
+    end
+  end
+
   // Errors and counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       events_irq_err_valid     <= 1'b0;
       events_stats_count_valid <= 1'b0;
     end else begin
-      events_irq_err_valid     <= shared_advance && (shared_evt.kind == EVT_ERROR);
+      events_irq_err_valid     <= shared_error || down_send;
       events_stats_count_valid <= shared_advance && (shared_evt.kind == EVT_STAT);
     end
   end
 
   always_ff @(posedge clk) begin
+    if (shared_error) begin
+      events_irq_err.kind  <= err_kind_e'(shared_evt.code[4:0]);
+      events_irq_err.port  <= shared_port;
+      events_irq_err.index <= shared_evt.value[15:0];
+    end else if (down_send) begin
+      events_irq_err.kind  <= ERR_PORT_DOWN;
+      events_irq_err.port  <= down_port;
+      events_irq_err.index <= '0;
+    end
     if (shared_advance) begin
-      events_irq_err.kind       <= err_kind_e'(shared_evt.code[4:0]);
-      events_irq_err.port       <= shared_port;
-      events_irq_err.index      <= shared_evt.value[15:0];
       events_stats_count_index  <= 16'(64 * shared_port) + 16'(shared_evt.code[5:0]);
       events_stats_count_amount <= shared_evt.value[15:0];
     end
