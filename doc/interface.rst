@@ -847,6 +847,8 @@ Dispatch and windows
 
 The scheduler keeps for each context the projected local time at which the port will have sent everything dispatched to it. It dispatches to a context while that projection is less than the fetch lead (400 ns) ahead of now, so several short frames can be in flight. A class is eligible when its queue is not empty, its gate fits the head frame as above, its CBS credit is not negative, the endpoint credit covers the head frame (link ports), and, for preemptable classes, no hold is in effect.
 
+Nothing is dispatched to a port while it is not up (``PORT_STATUS`` bit 0 clear). Its copies stay queued, so a port that comes back before its hold-off sends them then. A copy dispatched just before the port went down ends as the port's own rules say.
+
 The projected time of a frame on the wire is:
 
 .. list-table::
@@ -875,7 +877,7 @@ Put-back
 
 Every copy dispatched to a link's preemptable context ends with exactly one report from the link, ``EVT_DONE`` when it was sent or ``EVT_PUTBACK`` when it was put back, in dispatch order. A put-back report has ``express`` 0, the copy's class in ``tclass``, ``code`` 0 and the port's local time in ``value``. A copy that started before it was put back has already reported ``EVT_STARTED``, and a copy put back before it started reports neither ``EVT_STARTED`` nor ``EVT_MISS``.
 
-The scheduler keeps each copy of these contexts, with its queue and buffer reference, until its report arrives. A copy reported done is released then, so its cells stay in use while the link may still need them. When a link puts a copy back, it also discards every later copy already dispatched to that context and reports each as put back. The scheduler stops dispatching to the context at the first ``EVT_PUTBACK`` and waits until every copy it dispatched there has been reported and read out by the egress reader. It then puts the reported copies back at the heads of their queues, in their original order and ahead of everything queued there, and resumes. The first copy dispatched to the context after that carries the resume flag (bit ``META_RESUME_BIT`` of ``seq_or_tag`` in the metadata word), and the link discards the words of that context until it sees the flag. For example, copies A (class 3), B (class 5) and C (class 3) are dispatched in that order and the link puts A back while sending it. Queue 3 then starts with A and C and queue 5 with B, and whichever is dispatched first carries the resume flag. The context's projection starts again from the present time, and the express context and the other ports are not held meanwhile.
+The scheduler keeps each copy of these contexts, with its queue and buffer reference, until its report arrives. A copy reported done is released then, so its cells stay in use while the link may still need them. It is also counted as sent on the port (statistics 64p + 2 and + 3) then and not at its dispatch, so a copy put back and sent again counts once. When a link puts a copy back, it also discards every later copy already dispatched to that context and reports each as put back. The scheduler stops dispatching to the context at the first ``EVT_PUTBACK`` and waits until every copy it dispatched there has been reported and read out by the egress reader. It then puts the reported copies back at the heads of their queues, in their original order and ahead of everything queued there, and resumes. The first copy dispatched to the context after that carries the resume flag (bit ``META_RESUME_BIT`` of ``seq_or_tag`` in the metadata word), and the link discards the words of that context until it sees the flag. For example, copies A (class 3), B (class 5) and C (class 3) are dispatched in that order and the link puts A back while sending it. Queue 3 then starts with A and C and queue 5 with B, and whichever is dispatched first carries the resume flag. The context's projection starts again from the present time, and the express context and the other ports are not held meanwhile.
 
 The credit of a copy is consumed when it is dispatched. The link gives back the credit of the cells it did not send, and the copy consumes its credit again when it is dispatched again. A shaped class is charged again too.
 

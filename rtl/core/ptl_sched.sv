@@ -76,11 +76,12 @@ module ptl_sched
     input logic      [NUM_CTX-1:0] port_sched_evt_valid,
     input port_evt_t [NUM_CTX-1:0] port_sched_evt,
 
-    // Dispatch to the readers
-    input  logic      [NUM_CTX-1:0] egress_sched_ctx_ready,
-    output logic                    sched_egress_dispatch_valid,
-    output dispatch_t               sched_egress_dispatch,
-    input  logic                    egress_sched_dispatch_ready,
+    // Dispatch to the readers, only while their port is up
+    input  logic      [NUM_PORTS-1:0] events_sched_port_ready,
+    input  logic      [  NUM_CTX-1:0] egress_sched_ctx_ready,
+    output logic                      sched_egress_dispatch_valid,
+    output dispatch_t                 sched_egress_dispatch,
+    input  logic                      egress_sched_dispatch_ready,
 
     // Preemptable link copies read, reported and released
     input  logic     [NUM_LINKS-1:0] core_sched_port_down,
@@ -88,7 +89,12 @@ module ptl_sched
     input  logic     [NUM_LINKS-1:0] egress_sched_fetch_dropped,
     output logic                     sched_egress_release_valid,
     output release_t                 sched_egress_release,
-    input  logic                     egress_sched_release_ready
+    input  logic                     egress_sched_release_ready,
+
+    // Preemptable link copies sent, counted when their link reports them done
+    output logic  sched_stats_sent_valid,
+    output port_t sched_stats_sent_port,
+    output len_t  sched_stats_sent_len
 );
 
   localparam int unsigned BACKLOG_W = 24;
@@ -283,8 +289,8 @@ module ptl_sched
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      ctx_open[c] = egress_sched_ctx_ready[c] && (ctx_backlog[c] < LEAD_UNITS)
-                    && (ctx_hold[c] == '0);
+      ctx_open[c] = egress_sched_ctx_ready[c] && events_sched_port_ready[port_of_ctx(c)] &&
+          (ctx_backlog[c] < LEAD_UNITS) && (ctx_hold[c] == '0);
       if ((c < UPLINK_CTX_BASE) && ((c % 2) == 1)) begin
         ctx_open[c] = ctx_open[c] && !link_hold[c/2] && !putback_stop[c/2];
       end
@@ -630,6 +636,7 @@ module ptl_sched
   // Put-back store, fed at stage 3. A context's dequeue has reached the store
   // once its hold is down.
   if (PUTBACK) begin : g_putback
+    logic                      release_sent;
     logic      [NUM_LINKS-1:0] link_idle;
     logic      [NUM_LINKS-1:0] report_valid;
     port_evt_t [NUM_LINKS-1:0] report_evt;
@@ -641,6 +648,10 @@ module ptl_sched
         report_evt[l]   = port_sched_evt[2*l+1];
       end
     end
+
+    assign sched_stats_sent_valid = sched_egress_release_valid && egress_sched_release_ready
+                                    && release_sent;
+    assign sched_stats_sent_port = sched_egress_release.eg_port;
 
     ptl_sched_putback #(
         .DEPTH(PUTBACK_DEPTH)
@@ -662,6 +673,8 @@ module ptl_sched
         .link_restored    (putback_restored),
         .release_valid    (sched_egress_release_valid),
         .release_copy     (sched_egress_release),
+        .release_sent     (release_sent),
+        .release_len      (sched_stats_sent_len),
         .release_ready    (egress_sched_release_ready),
         .push_valid       (sched_eqm_push_valid),
         .push_queue       (sched_eqm_push_queue),
@@ -686,6 +699,9 @@ module ptl_sched
     assign sched_eqm_push_valid = 1'b0;
     assign sched_eqm_push_queue = '0;
     assign sched_eqm_push_entry = '0;
+    assign sched_stats_sent_valid = 1'b0;
+    assign sched_stats_sent_port = '0;
+    assign sched_stats_sent_len = '0;
   end
 
   // Stage 4: backlog charge

@@ -35,6 +35,8 @@ module ptl_sched_putback
 
     output logic     release_valid,
     output release_t release_copy,
+    output logic     release_sent,
+    output len_t     release_len,
     input  logic     release_ready,
 
     output logic    push_valid,
@@ -141,14 +143,18 @@ module ptl_sched_putback
 
   record_t release_record;
   port_t   release_port;
+  logic    release_reported;
 
+  // A copy counts as sent once its link reports it done
   always_comb begin
-    release_record = '0;
-    release_port   = '0;
+    release_record   = '0;
+    release_port     = '0;
+    release_reported = 1'b0;
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
       if (release_grant[l]) begin
-        release_record = store[l][slot(rd[l])];
-        release_port   = port_t'(l);
+        release_record   = store[l][slot(rd[l])];
+        release_port     = port_t'(l);
+        release_reported = (rep_off[l] != '0) && (lost_off[l] == '0) && !dropped[l][slot(rd[l])];
       end
     end
   end
@@ -169,6 +175,8 @@ module ptl_sched_putback
       release_copy.eg_port <= release_port;
       release_copy.tclass  <= release_record.qid[CLASS_W-1:0];
       release_copy.cells   <= cells_of(release_record.entry.len);
+      release_sent         <= release_reported;
+      release_len          <= release_record.entry.len;
     end
   end
 

@@ -116,6 +116,7 @@ module tb;
       .sched_irq_err              (err),
       .port_sched_evt_valid       (report_valid),
       .port_sched_evt             (report_evt),
+      .events_sched_port_ready    ('1),
       .egress_sched_ctx_ready     (ctx_ready),
       .sched_egress_dispatch_valid(dispatch_valid),
       .sched_egress_dispatch      (dispatch),
