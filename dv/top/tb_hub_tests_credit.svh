@@ -319,6 +319,7 @@ task automatic test_credit_clamp_giveback();
   int                     space;
   int unsigned            reads;
   realtime                went_down;
+  realtime                drain_start;
   logic            [31:0] counts;
   longint unsigned        clamps;
 
@@ -359,6 +360,14 @@ task automatic test_credit_clamp_giveback();
     wait_ports_up();
   end
   drain();
+
+  // Copies to a disturbed link are optional, so drain() does not wait for
+  // the link's backlog. We wait for the buffer to empty before the checks.
+  drain_start = $realtime;
+  do begin
+    #1000;
+    reg_read(REG_FREE_DESC, counts);
+  end while (counts[13:0] != NUM_DESC && $realtime - drain_start < 1_000_000);
 
   stat_read(stat_index(link, STAT_CREDIT_CLAMPS), clamps);
   window_command(WIN_CREDIT, OP_READ, 8 * link + TCLASS);
