@@ -556,9 +556,7 @@ module tb_hub;
                status & ~(allowed_errors | required_errors)
                ));
     if ((status & required_errors) != required_errors)
-      tb_error($sformatf(
-               "ERR_STATUS reads %08x, %08x missing", status, required_errors & ~status
-               ));
+      tb_error($sformatf("ERR_STATUS reads %08x, %08x missing", status, required_errors & ~status));
   endtask
 
   // Stations and frames
