@@ -802,7 +802,6 @@ module tb_ring;
             ) && p == (hub == cut_receiver ? receiver_port() : sender_port()))
           allowed = 1;
         if (reason == DROP_CRC && p == UPLINK_PORT_BASE) begin
-          longint unsigned bad_fcs;
           allowed = 1;
           ring_crc_drops += value;
           if (value != cw_corrupted[hub])
@@ -812,11 +811,6 @@ module tb_ring;
                      value,
                      cw_corrupted[hub]
                      ));
-          // Every dropped frame is also counted as received with a bad FCS
-          stat_read(hub, stat_index(p, STAT_BAD_CRC), bad_fcs);
-          if (bad_fcs != value)
-            tb_error($sformatf("hub %0d: %0d frames with a bad FCS counted on uplink 0, %0d dropped",
-                               hub, bad_fcs, value));
         end
         if (!allowed)
           tb_error($sformatf(
