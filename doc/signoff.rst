@@ -499,11 +499,11 @@ Slack is the worst over all path groups.
      - 942 ps
      - 24 ps
      - 0, 0
-     - not finished
+     - proved
 
 The proof of ``ptl_eqm`` ran out of its 30-minute budget without an answer,
-so it counts as failed. The proofs of ``ptl_egress`` and ``ptl_ingress`` were
-still running when these results were taken, and are not counted as passed. No layout failed its report check, and no path had
+so it counts as failed. The proof of ``ptl_egress`` was still running when
+these results were taken, and is not counted as passed. No layout failed its report check, and no path had
 to be fixed in the RTL.
 
 Equivalence
