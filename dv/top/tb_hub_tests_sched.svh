@@ -109,10 +109,93 @@ task automatic test_putback_windows();
   end
 endtask
 
+// A 3 us hold on link 2 around a class 7 window, with 1500-byte class 0
+// frames always open. A frame caught by the hold cannot end inside its start
+// window, so the link aborts it and puts it back, and the hub sends it again.
+// Every frame must arrive once and in order, and at least one put-back must
+// be seen on the wire.
+task automatic test_putback_hold();
+  localparam int LINK = 2;
+  localparam int unsigned CYCLE_NS = 20_000;
+  localparam int unsigned HOLD_AT_NS = 7_500;
+  localparam int unsigned WINDOW_AT_NS = 8_500;
+  localparam int unsigned RELEASE_AT_NS = 10_500;
+  localparam int unsigned CYCLES = 6;
+  logic        [31:0] data;
+  logic        [31:0] now_ns;
+  int                 bank;
+  real                first_cycle;
+  int unsigned        aborts;
+
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h00);
+  learn_stations();
+
+  reg_read(gcl_reg(LINK, GCL_CTRL), data);
+  bank = data[4] ? 0 : 1;
+  gcl_entry(LINK, bank, 0, 8'h7F, 0, HOLD_AT_NS);
+  gcl_entry(LINK, bank, 1, 8'h7F, 1, WINDOW_AT_NS - HOLD_AT_NS);
+  gcl_entry(LINK, bank, 2, 8'hFF, 0, RELEASE_AT_NS - WINDOW_AT_NS);
+  gcl_entry(LINK, bank, 3, 8'h7F, 2, CYCLE_NS - RELEASE_AT_NS);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_LEN), 4);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_BASE_NS), 0);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_BASE_SEC), 0);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_CYCLE), CYCLE_NS);
+  reg_write(gcl_reg(LINK, GCL_GUARD), 0);
+  reg_read(REG_TIME_NS, now_ns);
+  reg_write(gcl_reg(LINK, GCL_SWAP_NS), now_ns + 20_000);
+  reg_write(gcl_reg(LINK, GCL_SWAP_SEC), 0);
+  reg_write(gcl_reg(LINK, GCL_CTRL), 32'h3);
+  do reg_read(gcl_reg(LINK, GCL_CTRL), data); while (data[1]);
+
+  // Class 0 back to back from two cycles on, one class 7 frame per window
+  first_cycle = CYCLE_NS * ($floor(ptp_at($realtime) / CYCLE_NS) + 2);
+  g_link[LINK].u_bfm.frame_log.delete();
+  g_link[LINK].u_bfm.frame_log_on = 1;
+  fork
+    begin
+      #(first_cycle - 2_000.0 - ptp_at($realtime));
+      while (ptp_at($realtime) < first_cycle + CYCLES * CYCLE_NS) begin
+        tb_frame frame;
+        frame = make_frame(HOST_PORT, station_mac(LINK, 0), 1500, 3'd0);
+        frame.directed = 1;
+        frame.dest_mask = 1 << LINK;
+        frame.class_valid = 1;
+        frame.tclass = 0;
+        void'(send(frame));
+        #(4_000);
+      end
+    end
+    begin
+      for (int k = 0; k < CYCLES; k++) begin
+        tb_frame frame;
+        #(first_cycle + k * CYCLE_NS + WINDOW_AT_NS - 2_000.0 - ptp_at($realtime));
+        frame = make_frame(HOST_PORT, station_mac(LINK, 1), 200, 3'd7);
+        frame.directed = 1;
+        frame.dest_mask = 1 << LINK;
+        frame.class_valid = 1;
+        frame.tclass = 7;
+        void'(send(frame));
+      end
+    end
+  join
+  drain();
+  g_link[LINK].u_bfm.frame_log_on = 0;
+
+  aborts = 0;
+  foreach (g_link[LINK].u_bfm.frame_log[i]) begin
+    if (!g_link[LINK].u_bfm.frame_log[i].hdr.express &&
+        g_link[LINK].u_bfm.frame_log[i].term == K_ABORT)
+      aborts++;
+  end
+  $display("putback hold: %0d preemptable packets aborted on link %0d", aborts, LINK);
+  if (aborts == 0) tb_error("putback hold: no preemptable packet was put back");
+endtask
+
 task automatic run_sched_test(input string name, output bit found);
   found = 1;
   case (name)
     "putback_windows": test_putback_windows();
+    "putback_hold": test_putback_hold();
     default: found = 0;
   endcase
 endtask
