@@ -801,6 +801,10 @@ module tb_ring;
                 hub
             ) && p == (hub == cut_receiver ? receiver_port() : sender_port()))
           allowed = 1;
+        // Ring traffic that enters a hub beside the cut and finds the cut
+        // uplink flushed has no port left once it is out of the lookup
+        if (reason == DROP_NO_ROUTE && cut_hub(hub) && p >= UPLINK_PORT_BASE && p < HOST_PORT)
+          allowed = 1;
         if (reason == DROP_CRC && p == UPLINK_PORT_BASE) begin
           allowed = 1;
           ring_crc_drops += value;
