@@ -188,6 +188,10 @@ package ptl_pkg;
     EVT_PUTBACK         = 4'd14
   } evt_kind_e;
 
+  // Codes of EVT_DONE from a link
+  localparam logic [7:0] DONE_SENT = 8'd0;
+  localparam logic [7:0] DONE_LOST = 8'd1;
+
   typedef struct packed {
     evt_kind_e   kind;
     logic        express;

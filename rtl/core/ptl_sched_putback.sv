@@ -67,6 +67,7 @@ module ptl_sched_putback
   // back from (pb), reported up to (rep), fetched up to (fet), written (wr)
   record_t [NUM_LINKS-1:0][DEPTH-1:0] store;
   logic    [NUM_LINKS-1:0][DEPTH-1:0] dropped;
+  logic    [NUM_LINKS-1:0][DEPTH-1:0] lost_with_link;
   ptr_t    [NUM_LINKS-1:0]            rd;
   ptr_t    [NUM_LINKS-1:0]            lost;
   ptr_t    [NUM_LINKS-1:0]            pb;
@@ -145,7 +146,8 @@ module ptl_sched_putback
   port_t   release_port;
   logic    release_reported;
 
-  // A copy counts as sent once its link reports it done
+  // A copy counts as sent once its link reports it done, unless the link
+  // lost it, which the link counts as a port-down drop
   always_comb begin
     release_record   = '0;
     release_port     = '0;
@@ -154,7 +156,8 @@ module ptl_sched_putback
       if (release_grant[l]) begin
         release_record   = store[l][slot(rd[l])];
         release_port     = port_t'(l);
-        release_reported = (rep_off[l] != '0) && (lost_off[l] == '0) && !dropped[l][slot(rd[l])];
+        release_reported = (rep_off[l] != '0) && (lost_off[l] == '0) && !dropped[l][slot(rd[l])]
+                           && !lost_with_link[l][slot(rd[l])];
       end
     end
   end
@@ -295,6 +298,19 @@ module ptl_sched_putback
       if (record_valid && (record_link == LINK_W'(l))) begin
         store[l][slot(wr[l])].qid   <= record_queue;
         store[l][slot(wr[l])].entry <= record_entry;
+      end
+    end
+  end
+
+  // Done reports of copies lost with the link
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_with_link <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+        if (report_done[l]) begin
+          lost_with_link[l][slot(rep[l])] <= (report_evt[l].code == DONE_LOST);
+        end
       end
     end
   end

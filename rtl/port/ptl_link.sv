@@ -42,7 +42,7 @@ module ptl_link
 
   localparam int unsigned BUF_DEPTH = 64;
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
-  localparam int unsigned NUM_SOURCES = 19;
+  localparam int unsigned NUM_SOURCES = 20;
   localparam int unsigned EVT_DEPTH = 8;
 
   // Link states as reported to the core
@@ -425,6 +425,7 @@ module ptl_link
   logic                         late_valid;
   logic                         end_valid;
   logic                         end_putback;
+  logic                         end_lost;
   class_t                       end_class;
   logic                         end_hold;
   logic                         cut_event;
@@ -500,6 +501,7 @@ module ptl_link
       .late_valid        (late_valid),
       .end_valid         (end_valid),
       .end_putback       (end_putback),
+      .end_lost          (end_lost),
       .end_class         (end_class),
       .cut_event         (cut_event),
       .resend_event      (resend_event)
@@ -602,6 +604,7 @@ module ptl_link
     // End of a preemptable copy, behind its start report and its give-back
     source_valid[10]        = end_valid;
     source_evt[10].kind     = end_putback ? EVT_PUTBACK : EVT_DONE;
+    source_evt[10].code     = end_lost ? DONE_LOST : DONE_SENT;
     source_evt[10].tclass   = end_class;
     source_evt[10].value    = xing_port_local_ctime;
 
@@ -657,6 +660,11 @@ module ptl_link
     source_evt[18].kind  = EVT_STAT;
     source_evt[18].code  = STAT_PORT_DOWN;
     source_evt[18].value = 32'(dropped_copies);
+
+    source_valid[19]     = end_lost;
+    source_evt[19].kind  = EVT_STAT;
+    source_evt[19].code  = STAT_PORT_DOWN;
+    source_evt[19].value = 32'd1;
   end
 
   // Queue toward the core
@@ -684,9 +692,9 @@ module ptl_link
   assign evt_push = (pending_valid != '0) && !evt_full;
 
   // The preemptable context takes no new copy and ends none while its start,
-  // give-back or end report still waits, so these keep their order and are
-  // never overwritten
-  assign end_hold = pending_valid[3] || pending_valid[7] || pending_valid[10];
+  // give-back, end report or drop count still waits, so these keep their
+  // order and are never overwritten
+  assign end_hold = pending_valid[3] || pending_valid[7] || pending_valid[10] || pending_valid[19];
 
   // Credit events still waiting at a restart belong to the old counts, which
   // the core is about to clear. They are dropped, so that no event of the old

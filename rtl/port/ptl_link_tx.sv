@@ -83,6 +83,7 @@ module ptl_link_tx
     output logic                         late_valid,
     output logic                         end_valid,
     output logic                         end_putback,
+    output logic                         end_lost,
     output class_t                       end_class,
     output logic                         cut_event,
     output logic                         resend_event
@@ -190,6 +191,7 @@ module ptl_link_tx
   logic   [1:0]                  ctx_late_valid;
   logic   [1:0]                  ctx_end_valid;
   logic   [1:0]                  ctx_end_putback;
+  logic   [1:0]                  ctx_end_lost;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar c = 0; c < 2; c++) begin : g_ctx
@@ -237,7 +239,8 @@ module ptl_link_tx
         .miss_valid      (miss_valid[c]),
         .late_valid      (ctx_late_valid[c]),
         .end_valid       (ctx_end_valid[c]),
-        .end_putback     (ctx_end_putback[c])
+        .end_putback     (ctx_end_putback[c]),
+        .end_lost        (ctx_end_lost[c])
     );
     assign giveback_class[c] = ctx_class[c];
   end
@@ -246,6 +249,7 @@ module ptl_link_tx
   assign late_valid  = ctx_late_valid[1];
   assign end_valid   = ctx_end_valid[1];
   assign end_putback = ctx_end_putback[1];
+  assign end_lost    = ctx_end_lost[1];
   assign end_class   = ctx_class[1];
 
   // Control block requests

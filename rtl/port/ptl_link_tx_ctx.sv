@@ -59,7 +59,8 @@ module ptl_link_tx_ctx
     output logic                  miss_valid,
     output logic                  late_valid,
     output logic                  end_valid,
-    output logic                  end_putback
+    output logic                  end_putback,
+    output logic                  end_lost
 );
 
   localparam int unsigned NS_PER_2SEC = 2 * NS_PER_SEC;
@@ -91,6 +92,7 @@ module ptl_link_tx_ctx
   logic                      discard_end;
   logic                      putting_back;
   logic                      putback_copy;
+  logic                      lost_copy;
   logic                      mute;
   logic                      resume_flag;
   logic                      skip_copy;
@@ -285,10 +287,22 @@ module ptl_link_tx_ctx
     end
   end
 
+  // Copies lost with the link
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_copy <= 1'b0;
+    end else if (pop_meta) begin
+      lost_copy <= !link_up && !purge && !skip_copy;
+    end else if (active && abandon && !link_up) begin
+      lost_copy <= 1'b1;
+    end
+  end
+
   // One end report for every copy taken
   assign normal_end  = active && frame_end && packet_end && !abandon && !late_abandon;
   assign end_valid   = PUT_BACK && !mute && (normal_end || discard_end);
   assign end_putback = discard_end && putback_copy;
+  assign end_lost    = end_valid && !end_putback && lost_copy;
 
   // Give-back of cells that never went out
   logic [LEN_W-1:0] total_final;
