@@ -253,6 +253,10 @@ endtask
 // The endpoint naks a preemptable fragment cut short by an express packet.
 // The express packet is already on its way when the nak arrives, so the
 // replay resends the fragment, the express packet and the rest in order.
+// We send the express packet when one of the first four link frames of the
+// long packet reaches the endpoint, so it is ready with more than 64 bytes of
+// that link frame still to go. Ready any later, the link frame would end at
+// its 256th byte as usual and nothing would be cut.
 task automatic test_nak_cut_fragment();
   int              link;
   int unsigned     rounds;
@@ -269,14 +273,35 @@ task automatic test_nak_cut_fragment();
   stat_read(stat_index(link, STAT_FRAMES_RESENT), resent_before);
   ahead_before = link_ahead_discards[link];
   for (int n = 0; n < rounds; n++) begin
-    tb_frame long_frame;
-    tb_frame express_frame;
-    realtime began;
+    tb_frame     long_frame;
+    tb_frame     express_frame;
+    realtime     began;
+    int unsigned fragment;
+    int unsigned heads;
+    link_hdr_t   hdr;
+    bit          found;
     link_nak_cuts[link] = 1;
+    fragment = rand_range(0, 3);
+    heads = link_rx_heads[link];
     long_frame = make_frame(UPLINK_PORT_BASE, station_mac(link, 1), rand_range(1200, 1518), 3'd1);
     void'(send(long_frame));
-    while (long_frame.t_last == 0) #20;
-    #(rand_range(700, 2500));
+
+    // Wait for the chosen link frame of the long packet
+    began = $realtime;
+    found = 0;
+    while (!found && $realtime - began < 20_000) begin
+      #1;
+      if (link_rx_heads[link] != heads) begin
+        heads = link_rx_heads[link];
+        hdr = link_hdr_t'({link_rx_head[link][0], link_rx_head[link][1], link_rx_head[link][2],
+                           link_rx_head[link][3]});
+        found = !hdr.express && hdr.tclass == 3'd1 && hdr.frag == LINK_FRAG_W'(fragment);
+      end
+    end
+    if (!found)
+      tb_error($sformatf("nak of a cut fragment: round %0d saw no link frame %0d on link %0d", n,
+                         fragment, link));
+
     express_frame = make_frame(UPLINK_PORT_BASE + 1, station_mac(link, 2), rand_range(60, 300),
                                3'd7);
     void'(send(express_frame));
