@@ -689,7 +689,7 @@ Flow control and admission
 Each class of each port is a drop class or a hold class (``hold_classes``). A copy to a drop class is dropped for space (``DROP_NO_SPACE``) when its egress queue uses more cells than its egress reservation plus alpha times the free cells that are not promised. A hold class is never dropped for space at egress. It is held at ingress instead:
 
 * An endpoint link holds a class by credit. The hub grants credit to a hold class of endpoint p only while the cells of (p, class) in use plus the credit outstanding stay below its ingress reservation plus alpha times the unpromised free cells. Every grant promises its cells, and its descriptors at the port's fan-out, to that class, and drop classes and uplinks see only unpromised cells and descriptors. A drop class of an endpoint is granted its credit window (credit window, DATA3) whenever the cells come in, and its frames may be dropped for space.
-  The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. A hold class is granted up to its ingress reservation plus alpha times the pool that is left after the unused reservations of all classes, less the cells it has in use and outstanding. A drop class is granted up to its credit window.
+  The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. A hold class is granted up to its ingress reservation plus alpha times the pool that is left after the unused reservations of all classes, less the cells it has in use and outstanding. The grants never promise the last 512 free descriptors, so the host, the uplinks and the drop classes find descriptors even when every endpoint holds its credit. A drop class is granted up to its credit window.
 * The host port holds by lowering ``s_axis_tready``, also inside a frame. The host has no credit, so its frames may use only unpromised cells. Its context takes no new cell while 32 or fewer free cells are unpromised, or while 200 or fewer free descriptors are unpromised, and the host waits until egress has freed more. Without this rule host frames to hold classes of a congested port would fill the cells and descriptors promised to the endpoints, and the host's own copies to hold classes would be dropped as ``DROP_NO_DESC``.
   Descriptors are taken only when admission hands out the copies, so the descriptor margin must cover every host frame that already has its cells when the hold is raised. Up to 20 such frames can be on their way (two in the host context, eight in the stream filter, eight in the recovery queue, one in admission and one whose counts are still a cycle old), each with at most 10 copies, which gives 200.
 * The uplinks have no flow control. Their frames are admitted against their ingress reservation and the unpromised pool and dropped for space when both are used up.
