@@ -17,7 +17,11 @@ module ptl_credit_grant
     // Largest grant of one visit. Small grants spread the pool over the
     // pairs in scan order, so the first hold class visited cannot take it
     // all with its reservation.
-    parameter int unsigned GRANT_QUANTUM = 16
+    parameter int unsigned GRANT_QUANTUM = 16,
+    // Descriptors the grants never promise. It must stay above the host hold
+    // margin of admission plus the overshoot of grants in flight, or the host
+    // is held for good once the endpoints hold their credit.
+    parameter int unsigned DESC_RESERVE = 512
 ) (
     input logic clk,
     input logic rst_n,
@@ -94,7 +98,8 @@ module ptl_credit_grant
 
   assign pool = POOL_W'(free_cells) - POOL_W'(promised_cells);
   assign shared_pool = pool - POOL_W'(reserve_unused_s2);
-  assign desc_pool = DESC_POOL_W'(free_desc) - DESC_POOL_W'(promised_desc);
+  assign desc_pool = DESC_POOL_W'(free_desc) - DESC_POOL_W'(promised_desc)
+      - DESC_POOL_W'(DESC_RESERVE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

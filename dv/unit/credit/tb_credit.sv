@@ -15,6 +15,7 @@ module tb;
   // descriptors bind the grants before the cells do
   localparam int FREE_DESC = 1200;
   localparam int DESC_SLACK = 16 * 15;
+  localparam int DESC_RESERVE = 512;
   localparam int RESERVE = 20;
   localparam int ALPHA_EXP = 6;
   localparam int SHARE_MAX = (FREE_TOTAL << ALPHA_EXP) >> 8;
@@ -486,8 +487,13 @@ module tb;
       fail($sformatf("promised %0d cells, %0d outstanding", promised_cells, hold_sum));
     if (desc_sum > int'(promised_desc) && promised_desc != '1)
       fail($sformatf("promised %0d descriptors, %0d outstanding", promised_desc, desc_sum));
-    if (desc_sum > FREE_DESC + DESC_SLACK)
-      fail($sformatf("%0d descriptors promised of %0d free", desc_sum, FREE_DESC));
+    if (desc_sum > FREE_DESC - DESC_RESERVE + DESC_SLACK)
+      fail($sformatf(
+           "%0d descriptors promised of %0d free, %0d kept back",
+           desc_sum,
+           FREE_DESC,
+           DESC_RESERVE
+           ));
     if (hold_sum + in_buffer + other_use > FREE_TOTAL + transit_peak)
       fail($sformatf(
            "%0d cells promised with %0d in use of %0d", hold_sum, in_buffer + other_use, FREE_TOTAL
