@@ -12,8 +12,9 @@ module ptl_admit
 #(
     parameter int unsigned DESC_MARGIN = 4,
     parameter int unsigned OUT_DEPTH   = 2,
-    // Unpromised cells below which the host context takes no new cell
-    parameter int unsigned HOST_MARGIN = 32
+    // Unpromised cells and descriptors below which the host takes no new cell
+    parameter int unsigned HOST_MARGIN      = 32,
+    parameter int unsigned HOST_DESC_MARGIN = 200
 ) (
     input logic clk,
     input logic rst_n,
@@ -134,12 +135,15 @@ module ptl_admit
   end
 
   // The host has no credit, so it may only fill the unpromised pool. The
-  // margin covers the cells it takes before the counts show them.
+  // margins cover the cells it takes before the counts show them, and the
+  // descriptors of the host frames already past their last cell, which are
+  // taken only in the copy stage.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       admit_ingress_host_hold <= 1'b1;
     end else begin
-      admit_ingress_host_hold <= (free_pool <= use_t'(HOST_MARGIN));
+      admit_ingress_host_hold <= (free_pool <= use_t'(HOST_MARGIN))
+          || (desc_pool <= (DESC_W + 1)'(HOST_DESC_MARGIN));
     end
   end
 

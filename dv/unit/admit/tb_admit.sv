@@ -48,6 +48,7 @@ module tb;
   logic                            release_ready;
   logic                            freed_valid;
   freed_t                          freed;
+  logic                            host_hold;
 
   threshold_t   [  NUM_QUEUES-1:0] eg_threshold;
   threshold_t   [UPLINK_PAIRS-1:0] in_threshold;
@@ -72,6 +73,7 @@ module tb;
       .bufmgr_admit_free_desc     (free_desc),
       .credit_admit_promised_cells(promised_cells),
       .credit_admit_promised_desc (promised_desc),
+      .admit_ingress_host_hold    (host_hold),
       .admit_bufmgr_descwr_valid  (descwr_valid),
       .admit_bufmgr_descwr_idx    (descwr_idx),
       .admit_bufmgr_descwr        (descwr),
@@ -702,6 +704,32 @@ module tb;
       if (drops - start == 0) fail("no descriptor drops");
       free_desc = (DESC_W + 1)'(NUM_DESC);
       gap = 0;
+    end
+
+    // Host hold on either unpromised pool, with the counts two cycles late
+    begin
+      automatic int unsigned spare_cells[4] = '{33, 32, 33, 33};
+      automatic int unsigned spare_desc[4] = '{201, 201, 200, 0};
+      automatic logic expect_hold[4] = '{1'b0, 1'b1, 1'b1, 1'b1};
+      commit_percent = 0;
+      free_cells = (CELL_W + 1)'(NUM_CELLS);
+      free_desc  = (DESC_W + 1)'(NUM_DESC);
+      for (int step = 0; step < 4; step++) begin
+        promised_cells = (CELL_W + 1)'(NUM_CELLS - spare_cells[step]);
+        promised_desc  = (DESC_W + 1)'(NUM_DESC - spare_desc[step]);
+        run(3);
+        if (host_hold !== expect_hold[step])
+          fail($sformatf(
+               "host hold %b with %0d cells and %0d descriptors unpromised",
+               host_hold,
+               spare_cells[step],
+               spare_desc[step]
+               ));
+      end
+      promised_cells = '0;
+      promised_desc  = '0;
+      run(3);
+      if (host_hold !== 1'b0) fail("host hold stays up with both pools free");
     end
 
     // Random frames again, with backpressure and releases
