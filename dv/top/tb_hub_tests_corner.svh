@@ -659,10 +659,11 @@ task automatic test_cell_rate();
   for (int p = 0; p < NUM_PORTS; p++) begin
     for (int r = 1; r < NUM_DROP_REASONS; r++) begin
       longint unsigned value;
+      drop_reason_e    reason;
+      reason = drop_reason_e'(r);
       stat_read(stat_index(p, STAT_DROP_BASE + r), value);
       if (value != 0)
-        tb_error($sformatf("cell rate: port %0d counts %0d drops of %s", p, value,
-                           drop_reason_e'(r).name()));
+        tb_error($sformatf("cell rate: port %0d counts %0d drops of %s", p, value, reason.name()));
     end
     if (p < NUM_LINKS) check_link_counter(p, STAT_NAKS_SENT, 0, "naks sent");
   end

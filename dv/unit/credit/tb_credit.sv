@@ -1390,7 +1390,10 @@ module tb;
       fanout[l] = {8{4'(FANOUT_DEFAULT)}};
       fanout[l][4*l+:4] = 4'(l + 1);
     end
-    thresholds = {NP{threshold_t'('{reserve: (CELL_W + 1)'(RESERVE), alpha: 4'(ALPHA_EXP)})}};
+    for (int q = 0; q < NP; q++) begin
+      thresholds[q].reserve = (CELL_W + 1)'(RESERVE);
+      thresholds[q].alpha   = 4'(ALPHA_EXP);
+    end
 
     do_reset(4);
 
