@@ -1246,7 +1246,8 @@ endtask
 // Gate accuracy on an uplink and on an endpoint link. Each gate-open first
 // transmission must start 0 to 2 port clocks (12.8 ns) after its schedule,
 // the opening for the first frame of a window and the projected end of the
-// frame before for the others. The endpoint sends to the hub all the while,
+// frame before for the others, or the end of a late frame of the window
+// before if that is later. The endpoint sends to the hub all the while,
 // so the link has acks and credit to return in control blocks, and bit
 // errors on the link make it replay. Windows with a nak or replay near their
 // opening are not measured.
@@ -1270,6 +1271,7 @@ task automatic test_gate_accuracy();
   real                worst_later [2];
   int unsigned        late        [2];
   int unsigned        naks_before;
+  tb_frame            held        [2][$];
   ports[0] = UPLINK_PORT_BASE;
   ports[1] = LINK;
   allowed_errors = 32'(1 << ERR_CREDIT_OVER) | 32'(1 << ERR_CREDIT_UNDER);
@@ -1363,12 +1365,25 @@ task automatic test_gate_accuracy();
     #(opening + 2400.0 - ($realtime - ptp_zero));
     foreach (ports[k]) begin
       real previous_end;
+
+      // A frame of the window before that a replay pushed past its gate's
+      // close goes out first in this one, and the first frame here is then
+      // scheduled at its end
+      previous_end = 0;
+      foreach (held[k][i]) begin
+        real held_end;
+        if (!egress_start.exists({32'(ports[k]), held[k][i].id})) continue;
+        held_end = ptp_edge_ns + (egress_start[{32'(ports[k]), held[k][i].id}] - HALF_CLOCK_NS -
+                                  ptp_edge_at) + projected_ns(ports[k], held[k][i].data.size());
+        if (held_end > previous_end) previous_end = held_end;
+      end
+      held[k] = frames[k];
+
       if (ports[k] == LINK &&
           link_naks_sent[LINK] + link_resent_seen[LINK] + link_crc_errors[LINK] != naks_before) begin
         skipped[k]++;
         continue;
       end
-      previous_end = 0;
       for (int n = 0; n < frames[k].size(); n++) begin
         real start;
         real scheduled;
@@ -1384,7 +1399,7 @@ task automatic test_gate_accuracy();
         end
         start = ptp_edge_ns + (egress_start[{32'(ports[k]), frames[k][n].id}] - HALF_CLOCK_NS -
                                ptp_edge_at);
-        scheduled = n == 0 ? opening : (previous_end > opening ? previous_end : opening);
+        scheduled = previous_end > opening ? previous_end : opening;
         offset = start - scheduled;
         previous_end = start + projected_ns(ports[k], frames[k][n].data.size());
         if (n == 0) begin
