@@ -112,7 +112,7 @@ whose test does not exist yet says "not yet".
        before it has run. Replays stay ungated, the gating target is
        measured on first transmissions, and a window that opens during a
        replay is a miss.
-     - ``link_gate`` (gated starts within two port clocks with control blocks active), ``link_gate_chain`` (gated windows back to back at the projected ends), ``xgmac`` (uplink starts 0 to 12 ns after the opening at the launching edge), ``hub_gate_accuracy`` (an uplink and an endpoint link over 100 windows, the link with traffic from its endpoint and bit errors both ways, windows near a nak or replay left out). The top-level test fails today, see its known issue.
+     - ``link_gate`` (gated starts within two port clocks with control blocks active), ``link_gate_chain`` (gated windows back to back at the projected ends), ``xgmac`` (uplink starts 0 to 12 ns after the opening at the launching edge), ``hub_gate_accuracy`` (an uplink and an endpoint link over 100 windows, the link with traffic from its endpoint and bit errors both ways, windows near a nak or replay left out).
    * - 12
      - A 64-byte express frame from an uplink sent to all eight endpoints
        reaches about 169 cycles for its eighth copy.
