@@ -107,9 +107,9 @@ whose test does not exist yet says "not yet".
        window start, and none ahead of a gated packet whose window is open,
        except in the slot right after a link frame, which the projection
        counts. Both port kinds check a window at the clock that carries the
-       start on their pins. A frame waiting for its gate is projected from
-       one port clock after the opening, so the next window does not open
-       before it has run. Replays stay ungated, the gating target is
+       start on their pins. A link frame waiting for its gate is projected
+       from one port clock after the opening, so the next window does not
+       open before it has run. Replays stay ungated, the gating target is
        measured on first transmissions, and a window that opens during a
        replay is a miss.
      - ``link_gate`` (gated starts within two port clocks with control blocks active), ``link_gate_chain`` (gated windows back to back at the projected ends), ``xgmac`` (uplink starts 0 to 12 ns after the opening at the launching edge), ``hub_gate_accuracy`` (an uplink and an endpoint link over 100 windows, the link with traffic from its endpoint and bit errors both ways, windows near a nak or replay left out).

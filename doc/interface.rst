@@ -867,7 +867,7 @@ The projected time of a frame on the wire is:
 
 Because a control block slot is counted before every link frame, back-to-back short frames on a link always leave room for acks and credit returns, and a frame that is checked against its gate already pays for the blocks that may precede it.
 
-A frame that waits for its gate is projected from one port clock (6.4 ns) after the gate's opening, because the port starts it on the first port clock inside its window. The window of the frame behind it therefore does not open before the first frame has had its projected time on the wire. For example, a 60-byte frame on a link whose gate opens at 10,000 ns has its window open at 10,000 ns, and the next frame's window opens at 10,262.4 ns (6.4 ns plus 40 words of 6.4 ns).
+On an endpoint link, a frame that waits for its gate is projected from one port clock (6.4 ns) after the gate's opening, because the link starts it on the first port clock inside its window. With no control block pending the link starts the frame behind it as soon as that frame's window opens, and this keeps the window from opening before the first frame has had its projected time on the wire. An uplink cannot start the next frame before the wire is free, so its projection starts at the opening. For example, a 60-byte frame on a link whose gate opens at 10,000 ns has its window open at 10,000 ns, and the next frame's window opens at 10,262.4 ns (6.4 ns plus 40 words of 6.4 ns).
 
 A dispatched copy carries a start window. It opens at the latest of the projected start, the gate's opening and 160 ns after the dispatch, which is the time the port needs to fetch the first words. For a gated copy it closes at the latest start that still lets the frame end (plus guard band) before the gate closes. An ungated copy has a window with no close. The port starts the frame on the first port clock whose local time is inside the window and reports the start. That clock is the one that carries the start character or start word on the port's pins, so a port compares the window with its copy of local time advanced by its own start latency, rounded down to whole nanoseconds. The start report carries the local time of the clock at which the port chose the start. A copy that cannot start in its window (a replay or an express frame held the link, or a fault) is handled as follows:
 
