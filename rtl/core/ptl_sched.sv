@@ -120,10 +120,11 @@ module ptl_sched
   // A gated frame on an idle context is projected to start no earlier than
   // its fetch allows, as the gate check assumes
   localparam logic [NS_W-1:0] START_FLOOR_NS = NS_W'(160);
-  // A frame that waits for its gate is projected to start one port clock
-  // (6.4 ns) after the opening, the latest clock on which the port starts it.
-  // Projecting from the opening itself let the next frame's window open
-  // before the first frame had run for its projected time.
+  // A link frame that waits for its gate is projected to start one port clock
+  // (6.4 ns) after the opening, the latest clock on which the link starts it.
+  // With no control block pending a link starts the next frame as soon as
+  // its window opens, which would otherwise be before the first frame had
+  // run for its projected time. An uplink waits for its wire anyway.
   localparam logic [BACKLOG_W:0] OPEN_START_UNITS = (BACKLOG_W + 1)'(512);
   // A dispatch's charge lands in the backlog by the time its hold is down to
   // this
@@ -719,6 +720,9 @@ module ptl_sched
   logic     [BACKLOG_W:0] charge_open_s4;
   logic                   charge_gated_s4;
   logic     [BACKLOG_W:0] charge_start;
+  logic     [BACKLOG_W:0] open_start_units;
+
+  assign open_start_units = (kind_s3 == KIND_LINK) ? OPEN_START_UNITS : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -733,7 +737,7 @@ module ptl_sched
       charge_ctx_s4   <= ctx_s3;
       charge_units_s4 <= wire_units;
       charge_base_s4  <= {1'b0, backlog_s3} - CHARGE_DRAIN;
-      charge_open_s4  <= (BACKLOG_W + 1)'(open_offset) * 80 + OPEN_START_UNITS - CHARGE_DRAIN;
+      charge_open_s4  <= (BACKLOG_W + 1)'(open_offset) * 80 + open_start_units - CHARGE_DRAIN;
       charge_gated_s4 <= gated_s3;
     end
   end
