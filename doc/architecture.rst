@@ -319,8 +319,10 @@ window has a finite span. A context is skipped for 10 cycles after a
 dispatch, until the charge has reached its projection. A link aborts a
 preemptable copy that misses its window or can no longer end before its gate
 closes, reports it with ``EVT_PUTBACK`` and discards later copies up to the
-resume flag. The scheduler's side of the put-back, which requeues such
-copies, is not built yet.
+resume flag. The scheduler keeps every preemptable link copy it has
+dispatched until the link reports it done or put back (``ptl_sched_putback``),
+pushes put-back copies to the heads of their queues in their old order, and
+sets the resume flag on the next copy it dispatches to that context.
 
 Statistics
 ----------

@@ -22,41 +22,53 @@ stored once.
   CRC-32, control blocks with CRC-16, go-back-N replay from a 4 KiB SECDED
   replay RAM on nak or timeout, replay limit, init and re-sync with and
   without kept state, express and preemptable reassembly, preemption cuts at
-  64-byte boundaries, start windows, and poisoned copies ended by an abort.
+  64-byte boundaries, start windows, poisoned copies ended by an abort,
+  preemption hold and release applied at their time tags, and the put-back of
+  a preemptable copy whose gate closes or whose window passes (abort, credit
+  give-back, resend from its start in a later window).
 - Credit manager: per endpoint and class cumulative grant and consumption
-  counts with clamping, credit-sync repair and give-back, and the hub's own
-  grants with promised cells and descriptors for admission.
+  counts with clamping, credit-sync repair and give-back, periodic hub syncs,
+  and the hub's own grants with promised cells and descriptors for admission.
 - Uplink MACs on 64-bit XGMII: start in lane 0 or 4, FCS check and generation,
   runt and oversize drop, deficit idle count, R-tag removal and insertion with
-  a configurable EtherType, receive and transmit timestamps, link fault
-  signalling.
-- Host AXI4-Stream port with timestamp sideband and directed transmit.
+  a configurable EtherType, receive and transmit timestamps at the 802.1AS
+  message timestamp point, link fault signalling.
+- Host AXI4-Stream port with timestamp sideband and directed transmit, held
+  back by the unpromised cell and descriptor pools.
 - Core at 320 MHz: 19 ingress contexts with cell assembly, VLAN and PCP
   parsing, a four-way hashed FDB of 4,096 entries with learning, aging, static
   and multicast entries and VLAN member sets, per-stream filters, gates, SDU
   checks and two-rate meters, 802.1CB sequence generation, recovery and latent
-  error detection, a commit pipeline at one frame per cycle, the shared buffer
-  manager (two-bank cell RAM with SECDED, chains, reference counts, free walk,
-  leak audit, init sweep), 88 egress queues with a second coded copy of every
-  queue link, 802.1Qbv gate control lists with guard band and swap,
-  credit-based shapers on the projected timeline, preemption holds, and egress
-  readers that poison a copy on an uncorrectable cell error.
+  error detection, dynamic thresholds per port and class (thresholds window),
+  a commit pipeline at one frame per cycle, the shared buffer manager
+  (two-bank cell RAM with SECDED, chains, reference counts, free walk, leak
+  audit, init sweep), 88 egress queues with a second coded copy of every queue
+  link and a tag sweep that releases the copies behind a queue cut,
+  802.1Qbv gate control lists with guard band and swap, credit-based shapers
+  on the projected timeline, preemption holds, put-back to the queue heads,
+  and egress readers that poison a copy on an uncorrectable cell error.
 - PTP time base with fractional rate adjust and step, a free-running local
   time for windows and shapers, and copies of both in every port domain.
 - APB4 registers, 64-bit statistics, sticky errors with first-error capture
-  and one interrupt.
+  (port-down included) and one interrupt.
 
 The interface is specified in `doc/interface.rst` and the design is explained
 in `doc/architecture.rst`. `doc/design_review.rst` lists the review findings
-and the tests that cover them. The register header for software is
+and the tests that cover them, and `doc/signoff.rst` the synthesis, layout,
+equivalence and netlist results. The register header for software is
 `sw/ptl_hub_regs.h`.
+
+This is not release 1.0 yet. Every feature of the first release is built and
+tested at the top level and every target has a measured figure, but layout,
+equivalence and the netlist simulation are incomplete and two targets are
+missed (see Known issues).
 
 ## Building and testing
 
 The test command, which CI runs, is:
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal coverage
 ```
 
 | Target | What it runs |
@@ -64,12 +76,19 @@ make lint test elab mutants
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on `rtl/ptl_hub.f` |
 | `make test` | the unit tests of `dv/tests.list` and the top-level tests of `dv/top/tests.list` in the simulator |
 | `make elab` | the whole design read by synthesis, refusing latches, loops and undriven or multiply driven nets |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its catching test, for the units named in `MUTANT_UNITS` |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its catching test |
+| `make formal` | the SymbiYosys proofs of `dv/formal` |
+| `make coverage` | every unit and top-level test again in Verilator, gated at 90% of the lines and branches of `rtl/`, with the test plan's cover points reported bin by bin |
+| `make test-long` | the long ring run of `dv/top/tests_long.list` (outside CI) |
 | `make model` | the Murphi models of the link retry and credit protocol (outside CI) |
 | `make synth` | synthesis of the whole hub at full size with RAM macros, timed at the slow corner (outside CI) |
+| `make pnr` | layout of each block with its report check and the equivalence of its routed netlist (outside CI) |
+| `make gatesim` | `hub_smoke` with unit netlists in place of their RTL, started from X (outside CI) |
 
 The commercial tools behind these targets, their versions and commands are
-described in `tools/README.rst`.
+described in `tools/README.rst`. `make coverage` measures no toggle or
+expression coverage and does not count the testbench. Assertions run in it
+but are not counted.
 
 ## Measured results
 
@@ -78,42 +97,54 @@ measured it.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
-| Express latency, single copy on an idle link | 58 to 84 core cycles | 160 core cycles | `make test` (`hub_latency_express`) |
-| Express latency, eighth copy of an eight-way fan-out | 71 to 86 core cycles | 160 core cycles | `make test` (`hub_latency_express`) |
-| Express latency behind a preemptable frame, from the last ingress byte | up to 119 core cycles | 160 core cycles plus 128 link byte times | `make test` (`hub_latency_express`) |
+| Express latency, single copy on an idle link | 69.2 to 77.9 core cycles | 160 core cycles | `make test` (`hub_latency_express`) |
+| Express latency, eighth copy of an eight-way fan-out | 82.9 to 86.9 core cycles | 160 core cycles | `make test` (`hub_latency_express`) |
+| Express latency behind a preemptable frame, from the last ingress byte | up to 132.6 core cycles (414 ns) | 160 core cycles plus 128 link byte times (909.6 ns) | `make test` (`hub_latency_express`) |
 | Back-to-back 64-byte frames out of each uplink, and out of the host port | 100.0% of line rate | at least 99% | `make test` (`hub_line_rate`) |
 | Back-to-back 64-byte frames into the host port | 9 host clocks a frame | line rate of a 10 Gb/s port (10.5 clocks) | `make test` (`hub_line_rate`) |
-| Shaped class of 64-byte frames on an uplink | within idle slope times time plus hiCredit in every window, rate at least 99% of the slope | 802.1Qav | `make test` (`hub_cbs`) |
-| Saturation: each port's share of what its gates allow | 97.98% on the worst endpoint port, every other port at least 99%, no hold-class frame lost | at least 99%, no hold-class frame lost | `make test` (`hub_saturation`, a known failure) |
-| Gate accuracy: start after the gate opens | 11.0 ns in 8 of 10 windows, 16.0 ns in 2 | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`, a known failure) |
-| Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 164 ps to spare by the synthesis layout estimate, 1.53 M cells, 360 k registers | 320 MHz | `make synth` |
-| Line and branch coverage of `rtl/` (incomplete run, 11 of 32 top-level tests missing) | 96.8% of lines, 93.0% of branches | 90% each | `make coverage` |
-| Mutants | 28 of 30 rows killed by their catching tests, 2 survivors listed below | every row killed or proved equivalent, at most 2 waived | `make mutants` |
-| Formal proofs | FIFO, asynchronous FIFO, arbiter and SECDED proved in full; one credit pair bounded at depth 4 | | `make formal` |
-| Protocol models | link messages (6.7 M states), drain (2.6 M), link-domain reset (2.8 M), credit pipeline (382 k) and replay pipeline (37 k) states, no error | each under five minutes | `make model` |
+| Shaped class of 64-byte frames on an uplink | 2.504 Gb/s for an idle slope of 2.500 Gb/s, within idle slope times time plus hiCredit in every window | 802.1Qav | `make test` (`hub_cbs`) |
+| Saturation, 1 ms of traffic on three seeds: each port's share of what its gates allow | 99.49% on the worst port (uplink 8, seed 22), every other port at least 100.00%, no hold-class frame lost | at least 99%, no hold-class frame lost | `make test` (`hub_saturation`, `_2`, `_3`) |
+| Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 109 to 110 windows each, later frames at most 12.8 ns after the frame before | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`) |
+| Timestamps against their timestamp points | receive -2.8 to 4.5 ns, transmit -2.5 to 5.0 ns | within 6.4 ns | `make test` (`hub_txts`) |
+| Preemption hold at its time tag | the preemptable stream stops at most 215.6 ns after the tag, the express frame starts 0 to 6.2 ns after its window opens | 224 ns plus one link clock, 12.8 ns | `make test` (`hub_hold_timing`) |
+| Cell rate, 65-byte frames on all ten ports with a full-rate host | 142.5 M cells/s written (89.1% of the cell slots), no drop on any port, two audit sweeps finished | no drop on the network ports | `make test` (`hub_cell_rate`) |
+| Recovery, four hubs and a tool controller in a ring, 1e-5 bit error rate on the links, 5% of credit returns dropped, one ring direction cut | every stream delivered exactly once and in order, errors reported, every cell and descriptor free after traffic | as stated | `make test` (`hub_recovery`, 342 us), `make test-long` (`hub_recovery_long`, 1.2 ms) |
+| Endpoint receive latency, terminator to the packet leaving the link receiver | 24.6 core cycles | 8 core cycles in the architecture's budget | `make test` (`hub_rx_latency`, a known miss) |
+| Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 169 ps to spare by the synthesis layout estimate, 1,545,853 cells, 360,849 registers, 471 RAM macros | 320 MHz | `make synth` |
+| Layout, unit by unit | 20 blocks routed to GDS with no router DRC violation, setup slack at least 450 ps at the slow corner and hold slack 9.7 to 30 ps at the fast corner. FDB, statistics, buffer manager and queue manager at reduced sizes. The scheduler and the credit manager were not laid out | no violation at 320 and 156.25 MHz | `make pnr` |
+| Equivalence of routed netlists | 18 blocks proved. The queue manager gave no answer in 30 minutes and the egress proof was stopped after 22 | every block | `make pnr` |
+| Netlist simulation from X | `hub_smoke` passes with 15 units as netlists (720,419 cells) and every control output known after reset. The whole hub netlist was not run | the whole hub | `make gatesim` |
+| Mutants | 30 of 30 rows killed by their catching tests, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
+| Formal proofs | full proofs of the FIFO, asynchronous FIFO, arbiter, SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12) and FRER at most once and in order (depth 24) | | `make formal` |
+| Protocol models | link messages (6.7 M states), drain (2.6 M), link-domain reset (2.8 M), credit pipeline (382 k) and replay pipeline (37 k) states, no error | each under five minutes | `make model` (not rerun after this release's link changes) |
+
+Line and branch coverage and the cover point figures are given by `make
+coverage` in each CI run. The last full run is described under Known issues.
 
 ## Known issues
 
-Tests named in `dv/known_failures.txt` fail without failing the run. Each is
-listed here with its reason, together with missed targets and features not
-yet built.
+Tests named in `dv/known_failures.txt` fail without failing the run. No test
+is listed there at present. Missed targets, unfinished sign-off steps and
+weaknesses found by the tests or by reasoning are listed here.
 
 | Item | Reason |
 |---|---|
-| `hub_saturation` | The worst endpoint port sends 97.98% of what it is allowed, short of 99%. The cause is not found yet. |
-| `hub_gate_accuracy` | Two of ten gated first frames start 16.0 ns after the gate opens, 3.2 ns over the 12.8 ns limit. |
-| `hub_txts` | Transmit stamps come 10 to 16 ns before the start word leaves a link and about 10 ns before an uplink start character. The specification does not yet say which pin edge a stamp refers to. |
-| `hub_link_down` | Passes with its fixed seed, but left 50 copies pending once when the whole run was shifted by 1 ns. Not narrowed down. |
-| Mutants m01 and m18 | Both sit in the port event hub, which only the top level reaches, and both survive their top-level tests (`hub_link_down`, `hub_link_errors`). The port event rows are left out of the CI run until tests that catch them exist. |
-| Preemptable put-back | A preemptable copy cut by its gate closing, or one that misses its window, is not aborted and requeued as the specification describes. The link has no gate-close abort, and it applies a hold when the event arrives rather than at its time tag. |
-| Queue link double fault | When both coded copies of a queue link entry fail, the queue is cut at its head and the lost copies keep their frames live, so their cells are never freed. |
-| Credit clamp after an over-return | The formal proof found that a clamp to the receive space followed by a give-back leaves the credit in hand above the space by the cells given back. This follows an over-return error only. |
-| Admission thresholds | The thresholds window (0x1200) is not built. Reservations and alpha are per class constants, not per port and class registers. |
-| Cell error test hook | The specification gives no way to inject a cell double-bit error at the ports, so poisoning is tested in the unit testbenches only. |
-| Coverage | `make coverage` runs outside CI, because the Verilator build of the hub takes 10 to 40 minutes. The figures above are from an incomplete run. Test plan cover points are not collected yet. |
-| Formal | The credit pair is proved only to depth 4 under an assumption on the endpoint. |
-| Protocol model | The link message model runs with one fault of any kind. With two faults it showed no error in 19 minutes outside `make model`, and its drain run with two faults did not finish. |
-| Layout | `make pnr` is not built. Layout was tried unit by unit at reduced size (FDB, buffer manager and statistics reached GDS with no router DRC violation). No equivalence check or gate-level simulation of a netlist has run. |
-| Synthesis margin | Synthesis trades spare time for area, so most units end near zero estimated slack at the default aim. The script aims at 95% of each period to keep margin for layout. |
-| Verilator | The top-level testbench builds and runs in Verilator (five tests run), but CI runs it in the simulator only. |
-| Endpoint receive latency | A 64-byte express packet leaves the link receiver about 30 core cycles after its terminator, against 8 in the architecture's budget. The end-to-end target is still met. |
+| Endpoint receive latency | A 64-byte express packet leaves the link receiver 24.6 core cycles after its terminator (30.7 before this release), against 8 in the architecture's budget. A link frame is forwarded only after its CRC check, and its words then cross to the core at one per link clock. Going lower needs a crossing that takes words early and publishes them after the check. The end-to-end latency target is met. |
+| Gate accuracy margin | Later frames on an endpoint link land on 0, 6.4 or 12.8 ns after the frame before, so the worst case sits exactly at the limit. The test accepts later frames from -6.4 ns, where the specification's figure starts at 0. Both are left as they are and need a closer look. |
+| Layout | The scheduler (about 400,000 cells) and the credit manager have not been laid out, nor the whole hub or the uplink and host forms of the port crossing. Hold slack at the fast corner is 10 to 30 ps on every block. |
+| Equivalence | The queue manager and egress proofs did not finish. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
+| Netlist simulation | The whole hub netlist ran out of memory while compiling. The units whose instances set parameters (egress, statistics, interrupt, registers, count sampler, port crossings) stay RTL in the netlist runs. |
+| State in flops | The FRER flight queue (4,256 bits) sits in flops. Moving it to a RAM needs a circular queue and a register in front of admission. |
+| CI time on two cores | On this 8-core machine CI takes well under an hour. On a 2-core machine `make coverage` alone is estimated at 45 to 55 minutes, so the whole of CI may not finish well inside 120 minutes there. |
+| Cover points | The test plan's cover points are reported bin by bin by `make coverage`. In the last complete tabulation 39 of 95 bins were hit. The missed bins (link framing and protocol errors, uplink remote fault and FIFO overflow, 12 drop reasons, gate swap and guard band, both CBS limits, most FRER window and reset bins, six error sources and 13 error kinds) have no test yet. |
+| Saturation length | The requirements ask for at least 10,000 frames per port. The saturation runs are 1 ms long, which gives a few hundred to about a thousand frames per port. |
+| Host and uplink share of the pool | The host is held while 32 or fewer cells or 200 or fewer descriptors are unpromised, and grants keep 512 descriptors back. These margins come from counting the frames in flight and were not measured, and no assertion ties the grant reserve to the host margin. Uplink frames are admitted up to their ingress reservation without the grants setting those reservations aside, which under other loads could push the free cells below the promise. |
+| Port-down counting | An express copy lost with its link has no end report and is counted as sent. A copy whose last link frame was unacknowledged at a re-sync without state is counted both as sent and as `DROP_PORT_DOWN`, and one only partly sent then is not counted as port-down. `ERR_PORT_DOWN` is also raised when an endpoint link re-syncs. |
+| Put-back | A put-back copy is charged to its shaper again when it is dispatched again. Preemptable copies of an always-open class on a gated link get a window close, so a long hold can put them back. |
+| Queue cut sweep | A copy behind a cut is missed if its queue is cut eight more times before the sweep reaches it, and a copy whose own tag is uncorrectable stays lost (the error is reported). |
+| Link statistics | One event source of the link carries several counts (corrected, cut, miss, late, link-up), and two close together can lose one. |
+| Ring test scope | `hub_recovery` uses four of the eight links of each hub with no background traffic, bit errors reach only the clockwise copies, and the cut never falls next to the tool controller. |
+| Ingress random start | `ingress_x` failed once while its cases were being reordered. Each case passes alone and the committed order passes. The cause was not found. |
+| Formal | The FRER proof leaves out recovery resets. No proof injects queue link faults. The asynchronous FIFO and 64-bit SECDED proofs sit near their 120 s limit on a loaded machine. |
+| Protocol model | The link message model runs with one fault of any kind. With two faults it showed no error in 19 minutes outside `make model`, and its drain run with two faults did not finish. The models were not rerun after the put-back, timed holds and the control block order changed the link. |
+| Cover module | The cover module reaches into the RTL by hierarchical path and copies some encodings, so a renumbered code would misfile bins without an error. |
