@@ -130,6 +130,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Item | Reason |
 |---|---|
 | `credit`, `credit_x` | Both pass in the simulator on their listed seeds but fail in the Verilator run of `make coverage`, whose random sequence differs ("hold pair got no credit", and once "drop pair 33 holds 24, window 12"). In the simulator the same unit test fails on seeds 2, 3, 4, 6 and 11 with "hold pair got no credit" since the grants keep 512 descriptors back, and passes on them without that reserve. The testbench offers only 1,200 free descriptors, so the fixed reserve may simply leave too little to promise there, but a hold pair that never gets credit could also be a real starvation. Not analysed yet. |
+| `hub_reset_core` | Passes in the simulator. In the Verilator run of `make coverage`, with its own random sequence, `ERR_STATUS` reads `ERR_CREDIT_OVER` after the core reset in mid-traffic, which the test does not allow. Whether an over-return after a core reset is expected is not settled in the specification, and the case was not analysed. |
 | `hub_recovery` | Passes in the simulator. In the Verilator run of `make coverage` the ring channels' random bit errors hit no frame before the cut, so the test's check that its stimulus happened fails. The channel should damage frames on a schedule that does not depend on the random sequence. |
 | Endpoint receive latency | A 64-byte express packet leaves the link receiver 24.6 core cycles after its terminator (30.7 before this release), against 8 in the architecture's budget. A link frame is forwarded only after its CRC check, and its words then cross to the core at one per link clock. Going lower needs a crossing that takes words early and publishes them after the check. The end-to-end latency target is met. |
 | Gate accuracy margin | Later frames on an endpoint link land on 0, 6.4 or 12.8 ns after the frame before, so the worst case sits exactly at the limit. The test accepts later frames from -6.4 ns, where the specification's figure starts at 0. Both are left as they are and need a closer look. |
