@@ -59,9 +59,10 @@ equivalence and netlist results. The register header for software is
 `sw/ptl_hub_regs.h`.
 
 This is not release 1.0 yet. Every feature of the first release is built and
-tested at the top level and every target has a measured figure, but layout,
-equivalence and the netlist simulation are incomplete and two targets are
-missed (see Known issues).
+tested at the top level and every target of the requirements has a measured
+figure, but layout, equivalence and the netlist simulation are incomplete,
+the link receiver misses its latency budget in the architecture, and four
+tests fail in the coverage build (see Known issues).
 
 ## Building and testing
 
