@@ -516,8 +516,8 @@ resets (held for two clocks in a block with one clock), and passes only on a
 complete proof. For a block
 with several clocks the check of pulses on clocks and crossings is switched
 off, so its crossings are covered by the simulations only. ``make pnr`` runs
-the proof after each layout, and ``make eqcheck`` repeats it on layouts
-already built. The results are in the layout table above.
+the proof after each layout, and the equivalence target of the tools notes
+repeats it on layouts already built. The results are in the layout table above.
 
 Gate-level simulation
 ---------------------
