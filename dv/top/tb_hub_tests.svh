@@ -1561,6 +1561,8 @@ endtask
 `include "tb_hub_tests_corner.svh"
 `include "tb_hub_tests_cover.svh"
 `include "tb_hub_tests_recovery.svh"
+`include "tb_hub_tests_errors.svh"
+`include "tb_hub_tests_paths.svh"
 
 task automatic run_test(input string name);
   if (!$value$plusargs("frames=%d", test_frames)) test_frames = 40;
@@ -1604,6 +1606,8 @@ task automatic run_test(input string name);
       if (!found) run_corner_test(name, found);
       if (!found) run_cover_test(name, found);
       if (!found) run_recovery_test(name, found);
+      if (!found) run_errors_test(name, found);
+      if (!found) run_paths_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
