@@ -47,8 +47,8 @@ module tb_ring;
   wire         [NUM_SEGMENTS-1:0][ 7:0] ccw_rxc;
   bit                                   cw_cut         [NUM_SEGMENTS];
   bit                                   ccw_cut        [NUM_SEGMENTS];
-  int unsigned                          cw_flip_ppm    [NUM_SEGMENTS];
-  int unsigned                          ccw_flip_ppm   [NUM_SEGMENTS];
+  int unsigned                          cw_error_ppm   [NUM_SEGMENTS];
+  int unsigned                          ccw_error_ppm  [NUM_SEGMENTS];
   int unsigned                          cw_corrupted   [NUM_SEGMENTS];
   wire         [            15:0]       bfm_granted    [   TOOL_SLOT] [NUM_CLASSES];
   bit                                   host_frame_seen[    NUM_HUBS];
@@ -78,24 +78,30 @@ module tb_ring;
         .clk     (segment_clk[s])
     );
 
-    ptl_tb_xgmii_channel u_cw (
-        .clk     (segment_clk[s]),
-        .cut     (cw_cut[s]),
-        .flip_ppm(cw_flip_ppm[s]),
-        .txd     (cw_txd[s]),
-        .txc     (cw_txc[s]),
-        .rxd     (cw_rxd[s]),
-        .rxc     (cw_rxc[s])
+    ptl_tb_xgmii_channel #(
+        .CHANNEL (2 * s),
+        .CHANNELS(2 * NUM_SEGMENTS)
+    ) u_cw (
+        .clk      (segment_clk[s]),
+        .cut      (cw_cut[s]),
+        .error_ppm(cw_error_ppm[s]),
+        .txd      (cw_txd[s]),
+        .txc      (cw_txc[s]),
+        .rxd      (cw_rxd[s]),
+        .rxc      (cw_rxc[s])
     );
 
-    ptl_tb_xgmii_channel u_ccw (
-        .clk     (segment_clk[s]),
-        .cut     (ccw_cut[s]),
-        .flip_ppm(ccw_flip_ppm[s]),
-        .txd     (ccw_txd[s]),
-        .txc     (ccw_txc[s]),
-        .rxd     (ccw_rxd[s]),
-        .rxc     (ccw_rxc[s])
+    ptl_tb_xgmii_channel #(
+        .CHANNEL (2 * s + 1),
+        .CHANNELS(2 * NUM_SEGMENTS)
+    ) u_ccw (
+        .clk      (segment_clk[s]),
+        .cut      (ccw_cut[s]),
+        .error_ppm(ccw_error_ppm[s]),
+        .txd      (ccw_txd[s]),
+        .txc      (ccw_txc[s]),
+        .rxd      (ccw_rxd[s]),
+        .rxc      (ccw_rxc[s])
     );
 
     always @* cw_corrupted[s] = u_cw.frames_corrupted;
@@ -674,7 +680,12 @@ module tb_ring;
     // Ring bit errors, which hit clockwise copies only, stop well before the
     // cut, so no frame can lose both of its copies
     #(at_ns - 30_000);
-    foreach (cw_flip_ppm[s]) cw_flip_ppm[s] = 0;
+    foreach (cw_error_ppm[s]) cw_error_ppm[s] = 0;
+    $display(
+        "%t ring bit errors stop: clockwise data bits %0d %0d %0d %0d, frames damaged %0d %0d %0d %0d",
+        $realtime, g_segment[0].u_cw.data_bits, g_segment[1].u_cw.data_bits,
+        g_segment[2].u_cw.data_bits, g_segment[3].u_cw.data_bits, cw_corrupted[0], cw_corrupted[1],
+        cw_corrupted[2], cw_corrupted[3]);
     #30_000;
     $display("%t cut %s segment %0d, into hub %0d", $realtime,
              cut_clockwise ? "clockwise" : "counter-clockwise", cut_segment, cut_receiver);
@@ -957,13 +968,13 @@ module tb_ring;
   initial begin
     int unsigned seed;
     int          timeout_us;
-    int unsigned flip_ppm;
+    int unsigned error_ppm;
     realtime     start;
     realtime     traffic_ns;
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
     if (!$value$plusargs("frames=%d", frames_per_stream)) frames_per_stream = 8;
     if (!$value$plusargs("period_ns=%d", period_ns)) period_ns = 20_000;
-    if (!$value$plusargs("ring_flip_ppm=%d", flip_ppm)) flip_ppm = 1000;
+    if (!$value$plusargs("ring_error_ppm=%d", error_ppm)) error_ppm = 10;
     if (!$value$plusargs("timeout_us=%d", timeout_us)) timeout_us = 4000;
     watchdog_cycles = longint'(real'(timeout_us) * 1000.0 / CORE_PERIOD_NS);
     rng_seed(seed);
@@ -977,8 +988,8 @@ module tb_ring;
       segment_phase[s] = rand_range(1, 6000);
       cw_cut[s] = 0;
       ccw_cut[s] = 0;
-      cw_flip_ppm[s] = s < NUM_HUBS ? flip_ppm : 0;
-      ccw_flip_ppm[s] = 0;
+      cw_error_ppm[s] = s < NUM_HUBS ? error_ppm : 0;
+      ccw_error_ppm[s] = 0;
     end
     for (int h = 0; h < NUM_HUBS; h++) begin
       host_frame_seen[h] = 0;

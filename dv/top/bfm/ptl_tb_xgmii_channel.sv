@@ -3,10 +3,13 @@
 
 module ptl_tb_xgmii_channel
   import ptl_tb_pkg::*;
-(
+#(
+    parameter int unsigned CHANNEL  = 0,
+    parameter int unsigned CHANNELS = 1
+) (
     input  logic               clk,
     input  bit                 cut,
-    input  int unsigned        flip_ppm,
+    input  int unsigned        error_ppm,
     input  logic        [63:0] txd,
     input  logic        [ 7:0] txc,
     output logic        [63:0] rxd,
@@ -17,10 +20,30 @@ module ptl_tb_xgmii_channel
 
   // Frames damaged on the way, for the receiver's FCS counter
   int unsigned frames_corrupted = 0;
-  bit          in_frame = 0;
-  bit          frame_hit = 0;
+  longint unsigned data_bits = 0;
+  bit in_frame = 0;
+  bit frame_hit = 0;
+
+  // Errors follow the data bits that pass, one every 1e6 / error_ppm bits,
+  // and not the testbench's shared random sequence. Which process draws from
+  // that sequence first differs between simulators, so drawn errors could
+  // hit no frame in one simulator and several in another. The first error of
+  // channel c comes after (c + 1) / (CHANNELS + 1) of an interval, so the
+  // channels of a ring take their errors at evenly spread points. The
+  // channel's own generator only picks the bit.
+  longint unsigned rng_state;
+  longint unsigned bits_since_error;
+  bit schedule_started = 0;
+
+  function automatic int unsigned next_random();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[47:16];
+  endfunction
 
   initial begin
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (64'(CHANNEL + 1) * 64'hBF58_476D_1CE4_E5B9);
     rxd = {8{8'h07}};
     rxc = 8'hFF;
   end
@@ -29,6 +52,7 @@ module ptl_tb_xgmii_channel
   // ends as an FCS error and never as a framing error.
   always @(posedge clk) begin
     logic [63:0] data;
+    longint unsigned interval;
     data = txd;
     for (int lane = 0; lane < 8; lane++) begin
       if (txc[lane] && txd[8*lane+:8] == 8'hFB) begin
@@ -37,10 +61,22 @@ module ptl_tb_xgmii_channel
       end
       if (txc[lane] && txd[8*lane+:8] == 8'hFD) in_frame = 0;
     end
-    if (!cut && flip_ppm != 0 && txc == 8'h00 && in_frame && !frame_hit && rand_ppm(flip_ppm)) begin
-      data[rand32()%64] ^= 1'b1;
-      frame_hit = 1;
-      frames_corrupted++;
+    if (!cut && txc == 8'h00 && in_frame) data_bits += 64;
+    if (!cut && error_ppm != 0 && txc == 8'h00 && in_frame) begin
+      interval = 1_000_000 / error_ppm;
+      if (!schedule_started) begin
+        bits_since_error = interval - interval * (CHANNEL + 1) / (CHANNELS + 1);
+        schedule_started = 1;
+      end
+      bits_since_error += 64;
+      // A second error due in the same frame waits for the next one, so
+      // every error is one FCS drop at the receiver
+      if (bits_since_error >= interval && !frame_hit) begin
+        bits_since_error -= interval;
+        frame_hit = 1;
+        data[next_random()%64] ^= 1'b1;
+        frames_corrupted++;
+      end
     end
     if (cut) begin
       rxd <= LOCAL_FAULT;
