@@ -21,6 +21,7 @@ package ptl_tb_regs_pkg;
   localparam logic [15:0] REG_ERR_ENABLE = 16'h0044;
   localparam logic [15:0] REG_ERR_FIRST = 16'h0048;
   localparam logic [15:0] REG_ERR_FIRST_INDEX = 16'h004C;
+  localparam logic [15:0] REG_ERR_SET = 16'h0050;
   localparam logic [15:0] REG_TIME_NS = 16'h0080;
   localparam logic [15:0] REG_TXTS_STATUS = 16'h00C0;
   localparam logic [15:0] REG_TXTS_INFO = 16'h00C4;

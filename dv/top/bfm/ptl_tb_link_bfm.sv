@@ -848,6 +848,8 @@ module ptl_tb_link_bfm
     int               position;
     bit               cut;
     bit               bad;
+    bit               bad_version;
+    bytes_t           sent_body;
     logic      [31:0] raw;
 
     if (express_ready() && (current == null || !current.express)) begin
@@ -885,10 +887,17 @@ module ptl_tb_link_bfm
           16'(hub_granted[hdr.tclass] - hub_consumed[hdr.tclass])
       );
 
+    // A version error is sent under a CRC that covers it, while the replay
+    // keeps the good header
+    bad_version = link_bad_versions[PORT] != 0 && link_corrupt_frames[PORT] == 0;
+    if (bad_version) link_bad_versions[PORT]--;
+
     put_word({K_SLF, K_SLF}, 2'b11, 0);
     // Start of the packet: the edge that drives its first start word
     if (hdr.first) current.t_first = $realtime;
-    foreach (body[i]) push_byte(body[i], 0);
+    sent_body = body;
+    if (bad_version) sent_body[0] |= 8'h10;
+    foreach (sent_body[i]) push_byte(sent_body[i], 0);
     position = offset_of(current);
     limit = position + LINK_MAX_PAYLOAD;
     if (limit > current.data.size()) limit = current.data.size();
@@ -901,6 +910,7 @@ module ptl_tb_link_bfm
         break;
       end
       body.push_back(current.data[p]);
+      sent_body.push_back(current.data[p]);
       push_byte(current.data[p], 0);
     end
 
@@ -910,8 +920,9 @@ module ptl_tb_link_bfm
     unit.stored_bytes = ((body.size() + 4 + 7) / 8) * 8;
     bad = link_corrupt_frames[PORT] != 0;
     if (bad) link_corrupt_frames[PORT]--;
-    finish_unit(body, unit.term, bad);
-    predict_hub_receive(tx_seq, bad);
+    finish_unit(sent_body, unit.term, bad);
+    if (bad_version) link_injected_framing[PORT]++;
+    else predict_hub_receive(tx_seq, bad);
     tx_seq++;
     replay_q.push_back(unit);
     replay_bytes += unit.stored_bytes;
@@ -985,6 +996,26 @@ module ptl_tb_link_bfm
       nak_pending = 0;
       link_naks_sent[PORT]++;
       send_cb(CB_NAK, 0, 0, 0, 16'(nak_value));
+      return;
+    end
+    if (link_bogus_acks[PORT] != 0) begin
+      link_bogus_acks[PORT]--;
+      send_cb(CB_ACK, 0, 0, 0, 16'(rx_expected + 12'd2048));
+      return;
+    end
+    if (link_bogus_naks[PORT] != 0) begin
+      link_bogus_naks[PORT]--;
+      send_cb(CB_NAK, 0, 0, 0, 16'(rx_expected + 12'd2048));
+      return;
+    end
+    if (link_over_grants[PORT] != 0) begin
+      link_over_grants[PORT]--;
+      send_cb(CB_CREDIT, 0, 0, 0, 16'(link_rx_space[PORT] + 1));
+      return;
+    end
+    if (link_stale_syncs[PORT] != 0) begin
+      link_stale_syncs[PORT]--;
+      send_cb(CB_SYNC, 0, 0, 0, rx_granted[0] - 16'd1000);
       return;
     end
     if (forced_ack_pending) begin

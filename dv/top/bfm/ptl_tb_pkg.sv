@@ -456,6 +456,17 @@ package ptl_tb_pkg;
   int unsigned link_hub_discards[NUM_LINKS];
   int unsigned link_resent_seen[NUM_LINKS];
 
+  // Counted faults of the endpoint's own making: link frames whose header
+  // carries version 1 under a good CRC, acks and naks of values half the
+  // sequence space away, grants past the receive space and syncs behind
+  // the hub's granted count
+  int unsigned link_bad_versions[NUM_LINKS];
+  int unsigned link_injected_framing[NUM_LINKS];
+  int unsigned link_bogus_acks[NUM_LINKS];
+  int unsigned link_bogus_naks[NUM_LINKS];
+  int unsigned link_over_grants[NUM_LINKS];
+  int unsigned link_stale_syncs[NUM_LINKS];
+
   // Random errors and lost credit returns actually injected
   int unsigned link_tx_flips[NUM_LINKS];
   int unsigned link_rx_bad_frames[NUM_LINKS];
@@ -502,6 +513,11 @@ package ptl_tb_pkg;
       link_corrupt_frames[i] = 0;
       link_corrupt_syncs[i] = 0;
       link_fake_naks[i] = 0;
+      link_bad_versions[i] = 0;
+      link_bogus_acks[i] = 0;
+      link_bogus_naks[i] = 0;
+      link_over_grants[i] = 0;
+      link_stale_syncs[i] = 0;
     end
     for (int j = 0; j < NUM_UPLINKS; j++) begin
       xgmii_min_ipg[j] = 12;
