@@ -75,7 +75,7 @@ whose test does not exist yet says "not yet".
      - High
      - The queue link entry also holds the head cell with its own code, and
        the free walk falls back to the next pointer stored in the cell RAM.
-     - ``bufmgr`` (descriptor double-bit error, every cell returned)
+     - ``bufmgr`` (descriptor double-bit error, every cell returned), ``hub_err_desc_ecc`` (every descriptor damaged under six copies waiting for the host, every cell and descriptor free once they have gone out), ``hub_err_link_ecc`` (every cell link entry damaged under two frames waiting for the host, every cell back after the free walk)
    * - 8
      - With 200 ns gate entries and one class always open, a look-ahead of four
        entries never shows enough open time for a 1,522-byte frame, and its

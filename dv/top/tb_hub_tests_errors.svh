@@ -333,12 +333,212 @@ task automatic test_first_error();
   unicast_sweep(rand_range(60, 1518));
 endtask
 
+// Buffer RAM damage through the RAM models. Two bits of the lowest SECDED
+// code word of each chosen word are flipped, and afterwards every word the
+// hub has not written since is put back, because a free entry keeps its
+// damage until it is used again.
+typedef enum int {
+  BUFFER_RAM_DESC,
+  BUFFER_RAM_LINK,
+  BUFFER_RAM_FRAME,
+  BUFFER_RAM_OWNER
+} buffer_ram_e;
+
+logic [255:0] ram_saved[$];
+
+task automatic buffer_ram_damage(input buffer_ram_e ram, input int unsigned words);
+  ram_saved.delete();
+  @(negedge core_clk);
+  for (int w = 0; w < words; w++) begin
+    case (ram)
+      BUFFER_RAM_DESC: begin
+        ram_saved.push_back(256'(u_hub.u_bufmgr.u_desc.u_desc.g_flops.mem[w]));
+        u_hub.u_bufmgr.u_desc.u_desc.g_flops.mem[w][1:0] ^= 2'b11;
+      end
+      BUFFER_RAM_LINK: begin
+        ram_saved.push_back(256'(u_hub.u_bufmgr.u_walk.u_link.g_flops.mem[w]));
+        u_hub.u_bufmgr.u_walk.u_link.g_flops.mem[w][1:0] ^= 2'b11;
+      end
+      BUFFER_RAM_FRAME: begin
+        ram_saved.push_back(256'(u_hub.u_bufmgr.u_frame.u_frame.g_flops.mem[w]));
+        u_hub.u_bufmgr.u_frame.u_frame.g_flops.mem[w][1:0] ^= 2'b11;
+      end
+      default: begin
+        ram_saved.push_back(256'(u_hub.u_bufmgr.u_frame.u_owner.g_flops.mem[w]));
+        u_hub.u_bufmgr.u_frame.u_owner.g_flops.mem[w][1:0] ^= 2'b11;
+      end
+    endcase
+  end
+  $display("%t buffer RAM %s: double-bit error placed in words 0 to %0d", $realtime, ram.name(),
+           words - 1);
+endtask
+
+task automatic buffer_ram_restore(input buffer_ram_e ram);
+  logic [255:0] damaged;
+  int unsigned restored;
+  restored = 0;
+  @(negedge core_clk);
+  foreach (ram_saved[w]) begin
+    damaged = ram_saved[w] ^ 256'h3;
+    case (ram)
+      BUFFER_RAM_DESC:
+      if (256'(u_hub.u_bufmgr.u_desc.u_desc.g_flops.mem[w]) === damaged) begin
+        u_hub.u_bufmgr.u_desc.u_desc.g_flops.mem[w] = ram_saved[w];
+        restored++;
+      end
+      BUFFER_RAM_LINK:
+      if (256'(u_hub.u_bufmgr.u_walk.u_link.g_flops.mem[w]) === damaged) begin
+        u_hub.u_bufmgr.u_walk.u_link.g_flops.mem[w] = ram_saved[w];
+        restored++;
+      end
+      BUFFER_RAM_FRAME:
+      if (256'(u_hub.u_bufmgr.u_frame.u_frame.g_flops.mem[w]) === damaged) begin
+        u_hub.u_bufmgr.u_frame.u_frame.g_flops.mem[w] = ram_saved[w];
+        restored++;
+      end
+      default:
+      if (256'(u_hub.u_bufmgr.u_frame.u_owner.g_flops.mem[w]) === damaged) begin
+        u_hub.u_bufmgr.u_frame.u_owner.g_flops.mem[w] = ram_saved[w];
+        restored++;
+      end
+    endcase
+  end
+  $display("%t buffer RAM %s: %0d of %0d damaged words put back", $realtime, ram.name(), restored,
+           ram_saved.size());
+endtask
+
+// Frames toward the stalled host port, damage while they wait, then release
+task automatic buffer_ram_round(input buffer_ram_e ram, input int unsigned frames,
+                                input int unsigned length);
+  host_sink_hold = 1'b1;
+  for (int n = 0; n < frames; n++)
+    void'(send(make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, n % 4), length, 3'd2)));
+  #5000;
+  buffer_ram_damage(ram, ram == BUFFER_RAM_DESC ? NUM_DESC : NUM_CELLS);
+  host_sink_hold = 1'b0;
+  drain();
+  #3000;
+  buffer_ram_restore(ram);
+endtask
+
+// A copy whose descriptor fails is still sent, released through its queue
+// link entry
+task automatic test_desc_ecc();
+  logic [31:0] index;
+  check_tx_stats = 0;
+  learn_stations();
+  errors_clear_capture();
+  buffer_ram_round(BUFFER_RAM_DESC, 6, 300);
+  errors_expect_status(32'(1) << ERR_DESC_ECC, "descriptor damage");
+  errors_expect_first(ERR_DESC_ECC, -1, "descriptor damage");
+  reg_read(REG_ERR_FIRST_INDEX, index);
+  if (index[15:0] >= NUM_DESC)
+    tb_error($sformatf("descriptor damage: ERR_FIRST_INDEX %0d is no descriptor", index[15:0]));
+  check_free_lists();
+  errors_clear_capture();
+  unicast_sweep(rand_range(60, 1518));
+endtask
+
+// The free walk takes the next pointer kept with the cell data
+task automatic test_link_ecc();
+  check_tx_stats = 0;
+  learn_stations();
+  errors_clear_capture();
+  buffer_ram_round(BUFFER_RAM_LINK, 2, 1000);
+  errors_expect_status(32'(1) << ERR_LINK_ECC, "cell link damage");
+  errors_expect_first(ERR_LINK_ECC, -1, "cell link damage");
+  check_free_lists();
+  errors_clear_capture();
+  unicast_sweep(rand_range(60, 1518));
+endtask
+
+// The leak audit skips a cell whose owner entry fails and reads it again
+// in the next sweep. We damage the owner entries of every cell while frames
+// wait for the stalled host port, and then those of a few free cells.
+task automatic owner_sweeps(input int unsigned words, input string what);
+  buffer_ram_damage(BUFFER_RAM_OWNER, words);
+  wait_audit_sweeps(2, what);
+  buffer_ram_restore(BUFFER_RAM_OWNER);
+  errors_expect_status(32'(1) << ERR_OWNER_ECC, what);
+  errors_expect_first(ERR_OWNER_ECC, -1, what);
+  errors_clear_capture();
+endtask
+
+task automatic test_owner_ecc();
+  check_tx_stats = 0;
+  learn_stations();
+  errors_clear_capture();
+
+  host_sink_hold = 1'b1;
+  for (int n = 0; n < 4; n++)
+    void'(send(make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, n), 1000, 3'd2)));
+  #5000;
+  owner_sweeps(NUM_CELLS, "owner damage under stored frames");
+  host_sink_hold = 1'b0;
+  drain();
+  check_free_lists();
+
+  owner_sweeps(4, "owner damage of free cells");
+  wait_audit_sweeps(1, "with the owner entries put back");
+  errors_expect_status(0, "owner entries put back");
+  unicast_sweep(rand_range(60, 1518));
+endtask
+
+// A frame whose state entry fails is quarantined and its cells stay taken
+// through later audit sweeps. Only a core reset gives them back.
+task automatic test_frame_ecc();
+  localparam int unsigned FRAMES = 2;
+  localparam int unsigned LENGTH = 500;
+  logic            [31:0] cells;
+  longint unsigned        leaked   [2];
+  int unsigned            expected;
+  check_tx_stats = 0;
+  allowed_errors = 32'(1) << ERR_PORT_DOWN;
+  learn_stations();
+  errors_clear_capture();
+  stat_read(STAT_LEAKS_FREED, leaked[0]);
+  buffer_ram_round(BUFFER_RAM_FRAME, FRAMES, LENGTH);
+  errors_expect_status(32'(1) << ERR_FRAME_ECC, "frame state damage");
+  errors_expect_first(ERR_FRAME_ECC, -1, "frame state damage");
+
+  expected = NUM_CELLS - FRAMES * ((LENGTH + CELL_BYTES - 1) / CELL_BYTES);
+  for (int round = 0; round < 2; round++) begin
+    reg_read(REG_FREE_CELLS, cells);
+    stat_read(STAT_LEAKS_FREED, leaked[1]);
+    $display("frame state damage: FREE_CELLS %0d, %0d cells freed as leaked", cells[13:0],
+             leaked[1] - leaked[0]);
+    if (cells[13:0] != expected || leaked[1] != leaked[0])
+      tb_error($sformatf(
+               "frame state damage: FREE_CELLS %0d and %0d leaks, expected %0d and 0",
+               cells[13:0],
+               leaked[1] - leaked[0],
+               expected
+               ));
+    if (round == 0) wait_audit_sweeps(3, "after the quarantine");
+  end
+  errors_expect_status(32'(1) << ERR_FRAME_ECC, "after the audit sweeps");
+
+  // Core reset, then traffic as before
+  drop_counts_exact  = 0;
+  link_expect_resync = 1;
+  reset_one(RESET_CORE, 0);
+  drain();
+  for (int p = 0; p < NUM_PORTS; p++) port_disturbed[p] = 0;
+  traffic_stop = 0;
+  learn_stations();
+  unicast_sweep(rand_range(60, 1518));
+endtask
+
 task automatic run_errors_test(input string name, output bit found);
   found = 1;
   case (name)
     "link_faults": test_link_faults();
     "uplink_faults": test_uplink_faults();
     "first_error": test_first_error();
+    "desc_ecc": test_desc_ecc();
+    "link_ecc": test_link_ecc();
+    "owner_ecc": test_owner_ecc();
+    "frame_ecc": test_frame_ecc();
     default: found = 0;
   endcase
 endtask
