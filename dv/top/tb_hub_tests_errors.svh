@@ -34,12 +34,18 @@ task automatic errors_expect_irq(input bit expected, input string what);
   if (irq !== expected) tb_error($sformatf("%s: irq %b, expected %b", what, irq, expected));
 endtask
 
-task automatic errors_wait_used(input int link, ref int unsigned knob[NUM_LINKS],
-                                input string what);
+// Endpoint faults still to be sent on a link
+function automatic int unsigned errors_faults_left(input int link);
+  return link_bad_versions[link] + link_bogus_acks[link] + link_bogus_naks[link] +
+      link_over_grants[link] + link_stale_syncs[link];
+endfunction
+
+task automatic errors_wait_used(input int link, input string what);
   realtime began;
   began = $realtime;
-  while (knob[link] != 0 && $realtime - began < 50_000) #100;
-  if (knob[link] != 0) tb_error($sformatf("link %0d: %0d %s left unsent", link, knob[link], what));
+  while (errors_faults_left(link) != 0 && $realtime - began < 50_000) #100;
+  if (errors_faults_left(link) != 0)
+    tb_error($sformatf("link %0d: %0d %s left unsent", link, errors_faults_left(link), what));
   #3000;
 endtask
 
@@ -117,9 +123,7 @@ task automatic test_link_faults();
   link_bogus_naks[link]   = 1;
   all_traffic(ERRORS_FRAMES, 800, 60, 1518, 30, 8'h3F);
   drain();
-  errors_wait_used(link, link_bad_versions, "bad versions");
-  errors_wait_used(link, link_bogus_acks, "bogus acks");
-  errors_wait_used(link, link_bogus_naks, "bogus naks");
+  errors_wait_used(link, "version errors, acks and naks");
   check_link_counter(link, STAT_LINK_FRAMING, link_injected_framing[link], "framing errors");
   check_link_counter(link, STAT_PROTOCOL_ERRORS, 3, "protocol errors");
   check_link_counter(link, STAT_BAD_CRC, 0, "bad CRC");
@@ -261,7 +265,7 @@ task automatic test_first_error();
 
   // A grant past the receive space is captured first
   link_over_grants[over_link] = 1;
-  errors_wait_used(over_link, link_over_grants, "grants past the space");
+  errors_wait_used(over_link, "grants past the space");
   expected = 32'(1) << ERR_CREDIT_OVER;
   errors_expect_status(expected, "grant past the space");
   errors_expect_first(ERR_CREDIT_OVER, over_link, "grant past the space");
@@ -270,7 +274,7 @@ task automatic test_first_error();
 
   // Later errors of other kinds and sources leave the capture alone
   link_stale_syncs[under_link] = 1;
-  errors_wait_used(under_link, link_stale_syncs, "stale syncs");
+  errors_wait_used(under_link, "stale syncs");
   expected |= 32'(1) << ERR_CREDIT_UNDER;
   errors_expect_status(expected, "sync behind the granted count");
   check_link_counter(under_link, STAT_CREDIT_CLAMPS, 1, "ignored syncs");
@@ -318,8 +322,7 @@ task automatic test_first_error();
     clears++;
     if (first[31] && first[4:0] == 5'(ERR_CREDIT_OVER)) recaptured++;
   end
-  for (int i = 0; i < NUM_LINKS; i++)
-    errors_wait_used(i, link_over_grants, "grants past the space");
+  for (int i = 0; i < NUM_LINKS; i++) errors_wait_used(i, "grants past the space");
   $display("first error: %0d of %0d clears followed by a capture during the grants", recaptured,
            clears);
   if (clears < 20 || recaptured != clears)
