@@ -412,10 +412,14 @@ endtask
 
 // Frames toward the stalled host port, damage while they wait, then release
 task automatic buffer_ram_round(input buffer_ram_e ram, input int unsigned frames,
-                                input int unsigned length);
+                                input int unsigned length, output tb_frame sent[$]);
+  sent.delete();
   host_sink_hold = 1'b1;
-  for (int n = 0; n < frames; n++)
-    void'(send(make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, n % 4), length, 3'd2)));
+  for (int n = 0; n < frames; n++) begin
+    sent.push_back(make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, n % 4), length, 3'd2));
+    if (ram == BUFFER_RAM_DESC) board.lost_sideband[sent[n].id] = 1;
+    void'(send(sent[n]));
+  end
   #5000;
   buffer_ram_damage(ram, ram == BUFFER_RAM_DESC ? NUM_DESC : NUM_CELLS);
   host_sink_hold = 1'b0;
@@ -425,18 +429,47 @@ task automatic buffer_ram_round(input buffer_ram_e ram, input int unsigned frame
 endtask
 
 // A copy whose descriptor fails is still sent, released through its queue
-// link entry
+// link entry. A host copy then carries in_port and ts 0. Copies leave their
+// queue in order, so once one has met a damaged descriptor every later one
+// must have too, while those taken before the damage keep their sideband.
 task automatic test_desc_ecc();
-  logic [31:0] index;
+  logic            [31:0] index;
+  tb_frame                sent     [$];
+  host_tuser_out_t        sideband;
+  int unsigned            lost;
   check_tx_stats = 0;
   learn_stations();
   errors_clear_capture();
-  buffer_ram_round(BUFFER_RAM_DESC, 6, 300);
+  buffer_ram_round(BUFFER_RAM_DESC, 6, 300, sent);
   errors_expect_status(32'(1) << ERR_DESC_ECC, "descriptor damage");
   errors_expect_first(ERR_DESC_ECC, -1, "descriptor damage");
   reg_read(REG_ERR_FIRST_INDEX, index);
   if (index[15:0] >= NUM_DESC)
     tb_error($sformatf("descriptor damage: ERR_FIRST_INDEX %0d is no descriptor", index[15:0]));
+
+  // The testbench keeps the low 64 bits of the sideband, which hold the
+  // nanoseconds of the stamp, and the ingress port on its own
+  lost = 0;
+  foreach (sent[n]) begin
+    if (!board.lost_port.exists(sent[n].id)) continue;
+    sideband = host_receive_stamp[sent[n].id];
+    $display("descriptor damage: frame %0d reaches the host with in_port %0d, ts ns %0d",
+             sent[n].id, board.lost_port[sent[n].id], sideband.ts.ns);
+    if (board.lost_port[sent[n].id] == 0) begin
+      lost++;
+      if (sideband.ts.ns != 0)
+        tb_error($sformatf("descriptor damage: frame %0d has in_port 0 but a stamp", sent[n].id));
+    end else if (board.lost_port[sent[n].id] != UPLINK_PORT_BASE) begin
+      tb_error(
+          $sformatf(
+          "descriptor damage: frame %0d gives in_port %0d", sent[n].id, board.lost_port[sent[n].id]
+          ));
+    end else if (lost != 0) begin
+      tb_error($sformatf(
+               "descriptor damage: frame %0d keeps its sideband after a lost one", sent[n].id));
+    end
+  end
+  if (lost == 0) tb_error("descriptor damage: no host copy lost its sideband");
   check_free_lists();
   errors_clear_capture();
   unicast_sweep(rand_range(60, 1518));
@@ -444,10 +477,11 @@ endtask
 
 // The free walk takes the next pointer kept with the cell data
 task automatic test_link_ecc();
+  tb_frame sent[$];
   check_tx_stats = 0;
   learn_stations();
   errors_clear_capture();
-  buffer_ram_round(BUFFER_RAM_LINK, 2, 1000);
+  buffer_ram_round(BUFFER_RAM_LINK, 2, 1000, sent);
   errors_expect_status(32'(1) << ERR_LINK_ECC, "cell link damage");
   errors_expect_first(ERR_LINK_ECC, -1, "cell link damage");
   check_free_lists();
@@ -495,12 +529,13 @@ task automatic test_frame_ecc();
   logic            [31:0] cells;
   longint unsigned        leaked   [2];
   int unsigned            expected;
+  tb_frame                sent     [$];
   check_tx_stats = 0;
   allowed_errors = 32'(1) << ERR_PORT_DOWN;
   learn_stations();
   errors_clear_capture();
   stat_read(STAT_LEAKS_FREED, leaked[0]);
-  buffer_ram_round(BUFFER_RAM_FRAME, FRAMES, LENGTH);
+  buffer_ram_round(BUFFER_RAM_FRAME, FRAMES, LENGTH, sent);
   errors_expect_status(32'(1) << ERR_FRAME_ECC, "frame state damage");
   errors_expect_first(ERR_FRAME_ECC, -1, "frame state damage");
 

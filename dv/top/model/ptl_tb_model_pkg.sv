@@ -283,6 +283,11 @@ package ptl_tb_model_pkg;
     bit          poison_expected[longint unsigned];
     bit          poison_seen[longint unsigned];
 
+    // Host copies that may come with the zero sideband of a lost descriptor,
+    // and the ingress port each of them gave
+    bit          lost_sideband[int unsigned];
+    int unsigned lost_port[int unsigned];
+
     function new();
       expected_count = 0;
       wild_seen = 0;
@@ -429,7 +434,8 @@ package ptl_tb_model_pkg;
              frame.tclass,
              copy.tclass
              ));
-      if (port == HOST_PORT && frame.in_port != copy.in_port)
+      if (port == HOST_PORT && lost_sideband.exists(frame.id)) lost_port[frame.id] = frame.in_port;
+      if (port == HOST_PORT && frame.in_port != copy.in_port && !lost_port.exists(frame.id))
         fail($sformatf(
              "host sideband gives ingress port %0d for frame %0d from port %0d",
              frame.in_port,
