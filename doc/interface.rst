@@ -419,7 +419,7 @@ The egress data of a packet must reach the link without a gap inside a cell. If 
 
 A preemptable packet must finish while its gate is open. The scheduler dispatches it only if all of it fits before its gate closes, but express packets, holds and replays can still delay it. The link does not see the gate. It takes the close of the packet's start window as the latest time at which the packet may stand at its start, and it counts the packet's progress in projected time (see Dispatch and windows). For b payload bytes sent that is 3.2 ns per byte plus 64 ns for the first link frame and 64 ns for each full 256 bytes, where 64 ns stands for the framing and the control block slot of a link frame. The packet can still end before its gate closes as long as the port's local time, less the projected time of what has been sent, is before the close of its window. A packet that goes out without a pause keeps that difference at its start time.
 
-Once the difference reaches the window's close, the gate will close before the packet can end. The transmitter then ends the link frame in progress at once with ``K_ABORT``, or, if the packet is suspended between link frames, sends a link frame of that packet with no payload and ``K_ABORT`` ahead of any other preemptable link frame. An express packet that is ready goes first. The abort link frame is not gated and is sent during a hold too. An ungated packet, or one whose window has no close, is never aborted this way. The copy is then put back as described below, and it is sent again from its start in a later window.
+Once the difference reaches the window's close, the gate will close before the packet can end. The transmitter then ends the link frame in progress at once with ``K_ABORT``, or, if the packet is suspended between link frames, sends a link frame of that packet with no payload and ``K_ABORT`` ahead of any other preemptable link frame. An express packet that is ready goes first. The abort link frame is not gated and is sent during a hold too. An ungated packet, or one whose window has no close, is never aborted this way. That includes a packet of a class whose gate stays open past the look-ahead horizon (see Dispatch and windows). The copy is then put back as described below, and it is sent again from its start in a later window.
 
 For example, take a gated 512-byte packet that starts 100 ns before its window closes and is cut after 128 bytes for an express burst of 160 ns. The cut link frame takes 70 words (448 ns), while its 128 bytes count 473.6 ns, so the packet stands 125.6 ns before its close when the burst starts. It passes the close 125.6 ns into the burst, and when the burst has left the link sends the empty abort link frame instead of the next fragment.
 
@@ -461,11 +461,39 @@ The link reports the end of every copy of its preemptable context to the core as
      - 0
      - local time
 
-The ``code`` of ``EVT_DONE`` is 1 for a copy lost with the link, which is a copy in progress when the link went down or one whose metadata word was taken while it was down, and 0 for every other copy. A lost copy was not sent. The link counts it as ``DROP_PORT_DOWN`` (an ``EVT_STAT`` of 1 at 64p + 32 + ``DROP_PORT_DOWN``), and the core does not count it as sent.
+The ``code`` of ``EVT_DONE`` is 1 for a copy lost with the link, which is a copy in progress when the link went down or one whose metadata word was taken while it was down, and 0 for every other copy. The core releases the copy on either code, and the count of the copy is left to the link (see Copy counts).
 
 Every copy whose metadata word reaches the preemptable context ends with exactly one ``EVT_DONE`` or ``EVT_PUTBACK``, and these come in dispatch order. ``EVT_MISS`` is never sent for the preemptable context. A copy that started and is then put back has already sent ``EVT_STARTED``, and its ``EVT_PUTBACK`` takes the place of ``EVT_DONE``. A copy put back before it started sends ``EVT_PUTBACK`` only. The events of one copy come in the order ``EVT_STARTED``, ``EVT_CREDIT_GIVEBACK`` (if any), then ``EVT_DONE`` or ``EVT_PUTBACK``, and the end event of a copy comes before the ``EVT_STARTED`` of the next. Express copies send ``EVT_STARTED`` and ``EVT_MISS`` as before and no end event.
 
 A reset of the link's domain empties the crossing, so no event comes for a copy dispatched before it, and the link forgets a put-back in progress. The same holds for a core reset.
+
+Copy counts
+~~~~~~~~~~~
+
+The link, and not the core, counts the copies of both its contexts, because only the link knows whether a copy reached the peer. Every copy it takes is counted exactly once, as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Copy
+     - Counted as
+   * - Its last link frame (``K_END_LAST``) is acknowledged, or freed by a kept-state resume
+     - Sent (64p + 2 and + 3, with the bytes of all its link frames)
+   * - In progress when the link went down, or metadata word taken while it was down (express or preemptable)
+     - ``DROP_PORT_DOWN``
+   * - Last link frame sent but still unacknowledged at a re-sync without state
+     - ``DROP_PORT_DOWN``
+   * - Express copy that misses its start window
+     - ``DROP_LATE``
+   * - Ended by ``K_ABORT`` after an uncorrectable cell error
+     - ``DROP_POISON`` (counted by the core)
+   * - Put back, or discarded after a put-back
+     - Nothing. It is counted when it is sent again.
+
+A copy cut by the loss of the link is lost even if the link resumes with kept state, because the cut ends its packet at the peer. Its link frames that were sent before the loss are replayed and acknowledged as usual, and they count toward nothing. A copy whose last link frame was cut in its CRC or terminator has sent all its payload and is recorded whole (see Init and re-sync), so it is counted as sent once that frame is acknowledged, or as ``DROP_PORT_DOWN`` at a re-sync without state. For example, a 600-byte copy goes as link frames of 256, 256 and 88 bytes. If the link goes down while the second frame is on the wire, the copy is one port-down drop, whatever the re-sync decides. If it goes down after the third frame's terminator and before its ack, the copy is counted as sent after a kept-state resume and as one port-down drop after a re-sync without state.
+
+A sent copy is counted when its last ack arrives, which is a few microseconds after its last byte left. The counts reach the core as ``EVT_STAT`` events, one per kind of count. Counts of one kind that arrive while the previous event of that kind still waits for the crossing are added to it, so no count is lost however close together they come.
 
 Credit
 ~~~~~~
@@ -519,7 +547,7 @@ A side has kept its state if it was up before, its link domain and its core have
    * - Both kept
      - The transmitter frees every frame before the peer's ES and replays from it. The receiver keeps ES and its reassembly contexts. Credit counts continue, and each side sends a ``CB_SYNC`` for every class at once. If the peer's ES is not between AS and NS, the link raises ``ERR_REPLAY_LIMIT`` and starts a new re-sync without state.
    * - Either lost
-     - NS, AS and ES restart at zero. Outstanding link frames are dropped and counted, and partly sent or received packets are dropped. A copy that loses link frames this way is counted as a port-down drop at the egress port, and a packet partly received from the peer as ``DROP_TRUNCATED`` at the ingress port. G, C, the hub's grant count and its outstanding grants restart at zero for every class. Once the link is up the hub sends a ``CB_SYNC`` of 0 for every class, and each receiver then grants its free receive space as it stands.
+     - NS, AS and ES restart at zero. Outstanding link frames are dropped and counted, and partly sent or received packets are dropped. A copy whose last link frame is among them is counted as a port-down drop at the egress port, and a packet partly received from the peer as ``DROP_TRUNCATED`` at the ingress port. A copy that was still in progress had already been counted as a port-down drop when the link went down. G, C, the hub's grant count and its outstanding grants restart at zero for every class. Once the link is up the hub sends a ``CB_SYNC`` of 0 for every class, and each receiver then grants its free receive space as it stands.
 
 A link frame or block sent by a side that has just gone up can reach a peer that is still initializing and be discarded. Replay, nak and the periodic sync repair this like any other loss.
 
@@ -790,7 +818,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - egress
      - 
    * - ``DROP_PORT_DOWN``
-     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, or link frames dropped at a re-sync without state.
+     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, or link copy whose last link frame was unacknowledged at a re-sync without state.
      - egress
      - 
    * - ``DROP_POISON``
@@ -872,7 +900,7 @@ Because a control block slot is counted before every link frame, back-to-back sh
 
 On an endpoint link, a frame that waits for its gate is projected from one port clock (6.4 ns) after the gate's opening, because the link starts it on the first port clock inside its window. With no control block pending the link starts the frame behind it as soon as that frame's window opens, and this keeps the window from opening before the first frame has had its projected time on the wire. An uplink cannot start the next frame before the wire is free, so its projection starts at the opening. For example, a 60-byte frame on a link whose gate opens at 10,000 ns has its window open at 10,000 ns, and the next frame's window opens at 10,262.4 ns (6.4 ns plus 40 words of 6.4 ns).
 
-A dispatched copy carries a start window. It opens at the latest of the projected start, the gate's opening and 160 ns after the dispatch, which is the time the port needs to fetch the first words. For a gated copy it closes at the latest start that still lets the frame end (plus guard band) before the gate closes. An ungated copy has a window with no close. The port starts the frame on the first port clock whose local time is inside the window and reports the start. That clock is the one that carries the start character or start word on the port's pins, so a port compares the window with its copy of local time advanced by its own start latency, rounded down to whole nanoseconds. The start report carries the local time of the clock at which the port chose the start. A copy that cannot start in its window (a replay or an express frame held the link, or a fault) is handled as follows:
+A dispatched copy carries a start window. It opens at the latest of the projected start, the gate's opening and 160 ns after the dispatch, which is the time the port needs to fetch the first words. For a gated copy it closes at the latest start that still lets the frame end (plus guard band) before the gate closes. An ungated copy has a window with no close, and so does a copy whose gate interval is still open at the end of the look-ahead horizon, such as one of a class that is open in every entry of the list. A hold, a replay or express traffic can delay such a copy but never puts it back. The port starts the frame on the first port clock whose local time is inside the window and reports the start. That clock is the one that carries the start character or start word on the port's pins, so a port compares the window with its copy of local time advanced by its own start latency, rounded down to whole nanoseconds. The start report carries the local time of the clock at which the port chose the start. A copy that cannot start in its window (a replay or an express frame held the link, or a fault) is handled as follows:
 
 * On an uplink, the host port or a link's express context it is discarded unsent and counted as ``DROP_LATE``.
 * On a link's preemptable context it is put back at the head of its queue, keeping its buffer reference, and sent later in a new window (see Put-back under the endpoint link protocol). It is not counted as a drop. It can only happen when a replay or express traffic delays the packet past its window.
@@ -884,9 +912,11 @@ Put-back
 
 Every copy dispatched to a link's preemptable context ends with exactly one report from the link, ``EVT_DONE`` when it was sent or lost with the link (``code`` 1) or ``EVT_PUTBACK`` when it was put back, in dispatch order. A put-back report has ``express`` 0, the copy's class in ``tclass``, ``code`` 0 and the port's local time in ``value``. A copy that started before it was put back has already reported ``EVT_STARTED``, and a copy put back before it started reports neither ``EVT_STARTED`` nor ``EVT_MISS``.
 
-The scheduler keeps each copy of these contexts, with its queue and buffer reference, until its report arrives. A copy reported done is released then, so its cells stay in use while the link may still need them. It is also counted as sent on the port (statistics 64p + 2 and + 3) then and not at its dispatch, so a copy put back and sent again counts once. A copy reported done with ``code`` 1 was lost with the link and is released without being counted as sent, because the link counts it as a port-down drop. When a link puts a copy back, it also discards every later copy already dispatched to that context and reports each as put back. The scheduler stops dispatching to the context at the first ``EVT_PUTBACK`` and waits until every copy it dispatched there has been reported and read out by the egress reader. It then puts the reported copies back at the heads of their queues, in their original order and ahead of everything queued there, and resumes. The first copy dispatched to the context after that carries the resume flag (bit ``META_RESUME_BIT`` of ``seq_or_tag`` in the metadata word), and the link discards the words of that context until it sees the flag. For example, copies A (class 3), B (class 5) and C (class 3) are dispatched in that order and the link puts A back while sending it. Queue 3 then starts with A and C and queue 5 with B, and whichever is dispatched first carries the resume flag. The context's projection starts again from the present time, and the express context and the other ports are not held meanwhile.
+The scheduler keeps each copy of these contexts, with its queue and buffer reference, until its report arrives. A copy reported done is released then, so its cells stay in use while the link may still need them. The core counts no copy of an endpoint link as sent, neither at its dispatch nor at its report. The link counts every copy of both contexts itself, as sent or as a drop (see Copy counts under the endpoint link protocol), so a copy put back and sent again counts once. When a link puts a copy back, it also discards every later copy already dispatched to that context and reports each as put back. The scheduler stops dispatching to the context at the first ``EVT_PUTBACK`` and waits until every copy it dispatched there has been reported and read out by the egress reader. It then puts the reported copies back at the heads of their queues, in their original order and ahead of everything queued there, and resumes. The first copy dispatched to the context after that carries the resume flag (bit ``META_RESUME_BIT`` of ``seq_or_tag`` in the metadata word), and the link discards the words of that context until it sees the flag. For example, copies A (class 3), B (class 5) and C (class 3) are dispatched in that order and the link puts A back while sending it. Queue 3 then starts with A and C and queue 5 with B, and whichever is dispatched first carries the resume flag. The context's projection starts again from the present time, and the express context and the other ports are not held meanwhile.
 
-The credit of a copy is consumed when it is dispatched. The link gives back the credit of the cells it did not send, and the copy consumes its credit again when it is dispatched again. A shaped class is charged again too.
+The credit of a copy is consumed when it is dispatched. The link gives back the credit of the cells it did not send, and the copy consumes its credit again when it is dispatched again.
+
+A shaped class is charged at every dispatch, and a put-back copy gets its whole charge back when the scheduler pushes it back to the head of its queue. The give-back raises the shaper's credit by what the dispatch took, but not above hiCredit. The copy is therefore charged once, at the dispatch that sends it whole, and the bytes of an attempt that was aborted or discarded are not charged. For example, a 1,500-byte copy of a shaped class that is aborted after 700 bytes at its gate close and sent whole in the next window costs its shaper the projected time of one 1,500-byte copy.
 
 On a link's metadata word ``seq_or_tag`` holds the resume flag and, in bits 7 to 0, the transmit timestamp tag, and never an R-tag sequence number. The scheduler keeps at most 16 copies per preemptable context and dispatches no more to it while it holds 16. When a link's port crossing is reset, the copies that were read out to it and not yet reported are released without a report, because the reset ends them unsent, and so is every copy that the egress reader drops while the port is down.
 
@@ -902,7 +932,7 @@ The link keeps up to eight changes that are not yet due. A change that repeats t
 Credit-based shaper
 ~~~~~~~~~~~~~~~~~~~
 
-Each network port has two shapers, each on one class. The shaper follows 802.1Qav on the projected timeline. Credit, in bits, grows at the idle slope while the class has a frame waiting or credit below zero, and a frame is charged at dispatch by its projected time multiplied by the send slope (idle slope minus port rate). Credit is limited to hiCredit and loCredit, and it is set to zero when the queue empties with credit above zero. A class is eligible only when its credit is zero or more. The gate of a shaped class freezes its credit while closed.
+Each network port has two shapers, each on one class. The shaper follows 802.1Qav on the projected timeline. Credit, in bits, grows at the idle slope while the class has a frame waiting or credit below zero, and a frame is charged at dispatch by its projected time multiplied by the send slope (idle slope minus port rate). Credit is limited to hiCredit and loCredit, and it is set to zero when the queue empties with credit above zero. A class is eligible only when its credit is zero or more. The gate of a shaped class freezes its credit while closed. A put-back copy gets its charge back (see Put-back under Scheduling and gating), so put-backs do not lower the rate a shaped class is allowed. Over any time in which a shaped class is backlogged and its port has spare time, the wire bits it sends, each frame counted at its projected time, are at least the idle slope times the part of that time in which its gate is open and no hold is in effect, less hiCredit minus loCredit, and less one frame of the class.
 
 Buffer and memory errors
 ------------------------
@@ -1511,7 +1541,7 @@ Counters are 64 bits wide, count from zero after a core reset, wrap at 2^64 and 
    * - 64p + 0, + 1
      - Frames and bytes received on port p (bytes as stored, without FCS).
    * - 64p + 2, + 3
-     - Frames and bytes sent on port p.
+     - Frames and bytes sent on port p. Endpoint links count a copy when its last link frame is acknowledged (see Copy counts).
    * - 64p + 4
      - Link frames or frames received with a bad CRC or FCS.
    * - 64p + 5
