@@ -146,7 +146,7 @@ whose test does not exist yet says "not yet".
      - A preemptable frame is dispatched only if all of it fits before its
        gate closes. A frame delayed past the close, or one that misses its
        window, is aborted and requeued with its buffer reference kept.
-     - ``gate`` (preemptable frames dispatched only when they fit), ``link_putback`` and ``link_putback_sweep`` (the link aborts a late or missed copy, gives back its credit and discards copies up to the resume flag), ``sched`` (put-back reports, order at the queue heads, release on the done report and the resume flag), ``eqm`` (pushes to the queue heads under random traffic), ``hub_putback_windows`` (two preemptable classes in alternating windows), ``hub_putback_hold`` (a 1500-byte preemptable packet caught by a hold is aborted, put back and sent again, and every frame arrives once and in order), ``hub_credit_clamp_giveback`` (copies lost when their link goes down are reported done with code 1, counted as port-down drops and not as sent, so the frames counted match the frames the endpoint receives).
+     - ``gate`` (preemptable frames dispatched only when they fit), ``link_putback`` and ``link_putback_sweep`` (the link aborts a late or missed copy, gives back its credit and discards copies up to the resume flag), ``sched`` (put-back reports, order at the queue heads, release on the done report and the resume flag), ``eqm`` (pushes to the queue heads under random traffic), ``hub_putback_windows`` (two preemptable classes in alternating windows), ``hub_putback_hold`` (a preemptable packet caught by a hold cannot end before its gate closes, so it is aborted, put back and sent again, and every frame arrives once and in order), ``hub_putback_open`` (1500-byte packets of a class open in every entry wait out the hold and are never put back), ``hub_credit_clamp_giveback`` (copies lost when their link goes down are reported done with code 1, counted as port-down drops and not as sent, so the frames counted match the frames the endpoint receives).
    * - 16
      - Software steps PTP time back by 1 s while traffic flows. Start windows
        and projections are now 1 s ahead, so every network port stops for 1 s.

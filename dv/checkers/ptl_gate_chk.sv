@@ -42,15 +42,17 @@ module ptl_gate_chk
   assert property (dispatch_valid_s3 && gated_s3 |-> open_offset >= NS_W'(open_lagged))
   else $error("ptl_gate_chk: window opens before its gate");
 
-  // The window closes no later than the last start that still fits
+  // The window closes no later than the last start that still fits. A gate
+  // still open at the walker's reach gives a window with no close.
   window_before_close :
-  assert property (dispatch_valid_s3 && gated_s3 && (NS_W'(latest_lagged) > open_offset)
+  assert property (dispatch_valid_s3 && gated_s3 && !no_close_s3
+                   && (NS_W'(latest_lagged) > open_offset)
                    |-> (open_offset + (NS_W'(span) << 6)) <= NS_W'(latest_lagged))
   else $error("ptl_gate_chk: window of %0d units runs past the gate close", span);
 
   gated_window_closes :
-  assert property (dispatch_valid_s3 && gated_s3 |-> !no_close_s3 && (span != '1))
-  else $error("ptl_gate_chk: gated window without a close");
+  assert property (dispatch_valid_s3 && gated_s3 |-> (span == '1) == no_close_s3)
+  else $error("ptl_gate_chk: window close and its span disagree");
 
   // Hold events to a link wait until taken
   hold_event_stable :

@@ -109,23 +109,24 @@ task automatic test_putback_windows();
   end
 endtask
 
-// A 3 us hold on link 2 around a class 7 window, with 1500-byte class 0
-// frames always open. A frame caught by the hold cannot end inside its start
-// window, so the link aborts it and puts it back, and the hub sends it again.
-// Every frame must arrive once and in order, and at least one put-back must
-// be seen on the wire.
-task automatic test_putback_hold();
+// A 3 us hold on link 2 around a class 7 window, with class 0 frames from
+// the host. Gates of the class 7 window come from window_gates, and class 0
+// is open in every other entry. Returns the preemptable packets the link
+// aborted and its window miss and gate abort counts.
+task automatic putback_hold_traffic(input logic [7:0] window_gates, input int min_length,
+                                    input int cycles, output int unsigned aborts,
+                                    output longint unsigned late_counts);
   localparam int LINK = 2;
   localparam int unsigned CYCLE_NS = 20_000;
   localparam int unsigned HOLD_AT_NS = 7_500;
   localparam int unsigned WINDOW_AT_NS = 8_500;
   localparam int unsigned RELEASE_AT_NS = 10_500;
-  localparam int unsigned CYCLES = 6;
-  logic        [31:0] data;
-  logic        [31:0] now_ns;
-  int                 bank;
-  real                first_cycle;
-  int unsigned        aborts;
+  logic            [31:0] data;
+  logic            [31:0] now_ns;
+  int                     bank;
+  real                    first_cycle;
+  longint unsigned        first_counts [2];
+  longint unsigned        last_counts  [2];
 
   for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h00);
   learn_stations();
@@ -134,7 +135,7 @@ task automatic test_putback_hold();
   bank = data[4] ? 0 : 1;
   gcl_entry(LINK, bank, 0, 8'h7F, 0, HOLD_AT_NS);
   gcl_entry(LINK, bank, 1, 8'h7F, 1, WINDOW_AT_NS - HOLD_AT_NS);
-  gcl_entry(LINK, bank, 2, 8'hFF, 0, RELEASE_AT_NS - WINDOW_AT_NS);
+  gcl_entry(LINK, bank, 2, window_gates, 0, RELEASE_AT_NS - WINDOW_AT_NS);
   gcl_entry(LINK, bank, 3, 8'h7F, 2, CYCLE_NS - RELEASE_AT_NS);
   reg_write(gcl_reg(LINK, GCL_ADMIN_LEN), 4);
   reg_write(gcl_reg(LINK, GCL_ADMIN_BASE_NS), 0);
@@ -146,6 +147,8 @@ task automatic test_putback_hold();
   reg_write(gcl_reg(LINK, GCL_SWAP_SEC), 0);
   reg_write(gcl_reg(LINK, GCL_CTRL), 32'h3);
   do reg_read(gcl_reg(LINK, GCL_CTRL), data); while (data[1]);
+  stat_read(stat_index(LINK, 17), first_counts[0]);
+  stat_read(stat_index(LINK, 18), first_counts[1]);
 
   // Class 0 back to back from two cycles on, one class 7 frame per window
   first_cycle = CYCLE_NS * ($floor(ptp_at($realtime) / CYCLE_NS) + 2);
@@ -154,9 +157,9 @@ task automatic test_putback_hold();
   fork
     begin
       #(first_cycle - 2_000.0 - ptp_at($realtime));
-      while (ptp_at($realtime) < first_cycle + CYCLES * CYCLE_NS) begin
+      while (ptp_at($realtime) < first_cycle + cycles * CYCLE_NS) begin
         tb_frame frame;
-        frame = make_frame(HOST_PORT, station_mac(LINK, 0), 1500, 3'd0);
+        frame = make_frame(HOST_PORT, station_mac(LINK, 0), rand_range(min_length, 1500), 3'd0);
         frame.directed = 1;
         frame.dest_mask = 1 << LINK;
         frame.class_valid = 1;
@@ -166,7 +169,7 @@ task automatic test_putback_hold();
       end
     end
     begin
-      for (int k = 0; k < CYCLES; k++) begin
+      for (int k = 0; k < cycles; k++) begin
         tb_frame frame;
         #(first_cycle + k * CYCLE_NS + WINDOW_AT_NS - 2_000.0 - ptp_at($realtime));
         frame = make_frame(HOST_PORT, station_mac(LINK, 1), 200, 3'd7);
@@ -187,8 +190,36 @@ task automatic test_putback_hold();
         g_link[LINK].u_bfm.frame_log[i].term == K_ABORT)
       aborts++;
   end
-  $display("putback hold: %0d preemptable packets aborted on link %0d", aborts, LINK);
+  stat_read(stat_index(LINK, 17), last_counts[0]);
+  stat_read(stat_index(LINK, 18), last_counts[1]);
+  late_counts = (last_counts[0] - first_counts[0]) + (last_counts[1] - first_counts[1]);
+  $display("putback hold: %0d preemptable packets aborted on link %0d, %0d window misses and gate aborts counted",
+           aborts, LINK, late_counts);
+endtask
+
+// Class 0 closes for the class 7 window, which starts 1 us into the hold.
+// A frame caught by the hold cannot end before its gate closes, so the link
+// aborts it and puts it back, and the hub sends it again. Every frame must
+// arrive once and in order, and at least one put-back must be seen on the
+// wire.
+task automatic test_putback_hold();
+  int unsigned     aborts;
+  longint unsigned late_counts;
+  putback_hold_traffic(8'h80, 300, 10, aborts, late_counts);
   if (aborts == 0) tb_error("putback hold: no preemptable packet was put back");
+endtask
+
+// Class 0 is open in every entry, so its gate never closes within the
+// walker's reach. The hold delays its 1500-byte frames but must never put
+// one back, and the link counts no window miss or gate abort.
+task automatic test_putback_open();
+  int unsigned     aborts;
+  longint unsigned late_counts;
+  putback_hold_traffic(8'hFF, 1500, 6, aborts, late_counts);
+  if (aborts != 0)
+    tb_error($sformatf("putback open: %0d packets of an always-open class aborted", aborts));
+  if (late_counts != 0)
+    tb_error($sformatf("putback open: %0d window misses and gate aborts counted", late_counts));
 endtask
 
 task automatic run_sched_test(input string name, output bit found);
@@ -196,6 +227,7 @@ task automatic run_sched_test(input string name, output bit found);
   case (name)
     "putback_windows": test_putback_windows();
     "putback_hold": test_putback_hold();
+    "putback_open": test_putback_open();
     default: found = 0;
   endcase
 endtask

@@ -422,8 +422,11 @@ module ptl_gate
     end
   end
 
-  // Fit check against both intervals
+  // Fit check against both intervals, where an endless interval fits like
+  // any other up to the walker's reach
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic fits(input gate_span_t span, input rel_t start, input rel_t need);
+  /* verilator lint_on UNUSEDSIGNAL */
     logic [REL_W+1:0] begin_at;
     logic [REL_W+1:0] end_at;
     if (!span.valid || (span.open > rel_t'(FETCH_LEAD_NS))) return 1'b0;
@@ -456,16 +459,21 @@ module ptl_gate
       automatic rel_t need = wire_ns[q] + rel_t'(guard[p]) + rel_t'(CLOSE_MARGIN_NS);
       automatic rel_t chosen_open;
       automatic rel_t chosen_close;
+      automatic logic chosen_endless;
       if (fits(win.first, start_ns[q], wire_ns[q] + rel_t'(guard[p]))) begin
-        chosen_open  = win.first.open;
-        chosen_close = win.first.close;
+        chosen_open    = win.first.open;
+        chosen_close   = win.first.close;
+        chosen_endless = win.first.endless;
       end else begin
-        chosen_open  = win.second.open;
-        chosen_close = win.second.close;
+        chosen_open    = win.second.open;
+        chosen_close   = win.second.close;
+        chosen_endless = win.second.endless;
       end
       gate_sched_len[q]      <= wire_len[q];
       gate_sched_open[q]     <= chosen_open;
-      gate_sched_no_close[q] <= !port_gated[p];
+      // A gate still open at the walker's reach counts as never closing, so
+      // a hold or a replay cannot put such a copy back
+      gate_sched_no_close[q] <= !port_gated[p] || chosen_endless;
       gate_sched_latest[q]   <= (chosen_close > need) ? chosen_close - need : '0;
     end
   end

@@ -28,11 +28,13 @@ package ptl_gate_pkg;
     logic [GCL_INTERVAL_W-1:0] interval;
   } gcl_entry_t;
 
-  // One open interval of a class gate, relative to now
+  // One open interval of a class gate, relative to now. An endless one is
+  // still open where the walker's reach ends.
   typedef struct packed {
     logic valid;
     rel_t open;
     rel_t close;
+    logic endless;
   } gate_span_t;
 
   // The two open intervals a frame of the class can use next

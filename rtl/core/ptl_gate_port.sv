@@ -805,28 +805,32 @@ module ptl_gate_port
         if (running) begin
           if (span_count[c] != '0) begin
             class_win[c].first <= '{
-                1'b1,
-                rel_of(span_open[c][0], now_lin),
-                rel_of(span_close[c][0], now_lin)
+                valid: 1'b1,
+                open: rel_of(span_open[c][0], now_lin),
+                close: rel_of(span_close[c][0], now_lin),
+                endless: 1'b0
             };
           end else if (class_open[c]) begin
             class_win[c].first <= '{
-                1'b1,
-                rel_of(class_since[c], now_lin),
-                rel_of(known_until, now_lin)
+                valid: 1'b1,
+                open: rel_of(class_since[c], now_lin),
+                close: rel_of(known_until, now_lin),
+                endless: 1'b1
             };
           end
           if (span_count[c] >= SPAN_COUNT_W'(2)) begin
             class_win[c].second <= '{
-                1'b1,
-                rel_of(span_open[c][1], now_lin),
-                rel_of(span_close[c][1], now_lin)
+                valid: 1'b1,
+                open: rel_of(span_open[c][1], now_lin),
+                close: rel_of(span_close[c][1], now_lin),
+                endless: 1'b0
             };
           end else if ((span_count[c] == SPAN_COUNT_W'(1)) && class_open[c]) begin
             class_win[c].second <= '{
-                1'b1,
-                rel_of(class_since[c], now_lin),
-                rel_of(known_until, now_lin)
+                valid: 1'b1,
+                open: rel_of(class_since[c], now_lin),
+                close: rel_of(known_until, now_lin),
+                endless: 1'b1
             };
           end
         end

@@ -442,9 +442,13 @@ module tb;
       dispatched++;
       if (dispatch.meta.gated && local_ps - last_step_ps > 64'd2_000_000) begin
         // The gate must stay open from the window's open to the end of a
-        // frame started at its close, guard band included
+        // frame started at its close, guard band included. A window with no
+        // close belongs to a gate open past the walker's reach, and only its
+        // first start is checked.
         automatic longint t0 = open_ns + ptp_offset_ns;
-        automatic longint t1 = t0 + longint'(dispatch.meta.win_span) * 64 + w_ns + guard_ns[p];
+        automatic longint span_ns =
+            dispatch.meta.win_span == '1 ? 0 : longint'(dispatch.meta.win_span) * 64;
+        automatic longint t1 = t0 + span_ns + w_ns + guard_ns[p];
         gated_checked++;
         if (!open_throughout(p, c, t0, t1)) begin
           fail($sformatf(
