@@ -461,7 +461,7 @@ The link reports the end of every copy of its preemptable context to the core as
      - 0
      - local time
 
-The ``code`` of ``EVT_DONE`` is 1 for a copy lost with the link, which is a copy in progress when the link went down or one whose metadata word was taken while it was down, and 0 for every other copy. The core releases the copy on either code, and the count of the copy is left to the link (see Copy counts).
+The ``code`` of ``EVT_DONE`` is 1 for a copy lost with the link, which is a copy in progress when the link went down, one whose metadata word was taken while it was down, or one dispatched before a re-sync without state and taken after it, and 0 for every other copy. The core releases the copy on either code, and the count of the copy is left to the link (see Copy counts).
 
 Every copy whose metadata word reaches the preemptable context ends with exactly one ``EVT_DONE`` or ``EVT_PUTBACK``, and these come in dispatch order. ``EVT_MISS`` is never sent for the preemptable context. A copy that started and is then put back has already sent ``EVT_STARTED``, and its ``EVT_PUTBACK`` takes the place of ``EVT_DONE``. A copy put back before it started sends ``EVT_PUTBACK`` only. The events of one copy come in the order ``EVT_STARTED``, ``EVT_CREDIT_GIVEBACK`` (if any), then ``EVT_DONE`` or ``EVT_PUTBACK``, and the end event of a copy comes before the ``EVT_STARTED`` of the next. Express copies send ``EVT_STARTED`` and ``EVT_MISS`` as before and no end event.
 
@@ -480,7 +480,7 @@ The link, and not the core, counts the copies of both its contexts, because only
      - Counted as
    * - Its last link frame (``K_END_LAST``) is acknowledged, or freed by a kept-state resume
      - Sent (64p + 2 and + 3, with the bytes of all its link frames)
-   * - In progress when the link went down, or metadata word taken while it was down (express or preemptable)
+   * - In progress when the link went down, metadata word taken while it was down, or dispatched before a re-sync without state and taken after it (express or preemptable)
      - ``DROP_PORT_DOWN``
    * - Last link frame sent but still unacknowledged at a re-sync without state
      - ``DROP_PORT_DOWN``
