@@ -315,7 +315,10 @@ code[0] the hold and value the local time tag at which it applies.
 
 The window of a copy opens at the latest of its projection, its gate's
 opening and a fetch floor of 160 ns after the dispatch, and a gated copy's
-window has a finite span. A context is skipped for 10 cycles after a
+window has a finite span. The exception is a gate interval that is still
+open where the walker's reach ends (a class open in every entry, say). We
+give such a copy a window with no close, so a hold that delays it never puts
+it back. A context is skipped for 10 cycles after a
 dispatch, until the charge has reached its projection. A link aborts a
 preemptable copy that misses its window or can no longer end before its gate
 closes, reports it with ``EVT_PUTBACK`` and discards later copies up to the
