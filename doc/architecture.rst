@@ -335,6 +335,18 @@ counters of every port (64p + 0 to 3) get lanes of their own, because commit
 and dispatch update them in the same cycles and a shared lane would lose one
 of two updates that meet.
 
+An endpoint link counts its own copies, because only the link knows whether
+the peer got them. The replay store walks behind AS one link frame a clock,
+adds up each context's payload bytes and counts a copy as sent when its
+``K_END_LAST`` frame is freed by an ack or by a kept-state resume. Copies
+lost with the link, and copies whose last frame is still unacknowledged at a
+re-sync without state, are counted as port-down drops. The core counts no
+link copy itself. Every count of the link goes through ``ptl_link_stats``,
+which keeps one lane per counter and adds to a lane while its event waits, so
+two counts that land in the same or in consecutive clocks both arrive. For
+example, a nak outside the window is a nak received and a protocol error in
+the same clock, and both lanes count it.
+
 Unit interfaces
 ---------------
 

@@ -3,9 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. A second reading of the plan added
-cases 14 to 18. Each row gives the failing case, its severity, the fix taken
-into the design and the test or run that shows the fixed behaviour. A row
-whose test does not exist yet says "not yet".
+cases 14 to 18, and the cases from 19 on were found by the tests and by
+reasoning after the units were built. Each row gives the failing case, its
+severity, the fix taken into the design and the test or run that shows the
+fixed behaviour. A row whose test does not exist yet says "not yet".
 
 .. list-table::
    :header-rows: 1
@@ -173,3 +174,22 @@ whose test does not exist yet says "not yet".
        CRC, its kind and class kept outside the replay RAM. The credits of
        its unsent cells are given back and the link continues.
      - ``link_ram_double`` (uncorrectable replay words sent as aborted frames while the link continues)
+   * - 19
+     - An express copy cut by a link loss is counted as sent, and a copy whose
+       last link frame is unacknowledged at a re-sync without state is
+       counted both as sent and as ``DROP_PORT_DOWN``.
+     - Medium
+     - The link counts every copy of both contexts itself, as sent when its
+       last link frame is acknowledged and as a port-down drop when it is lost
+       with the link or its last frame is unacknowledged at a re-sync without
+       state. The core counts no link copy.
+     - ``hub_link_copy_counts`` (an express copy cut by a PCS loss, two copies unacknowledged at an endpoint reset and an express copy partly sent at one, each counted once)
+   * - 20
+     - A nak outside the window is a nak received and a protocol error in the
+       same link clock. The link's one event source for both keeps only the
+       protocol error, and other counts that meet on one source are lost the
+       same way.
+     - Medium
+     - Every count of a link has a lane of its own in ``ptl_link_stats``, which
+       adds up counts that arrive while its last event waits.
+     - ``hub_link_stat_pair`` (three naks outside the window, each counted as a nak and a protocol error), ``hub_link_stat_burst`` (corrections of every payload word in overlapping replays on all eight links, counted in full)

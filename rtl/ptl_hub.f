@@ -7,6 +7,7 @@ port/ptl_link_replay.sv
 port/ptl_link_tx_ctx.sv
 port/ptl_link_tx_blocks.sv
 port/ptl_link_tx.sv
+port/ptl_link_stats.sv
 port/ptl_link.sv
 port/ptl_xgmac_rx.sv
 port/ptl_xgmac_rx_tag.sv

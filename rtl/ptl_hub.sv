@@ -64,7 +64,7 @@ module ptl_hub
   localparam int unsigned EG_ADDR_W = 5;
   localparam int unsigned FREE_W = EG_ADDR_W + 1;
   localparam int unsigned NUM_DROP_SRC = 3;
-  localparam int unsigned NUM_COUNT_SRC = 13;
+  localparam int unsigned NUM_COUNT_SRC = 11;
   localparam int unsigned NUM_ERR_SRC = 7;
   localparam int unsigned REG_UNITS = 10;
   localparam int unsigned UNIT_IRQ = 0;
@@ -958,9 +958,6 @@ module ptl_hub
   logic                     sched_egress_release_valid;
   release_t                 sched_egress_release;
   logic                     egress_sched_release_ready;
-  logic                     sched_stats_sent_valid;
-  port_t                    sched_stats_sent_port;
-  len_t                     sched_stats_sent_len;
 
   ptl_sched u_sched (
       .clk                        (core_clk),
@@ -1003,10 +1000,7 @@ module ptl_hub
       .egress_sched_fetch_dropped (egress_sched_fetch_dropped),
       .sched_egress_release_valid (sched_egress_release_valid),
       .sched_egress_release       (sched_egress_release),
-      .egress_sched_release_ready (egress_sched_release_ready),
-      .sched_stats_sent_valid     (sched_stats_sent_valid),
-      .sched_stats_sent_port      (sched_stats_sent_port),
-      .sched_stats_sent_len       (sched_stats_sent_len)
+      .egress_sched_release_ready (egress_sched_release_ready)
   );
 
   // Egress readers
@@ -1100,12 +1094,11 @@ module ptl_hub
   logic                            stats_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
   port_t                           dispatch_port;
-  logic                            dispatch_kept;
+  logic                            dispatch_link;
 
   always_comb begin
     dispatch_port = port_t'(sched_egress_dispatch.qid[QUEUE_W-1:CLASS_W]);
-    dispatch_kept = (sched_egress_dispatch.ctx < ctx_t'(UPLINK_CTX_BASE))
-                    && sched_egress_dispatch.ctx[0];
+    dispatch_link = sched_egress_dispatch.ctx < ctx_t'(UPLINK_CTX_BASE);
 
     count_valid[0] = ingress_psfp_commit_valid && psfp_ingress_commit_ready;
     count_index[0] = stats_port_index(ingress_psfp_commit.in_port, STATS_RX_FRAMES);
@@ -1114,9 +1107,8 @@ module ptl_hub
     count_index[1] = stats_port_index(ingress_psfp_commit.in_port, STATS_RX_BYTES);
     count_amount[1] = 16'(ingress_psfp_commit.len);
 
-    // Preemptable link copies count when reported done, so a copy put back
-    // and sent again counts once
-    count_valid[2] = sched_egress_dispatch_valid && egress_sched_dispatch_ready && !dispatch_kept;
+    // Endpoint links count their own copies, once each, as sent or dropped
+    count_valid[2] = sched_egress_dispatch_valid && egress_sched_dispatch_ready && !dispatch_link;
     count_index[2] = stats_port_index(dispatch_port, STATS_TX_FRAMES);
     count_amount[2] = 16'd1;
     count_valid[3] = count_valid[2];
@@ -1149,13 +1141,6 @@ module ptl_hub
     count_valid[10] = credit_stats_count_valid;
     count_index[10] = credit_stats_count_index;
     count_amount[10] = credit_stats_count_amount;
-
-    count_valid[11] = sched_stats_sent_valid;
-    count_index[11] = stats_port_index(sched_stats_sent_port, STATS_TX_FRAMES);
-    count_amount[11] = 16'd1;
-    count_valid[12] = count_valid[11];
-    count_index[12] = stats_port_index(sched_stats_sent_port, STATS_TX_BYTES);
-    count_amount[12] = 16'(sched_stats_sent_len);
   end
 
   ptl_stats #(

@@ -17,9 +17,9 @@ module ptl_link_chk
     input logic             rx_check_valid,
     input logic             rx_frame_valid,
     input logic             rx_job_space_at_accept,
-    input logic      [16:0] source_valid,
-    input logic      [16:0] pending_valid,
-    input logic      [16:0] pending_take,
+    input logic      [11:0] source_valid,
+    input logic      [11:0] pending_valid,
+    input logic      [11:0] pending_take,
     input logic             link_up,
     input logic             new_start,
     input logic             new_end,
@@ -31,7 +31,9 @@ module ptl_link_chk
     input logic             block_start,
     input logic             init_pending,
     input logic             preempt_taken,
-    input logic             preempt_end
+    input logic             preempt_end,
+    input logic             restart,
+    input logic             walk_caught_up
 );
 
   function automatic logic known_k(input logic [7:0] code);
@@ -93,10 +95,10 @@ module ptl_link_chk
   a_rx_job_space :
   assert property (@(posedge clk) disable iff (!rst_n) rx_frame_valid |-> rx_job_space_at_accept);
 
-  // No event other than a statistics count is overwritten before it is queued
+  // No event is overwritten before it is queued. Counts have lanes of their own.
   a_evt_overrun :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (source_valid[11:0] & pending_valid[11:0] & ~pending_take[11:0]) == '0);
+    (source_valid & pending_valid & ~pending_take) == '0);
 
   // Go-back-N store: no new frame while a replay runs, never 64 outstanding
   a_new_not_in_replay :
@@ -152,6 +154,10 @@ module ptl_link_chk
   a_init_only :
   assert property (@(posedge clk) disable iff (!rst_n) block_start && !link_up |-> init_pending);
 
+  // Every acked frame has been walked and counted before a restart clears AS
+  a_walk_before_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |-> walk_caught_up);
+
 endmodule
 
 bind ptl_link ptl_link_chk u_ptl_link_chk (
@@ -184,5 +190,8 @@ bind ptl_link ptl_link_chk u_ptl_link_chk (
     .block_start           (u_tx.block_start),
     .init_pending          (init_pending),
     .preempt_taken         (meta_taken[1]),
-    .preempt_end           (end_valid)
+    .preempt_end           (end_valid),
+    .restart               (up_restart),
+    .walk_caught_up        (u_replay.walk_seq == u_replay.as_seq)
 );
+

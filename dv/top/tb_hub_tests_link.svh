@@ -238,11 +238,287 @@ task automatic test_rx_latency();
                        worst[0]));
 endtask
 
+// Replay RAM and side table of one link, reached by hierarchical reference
+function automatic int unsigned replay_side_start(input int link, input logic [5:0] slot);
+  case (link)
+    0: return u_hub.g_link[0].u_link.u_replay.side[slot].start;
+    1: return u_hub.g_link[1].u_link.u_replay.side[slot].start;
+    2: return u_hub.g_link[2].u_link.u_replay.side[slot].start;
+    3: return u_hub.g_link[3].u_link.u_replay.side[slot].start;
+    4: return u_hub.g_link[4].u_link.u_replay.side[slot].start;
+    5: return u_hub.g_link[5].u_link.u_replay.side[slot].start;
+    6: return u_hub.g_link[6].u_link.u_replay.side[slot].start;
+    default: return u_hub.g_link[7].u_link.u_replay.side[slot].start;
+  endcase
+endfunction
+
+function automatic int unsigned replay_side_bytes(input int link, input logic [5:0] slot);
+  case (link)
+    0: return u_hub.g_link[0].u_link.u_replay.side[slot].bytes;
+    1: return u_hub.g_link[1].u_link.u_replay.side[slot].bytes;
+    2: return u_hub.g_link[2].u_link.u_replay.side[slot].bytes;
+    3: return u_hub.g_link[3].u_link.u_replay.side[slot].bytes;
+    4: return u_hub.g_link[4].u_link.u_replay.side[slot].bytes;
+    5: return u_hub.g_link[5].u_link.u_replay.side[slot].bytes;
+    6: return u_hub.g_link[6].u_link.u_replay.side[slot].bytes;
+    default: return u_hub.g_link[7].u_link.u_replay.side[slot].bytes;
+  endcase
+endfunction
+
+task automatic replay_flip(input int link, input int unsigned address, input int unsigned bit_index);
+  case (link)
+    0: u_hub.g_link[0].u_link.u_replay.u_ram.g_flops.mem[address][bit_index] ^= 1'b1;
+    1: u_hub.g_link[1].u_link.u_replay.u_ram.g_flops.mem[address][bit_index] ^= 1'b1;
+    2: u_hub.g_link[2].u_link.u_replay.u_ram.g_flops.mem[address][bit_index] ^= 1'b1;
+    3: u_hub.g_link[3].u_link.u_replay.u_ram.g_flops.mem[address][bit_index] ^= 1'b1;
+    4: u_hub.g_link[4].u_link.u_replay.u_ram.g_flops.mem[address][bit_index] ^= 1'b1;
+    5: u_hub.g_link[5].u_link.u_replay.u_ram.g_flops.mem[address][bit_index] ^= 1'b1;
+    6: u_hub.g_link[6].u_link.u_replay.u_ram.g_flops.mem[address][bit_index] ^= 1'b1;
+    default: u_hub.g_link[7].u_link.u_replay.u_ram.g_flops.mem[address][bit_index] ^= 1'b1;
+  endcase
+endtask
+
+// Copy counts of one link around a link loss, an endpoint reset and a
+// replay. Counters are read before and after each step.
+localparam int COUNT_LINK = 4;
+localparam int STAT_CORRECTED_WORDS = 15;
+localparam int STAT_PORT_DOWN_DROPS = STAT_DROP_BASE + DROP_PORT_DOWN;
+
+task automatic read_copy_counts(input int link, output longint unsigned sent,
+                                output longint unsigned port_down);
+  stat_read(stat_index(link, STAT_TX_FRAMES), sent);
+  stat_read(stat_index(link, STAT_PORT_DOWN_DROPS), port_down);
+endtask
+
+task automatic check_copy_counts(input int link, input longint unsigned sent_before,
+                                 input longint unsigned down_before, input int sent,
+                                 input int down, input string what);
+  longint unsigned sent_after;
+  longint unsigned down_after;
+  read_copy_counts(link, sent_after, down_after);
+  $display("copy counts: %s, %0d sent and %0d port-down drops counted, %0d and %0d expected",
+           what, sent_after - sent_before, down_after - down_before, sent, down);
+  if (sent_after - sent_before != longint'(sent) || down_after - down_before != longint'(down))
+    tb_error($sformatf("copy counts: %s, %0d sent and %0d port-down drops, expected %0d and %0d",
+                       what, sent_after - sent_before, down_after - down_before, sent, down));
+endtask
+
+task automatic wait_first_head(input int link, input string what);
+  int unsigned heads;
+  realtime     began;
+  heads = link_rx_heads[link];
+  began = $realtime;
+  while (link_rx_heads[link] == heads && $realtime - began < 20_000) #1;
+  if (link_rx_heads[link] == heads) tb_error($sformatf("copy counts: %s never started", what));
+endtask
+
+task automatic wait_delivered(input int link, input tb_frame frame, input string what);
+  realtime began;
+  began = $realtime;
+  while (!egress_start.exists({32'(link), frame.id}) && $realtime - began < 20_000) #10;
+  if (!egress_start.exists({32'(link), frame.id}))
+    tb_error($sformatf("copy counts: %s never reached the endpoint", what));
+endtask
+
+// Every copy of a link is counted once, as sent or as a port-down drop: an
+// express copy cut by a PCS loss, a preemptable and an express copy whose
+// last link frames are unacknowledged at an endpoint reset, and an express
+// copy only partly sent when the endpoint resets.
+task automatic test_link_copy_counts();
+  localparam int LINK = COUNT_LINK;
+  tb_frame         frame;
+  tb_frame         second;
+  longint unsigned sent;
+  longint unsigned down;
+
+  drop_counts_exact = 0;
+  check_tx_stats = 0;
+  link_expect_resync = 1;
+  allowed_errors |= 32'(1) << ERR_PORT_DOWN;
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h00);
+  learn_stations();
+  drain();
+
+  // A delivered and acknowledged copy counts as sent
+  read_copy_counts(LINK, sent, down);
+  frame = make_frame(UPLINK_PORT_BASE, station_mac(LINK, 0), 700, 3'd7);
+  void'(send(frame));
+  drain();
+  #5000;
+  check_copy_counts(LINK, sent, down, 1, 0, "express copy sent");
+  port_disturbed[LINK] = 1;
+  board.make_port_optional(LINK);
+
+  // Express copy in its first link frame when the PCS drops
+  read_copy_counts(LINK, sent, down);
+  frame = make_frame(UPLINK_PORT_BASE, station_mac(LINK, 0), 1500, 3'd7);
+  void'(send(frame));
+  wait_first_head(LINK, "express copy cut by the PCS loss");
+  link_pcs_up[LINK] = 0;
+  #2000;
+  link_pcs_up[LINK] = 1;
+  wait_ports_up();
+  #10_000;
+  check_copy_counts(LINK, sent, down, 0, 1, "express copy cut by a PCS loss");
+
+  // Two copies received whole but never acknowledged, then an endpoint reset
+  read_copy_counts(LINK, sent, down);
+  link_drop_ack_pct[LINK] = 100;
+  frame = make_frame(UPLINK_PORT_BASE, station_mac(LINK, 0), 300, 3'd1);
+  second = make_frame(UPLINK_PORT_BASE, station_mac(LINK, 1), 300, 3'd7);
+  void'(send(frame));
+  void'(send(second));
+  wait_delivered(LINK, frame, "preemptable copy with its ack lost");
+  wait_delivered(LINK, second, "express copy with its ack lost");
+  link_endpoint_reset[LINK] = 1;
+  link_drop_ack_pct[LINK] = 0;
+  #2000;
+  wait_ports_up();
+  #10_000;
+  check_copy_counts(LINK, sent, down, 0, 2, "copies unacknowledged at a re-sync without state");
+
+  // Express copy partly sent, with its acks lost, when the endpoint resets
+  read_copy_counts(LINK, sent, down);
+  link_drop_ack_pct[LINK] = 100;
+  frame = make_frame(UPLINK_PORT_BASE, station_mac(LINK, 0), 1500, 3'd7);
+  void'(send(frame));
+  wait_first_head(LINK, "express copy partly sent at the endpoint reset");
+  link_endpoint_reset[LINK] = 1;
+  link_drop_ack_pct[LINK] = 0;
+  #2000;
+  wait_ports_up();
+  #10_000;
+  check_copy_counts(LINK, sent, down, 0, 1, "express copy partly sent at a re-sync without state");
+  port_disturbed[LINK] = 0;
+endtask
+
+// Single-bit errors in every payload word of the link frames outstanding on
+// all eight links, whose acks are held back until a timer replay has read
+// each word once. The replays overlap, so every link's counts come close
+// together and wait for the crossing. Each correction, replay and resent
+// link frame must still be counted.
+task automatic test_link_stat_burst();
+  tb_frame         frames       [NUM_LINKS];
+  longint unsigned counts       [NUM_LINKS] [3] [2];
+  int unsigned     flipped      [NUM_LINKS];
+  int unsigned     outstanding  [NUM_LINKS];
+  int unsigned     resent_start [NUM_LINKS];
+  bit              waiting      [NUM_LINKS];
+  int              counters     [3];
+  realtime         began;
+
+  counters = '{STAT_CORRECTED_WORDS, STAT_TIMER_REPLAYS, STAT_FRAMES_RESENT};
+  learn_stations();
+  drain();
+  for (int l = 0; l < NUM_LINKS; l++)
+    for (int k = 0; k < 3; k++) stat_read(stat_index(l, counters[k]), counts[l][k][0]);
+
+  // A 600-byte packet to each link from its neighbour goes as three link
+  // frames, whose acks are all lost
+  for (int l = 0; l < NUM_LINKS; l++) link_drop_ack_pct[l] = 100;
+  for (int l = 0; l < NUM_LINKS; l++) begin
+    frames[l] = make_frame((l + 1) % NUM_LINKS, station_mac(l, 0), 600, 3'd1);
+    void'(send(frames[l]));
+  end
+  for (int l = 0; l < NUM_LINKS; l++) wait_delivered(l, frames[l], "packet for the replay");
+
+  // One flipped bit in each payload word of every outstanding link frame
+  for (int l = 0; l < NUM_LINKS; l++) begin
+    logic [11:0] first;
+    logic [11:0] next;
+    flipped[l] = 0;
+    outstanding[l] = 0;
+    resent_start[l] = link_resent_seen[l];
+    waiting[l] = 1;
+    case (l)
+      0: begin first = u_hub.g_link[0].u_link.u_replay.as_seq; next = u_hub.g_link[0].u_link.u_replay.ns; end
+      1: begin first = u_hub.g_link[1].u_link.u_replay.as_seq; next = u_hub.g_link[1].u_link.u_replay.ns; end
+      2: begin first = u_hub.g_link[2].u_link.u_replay.as_seq; next = u_hub.g_link[2].u_link.u_replay.ns; end
+      3: begin first = u_hub.g_link[3].u_link.u_replay.as_seq; next = u_hub.g_link[3].u_link.u_replay.ns; end
+      4: begin first = u_hub.g_link[4].u_link.u_replay.as_seq; next = u_hub.g_link[4].u_link.u_replay.ns; end
+      5: begin first = u_hub.g_link[5].u_link.u_replay.as_seq; next = u_hub.g_link[5].u_link.u_replay.ns; end
+      6: begin first = u_hub.g_link[6].u_link.u_replay.as_seq; next = u_hub.g_link[6].u_link.u_replay.ns; end
+      default: begin first = u_hub.g_link[7].u_link.u_replay.as_seq; next = u_hub.g_link[7].u_link.u_replay.ns; end
+    endcase
+    for (logic [11:0] seq = first; seq != next; seq++) begin
+      outstanding[l]++;
+      for (int unsigned w = 1; w <= (replay_side_bytes(l, seq[5:0]) + 7) / 8; w++) begin
+        replay_flip(l, (replay_side_start(l, seq[5:0]) + w) % 512, w % 64);
+        flipped[l]++;
+      end
+    end
+  end
+
+  // Acks come back once a link is resending its last outstanding frame, so
+  // that the duplicate gets an ack and no second replay starts
+  began = $realtime;
+  while ($realtime - began < 40_000) begin
+    bit any;
+    any = 0;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      if (waiting[l] && link_resent_seen[l] - resent_start[l] + 1 >= outstanding[l]) begin
+        link_drop_ack_pct[l] = 0;
+        waiting[l] = 0;
+      end
+      any |= waiting[l];
+    end
+    if (!any) break;
+    #10;
+  end
+  for (int l = 0; l < NUM_LINKS; l++) link_drop_ack_pct[l] = 0;
+  drain();
+  #10_000;
+
+  for (int l = 0; l < NUM_LINKS; l++) begin
+    longint unsigned delta[3];
+    for (int k = 0; k < 3; k++) begin
+      stat_read(stat_index(l, counters[k]), counts[l][k][1]);
+      delta[k] = counts[l][k][1] - counts[l][k][0];
+    end
+    $display("stat burst: link %0d, %0d words flipped in %0d link frames, %0d corrections, %0d timer replays and %0d link frames resent counted",
+             l, flipped[l], outstanding[l], delta[0], delta[1], delta[2]);
+    if (outstanding[l] != 3 || link_resent_seen[l] - resent_start[l] != outstanding[l])
+      tb_error($sformatf("stat burst: link %0d had %0d link frames outstanding and resent %0d, expected 3 once",
+                         l, outstanding[l], link_resent_seen[l] - resent_start[l]));
+    else if (delta[0] != flipped[l] || delta[1] != 1 || delta[2] != outstanding[l])
+      tb_error($sformatf("stat burst: link %0d counted %0d corrections, %0d timer replays and %0d frames resent, expected %0d, 1 and %0d",
+                         l, delta[0], delta[1], delta[2], flipped[l], outstanding[l]));
+  end
+endtask
+
+// Naks far outside the hub's window. Each is a nak received and a protocol
+// error in the same link clock, and both counters must count it.
+task automatic test_link_stat_pair();
+  localparam int LINK = COUNT_LINK;
+  localparam int STRAY_NAKS = 3;
+  longint unsigned naks     [2];
+  longint unsigned protocol [2];
+
+  learn_stations();
+  drain();
+  stat_read(stat_index(LINK, STAT_NAKS_RECEIVED), naks[0]);
+  stat_read(stat_index(LINK, 14), protocol[0]);
+  link_stray_naks[LINK] = STRAY_NAKS;
+  #10_000;
+  stat_read(stat_index(LINK, STAT_NAKS_RECEIVED), naks[1]);
+  stat_read(stat_index(LINK, 14), protocol[1]);
+  $display("stat pair: %0d stray naks sent, %0d naks received and %0d protocol errors counted",
+           STRAY_NAKS - link_stray_naks[LINK], naks[1] - naks[0], protocol[1] - protocol[0]);
+  if (link_stray_naks[LINK] != 0) tb_error("stat pair: the endpoint did not send its naks");
+  if (naks[1] - naks[0] != STRAY_NAKS || protocol[1] - protocol[0] != STRAY_NAKS)
+    tb_error($sformatf("stat pair: %0d naks received and %0d protocol errors counted, expected %0d each",
+                       naks[1] - naks[0], protocol[1] - protocol[0], STRAY_NAKS));
+  unicast_sweep(300);
+endtask
+
 task automatic run_link_test(input string name, output bit found);
   found = 1;
   case (name)
     "hold_timing": test_hold_timing();
     "rx_latency": test_rx_latency();
+    "link_copy_counts": test_link_copy_counts();
+    "link_stat_burst": test_link_stat_burst();
+    "link_stat_pair": test_link_stat_pair();
     default: found = 0;
   endcase
 endtask

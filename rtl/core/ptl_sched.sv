@@ -89,12 +89,7 @@ module ptl_sched
     input  logic     [NUM_LINKS-1:0] egress_sched_fetch_dropped,
     output logic                     sched_egress_release_valid,
     output release_t                 sched_egress_release,
-    input  logic                     egress_sched_release_ready,
-
-    // Preemptable link copies sent, counted when their link reports them done
-    output logic  sched_stats_sent_valid,
-    output port_t sched_stats_sent_port,
-    output len_t  sched_stats_sent_len
+    input  logic                     egress_sched_release_ready
 );
 
   localparam int unsigned BACKLOG_W = 24;
@@ -642,7 +637,6 @@ module ptl_sched
   // Put-back store, fed at stage 3. A context's dequeue has reached the store
   // once its hold is down.
   if (PUTBACK) begin : g_putback
-    logic                      release_sent;
     logic      [NUM_LINKS-1:0] link_idle;
     logic      [NUM_LINKS-1:0] report_valid;
     port_evt_t [NUM_LINKS-1:0] report_evt;
@@ -654,10 +648,6 @@ module ptl_sched
         report_evt[l]   = port_sched_evt[2*l+1];
       end
     end
-
-    assign sched_stats_sent_valid = sched_egress_release_valid && egress_sched_release_ready
-                                    && release_sent;
-    assign sched_stats_sent_port = sched_egress_release.eg_port;
 
     ptl_sched_putback #(
         .DEPTH(PUTBACK_DEPTH)
@@ -679,8 +669,6 @@ module ptl_sched
         .link_restored    (putback_restored),
         .release_valid    (sched_egress_release_valid),
         .release_copy     (sched_egress_release),
-        .release_sent     (release_sent),
-        .release_len      (sched_stats_sent_len),
         .release_ready    (egress_sched_release_ready),
         .push_valid       (sched_eqm_push_valid),
         .push_queue       (sched_eqm_push_queue),
@@ -705,9 +693,6 @@ module ptl_sched
     assign sched_eqm_push_valid = 1'b0;
     assign sched_eqm_push_queue = '0;
     assign sched_eqm_push_entry = '0;
-    assign sched_stats_sent_valid = 1'b0;
-    assign sched_stats_sent_port = '0;
-    assign sched_stats_sent_len = '0;
   end
 
   // Stage 4: backlog charge

@@ -35,8 +35,6 @@ module ptl_sched_putback
 
     output logic     release_valid,
     output release_t release_copy,
-    output logic     release_sent,
-    output len_t     release_len,
     input  logic     release_ready,
 
     output logic    push_valid,
@@ -67,7 +65,6 @@ module ptl_sched_putback
   // back from (pb), reported up to (rep), fetched up to (fet), written (wr)
   record_t [NUM_LINKS-1:0][DEPTH-1:0] store;
   logic    [NUM_LINKS-1:0][DEPTH-1:0] dropped;
-  logic    [NUM_LINKS-1:0][DEPTH-1:0] lost_with_link;
   ptr_t    [NUM_LINKS-1:0]            rd;
   ptr_t    [NUM_LINKS-1:0]            lost;
   ptr_t    [NUM_LINKS-1:0]            pb;
@@ -144,20 +141,15 @@ module ptl_sched_putback
 
   record_t release_record;
   port_t   release_port;
-  logic    release_reported;
 
-  // A copy counts as sent once its link reports it done, unless the link
-  // lost it, which the link counts as a port-down drop
+  // The link counts its own copies, so a release carries no count
   always_comb begin
-    release_record   = '0;
-    release_port     = '0;
-    release_reported = 1'b0;
+    release_record = '0;
+    release_port   = '0;
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
       if (release_grant[l]) begin
-        release_record   = store[l][slot(rd[l])];
-        release_port     = port_t'(l);
-        release_reported = (rep_off[l] != '0) && (lost_off[l] == '0) && !dropped[l][slot(rd[l])]
-                           && !lost_with_link[l][slot(rd[l])];
+        release_record = store[l][slot(rd[l])];
+        release_port   = port_t'(l);
       end
     end
   end
@@ -178,8 +170,6 @@ module ptl_sched_putback
       release_copy.eg_port <= release_port;
       release_copy.tclass  <= release_record.qid[CLASS_W-1:0];
       release_copy.cells   <= cells_of(release_record.entry.len);
-      release_sent         <= release_reported;
-      release_len          <= release_record.entry.len;
     end
   end
 
@@ -298,19 +288,6 @@ module ptl_sched_putback
       if (record_valid && (record_link == LINK_W'(l))) begin
         store[l][slot(wr[l])].qid   <= record_queue;
         store[l][slot(wr[l])].entry <= record_entry;
-      end
-    end
-  end
-
-  // Done reports of copies lost with the link
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_with_link <= '0;
-    end else begin
-      for (int unsigned l = 0; l < NUM_LINKS; l++) begin
-        if (report_done[l]) begin
-          lost_with_link[l][slot(rep[l])] <= (report_evt[l].code == DONE_LOST);
-        end
       end
     end
   end

@@ -7,4 +7,5 @@ ptl_link_replay.sv
 ptl_link_tx_ctx.sv
 ptl_link_tx_blocks.sv
 ptl_link_tx.sv
+ptl_link_stats.sv
 ptl_link.sv

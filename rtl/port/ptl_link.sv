@@ -2,7 +2,8 @@
 // and control blocks and hands accepted payload to reassembly, which feeds the
 // ingress word stream. The transmitter frames the two egress streams and sends
 // the control blocks asked for by the receiver and by core events. Events to
-// the core queue in a small FIFO, each source holding one event meanwhile.
+// the core queue in a small FIFO, each source holding one event meanwhile,
+// and statistics counts add up in lanes of their own behind the sources.
 module ptl_link
   import ptl_pkg::*;
 (
@@ -42,7 +43,7 @@ module ptl_link
 
   localparam int unsigned BUF_DEPTH = 64;
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
-  localparam int unsigned NUM_SOURCES = 20;
+  localparam int unsigned NUM_SOURCES = 12;
   localparam int unsigned EVT_DEPTH = 8;
 
   // Link states as reported to the core
@@ -66,6 +67,53 @@ module ptl_link
   localparam logic [7:0] STAT_GATE_ABORT = 8'd18;
   localparam logic [7:0] STAT_CUT = 8'd19;
   localparam logic [7:0] STAT_PORT_DOWN = 8'(STATS_DROP_BASE + DROP_PORT_DOWN);
+  localparam logic [7:0] STAT_LATE = 8'(STATS_DROP_BASE + DROP_LATE);
+  localparam logic [7:0] STAT_TX_FRAMES = 8'd2;
+  localparam logic [7:0] STAT_TX_BYTES = 8'd3;
+
+  // Statistics lanes, in the order they go out
+  localparam int unsigned LANE_CRC = 0;
+  localparam int unsigned LANE_FRAMING = 1;
+  localparam int unsigned LANE_SEQUENCE = 2;
+  localparam int unsigned LANE_BLOCK = 3;
+  localparam int unsigned LANE_NAK_SENT = 4;
+  localparam int unsigned LANE_PROTOCOL = 5;
+  localparam int unsigned LANE_NAK_RECEIVED = 6;
+  localparam int unsigned LANE_TIMER_REPLAY = 7;
+  localparam int unsigned LANE_RESENT = 8;
+  localparam int unsigned LANE_CORRECTED = 9;
+  localparam int unsigned LANE_CUT = 10;
+  localparam int unsigned LANE_MISS = 11;
+  localparam int unsigned LANE_GATE_ABORT = 12;
+  localparam int unsigned LANE_LINK_UP = 13;
+  localparam int unsigned LANE_DROPPED = 14;
+  localparam int unsigned LANE_PORT_DOWN = 15;
+  localparam int unsigned LANE_LATE = 16;
+  localparam int unsigned LANE_TX_FRAMES = 17;
+  localparam int unsigned LANE_TX_BYTES = 18;
+  localparam int unsigned NUM_LANES = 19;
+  localparam int unsigned LANE_COUNT_W = 16;
+  localparam logic [NUM_LANES-1:0][7:0] LANE_CODE = {
+    STAT_TX_BYTES,
+    STAT_TX_FRAMES,
+    STAT_LATE,
+    STAT_PORT_DOWN,
+    STAT_DROPPED,
+    STAT_LINK_UP,
+    STAT_GATE_ABORT,
+    STAT_MISS,
+    STAT_CUT,
+    STAT_CORRECTED,
+    STAT_RESENT,
+    STAT_TIMER_REPLAY,
+    STAT_NAK_RECEIVED,
+    STAT_PROTOCOL,
+    STAT_NAK_SENT,
+    STAT_BLOCK,
+    STAT_SEQUENCE,
+    STAT_FRAMING,
+    STAT_CRC
+  };
 
   // Link state
   logic                      pcs_up_q;
@@ -356,6 +404,8 @@ module ptl_link
   logic      [           6:0] dropped_frames;
   logic      [           6:0] dropped_copies;
   logic                       dropped_valid;
+  logic                       sent_valid;
+  logic      [     LEN_W-1:0] sent_bytes;
 
   assign ack_valid    = rx_cb_valid && (rx_cb.cb_type == CB_ACK) && link_up;
   assign nak_valid    = rx_cb_valid && (rx_cb.cb_type == CB_NAK) && link_up;
@@ -408,7 +458,9 @@ module ptl_link
       .ecc_fatal_seq    (ecc_fatal_seq),
       .dropped_frames   (dropped_frames),
       .dropped_copies   (dropped_copies),
-      .dropped_valid    (dropped_valid)
+      .dropped_valid    (dropped_valid),
+      .sent_valid       (sent_valid),
+      .sent_bytes       (sent_bytes)
   );
 
   // Transmitter
@@ -426,6 +478,7 @@ module ptl_link
   logic                         end_valid;
   logic                         end_putback;
   logic                         end_lost;
+  logic   [1:0]                 lost_valid;
   class_t                       end_class;
   logic                         end_hold;
   logic                         cut_event;
@@ -502,6 +555,7 @@ module ptl_link
       .end_valid         (end_valid),
       .end_putback       (end_putback),
       .end_lost          (end_lost),
+      .lost_valid        (lost_valid),
       .end_class         (end_class),
       .cut_event         (cut_event),
       .resend_event      (resend_event)
@@ -538,11 +592,9 @@ module ptl_link
   logic      [NUM_SOURCES-1:0] pending_valid;
   port_evt_t [NUM_SOURCES-1:0] pending_evt;
   logic      [NUM_SOURCES-1:0] pending_take;
-  logic      [            7:0] frame_stat;
   logic      [            5:0] frame_cells;
 
   assign frame_cells = 6'((rx_frame_bytes + 9'd63) >> 6);
-  assign frame_stat  = rx_err_crc ? STAT_CRC : (rx_err_framing ? STAT_FRAMING : STAT_SEQUENCE);
 
   always_comb begin
     source_valid        = '0;
@@ -612,60 +664,51 @@ module ptl_link
     source_evt[11].kind = EVT_ERROR;
     source_evt[11].code = 8'(ecc_fatal ? ERR_REPLAY_ECC : ERR_REPLAY_LIMIT);
     source_evt[11].value = 32'(ecc_fatal ? ecc_fatal_seq : peer_seq);
-
-    source_valid[12] = rx_err_crc || rx_err_framing || rx_err_seq || rx_err_overflow;
-    source_evt[12].kind = EVT_STAT;
-    source_evt[12].code = frame_stat;
-    source_evt[12].value = 32'd1;
-
-    source_valid[13] = rx_err_cb || rx_nak_req;
-    source_evt[13].kind = EVT_STAT;
-    source_evt[13].code = rx_err_cb ? STAT_BLOCK : STAT_NAK_SENT;
-    source_evt[13].value = 32'd1;
-
-    source_valid[14] = nak_valid || stat_protocol;
-    source_evt[14].kind = EVT_STAT;
-    source_evt[14].code = stat_protocol ? STAT_PROTOCOL : STAT_NAK_RECEIVED;
-    source_evt[14].value = 32'd1;
-
-    source_valid[15] = stat_timer_replay || resend_event;
-    source_evt[15].kind = EVT_STAT;
-    source_evt[15].code = stat_timer_replay ? STAT_TIMER_REPLAY : STAT_RESENT;
-    source_evt[15].value = 32'd1;
-
-    source_valid[16]     = stat_corrected || cut_event || (miss_valid != '0) || late_valid ||
-                           ((link_state == LINK_UP) && (link_state_q != LINK_UP));
-    source_evt[16].kind = EVT_STAT;
-    source_evt[16].value = 32'd1;
-    if (stat_corrected) begin
-      source_evt[16].code = STAT_CORRECTED;
-    end else if (cut_event) begin
-      source_evt[16].code = STAT_CUT;
-    end else if (miss_valid != '0) begin
-      source_evt[16].code = STAT_MISS;
-    end else if (late_valid) begin
-      source_evt[16].code = STAT_GATE_ABORT;
-    end else begin
-      source_evt[16].code = STAT_LINK_UP;
-    end
-
-    // A restart without state comes with the link-up count, so its own
-    // counts get sources of their own to avoid being overwritten
-    source_valid[17]     = dropped_valid;
-    source_evt[17].kind  = EVT_STAT;
-    source_evt[17].code  = STAT_DROPPED;
-    source_evt[17].value = 32'(dropped_frames);
-
-    source_valid[18]     = dropped_valid && (dropped_copies != '0);
-    source_evt[18].kind  = EVT_STAT;
-    source_evt[18].code  = STAT_PORT_DOWN;
-    source_evt[18].value = 32'(dropped_copies);
-
-    source_valid[19]     = end_lost;
-    source_evt[19].kind  = EVT_STAT;
-    source_evt[19].code  = STAT_PORT_DOWN;
-    source_evt[19].value = 32'd1;
   end
+
+  // Statistics lanes
+  logic [NUM_LANES-1:0][LANE_COUNT_W-1:0] lane_add;
+  logic                                   stats_valid;
+  port_evt_t                              stats_evt;
+  logic                                   stats_take;
+
+  always_comb begin
+    lane_add                    = '0;
+    lane_add[LANE_CRC]          = LANE_COUNT_W'(rx_err_crc);
+    lane_add[LANE_FRAMING]      = LANE_COUNT_W'(!rx_err_crc && rx_err_framing);
+    lane_add[LANE_SEQUENCE]     = LANE_COUNT_W'(!rx_err_crc && !rx_err_framing &&
+                                                (rx_err_seq || rx_err_overflow));
+    lane_add[LANE_BLOCK]        = LANE_COUNT_W'(rx_err_cb);
+    lane_add[LANE_NAK_SENT]     = LANE_COUNT_W'(rx_nak_req);
+    lane_add[LANE_PROTOCOL]     = LANE_COUNT_W'(stat_protocol);
+    lane_add[LANE_NAK_RECEIVED] = LANE_COUNT_W'(nak_valid);
+    lane_add[LANE_TIMER_REPLAY] = LANE_COUNT_W'(stat_timer_replay);
+    lane_add[LANE_RESENT]       = LANE_COUNT_W'(resend_event);
+    lane_add[LANE_CORRECTED]    = LANE_COUNT_W'(stat_corrected);
+    lane_add[LANE_CUT]          = LANE_COUNT_W'(cut_event);
+    lane_add[LANE_MISS]         = LANE_COUNT_W'(miss_valid[0]) + LANE_COUNT_W'(miss_valid[1]);
+    lane_add[LANE_GATE_ABORT]   = LANE_COUNT_W'(late_valid);
+    lane_add[LANE_LINK_UP]      = LANE_COUNT_W'((link_state == LINK_UP) && (link_state_q != LINK_UP));
+    lane_add[LANE_DROPPED]      = dropped_valid ? LANE_COUNT_W'(dropped_frames) : '0;
+    lane_add[LANE_PORT_DOWN]    = (dropped_valid ? LANE_COUNT_W'(dropped_copies) : '0)
+                                  + LANE_COUNT_W'(lost_valid[0]) + LANE_COUNT_W'(lost_valid[1]);
+    lane_add[LANE_LATE]         = LANE_COUNT_W'(miss_valid[0]);
+    lane_add[LANE_TX_FRAMES]    = LANE_COUNT_W'(sent_valid);
+    lane_add[LANE_TX_BYTES]     = sent_valid ? LANE_COUNT_W'(sent_bytes) : '0;
+  end
+
+  ptl_link_stats #(
+      .NUM_LANES(NUM_LANES),
+      .COUNT_W  (LANE_COUNT_W),
+      .LANE_CODE(LANE_CODE)
+  ) u_stats (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lane_add  (lane_add),
+      .stat_valid(stats_valid),
+      .stat_evt  (stats_evt),
+      .stat_take (stats_take)
+  );
 
   // Queue toward the core
   logic                                evt_full;
@@ -679,22 +722,24 @@ module ptl_link
 
   always_comb begin
     pending_take  = '0;
-    evt_push_data = '0;
+    stats_take    = stats_valid && !evt_full;
+    evt_push_data = stats_evt;
     for (int i = int'(NUM_SOURCES) - 1; i >= 0; i--) begin
       if (pending_valid[i]) begin
-        pending_take = '0;
+        pending_take    = '0;
         pending_take[i] = !evt_full;
-        evt_push_data = pending_evt[i];
+        stats_take      = 1'b0;
+        evt_push_data   = pending_evt[i];
       end
     end
   end
 
-  assign evt_push = (pending_valid != '0) && !evt_full;
+  assign evt_push = ((pending_valid != '0) || stats_valid) && !evt_full;
 
   // The preemptable context takes no new copy and ends none while its start,
-  // give-back, end report or drop count still waits, so these keep their
-  // order and are never overwritten
-  assign end_hold = pending_valid[3] || pending_valid[7] || pending_valid[10] || pending_valid[19];
+  // give-back or end report still waits, so these keep their order and are
+  // never overwritten
+  assign end_hold = pending_valid[3] || pending_valid[7] || pending_valid[10];
 
   // Credit events still waiting at a restart belong to the old counts, which
   // the core is about to clear. They are dropped, so that no event of the old

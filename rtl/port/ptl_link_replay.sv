@@ -68,7 +68,11 @@ module ptl_link_replay
     output logic [LINK_SEQ_W-1:0] ecc_fatal_seq,
     output logic [           6:0] dropped_frames,
     output logic [           6:0] dropped_copies,
-    output logic                  dropped_valid
+    output logic                  dropped_valid,
+
+    // Copies whose last link frame is acknowledged
+    output logic             sent_valid,
+    output logic [LEN_W-1:0] sent_bytes
 );
 
   localparam int unsigned TABLE_SIZE = 64;
@@ -81,6 +85,7 @@ module ptl_link_replay
   localparam logic [ADDR_W:0] ONE_WORD = 1;
   localparam logic [ADDR_W:0] TWO_WORDS = 2;
   localparam logic [1:0] TERM_LAST = 2'd0;
+  localparam logic [1:0] TERM_MORE = 2'd1;
 
   typedef logic [LINK_SEQ_W-1:0] seq_t;
 
@@ -105,6 +110,7 @@ module ptl_link_replay
   logic  [      ADDR_W:0] wr_ptr;
   logic  [    ADDR_W-1:0] frame_start;
   logic                   writing;
+  seq_t                   walk_seq;
 
   // The side table is indexed by the low bits of the sequence number
   function automatic logic [TABLE_W-1:0] slot(input seq_t seq);
@@ -236,7 +242,7 @@ module ptl_link_replay
     if (!rst_n) begin
       room <= 1'b0;
     end else begin
-      room <= !new_start && (outstanding < seq_t'(TABLE_SIZE)) &&
+      room <= !new_start && ((ns - walk_seq) < seq_t'(TABLE_SIZE)) &&
               ((ADDR_W + 1)'(RAM_WORDS) - used > FRAME_WORDS_MAX);
     end
   end
@@ -322,6 +328,47 @@ module ptl_link_replay
   end
 
   assign dropped_copies = unacked_copies_q;
+
+  // Sent copies. A walker follows AS one frame a clock, adds up the payload
+  // of each context's link frames and counts a copy at its last one. Frames
+  // it has not passed keep their side entries, because the room check counts
+  // from the walker.
+  logic                   walk_valid;
+  logic                   walk_ctx;
+  logic [      1:0]       walk_term;
+  logic [      8:0]       walk_frame_bytes;
+  logic [1:0][LEN_W-1:0] walk_bytes;
+
+  assign walk_valid       = walk_seq != as_seq;
+  assign walk_ctx         = !side[slot(walk_seq)].express;
+  assign walk_term        = side[slot(walk_seq)].term;
+  assign walk_frame_bytes = side[slot(walk_seq)].bytes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_seq   <= '0;
+      walk_bytes <= '0;
+      sent_valid <= 1'b0;
+      sent_bytes <= '0;
+    end else if (restart) begin
+      walk_seq   <= '0;
+      walk_bytes <= '0;
+      sent_valid <= 1'b0;
+    end else begin
+      sent_valid <= walk_valid && (walk_term == TERM_LAST);
+      if (walk_valid) begin
+        walk_seq <= walk_seq + 1'b1;
+        case (walk_term)
+          TERM_LAST: begin
+            walk_bytes[walk_ctx] <= '0;
+            sent_bytes           <= walk_bytes[walk_ctx] + LEN_W'(walk_frame_bytes);
+          end
+          TERM_MORE: walk_bytes[walk_ctx] <= walk_bytes[walk_ctx] + LEN_W'(walk_frame_bytes);
+          default:   walk_bytes[walk_ctx] <= '0;
+        endcase
+      end
+    end
+  end
 
   // Frame handed to the transmitter
   side_t replay_side;

@@ -84,6 +84,7 @@ module ptl_link_tx
     output logic                         end_valid,
     output logic                         end_putback,
     output logic                         end_lost,
+    output logic   [1:0]                 lost_valid,
     output class_t                       end_class,
     output logic                         cut_event,
     output logic                         resend_event
@@ -240,7 +241,8 @@ module ptl_link_tx
         .late_valid      (ctx_late_valid[c]),
         .end_valid       (ctx_end_valid[c]),
         .end_putback     (ctx_end_putback[c]),
-        .end_lost        (ctx_end_lost[c])
+        .end_lost        (ctx_end_lost[c]),
+        .lost_valid      (lost_valid[c])
     );
     assign giveback_class[c] = ctx_class[c];
   end

@@ -60,7 +60,8 @@ module ptl_link_tx_ctx
     output logic                  late_valid,
     output logic                  end_valid,
     output logic                  end_putback,
-    output logic                  end_lost
+    output logic                  end_lost,
+    output logic                  lost_valid
 );
 
   localparam int unsigned NS_PER_2SEC = 2 * NS_PER_SEC;
@@ -292,7 +293,7 @@ module ptl_link_tx_ctx
     if (!rst_n) begin
       lost_copy <= 1'b0;
     end else if (pop_meta) begin
-      lost_copy <= !link_up && !purge && !skip_copy;
+      lost_copy <= (!link_up || purge) && !skip_copy;
     end else if (active && abandon && !link_up) begin
       lost_copy <= 1'b1;
     end
@@ -303,6 +304,9 @@ module ptl_link_tx_ctx
   assign end_valid   = PUT_BACK && !mute && (normal_end || discard_end);
   assign end_putback = discard_end && putback_copy;
   assign end_lost    = end_valid && !end_putback && lost_copy;
+
+  // Copies lost with the link are counted by both contexts
+  assign lost_valid  = !mute && (normal_end || (discard_end && !putback_copy)) && lost_copy;
 
   // Give-back of cells that never went out
   logic [LEN_W-1:0] total_final;

@@ -987,6 +987,11 @@ module ptl_tb_link_bfm
       send_cb(CB_NAK, 0, 0, 0, 16'(nak_value));
       return;
     end
+    if (link_stray_naks[PORT] != 0) begin
+      link_stray_naks[PORT]--;
+      send_cb(CB_NAK, 0, 0, 0, 16'(12'(rx_expected + 12'd1000)));
+      return;
+    end
     if (forced_ack_pending) begin
       forced_ack_pending = 0;
       send_cb(CB_ACK, 0, 0, 0, 16'(forced_ack_value));

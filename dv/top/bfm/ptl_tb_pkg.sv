@@ -451,6 +451,8 @@ package ptl_tb_pkg;
   int unsigned link_corrupt_frames[NUM_LINKS];
   int unsigned link_corrupt_syncs[NUM_LINKS];
   int unsigned link_fake_naks[NUM_LINKS];
+  // Naks the endpoint sends with a value far outside the hub's window
+  int unsigned link_stray_naks[NUM_LINKS];
   int unsigned link_injected_crc[NUM_LINKS];
   int unsigned link_injected_cb[NUM_LINKS];
   int unsigned link_hub_discards[NUM_LINKS];
@@ -502,6 +504,7 @@ package ptl_tb_pkg;
       link_corrupt_frames[i] = 0;
       link_corrupt_syncs[i] = 0;
       link_fake_naks[i] = 0;
+      link_stray_naks[i] = 0;
     end
     for (int j = 0; j < NUM_UPLINKS; j++) begin
       xgmii_min_ipg[j] = 12;

@@ -1035,7 +1035,7 @@ module tb;
               if (traffic_on) restarts[l]++;
               marker_delay[l] = 4 + $urandom % 20;
             end
-            EVT_STAT: if (evt_out[l].code == 8'd15) corrected[l]++;
+            EVT_STAT: if (evt_out[l].code == 8'd15) corrected[l] += evt_out[l].value;
             EVT_LINK_STATE: begin
               link_is_up[l] = evt_out[l].value[0];
               if (evt_out[l].value[0]) link_up_events[l]++;

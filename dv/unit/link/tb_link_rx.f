@@ -1,5 +1,6 @@
 -F ../../../rtl/port/link.f
 -F ../../checkers/common_chk.f
 ../../checkers/ptl_link_chk.sv
+../../checkers/ptl_link_stats_chk.sv
 tb_link_pkg.sv
 tb_link_rx.sv
