@@ -325,7 +325,10 @@ closes, reports it with ``EVT_PUTBACK`` and discards later copies up to the
 resume flag. The scheduler keeps every preemptable link copy it has
 dispatched until the link reports it done or put back (``ptl_sched_putback``),
 pushes put-back copies to the heads of their queues in their old order, and
-sets the resume flag on the next copy it dispatches to that context.
+sets the resume flag on the next copy it dispatches to that context. Each
+push also hands the copy's wire bits back to its shaper, two cycles later in
+the charge slot the push took from the dequeue, so a copy sent again is
+charged once.
 
 Statistics
 ----------

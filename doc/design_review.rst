@@ -193,3 +193,12 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - Every count of a link has a lane of its own in ``ptl_link_stats``, which
        adds up counts that arrive while its last event waits.
      - ``hub_link_stat_pair`` (three naks outside the window, each counted as a nak and a protocol error), ``hub_link_stat_burst`` (corrections of every payload word in overlapping replays on all eight links, counted in full)
+   * - 21
+     - A shaped preemptable copy is put back after its dispatch charged the
+       shaper, and it is charged again when it is dispatched again. A class
+       whose copies are often put back falls below its idle slope by one
+       frame per put-back.
+     - Medium
+     - The push of a put-back copy to its queue head gives its shaper the
+       whole charge back, capped at hiCredit, so the copy is charged once.
+     - ``hub_cbs_putback`` (a shaped class of 1500-byte frames put back by a hold in most cycles still sends its idle slope over its open time, less hiCredit minus loCredit and one frame)

@@ -21,7 +21,8 @@ module ptl_sched_chk
     input ctx_t                            ctx_s2,
     input logic                            dispatch_valid_s3,
     input ctx_t                            ctx_s3,
-    input logic      [ NUM_LINKS-1:0]      putback_stop
+    input logic      [ NUM_LINKS-1:0]      putback_stop,
+    input logic                            refund_valid_s3
 );
 
   default clocking cb @(posedge clk);
@@ -79,6 +80,11 @@ module ptl_sched_chk
         sched_egress_dispatch.ctx,
         sched_egress_dispatch.qid
     );
+
+  // A shaper give-back takes the charge slot of the dequeue its push blocked
+  refund_alone :
+  assert property (refund_valid_s3 |-> !dispatch_valid_s3)
+  else $error("ptl_sched_chk: shaper give-back met a dispatch charge");
 
 endmodule
 

@@ -222,12 +222,142 @@ task automatic test_putback_open();
     tb_error($sformatf("putback open: %0d window misses and gate aborts counted", late_counts));
 endtask
 
+// Shaped class 2 on link 2, backlogged with 1500-byte host frames. A 3 us
+// hold each cycle catches the frame in progress, which cannot end before its
+// gate closes at the hold's release, so it is put back. The class must still
+// send its idle slope times the time its gate is open and no hold is in
+// effect, less hiCredit minus loCredit and one frame.
+task automatic test_cbs_putback();
+  localparam int LINK = 2;
+  localparam int unsigned CYCLE_NS = 20_000;
+  localparam int unsigned HOLD_AT_NS = 7_500;
+  localparam int unsigned WINDOW_AT_NS = 8_500;
+  localparam int unsigned RELEASE_AT_NS = 10_500;
+  localparam int unsigned REOPEN_AT_NS = 11_000;
+  localparam int unsigned CYCLES = 24;
+  localparam int unsigned IDLE_SLOPE_KBPS = 1_000_000;
+  localparam int HI_CREDIT = 26_000;
+  localparam int LO_CREDIT = -13_000;
+  localparam int LENGTH = 1500;
+  logic        [31:0] data;
+  logic        [31:0] now_ns;
+  int                 bank;
+  real                first_cycle;
+  int unsigned        aborts;
+  tb_frame            shaped   [$];
+  realtime            starts   [$];
+  real                slope;
+  real                sent_bits;
+  real                open_ns;
+  real                frame_bits;
+  real                bound;
+
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h04);
+  learn_stations();
+
+  reg_read(gcl_reg(LINK, GCL_CTRL), data);
+  bank = data[4] ? 0 : 1;
+  gcl_entry(LINK, bank, 0, 8'h7F, 0, HOLD_AT_NS);
+  gcl_entry(LINK, bank, 1, 8'h7F, 1, WINDOW_AT_NS - HOLD_AT_NS);
+  gcl_entry(LINK, bank, 2, 8'h84, 0, RELEASE_AT_NS - WINDOW_AT_NS);
+  gcl_entry(LINK, bank, 3, 8'h7B, 2, REOPEN_AT_NS - RELEASE_AT_NS);
+  gcl_entry(LINK, bank, 4, 8'h7F, 0, CYCLE_NS - REOPEN_AT_NS);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_LEN), 5);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_BASE_NS), 0);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_BASE_SEC), 0);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_CYCLE), CYCLE_NS);
+  reg_write(gcl_reg(LINK, GCL_GUARD), 0);
+  reg_read(REG_TIME_NS, now_ns);
+  reg_write(gcl_reg(LINK, GCL_SWAP_NS), now_ns + 20_000);
+  reg_write(gcl_reg(LINK, GCL_SWAP_SEC), 0);
+  reg_write(gcl_reg(LINK, GCL_CTRL), 32'h3);
+  do reg_read(gcl_reg(LINK, GCL_CTRL), data); while (data[1]);
+
+  // Shaper 0 of the link on class 2
+  reg_write(WIN_CBS + WIN_DATA0, 32'((2 << 1) | 1));
+  reg_write(WIN_CBS + WIN_DATA0 + 4, IDLE_SLOPE_KBPS);
+  reg_write(WIN_CBS + WIN_DATA0 + 8, 32'(HI_CREDIT));
+  reg_write(WIN_CBS + WIN_DATA0 + 12, 32'(LO_CREDIT));
+  window_command(WIN_CBS, OP_WRITE, (LINK << 1) | 0);
+
+  // Offered at 1.2 times the slope, one class 7 frame per window
+  first_cycle = CYCLE_NS * ($floor(ptp_at($realtime) / CYCLE_NS) + 2);
+  g_link[LINK].u_bfm.frame_log.delete();
+  g_link[LINK].u_bfm.frame_log_on = 1;
+  fork
+    begin
+      #(first_cycle - 2_000.0 - ptp_at($realtime));
+      while (ptp_at($realtime) < first_cycle + CYCLES * CYCLE_NS) begin
+        tb_frame frame;
+        frame = make_frame(HOST_PORT, station_mac(LINK, 0), LENGTH, 3'd2);
+        frame.directed = 1;
+        frame.dest_mask = 1 << LINK;
+        frame.class_valid = 1;
+        frame.tclass = 2;
+        shaped.push_back(frame);
+        void'(send(frame));
+        #(10_000);
+      end
+    end
+    begin
+      for (int k = 0; k < CYCLES; k++) begin
+        tb_frame frame;
+        #(first_cycle + k * CYCLE_NS + WINDOW_AT_NS - 2_000.0 - ptp_at($realtime));
+        frame = make_frame(HOST_PORT, station_mac(LINK, 1), 200, 3'd7);
+        frame.directed = 1;
+        frame.dest_mask = 1 << LINK;
+        frame.class_valid = 1;
+        frame.tclass = 7;
+        void'(send(frame));
+      end
+    end
+  join
+  drain();
+  g_link[LINK].u_bfm.frame_log_on = 0;
+
+  aborts = 0;
+  foreach (g_link[LINK].u_bfm.frame_log[i]) begin
+    if (!g_link[LINK].u_bfm.frame_log[i].hdr.express &&
+        g_link[LINK].u_bfm.frame_log[i].term == K_ABORT)
+      aborts++;
+  end
+  foreach (shaped[k]) begin
+    if (!egress_start.exists({32'(LINK), shaped[k].id})) begin
+      tb_error($sformatf("cbs putback: frame %0d never left link %0d", k, LINK));
+      return;
+    end
+    starts.push_back(egress_start[{32'(LINK), shaped[k].id}]);
+  end
+
+  // Bits of every frame started before the last, over the time from the
+  // first start to the last in which the gate was open and no hold in effect
+  slope = real'(IDLE_SLOPE_KBPS) / 1e6;
+  frame_bits = 2.5 * projected_ns(LINK, LENGTH);
+  sent_bits = 0.0;
+  for (int k = 0; k + 1 < starts.size(); k++) sent_bits += frame_bits;
+  open_ns = 0.0;
+  for (realtime at = starts[0]; at < starts[$]; at += 10.0) begin
+    real phase;
+    phase = ptp_at(at) - CYCLE_NS * $floor(ptp_at(at) / CYCLE_NS);
+    if (phase < HOLD_AT_NS || phase >= REOPEN_AT_NS) open_ns += 10.0;
+  end
+  bound = slope * open_ns - real'(HI_CREDIT - LO_CREDIT) - frame_bits;
+  $display("cbs putback: %0d packets put back, %0d frames sent %0.1f kbit in %0.1f us open, bound %0.1f kbit (%0.3f Gb/s of %0.3f)",
+           aborts, starts.size(), sent_bits / 1000.0, open_ns / 1000.0, bound / 1000.0,
+           sent_bits / open_ns, slope);
+  if (aborts < 4) tb_error($sformatf("cbs putback: only %0d packets put back", aborts));
+  if (sent_bits < bound)
+    tb_error($sformatf("cbs putback: %0.1f kbit sent, below the bound of %0.1f kbit",
+                       sent_bits / 1000.0, bound / 1000.0));
+endtask
+
 task automatic run_sched_test(input string name, output bit found);
   found = 1;
   case (name)
     "putback_windows": test_putback_windows();
     "putback_hold": test_putback_hold();
     "putback_open": test_putback_open();
+    "cbs_putback": test_cbs_putback();
     default: found = 0;
   endcase
 endtask

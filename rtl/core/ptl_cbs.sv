@@ -3,7 +3,8 @@
 // zero while the class waits, so a frame is eligible when its projected start
 // is at or after that time, and a dispatch moves the time on by the frame's
 // wire bits over the idle slope. Idle accrual during the frame and the
-// transmission itself together give the send slope of 802.1Qav.
+// transmission itself together give the send slope of 802.1Qav. A put-back
+// copy gets its charge back, which moves the time back by the same amount.
 module ptl_cbs
   import ptl_pkg::*;
   import ptl_gate_pkg::*;
@@ -34,6 +35,11 @@ module ptl_cbs
     input queue_t      sched_cbs_deq_queue,
     input logic        sched_cbs_charge_valid,
     input cbs_charge_t sched_cbs_charge,
+
+    // Give-back of a put-back copy's charge
+    input logic        sched_cbs_refund_valid,
+    input queue_t      sched_cbs_refund_queue,
+    input logic [15:0] sched_cbs_refund_bits,
 
     // Earliest start with credit, relative to now, and charges outstanding
     output rel_t [NUM_QUEUES-1:0] cbs_sched_ready,
@@ -307,6 +313,49 @@ module ptl_cbs
   end
 
 
+  // Give-back: stage 1 finds the shaper, stage 2 turns the bits into ns
+  logic [NUM_SHAPERS-1:0] refund_match;
+  logic                   refund_valid_s1;
+  logic [    INDEX_W-1:0] refund_index_s1;
+  logic [           15:0] refund_bits_s1;
+  logic [    SCALE_W-1:0] refund_scale_s1;
+  logic                   refund_valid_s2;
+  logic [    INDEX_W-1:0] refund_index_s2;
+  ltime_t                 refund_cost_s2;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SHAPERS; s++) begin
+      refund_match[s] = shaper_cfg[s].enable &&
+          (sched_cbs_refund_queue == queue_of_shaper(s, shaper_cfg[s].tclass));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refund_valid_s1 <= 1'b0;
+      refund_valid_s2 <= 1'b0;
+    end else begin
+      refund_valid_s1 <= sched_cbs_refund_valid && (refund_match != '0);
+      refund_valid_s2 <= refund_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_cbs_refund_valid) begin
+      refund_bits_s1 <= sched_cbs_refund_bits;
+      for (int unsigned s = 0; s < NUM_SHAPERS; s++) begin
+        if (refund_match[s]) begin
+          refund_index_s1 <= INDEX_W'(s);
+          refund_scale_s1 <= ns_per_bit[s];
+        end
+      end
+    end
+    if (refund_valid_s1) begin
+      refund_index_s2 <= refund_index_s1;
+      refund_cost_s2  <= ltime_t'(((SCALE_W + 16)'(refund_scale_s1) * refund_bits_s1) >> FRAC_BITS);
+    end
+  end
+
   // Zero-credit time per shaper
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,6 +381,13 @@ module ptl_cbs
         // A dispatch spends credit from its projected start
         if (charge_valid_s4 && (charge_index_s4 == INDEX_W'(s))) begin
           next = charge_zero_s4;
+        end
+
+        // A give-back raises credit by the charge, at most to hiCredit
+        if (shaper_cfg[s].enable && refund_valid_s2 && (refund_index_s2 == INDEX_W'(s))) begin
+          automatic ltime_t ceiling = now_lin - ltime_t'(hi_ns[s]);
+          next = next - refund_cost_s2;
+          if (earlier(next, ceiling)) next = ceiling;
         end
         zero_at[s] <= next;
 

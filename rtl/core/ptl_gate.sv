@@ -38,6 +38,9 @@ module ptl_gate
     input queue_t      sched_gate_deq_queue,
     input logic        sched_gate_charge_valid,
     input cbs_charge_t sched_gate_charge,
+    input logic        sched_gate_refund_valid,
+    input queue_t      sched_gate_refund_queue,
+    input logic [15:0] sched_gate_refund_bits,
 
     // Gated dispatches and the ports' started and miss reports
     input  logic                    sched_gate_record_valid,
@@ -296,6 +299,9 @@ module ptl_gate
       .sched_cbs_deq_queue   (sched_gate_deq_queue),
       .sched_cbs_charge_valid(sched_gate_charge_valid),
       .sched_cbs_charge      (sched_gate_charge),
+      .sched_cbs_refund_valid(sched_gate_refund_valid),
+      .sched_cbs_refund_queue(sched_gate_refund_queue),
+      .sched_cbs_refund_bits (sched_gate_refund_bits),
       .cbs_sched_ready       (cbs_ready),
       .cbs_sched_block       (cbs_block)
   );

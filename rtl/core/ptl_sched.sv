@@ -212,6 +212,9 @@ module ptl_sched
   ltime_t      [      NUM_CTX-1:0]                  shift_ns;
   logic        [      NUM_CTX-1:0]                  shift_taken;
   logic                                             deq_fire;
+  logic                                             refund_valid_s3;
+  queue_t                                           refund_queue_s3;
+  logic        [                 15:0]              refund_bits_s3;
 
   // Stage 3 of the dispatch pipeline, recorded by the gate unit
   logic                                             dispatch_valid_s3;
@@ -265,6 +268,9 @@ module ptl_sched
       .sched_gate_deq_queue   (sched_eqm_deq_queue),
       .sched_gate_charge_valid(charge_valid),
       .sched_gate_charge      (charge),
+      .sched_gate_refund_valid(refund_valid_s3),
+      .sched_gate_refund_queue(refund_queue_s3),
+      .sched_gate_refund_bits (refund_bits_s3),
       .sched_gate_record_valid(dispatch_valid_s3 && gated_s3),
       .sched_gate_record_ctx  (ctx_s3),
       .sched_gate_track_flush (track_flush),
@@ -453,22 +459,24 @@ module ptl_sched
   // Wire size in link words, uplink bytes or host words. A link frame of P
   // payload bytes takes 1 + ceil((P + 9) / 2) words, and a control block slot
   // of 4 words is counted ahead of every link frame whether or not it is used.
+  function automatic logic [UNIT_W-1:0] link_words_of(input len_t len);
+    logic [UNIT_W-1:0] frames;
+    logic [UNIT_W-1:0] last_payload;
+    frames = UNIT_W'((32'(len) + LINK_MAX_PAYLOAD - 1) >> $clog2(LINK_MAX_PAYLOAD));
+    last_payload = UNIT_W'((32'(len) - 1) & (LINK_MAX_PAYLOAD - 1)) + 1'b1;
+    return (frames - 1'b1) * UNIT_W'(LINK_FULL_FRAME_WORDS) + UNIT_W'(LINK_FRAME_FIXED_WORDS)
+           + ((last_payload + LINK_TAIL_BYTES) >> 1);
+  endfunction
+
   logic [UNIT_W-1:0] wire_count;
-  logic [UNIT_W-1:0] link_frames;
-  logic [UNIT_W-1:0] link_last_payload;
-  logic [UNIT_W-1:0] link_words;
   logic [UNIT_W-1:0] padded_len;
 
   always_comb begin
-    link_frames = UNIT_W'((32'(len_s2) + LINK_MAX_PAYLOAD - 1) >> $clog2(LINK_MAX_PAYLOAD));
-    link_last_payload = UNIT_W'((32'(len_s2) - 1) & (LINK_MAX_PAYLOAD - 1)) + 1'b1;
-    link_words = (link_frames - 1'b1) * UNIT_W'(LINK_FULL_FRAME_WORDS)
-                 + UNIT_W'(LINK_FRAME_FIXED_WORDS) + ((link_last_payload + LINK_TAIL_BYTES) >> 1);
     padded_len = (len_s2 < len_t'(MIN_FRAME_BYTES)) ? UNIT_W'(MIN_FRAME_BYTES) : UNIT_W'(len_s2);
     case (kind_of_ctx(
         ctx_s2
     ))
-      KIND_LINK:   wire_count = link_words;
+      KIND_LINK:   wire_count = link_words_of(len_s2);
       KIND_UPLINK: wire_count = padded_len + UNIT_W'(UPLINK_FRAME_OVERHEAD);
       KIND_HOST:   wire_count = UNIT_W'((32'(len_s2) + 7) >> 3);
       default:     wire_count = UNIT_W'((32'(len_s2) + 7) >> 3);
@@ -609,6 +617,33 @@ module ptl_sched
     end else begin
       charge.wire_bits = 16'(wire_count_s3) << 3;
       charge.wire_ns   = 16'((32'(wire_count_s3) * 205) >> 8);
+    end
+  end
+
+  // Shaper give-back of a copy pushed back to its queue head. A push takes
+  // the cycle from the dequeue, so the give-back never meets a charge.
+  logic   refund_valid_s2;
+  queue_t refund_queue_s2;
+  len_t   refund_len_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refund_valid_s2 <= 1'b0;
+      refund_valid_s3 <= 1'b0;
+    end else begin
+      refund_valid_s2 <= sched_eqm_push_valid && eqm_sched_push_ready;
+      refund_valid_s3 <= refund_valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_eqm_push_valid) begin
+      refund_queue_s2 <= sched_eqm_push_queue;
+      refund_len_s2   <= sched_eqm_push_entry.len;
+    end
+    if (refund_valid_s2) begin
+      refund_queue_s3 <= refund_queue_s2;
+      refund_bits_s3  <= 16'(link_words_of(refund_len_s2)) << 4;
     end
   end
 
