@@ -470,7 +470,7 @@ A reset of the link's domain empties the crossing, so no event comes for a copy 
 Copy counts
 ~~~~~~~~~~~
 
-The link, and not the core, counts the copies of both its contexts, because only the link knows whether a copy reached the peer. Every copy it takes is counted exactly once, as follows.
+The link, and not the core, counts the copies of both its contexts, because only the link knows whether a copy reached the peer. Every copy it takes is counted at most once, as follows.
 
 .. list-table::
    :header-rows: 1
@@ -490,6 +490,8 @@ The link, and not the core, counts the copies of both its contexts, because only
      - ``DROP_POISON`` (counted by the core)
    * - Put back, or discarded after a put-back
      - Nothing. It is counted when it is sent again.
+   * - A link frame of it replaced by an abort after an uncorrectable replay RAM word
+     - Nothing. ``ERR_REPLAY_ECC`` reports it.
 
 A copy cut by the loss of the link is lost even if the link resumes with kept state, because the cut ends its packet at the peer. Its link frames that were sent before the loss are replayed and acknowledged as usual, and they count toward nothing. A copy whose last link frame was cut in its CRC or terminator has sent all its payload and is recorded whole (see Init and re-sync), so it is counted as sent once that frame is acknowledged, or as ``DROP_PORT_DOWN`` at a re-sync without state. For example, a 600-byte copy goes as link frames of 256, 256 and 88 bytes. If the link goes down while the second frame is on the wire, the copy is one port-down drop, whatever the re-sync decides. If it goes down after the third frame's terminator and before its ack, the copy is counted as sent after a kept-state resume and as one port-down drop after a re-sync without state.
 
