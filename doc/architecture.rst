@@ -315,14 +315,20 @@ code[0] the hold and value the local time tag at which it applies.
 
 The window of a copy opens at the latest of its projection, its gate's
 opening and a fetch floor of 160 ns after the dispatch, and a gated copy's
-window has a finite span. A context is skipped for 10 cycles after a
+window has a finite span. The exception is a gate interval that is still
+open where the walker's reach ends (a class open in every entry, say). We
+give such a copy a window with no close, so a hold that delays it never puts
+it back. A context is skipped for 10 cycles after a
 dispatch, until the charge has reached its projection. A link aborts a
 preemptable copy that misses its window or can no longer end before its gate
 closes, reports it with ``EVT_PUTBACK`` and discards later copies up to the
 resume flag. The scheduler keeps every preemptable link copy it has
 dispatched until the link reports it done or put back (``ptl_sched_putback``),
 pushes put-back copies to the heads of their queues in their old order, and
-sets the resume flag on the next copy it dispatches to that context.
+sets the resume flag on the next copy it dispatches to that context. Each
+push also hands the copy's wire bits back to its shaper, two cycles later in
+the charge slot the push took from the dequeue, so a copy sent again is
+charged once.
 
 Statistics
 ----------
@@ -331,6 +337,18 @@ Counters live in RAM and are updated by read-modify-write. The frame and byte
 counters of every port (64p + 0 to 3) get lanes of their own, because commit
 and dispatch update them in the same cycles and a shared lane would lose one
 of two updates that meet.
+
+An endpoint link counts its own copies, because only the link knows whether
+the peer got them. The replay store walks behind AS one link frame a clock,
+adds up each context's payload bytes and counts a copy as sent when its
+``K_END_LAST`` frame is freed by an ack or by a kept-state resume. Copies
+lost with the link, and copies whose last frame is still unacknowledged at a
+re-sync without state, are counted as port-down drops. The core counts no
+link copy itself. Every count of the link goes through ``ptl_link_stats``,
+which keeps one lane per counter and adds to a lane while its event waits, so
+two counts that land in the same or in consecutive clocks both arrive. For
+example, a nak outside the window is a nak received and a protocol error in
+the same clock, and both lanes count it.
 
 Unit interfaces
 ---------------

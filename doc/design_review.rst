@@ -3,9 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. A second reading of the plan added
-cases 14 to 18. Each row gives the failing case, its severity, the fix taken
-into the design and the test or run that shows the fixed behaviour. A row
-whose test does not exist yet says "not yet".
+cases 14 to 18, and the cases from 19 on were found by the tests and by
+reasoning after the units were built. Each row gives the failing case, its
+severity, the fix taken into the design and the test or run that shows the
+fixed behaviour. A row whose test does not exist yet says "not yet".
 
 .. list-table::
    :header-rows: 1
@@ -146,7 +147,7 @@ whose test does not exist yet says "not yet".
      - A preemptable frame is dispatched only if all of it fits before its
        gate closes. A frame delayed past the close, or one that misses its
        window, is aborted and requeued with its buffer reference kept.
-     - ``gate`` (preemptable frames dispatched only when they fit), ``link_putback`` and ``link_putback_sweep`` (the link aborts a late or missed copy, gives back its credit and discards copies up to the resume flag), ``sched`` (put-back reports, order at the queue heads, release on the done report and the resume flag), ``eqm`` (pushes to the queue heads under random traffic), ``hub_putback_windows`` (two preemptable classes in alternating windows), ``hub_putback_hold`` (a 1500-byte preemptable packet caught by a hold is aborted, put back and sent again, and every frame arrives once and in order), ``hub_credit_clamp_giveback`` (copies lost when their link goes down are reported done with code 1, counted as port-down drops and not as sent, so the frames counted match the frames the endpoint receives).
+     - ``gate`` (preemptable frames dispatched only when they fit), ``link_putback`` and ``link_putback_sweep`` (the link aborts a late or missed copy, gives back its credit and discards copies up to the resume flag), ``sched`` (put-back reports, order at the queue heads, release on the done report and the resume flag), ``eqm`` (pushes to the queue heads under random traffic), ``hub_putback_windows`` (two preemptable classes in alternating windows), ``hub_putback_hold`` (a preemptable packet caught by a hold cannot end before its gate closes, so it is aborted, put back and sent again, and every frame arrives once and in order), ``hub_putback_open`` (1500-byte packets of a class open in every entry wait out the hold and are never put back), ``hub_credit_clamp_giveback`` (copies lost when their link goes down are reported done with code 1, counted as port-down drops and not as sent, so the frames counted match the frames the endpoint receives).
    * - 16
      - Software steps PTP time back by 1 s while traffic flows. Start windows
        and projections are now 1 s ahead, so every network port stops for 1 s.
@@ -173,3 +174,31 @@ whose test does not exist yet says "not yet".
        CRC, its kind and class kept outside the replay RAM. The credits of
        its unsent cells are given back and the link continues.
      - ``link_ram_double`` (uncorrectable replay words sent as aborted frames while the link continues)
+   * - 19
+     - An express copy cut by a link loss is counted as sent, and a copy whose
+       last link frame is unacknowledged at a re-sync without state is
+       counted both as sent and as ``DROP_PORT_DOWN``.
+     - Medium
+     - The link counts every copy of both contexts itself, as sent when its
+       last link frame is acknowledged and as a port-down drop when it is lost
+       with the link or its last frame is unacknowledged at a re-sync without
+       state. The core counts no link copy.
+     - ``hub_link_copy_counts`` (an express copy cut by a PCS loss, two copies unacknowledged at an endpoint reset and an express copy partly sent at one, each counted once)
+   * - 20
+     - A nak outside the window is a nak received and a protocol error in the
+       same link clock. The link's one event source for both keeps only the
+       protocol error, and other counts that meet on one source are lost the
+       same way.
+     - Medium
+     - Every count of a link has a lane of its own in ``ptl_link_stats``, which
+       adds up counts that arrive while its last event waits.
+     - ``hub_link_stat_pair`` (three naks outside the window, each counted as a nak and a protocol error), ``hub_link_stat_burst`` (corrections of every payload word in overlapping replays on all eight links, counted in full)
+   * - 21
+     - A shaped preemptable copy is put back after its dispatch charged the
+       shaper, and it is charged again when it is dispatched again. A class
+       whose copies are often put back falls below its idle slope by one
+       frame per put-back.
+     - Medium
+     - The push of a put-back copy to its queue head gives its shaper the
+       whole charge back, capped at hiCredit, so the copy is charged once.
+     - ``hub_cbs_putback`` (a shaped class of 1500-byte frames put back by a hold in most cycles still sends its idle slope over its open time, less hiCredit minus loCredit and one frame)

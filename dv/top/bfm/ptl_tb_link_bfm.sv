@@ -998,6 +998,11 @@ module ptl_tb_link_bfm
       send_cb(CB_NAK, 0, 0, 0, 16'(nak_value));
       return;
     end
+    if (link_stray_naks[PORT] != 0) begin
+      link_stray_naks[PORT]--;
+      send_cb(CB_NAK, 0, 0, 0, 16'(12'(rx_expected + 12'd1000)));
+      return;
+    end
     if (link_bogus_acks[PORT] != 0) begin
       link_bogus_acks[PORT]--;
       send_cb(CB_ACK, 0, 0, 0, 16'(rx_expected + 12'd2048));
