@@ -212,9 +212,9 @@ State arrays in flops
 
 The wrappers map an array to macros only above 4,096 bits. We listed every
 register array of more than about 1,000 bits from the register record of each
-unit synthesized alone (``make synth-unit``), and the one array over 4,096 bits
-is in ``ptl_frer``. The others are either under the limit or have to be read
-in parallel, which a RAM can't do.
+unit synthesized alone (``make synth-unit``), and no array over 4,096 bits is
+left. The others are either under the limit or have to be read in parallel,
+which a RAM can't do.
 
 .. list-table::
    :header-rows: 1
@@ -225,15 +225,11 @@ in parallel, which a RAM can't do.
      - Copies in the hub
      - Why it stays in flops
    * - ``ptl_frer``
-     - flight queue (``queue``)
-     - 4,256
+     - flight queue, frame part (``u_send_queue``) and update part
+       (``u_report_queue``)
+     - 2,424 and 2,000
      - 1
-     - Over the limit, and not moved this round. Every entry is compared with
-       the incoming stream for the hazard check, the head and the entry at
-       the send pointer are read in the same cycle, and the queue shifts on
-       each admission report. The payload could move to a 1R1W RAM with the
-       stream and active bits kept in flops, which needs a circular queue
-       and an output register in front of admission.
+     - Behind ``ptl_ram_1r1w`` and each under the limit. See below.
    * - ``ptl_link``
      - delivery buffer (``u_deliver.u_buffer``)
      - 4,096
@@ -282,6 +278,46 @@ in parallel, which a RAM can't do.
      - 1,024
      - 4
      - Already behind ``ptl_ram_1r1w``, under the limit.
+
+The FRER flight queue used to be one shift register of 8 entries (4,344
+register bits in the unit's register record). A frame is read at the send
+point and its stream update at the head, often in the same cycle, so it is now
+two circular queues (``ptl_frer_queue``), each in its own ``ptl_ram_1r1w``
+with two output registers. The frame part holds the commit and its side band
+(303 bits), and the update part the stream entry with the report fields (250
+bits). The stream and active bit of each slot stay in flops for the hazard
+check. An entry pushed while nothing older waits in the RAM goes straight to
+an output register, so an idle queue adds no cycle and the unit test still
+passes 1,000 frames in 1,006 cycles, as before.
+
+At 8 entries both parts stay under the limit, so the wrapper keeps them in
+flops, and the two output registers and the wrapper's read register add to
+them. ``make synth-unit UNIT=frer`` gives the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ptl_frer`` alone
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - Setup slack
+   * - shift register
+     - 34,174
+     - 9,518
+     - 16,313
+     - 552 ps
+   * - two RAM queues
+     - 40,556
+     - 11,353
+     - 17,152
+     - 447 ps
+
+So the move costs 1,835 registers and 839 um\ :sup:`2` at this depth. A part
+becomes macros once it passes 4,096 bits, which takes 14 entries for the
+frame part and 17 for the update part. At 8 entries the frame part would
+need seven of the smallest ASAP7 register file macros (32 by 46), about
+1,470 um\ :sup:`2` with their halo, which is more than the unit grew by.
 
 Layout
 ------
@@ -576,5 +612,5 @@ Not run
   alone.
 * No equivalence check covers the hub netlist of ``make synth`` as a whole.
   Each laid-out block is proved against its own RTL instead.
-* The flight queue of ``ptl_frer`` (4,256 bits) stays in flops, as described
-  above.
+* The flight queue of ``ptl_frer`` stays in flops although it is behind the
+  RAM wrapper, as described below.

@@ -38,6 +38,7 @@ core/ptl_bufmgr.sv
 core/ptl_stream_pkg.sv
 core/ptl_psfp_window.sv
 core/ptl_psfp.sv
+core/ptl_frer_queue.sv
 core/ptl_frer.sv
 core/ptl_frer_count.sv
 core/ptl_admit.sv

@@ -37,9 +37,10 @@ module ptl_frer_chk
     input logic         [                     15:0] cmd_index,
     input logic                                     sweep_drain,
     input stream_t                                  sweep_stream,
-    input logic                                     out_active,
-    input logic                                     out_timeout,
-    input stream_cfg_t                              out_cfg
+    input logic                                     head_valid,
+    input logic                                     head_active,
+    input logic                                     head_reset,
+    input stream_cfg_t                              head_cfg
 );
 
   default clocking cb @(posedge clk);
@@ -100,13 +101,16 @@ module ptl_frer_chk
   assert property (admit_frer_done_valid |-> sent_count != 0)
   else $error("ptl_frer_chk: admission report without a frame");
 
+  report_finds_head :
+  assert property (admit_frer_done_valid |-> head_valid)
+  else $error("ptl_frer_chk: admission report before the head was back from the RAM");
+
   // Stream delivery, the rule of the formal proof: a recovered stream is
   // admitted at most once per sequence number between two resets of its
   // recovery, and in order where the stream asks for it
+  // The stream's settings and reset come with the head at the report
   typedef struct packed {
-    logic    recovered;
-    logic    in_order;
-    logic    reset;
+    logic    rtag_ok;
     stream_t stream;
     seq_t    seq;
   } sent_t;
@@ -120,7 +124,9 @@ module ptl_frer_chk
   // Oldest frame waiting for its report, as seen before this edge
   logic                      front_valid;
   sent_t                     front;
+  logic                      front_seen;
   logic                      front_repeat;
+  logic                      front_recovered;
   logic                      report_admitted;
 
   function automatic string seen_key(input stream_t stream, input int unsigned stream_epoch,
@@ -129,14 +135,15 @@ module ptl_frer_chk
   endfunction
 
   initial begin
-    front_valid  = 1'b0;
-    front        = '0;
-    front_repeat = 1'b0;
+    front_valid = 1'b0;
+    front       = '0;
+    front_seen  = 1'b0;
     for (int unsigned k = 0; k < STREAMS; k++) epoch[k] = 0;
   end
 
-  assign report_admitted = admit_frer_done_valid && admit_frer_done_admitted && front_valid &&
-      front.recovered;
+  assign front_recovered = front_valid && front.rtag_ok && head_active && head_cfg.recovery;
+  assign front_repeat = front_seen && !head_reset;
+  assign report_admitted = admit_frer_done_valid && admit_frer_done_admitted && front_recovered;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,23 +151,14 @@ module ptl_frer_chk
       known <= '0;
     end else begin
       if (frer_admit_commit_valid && admit_frer_commit_ready) begin
-        sent.push_back('{
-                       recovered:
-                       out_active
-                       &&
-                       out_cfg.recovery
-                       &&
-                       frer_admit_commit.meta.rtag_valid
-                       && (
-                       frer_admit_side.reason == DROP_NONE
-                       ),
-                       in_order: out_cfg.in_order, reset: out_timeout,
-                       stream: frer_admit_side.stream, seq: frer_admit_commit.meta.seq_or_tag});
+        sent.push_back(
+            '{rtag_ok: frer_admit_commit.meta.rtag_valid && (frer_admit_side.reason == DROP_NONE),
+            stream: frer_admit_side.stream, seq: frer_admit_commit.meta.seq_or_tag});
       end
       if (admit_frer_done_valid && sent.size() != 0) begin
         automatic sent_t frame = sent.pop_front();
-        if (frame.recovered && admit_frer_done_admitted) begin
-          if (frame.reset) epoch[frame.stream]++;
+        if (front_recovered && admit_frer_done_admitted) begin
+          if (head_reset) epoch[frame.stream]++;
           admitted_seen[seen_key(frame.stream, epoch[frame.stream], frame.seq)] = 1'b1;
           known[frame.stream] <= 1'b1;
           last_seq[frame.stream] <= frame.seq;
@@ -177,7 +175,7 @@ module ptl_frer_chk
     end
     front_valid = (sent.size() != 0);
     front = front_valid ? sent[0] : '0;
-    front_repeat = front_valid && !front.reset &&
+    front_seen = front_valid &&
         admitted_seen.exists(seen_key(front.stream, epoch[front.stream], front.seq));
   end
 
@@ -186,7 +184,7 @@ module ptl_frer_chk
   else $error("ptl_frer_chk: stream %0d admitted %0d twice", front.stream, front.seq);
 
   delivery_order :
-  assert property (report_admitted && front.in_order && known[front.stream] && !front.reset |->
+  assert property (report_admitted && head_cfg.in_order && known[front.stream] && !head_reset |->
                    $signed(
       front.seq - last_seq[front.stream]
   ) > 0)
@@ -206,8 +204,8 @@ bind ptl_frer ptl_frer_chk #(
     .QUEUE_DEPTH(QUEUE_DEPTH)
 ) frer_chk (
     .sweep_stream(sweep_write.stream),
-    .out_active  (out_entry.active),
-    .out_timeout (out_entry.timeout_hit),
-    .out_cfg     (out_entry.entry.cfg),
+    .head_active (head.active),
+    .head_reset  (head.reset),
+    .head_cfg    (head.entry.cfg),
     .*
 );

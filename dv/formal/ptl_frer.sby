@@ -7,7 +7,7 @@ timeout 300
 abc bmc3
 
 [script]
-read_slang ptl_pkg.sv ptl_stream_pkg.sv ptl_fifo.sv ptl_ram_1rw.sv ptl_psfp_window.sv ptl_frer.sv ptl_frer_prop.sv --top ptl_frer_prop
+read_slang ptl_pkg.sv ptl_stream_pkg.sv ptl_fifo.sv ptl_ram_1rw.sv ptl_ram_1r1w.sv ptl_psfp_window.sv ptl_frer_queue.sv ptl_frer.sv ptl_frer_prop.sv --top ptl_frer_prop
 prep -flatten -top ptl_frer_prop
 opt_clean -purge
 async2sync
@@ -17,6 +17,8 @@ async2sync
 ../../rtl/core/ptl_stream_pkg.sv
 ../../rtl/common/ptl_fifo.sv
 ../../rtl/common/ptl_ram_1rw.sv
+../../rtl/common/ptl_ram_1r1w.sv
 ../../rtl/core/ptl_psfp_window.sv
+../../rtl/core/ptl_frer_queue.sv
 ../../rtl/core/ptl_frer.sv
 ptl_frer_prop.sv

@@ -101,10 +101,11 @@ module ptl_frer_prop
   end
 
   // Frames sent to admission and not yet reported, oldest first
+  // Whether a frame passed and its stream's order setting are known only
+  // at its report, from the flight queue head
   typedef struct packed {
     logic       marked;
-    logic       passed;
-    logic       in_order;
+    logic       rtag_ok;
     logic [2:0] seq;
   } sent_t;
 
@@ -121,10 +122,8 @@ module ptl_frer_prop
   always_comb begin
     send_entry = '0;
     send_entry.marked = out_side.reason != DROP_NONE;
-    send_entry.passed   = out_side.stream_valid && (out_side.stream == '0) &&
-        (out_side.reason == DROP_NONE) && out_commit.meta.rtag_valid &&
-        dut.out_entry.entry.cfg.recovery;
-    send_entry.in_order = dut.out_entry.entry.cfg.in_order;
+    send_entry.rtag_ok = out_side.stream_valid && (out_side.stream == '0) &&
+        (out_side.reason == DROP_NONE) && out_commit.meta.rtag_valid;
     send_entry.seq = out_commit.meta.seq_or_tag[2:0];
   end
 
@@ -165,7 +164,12 @@ module ptl_frer_prop
   logic [2:0] last_seq;
   logic       admitted;
 
-  assign admitted = report && done_admitted && sent[0].passed;
+  logic       passed;
+  logic       in_order;
+
+  assign passed   = sent[0].rtag_ok && dut.head.active && dut.head.entry.cfg.recovery;
+  assign in_order = dut.head.entry.cfg.in_order;
+  assign admitted = report && done_admitted && passed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,10 +186,12 @@ module ptl_frer_prop
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
       assert (sent_count <= 2'd2);
+      // The head is back from the RAM when its report comes
+      if (report) assert (dut.head_valid);
       // At most once
       if (admitted && sent[0].seq == watched_seq) assert (!watched_admitted);
       // In order, where the stream asks for it
-      if (admitted && any_admitted && sent[0].in_order) assert (sent[0].seq > last_seq);
+      if (admitted && any_admitted && in_order) assert (sent[0].seq > last_seq);
       // Reach: a second admitted frame, and a duplicate turned away
       cover (admitted && any_admitted);
       cover (report && sent[0].marked && any_admitted);

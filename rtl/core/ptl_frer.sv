@@ -6,6 +6,8 @@
 // read of the stream bypasses. A frame of a stream with an update still in
 // flight waits at the input. In idle cycles a sweep sends tokens through the
 // same stages, so a stream whose traffic stopped is reset on its timeout.
+// The flight queue keeps the frame and the update in two RAM queues, because
+// the frame is read at the send point and the update at the report point.
 module ptl_frer
   import ptl_pkg::*;
   import ptl_stream_pkg::*;
@@ -50,6 +52,7 @@ module ptl_frer
   localparam int unsigned MS_W = $unsigned($clog2(MS_US + 1));
   localparam int unsigned WB_COUNT_W = $unsigned($clog2(WB_DEPTH + 1));
   localparam int unsigned SLOT_COUNT_W = $unsigned($clog2(QUEUE_DEPTH + 1));
+  localparam int unsigned SLOT_W = (QUEUE_DEPTH > 1) ? $unsigned($clog2(QUEUE_DEPTH)) : 1;
   localparam int unsigned COUNT_LEVEL_W = $unsigned($clog2(COUNT_DEPTH + 1));
   localparam int STAGES = 3;
   localparam int unsigned FLIGHT_W = $unsigned($clog2(QUEUE_DEPTH + WB_DEPTH + 4));
@@ -85,16 +88,20 @@ module ptl_frer
   } stage_t;
 
   typedef struct packed {
-    commit_t       commit;
-    stream_side_t  side;
+    commit_t      commit;
+    stream_side_t side;
+  } flight_send_t;
+
+  typedef struct packed {
     logic          active;
-    logic          timeout_hit;
+    logic          stream_valid;
+    stream_t       stream;
     logic          write_dropped;
     stream_entry_t entry;
     logic [15:0]   lost;
     logic          reset;
     logic          latent;
-  } flight_t;
+  } flight_report_t;
 
   typedef struct packed {
     stream_t       stream;
@@ -176,48 +183,56 @@ module ptl_frer
 
   // Pipeline control. The stages always advance, and a frame enters them
   // only when the flight queue has room for it and every frame ahead.
-  logic          [      STAGES-1:0] valid;
-  stage_t        [      STAGES-1:0] stage;
-  logic                             in_active;
-  logic                             in_hazard;
-  logic                             in_hold;
-  logic                             in_move;
-  logic                             credit_ok;
+  logic           [      STAGES-1:0] valid;
+  stage_t         [      STAGES-1:0] stage;
+  logic                              in_active;
+  logic                              in_hazard;
+  logic                              in_hold;
+  logic                              in_move;
+  logic                              credit_ok;
 
   // Frames in flight, oldest first: sent_count of them wait for their
-  // admission report, and the next one is offered to admission
-  flight_t       [ QUEUE_DEPTH-1:0] queue;
-  logic          [SLOT_COUNT_W-1:0] queue_count;
-  logic          [SLOT_COUNT_W-1:0] sent_count;
-  logic                             queue_push;
-  flight_t                          queue_entry;
-  logic                             queue_send;
-  logic                             queue_done;
-  // Only the frame and its verdict go out, the update waits for the report
+  // admission report, and the next one is offered to admission. The stream
+  // of every slot stays in flops for the hazard check.
+  logic           [SLOT_COUNT_W-1:0] queue_count;
+  logic           [SLOT_COUNT_W-1:0] sent_count;
+  logic                              queue_push;
+  flight_send_t                      send_entry;
+  flight_report_t                    report_entry;
+  logic                              queue_send;
+  logic                              queue_done;
+  logic                              out_valid;
+  flight_send_t                      out_entry;
+  // Only the checker looks at the head's valid, a report always finds it
   /* verilator lint_off UNUSEDSIGNAL */
-  flight_t                          out_entry;
+  logic                              head_valid;
   /* verilator lint_on UNUSEDSIGNAL */
+  flight_report_t                    head;
+  logic           [      SLOT_W-1:0] slot_tail;
+  logic           [      SLOT_W-1:0] slot_head;
+  logic           [ QUEUE_DEPTH-1:0] slot_active;
+  stream_t        [ QUEUE_DEPTH-1:0] slot_stream;
 
   // Write buffer, oldest first
-  stream_write_t [    WB_DEPTH-1:0] wb_entry;
-  logic          [    WB_DEPTH-1:0] wb_valid;
-  logic          [  WB_COUNT_W-1:0] wb_count;
-  logic                             wb_push;
-  stream_write_t                    wb_push_entry;
-  logic                             wb_drain;
-  logic          [    FLIGHT_W-1:0] flight;
-  logic          [    FLIGHT_W-1:0] ahead;
+  stream_write_t  [    WB_DEPTH-1:0] wb_entry;
+  logic           [    WB_DEPTH-1:0] wb_valid;
+  logic           [  WB_COUNT_W-1:0] wb_count;
+  logic                              wb_push;
+  stream_write_t                     wb_push_entry;
+  logic                              wb_drain;
+  logic           [    FLIGHT_W-1:0] flight;
+  logic           [    FLIGHT_W-1:0] ahead;
 
   // Timeout sweep. A token that resets its stream leaves the update in
   // sweep_write, which goes to the write buffer and its reset count to the
   // counter queue in a cycle without an admission report.
-  logic          [      ADDR_W-1:0] sweep_index;
-  logic                             sweep_go;
-  logic                             sweep_hazard;
-  logic                             sweep_valid;
-  stream_write_t                    sweep_write;
-  logic                             sweep_load;
-  logic                             sweep_drain;
+  logic           [      ADDR_W-1:0] sweep_index;
+  logic                              sweep_go;
+  logic                              sweep_hazard;
+  logic                              sweep_valid;
+  stream_write_t                     sweep_write;
+  logic                              sweep_load;
+  logic                              sweep_drain;
 
   assign in_active = psfp_frer_side.stream_valid && !psfp_frer_side.early_drop
                      && (psfp_frer_side.reason == DROP_NONE)
@@ -232,7 +247,7 @@ module ptl_frer
       flight = flight + FLIGHT_W'(valid[i] && stage[i].active);
     end
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      flight = flight + FLIGHT_W'((SLOT_COUNT_W'(i) < queue_count) && queue[i].active);
+      flight = flight + FLIGHT_W'(slot_active[i]);
     end
     credit_ok = 32'(ahead) < QUEUE_DEPTH;
   end
@@ -249,12 +264,10 @@ module ptl_frer
       end
     end
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      if ((SLOT_COUNT_W'(i) < queue_count) && queue[i].active
-          && (queue[i].side.stream == psfp_frer_side.stream)) begin
+      if (slot_active[i] && (slot_stream[i] == psfp_frer_side.stream)) begin
         in_hazard = 1'b1;
       end
-      if ((SLOT_COUNT_W'(i) < queue_count) && queue[i].active
-          && (queue[i].side.stream == stream_t'(sweep_index))) begin
+      if (slot_active[i] && (slot_stream[i] == stream_t'(sweep_index))) begin
         sweep_hazard = 1'b1;
       end
     end
@@ -606,25 +619,21 @@ module ptl_frer
     end
   end
 
-  // Flight queue
+  // Flight queue entries
   always_comb begin
-    queue_entry               = '0;
-    queue_entry.commit        = stage[2].commit;
-    queue_entry.side          = side_s2;
-    queue_entry.active        = stage[2].active;
-    queue_entry.timeout_hit   = stage[2].timeout_hit;
-    queue_entry.write_dropped = result_s2 == RESULT_DUPLICATE;
-    queue_entry.entry         = entry_s2;
-    queue_entry.lost          = lost_s2;
-    queue_entry.reset         = reset_s2;
-    queue_entry.latent        = latent_s2;
+    send_entry                 = '0;
+    send_entry.commit          = stage[2].commit;
+    send_entry.side            = side_s2;
 
-    out_entry                 = queue[0];
-    for (int unsigned i = 1; i < QUEUE_DEPTH; i++) begin
-      if (sent_count == SLOT_COUNT_W'(i)) begin
-        out_entry = queue[i];
-      end
-    end
+    report_entry               = '0;
+    report_entry.active        = stage[2].active;
+    report_entry.stream_valid  = side_s2.stream_valid;
+    report_entry.stream        = side_s2.stream;
+    report_entry.write_dropped = result_s2 == RESULT_DUPLICATE;
+    report_entry.entry         = entry_s2;
+    report_entry.lost          = lost_s2;
+    report_entry.reset         = reset_s2;
+    report_entry.latent        = latent_s2;
   end
 
   assign queue_push = valid[2] && !stage[2].sweep;
@@ -656,13 +665,66 @@ module ptl_frer
     end
   end
 
+  // Send side, read at the send point
+  ptl_frer_queue #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(flight_send_t))
+  ) u_send_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (queue_push),
+      .push_data(send_entry),
+      .pop      (queue_send),
+      .out_valid(out_valid),
+      .out_data (out_entry)
+  );
+
+  // Report side, read at the head. A frame is reported two cycles after its
+  // push at the earliest, which is when the head is back in its register.
+  ptl_frer_queue #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(flight_report_t))
+  ) u_report_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (queue_push),
+      .push_data(report_entry),
+      .pop      (queue_done),
+      .out_valid(head_valid),
+      .out_data (head)
+  );
+
+  // Slot streams for the hazard check
+  function automatic logic [SLOT_W-1:0] next_slot(input logic [SLOT_W-1:0] slot);
+    return (32'(slot) == QUEUE_DEPTH - 1) ? '0 : slot + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_tail   <= '0;
+      slot_head   <= '0;
+      slot_active <= '0;
+    end else begin
+      if (queue_push) begin
+        slot_tail <= next_slot(slot_tail);
+      end
+      if (queue_done) begin
+        slot_head <= next_slot(slot_head);
+      end
+      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+        if (queue_push && (slot_tail == SLOT_W'(i))) begin
+          slot_active[i] <= stage[2].active;
+        end else if (queue_done && (slot_head == SLOT_W'(i))) begin
+          slot_active[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      if (queue_done && (i + 1 < QUEUE_DEPTH)) begin
-        queue[i] <= queue[i+1];
-      end
-      if (queue_push && (32'(queue_count) - 32'(queue_done) == i)) begin
-        queue[i] <= queue_entry;
+      if (queue_push && (slot_tail == SLOT_W'(i))) begin
+        slot_stream[i] <= side_s2.stream;
       end
     end
   end
@@ -674,7 +736,7 @@ module ptl_frer
   frer_count_t                     count_entry;
   logic        [COUNT_LEVEL_W-1:0] count_level;
 
-  assign frer_admit_commit_valid = (sent_count < queue_count) && !count_full
+  assign frer_admit_commit_valid = out_valid && !count_full
                                    && (32'(count_level) + 32'(sent_count) < COUNT_DEPTH);
   assign frer_admit_commit = out_entry.commit;
   assign frer_admit_side = out_entry.side;
@@ -683,16 +745,15 @@ module ptl_frer
   // Write back on the admission report
   logic write_back;
 
-  assign write_back = queue_done && queue[0].active
-                      && (admit_frer_done_admitted || queue[0].write_dropped);
+  assign write_back = queue_done && head.active && (admit_frer_done_admitted || head.write_dropped);
   logic report_count;
 
   // The sweep's record leaves room for a frame sent in the same cycle
   assign sweep_drain = sweep_valid && !write_back && !report_count
                        && (32'(count_level) + 32'(sent_count) + 1 < COUNT_DEPTH);
   assign wb_push = write_back || sweep_drain;
-  assign report_count = queue_done && queue[0].side.stream_valid
-                        && (admit_frer_done_admitted || (write_back && queue[0].latent));
+  assign report_count = queue_done && head.stream_valid
+                        && (admit_frer_done_admitted || (write_back && head.latent));
   assign count_push = report_count || sweep_drain;
 
   always_comb begin
@@ -703,15 +764,15 @@ module ptl_frer
       count_entry.reset  = 1'b1;
     end else begin
       wb_push_entry        = '0;
-      wb_push_entry.stream = queue[0].side.stream;
-      wb_push_entry.entry  = queue[0].entry;
+      wb_push_entry.stream = head.stream;
+      wb_push_entry.entry  = head.entry;
 
       count_entry          = '0;
-      count_entry.stream   = queue[0].side.stream;
+      count_entry.stream   = head.stream;
       count_entry.passed   = admit_frer_done_admitted;
-      count_entry.lost     = admit_frer_done_admitted ? queue[0].lost : '0;
-      count_entry.reset    = admit_frer_done_admitted && queue[0].reset;
-      count_entry.latent   = write_back && queue[0].latent;
+      count_entry.lost     = admit_frer_done_admitted ? head.lost : '0;
+      count_entry.reset    = admit_frer_done_admitted && head.reset;
+      count_entry.latent   = write_back && head.latent;
     end
   end
 
