@@ -163,7 +163,7 @@ whose test does not exist yet says "not yet".
      - A second coded copy of each next-descriptor index is kept in a
        separate RAM, written at the same enqueue and read when the first copy
        fails its check.
-     - ``eqm`` (a queue of 204 copies with every first-copy link damaged, drained by dequeue and by the flush). With both copies damaged, the copies behind the cut are released by the queue sweep: ``eqm`` (six cuts in mid-traffic with put-backs, and a cut right behind a put-back copy that sits behind another put-back), ``hub_qlink_double`` (every cell and descriptor free after drain)
+     - ``eqm`` (a queue of 204 copies with every first-copy link damaged, drained by dequeue and by the flush). With both copies damaged, the copies behind the cut are released by the queue sweep: ``eqm`` (six cuts in mid-traffic with put-backs, and a cut right behind a put-back copy that sits behind another put-back), ``hub_qlink_double`` (every cell and descriptor free after drain), ``hub_qlink_cuts`` (one queue cut nine times, held after its seventh cut until the sweep has ended, then every cell and descriptor free)
    * - 18
      - Link frame 50 is nak'd and its replay RAM word has a double-bit error.
        The re-sync resumes at 50, reads the same word and re-syncs again

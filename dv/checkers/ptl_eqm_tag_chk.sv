@@ -1,9 +1,13 @@
 // Checker for ptl_eqm_tag
-module ptl_eqm_tag_chk #(
+module ptl_eqm_tag_chk
+  import ptl_pkg::*;
+#(
     parameter int unsigned CLEAR_SLOTS = 4
 ) (
     input logic                   clk,
     input logic                   rst_n,
+    input logic [ NUM_QUEUES-1:0] cut,
+    input logic [ NUM_QUEUES-1:0] epoch_full,
     input logic                   init_active_q,
     input logic                   set_valid,
     input logic                   clear_valid,
@@ -30,6 +34,12 @@ module ptl_eqm_tag_chk #(
   one_clear_source :
   assert property (!(clear_valid && reclaim_fire))
   else $error("ptl_eqm_tag_chk: dequeue clear and sweep release in one cycle");
+
+  // A cut with every other epoch still in tags would make old copies current
+  no_epoch_wrap :
+  assert property ((cut & epoch_full) == '0)
+  else
+    $error("ptl_eqm_tag_chk: cut of queue %0d with every epoch in use", $clog2(cut & epoch_full));
 
   drain_not_with_set :
   assert property ((clear_drain != '0) |-> !set_valid && !init_active_q)

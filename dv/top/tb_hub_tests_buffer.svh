@@ -171,11 +171,127 @@ task automatic test_qlink_double();
   unicast_sweep(300);
 endtask
 
+// Nine cuts of one queue, each placed as soon as the queue holds three
+// copies again, so the sweep has read only a small part of the tags between
+// the first cut and the last. Every copy behind every cut must come back.
+localparam int QLINK_CUTS = 9;
+localparam int QLINK_EPOCHS = 8;
+
+int unsigned qlink_cuts_done = 0;
+
+task automatic qlink_flood(input int target, input logic [2:0] pcp);
+  while (!traffic_stop) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (p == target || !active_ports[p] || tx_queue[p].size() > 4) continue;
+      void'(send(
+          make_frame(p, station_mac(target, rand_range(0, 3)), rand_range(60, 200), pcp), 1
+      ));
+    end
+    #20;
+  end
+endtask
+
+task automatic qlink_cut_repeat(input int target, input realtime give_up_ns);
+  realtime start;
+  int      queue;
+  start = $realtime;
+  queue = -1;
+  while (qlink_cuts_done < QLINK_CUTS && $realtime - start < give_up_ns) begin
+    @(posedge core_clk);
+    #0.1;
+    for (int c = 0; c < NUM_CLASSES && queue < 0; c++) begin
+      if (u_hub.u_eqm.queue_count[target*NUM_CLASSES+c] >= 3) queue = target * NUM_CLASSES + c;
+    end
+    if (queue < 0) continue;
+    if (u_hub.u_eqm.queue_count[queue] >= 3 && !u_hub.u_eqm.queue_busy[queue]) begin
+      automatic int unsigned d = u_hub.u_eqm.queue_head[queue].desc;
+      u_hub.u_eqm.u_link_ram.g_flops.mem[d][0] = ~u_hub.u_eqm.u_link_ram.g_flops.mem[d][0];
+      u_hub.u_eqm.u_link_ram.g_flops.mem[d][5] = ~u_hub.u_eqm.u_link_ram.g_flops.mem[d][5];
+      u_hub.u_eqm.u_copy_ram.g_flops.mem[d][2] = ~u_hub.u_eqm.u_copy_ram.g_flops.mem[d][2];
+      u_hub.u_eqm.u_copy_ram.g_flops.mem[d][9] = ~u_hub.u_eqm.u_copy_ram.g_flops.mem[d][9];
+      while (!u_hub.u_eqm.queue_cut[queue] && $realtime - start < give_up_ns) @(posedge core_clk);
+      if (!u_hub.u_eqm.queue_cut[queue]) break;
+      qlink_cuts_done++;
+      $display("%t queue %0d cut %0d, sweep at tag %0d with %0d left", $realtime, queue,
+               qlink_cuts_done, u_hub.u_eqm.u_tag.sweep_addr_q, u_hub.u_eqm.u_tag.sweep_left_q);
+      @(posedge core_clk);
+    end
+  end
+endtask
+
+task automatic test_qlink_cuts();
+  int                     target;
+  int unsigned            first_sweep_cuts;
+  longint unsigned        lost;
+  realtime                waited;
+  realtime                start;
+  logic            [31:0] status;
+
+  allowed_errors = 32'h1 << ERR_QLINK_ECC;
+  learn_stations();
+  target = UPLINK_PORT_BASE;
+
+  // Every copy to the target may be lost behind a cut, so the flood sends
+  // optional copies
+  board.make_egress_optional(target);
+  audit_off_idle(waited);
+
+  // Cuts counted until the sweep of the first one ends
+  first_sweep_cuts = 0;
+  fork
+    qlink_flood(target, 3'd0);
+    begin
+      qlink_cut_repeat(target, 1_500_000);
+      traffic_stop = 1;
+    end
+    begin
+      wait (qlink_cuts_done != 0);
+      @(posedge core_clk);
+      while (u_hub.u_eqm.u_tag.sweep_left_q != '0 && !traffic_stop) @(posedge core_clk);
+      first_sweep_cuts = qlink_cuts_done;
+    end
+  join
+  traffic_stop = 0;
+  if (first_sweep_cuts == 0) first_sweep_cuts = qlink_cuts_done;
+  $display("queue cuts: %0d, %0d of them before the first sweep ended", qlink_cuts_done,
+           first_sweep_cuts);
+  if (qlink_cuts_done < QLINK_CUTS)
+    tb_error($sformatf("only %0d of %0d cuts placed", qlink_cuts_done, QLINK_CUTS));
+
+  // The epochs ran out during the first sweep, so without the hold a copy
+  // behind the first cut would look current again
+  if (first_sweep_cuts < QLINK_EPOCHS - 1)
+    tb_error($sformatf(
+             "%0d cuts during the first sweep, at least %0d needed to use every epoch",
+             first_sweep_cuts,
+             QLINK_EPOCHS - 1
+             ));
+
+  // Sweep ends, with every cut counted
+  start = $realtime;
+  do begin
+    #2000;
+    reg_read(REG_STATUS, status);
+  end while (audit_busy_bit(
+      status
+  ) && $realtime - start < 400_000);
+  if (audit_busy_bit(status)) tb_error("queue sweep still running 400 us after the last cut");
+  stat_read(STAT_QLINK_LOST, lost);
+  if (lost != longint'(qlink_cuts_done))
+    tb_error($sformatf("queue link lost counter %0d, expected %0d", lost, qlink_cuts_done));
+
+  // With the leak audit back on, traffic through the cut queue, then every
+  // cell and descriptor is free again
+  reg_write(REG_AUDIT_CFG, 32'h1);
+  unicast_sweep(300);
+endtask
+
 task automatic run_buffer_test(input string name, output bit found);
   found = 1;
   case (name)
     "audit_busy": test_audit_busy();
     "qlink_double": test_qlink_double();
+    "qlink_cuts": test_qlink_cuts();
     default: found = 0;
   endcase
 endtask

@@ -7,7 +7,8 @@
 // meanwhile. A put-back from the scheduler goes back to the head of its queue.
 // Queues of a port that is down are flushed one descriptor at a time. When
 // both link copies fail, the queue is cut, and the tag sweep of ptl_eqm_tag
-// releases the copies left behind it.
+// releases the copies left behind it. A queue cut seven times during one
+// sweep is held until the sweep has ended.
 module ptl_eqm
   import ptl_pkg::*;
 #(
@@ -79,10 +80,13 @@ module ptl_eqm
   desc_idx_t [NUM_QUEUES-1:0] queue_tail;
   logic    [NUM_QUEUES-1:0] queue_busy;
   logic    [NUM_QUEUES-1:0] queue_down;
+  logic    [NUM_QUEUES-1:0] queue_epoch_full;
+  logic    [NUM_QUEUES-1:0] queue_hold;
 
   always_comb begin
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       queue_down[q] = core_eqm_port_down[q/NUM_CLASSES];
+      queue_hold[q] = queue_busy[q] || queue_epoch_full[q];
     end
   end
 
@@ -126,7 +130,7 @@ module ptl_eqm
 
   always_comb begin
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-      queue_ready[q]  = (queue_count[q] != '0) && !queue_busy[q] && !queue_down[q];
+      queue_ready[q]  = (queue_count[q] != '0) && !queue_hold[q] && !queue_down[q];
       queue_single[q] = (queue_count[q] == count_t'(1));
     end
   end
@@ -150,7 +154,7 @@ module ptl_eqm
 
   always_comb begin
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-      flush_request[q] = queue_down[q] && (queue_count[q] != '0) && !queue_busy[q];
+      flush_request[q] = queue_down[q] && (queue_count[q] != '0) && !queue_hold[q];
     end
   end
 
@@ -466,6 +470,7 @@ module ptl_eqm
       .clk            (clk),
       .rst_n          (rst_n),
       .cut            (queue_cut),
+      .epoch_full     (queue_epoch_full),
       .set_valid      (enq_fire || push_fire),
       .set_queue      (push_fire ? push_queue : enq_queue),
       .set_entry      (push_fire ? sched_eqm_push_entry : enq_head.entry),
@@ -521,7 +526,7 @@ module ptl_eqm
     end
   end
 
-  assign eqm_sched_busy = queue_busy;
+  assign eqm_sched_busy = queue_hold;
 
   // Counters and errors. A failure of either copy raises the error, so a
   // copy that went bad while the first one still reads clean is seen too.

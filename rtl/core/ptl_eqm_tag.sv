@@ -2,7 +2,8 @@
 // tag with its queue, the queue's epoch, head cell and length, set by an
 // enqueue or a put-back and cleared when the copy leaves. A cut advances the
 // epoch of its queue and starts a sweep that reads every tag and hands out a
-// release for each copy still tagged with an old epoch.
+// release for each copy still tagged with an old epoch. A queue whose epochs
+// are all in use waits for the sweep before it can be cut again.
 module ptl_eqm_tag
   import ptl_pkg::*;
 #(
@@ -12,7 +13,8 @@ module ptl_eqm_tag
     input logic rst_n,
 
     // Queue cuts
-    input logic [NUM_QUEUES-1:0] cut,
+    input  logic [NUM_QUEUES-1:0] cut,
+    output logic [NUM_QUEUES-1:0] epoch_full,
 
     // Tag set by an enqueue or a put-back
     input logic    set_valid,
@@ -82,6 +84,8 @@ module ptl_eqm_tag
 
   assign init_busy = init_active_q;
 
+  logic [ADDR_W:0] sweep_left_q;
+
   // Queue epochs, advanced by every cut
   epoch_t [NUM_QUEUES-1:0] queue_epoch;
 
@@ -94,6 +98,33 @@ module ptl_eqm_tag
           queue_epoch[q] <= queue_epoch[q] + 1'b1;
         end
       end
+    end
+  end
+
+  // Old epochs per queue that may still sit in tags the sweep has not read.
+  // The sweep ends a full pass after the last cut, so none is left once it
+  // is idle. With every other epoch old, one more cut would bring back the
+  // epoch of copies behind the first one, so the queue manager holds the
+  // queue's dequeues, and with them its cuts, until the sweep has ended.
+  epoch_t [NUM_QUEUES-1:0] queue_stale;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_stale <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        if (sweep_left_q == '0) begin
+          queue_stale[q] <= epoch_t'(cut[q]);
+        end else if (cut[q]) begin
+          queue_stale[q] <= queue_stale[q] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      epoch_full[q] = (queue_stale[q] == '1);
     end
   end
 
@@ -231,7 +262,6 @@ module ptl_eqm_tag
   // while its read is in flight belongs to a copy that is still reachable, so
   // we skip it.
   sweep_stage_e                  sweep_stage_q;
-  logic         [      ADDR_W:0] sweep_left_q;
   logic                          sweep_dirty_q;
   logic                          sweep_touch;
   logic         [TAG_CODE_W-1:0] tag_code_q;
