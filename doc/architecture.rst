@@ -237,6 +237,17 @@ that is still reachable, so we skip it. This also covers the copy handed out
 just before a cut: its clear is either in the RAM or still waiting when the
 sweep reads it, so it is never taken for a lost one.
 
+The epoch has 3 bits, so it comes back to the same value after eight cuts.
+If a queue were cut eight times before the sweep reached a copy behind its
+first cut, that copy would look current again and never be released. We
+count, per queue, the old epochs that may still sit in tags the sweep has not
+read. The count drops to zero whenever the sweep is idle, because the sweep
+only stops a full pass after the last cut. Once a queue has seven old epochs
+outstanding, the queue manager treats it as busy until the sweep ends, so no
+dequeue reads its links and no further cut can happen. For example, a queue
+cut seven times in 1 us stays held for about 77 us, and its eighth cut then
+starts a fresh sweep with its old epochs all gone.
+
 All RAMs sit behind ``ptl_ram_1rw`` and ``ptl_ram_1r1w``. Arrays of more than
 4,096 bits map to PDK macros there, and every size is a parameter so that
 layout can run at reduced sizes.
