@@ -12,7 +12,8 @@ FORMAL_PROOFS := fifo:ptl_fifo.sby \
                  bufmgr_freelist:ptl_bufmgr_freelist.sby \
                  eqm:ptl_eqm.sby \
                  eqm_push:ptl_eqm_push.sby \
-                 frer:ptl_frer.sby
+                 frer:ptl_frer.sby \
+                 frer_resets:ptl_frer_resets.sby
 
 .PHONY: formal
 

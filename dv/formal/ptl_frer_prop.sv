@@ -1,4 +1,5 @@
-// Formal properties of FRER elimination at two streams
+// Formal properties of FRER elimination at two streams. With RESETS defined
+// the stream also has a reset timeout.
 module ptl_frer_prop
   import ptl_pkg::*;
   import ptl_stream_pkg::*;
@@ -9,6 +10,7 @@ module ptl_frer_prop
     input logic       reg_to_cmd,
     input logic [2:0] reg_cfg,
     input logic [5:0] reg_history_len,
+    input logic [2:0] reg_timeout,
     input logic       frame_valid,
     input logic       frame_stream,
     input logic       frame_tagged,
@@ -18,6 +20,16 @@ module ptl_frer_prop
     input logic       done_admitted,
     input logic [2:0] watched_seq
 );
+
+  // A microsecond is one cycle when timeouts are on, so they come early, and
+  // one frame in flight keeps the deeper proof within its time
+`ifdef RESETS
+  localparam int unsigned US_CYCLES = 1;
+  localparam int unsigned QUEUE_DEPTH = 1;
+`else
+  localparam int unsigned US_CYCLES = 2;
+  localparam int unsigned QUEUE_DEPTH = 2;
+`endif
 
   localparam logic [REG_ADDR_W-1:0] WINDOW_CMD = 16'h1080;
   localparam logic [REG_ADDR_W-1:0] WINDOW_DATA0 = 16'h1090;
@@ -56,17 +68,21 @@ module ptl_frer_prop
       reg_req.addr  = WINDOW_CMD;
       reg_req.wdata = 32'h0001_0000;
     end else begin
-      reg_req.addr  = WINDOW_DATA0;
+      reg_req.addr = WINDOW_DATA0;
+`ifdef RESETS
+      reg_req.wdata = {13'h0, reg_timeout, 6'h0, reg_history_len, reg_cfg, 1'b0};
+`else
       reg_req.wdata = {16'h0, 6'h0, reg_history_len, reg_cfg, 1'b0};
+`endif
     end
   end
 
   ptl_frer #(
       .STREAMS    (2),
-      .US_CYCLES  (2),
+      .US_CYCLES  (US_CYCLES),
       .MS_US      (2),
       .WB_DEPTH   (4),
-      .QUEUE_DEPTH(2),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
       .COUNT_DEPTH(2)
   ) dut (
       .clk                     (clk),
@@ -158,14 +174,27 @@ module ptl_frer_prop
     end
   end
 
-  // Frames of stream 0 admitted after elimination
+  // Frames of stream 0 admitted after elimination, counted from the last
+  // reset of its recovery. A frame that found its stream timed out carries
+  // the reset itself, and the sweep and a window write reset the stream
+  // between frames.
   logic       any_admitted;
   logic       watched_admitted;
   logic [2:0] last_seq;
   logic       admitted;
+  logic       head_reset;
+  logic       stream_reset;
 
-  logic       passed;
-  logic       in_order;
+  assign head_reset = dut.head.reset;
+`ifdef RESETS
+  assign stream_reset = (dut.sweep_drain && (dut.sweep_write.stream == '0))
+                        || (dut.cmd_done && dut.cmd_write);
+`else
+  assign stream_reset = 1'b0;
+`endif
+
+  logic passed;
+  logic in_order;
 
   assign passed   = sent[0].rtag_ok && dut.head.active && dut.head.entry.cfg.recovery;
   assign in_order = dut.head.entry.cfg.in_order;
@@ -180,6 +209,10 @@ module ptl_frer_prop
       any_admitted <= 1'b1;
       last_seq     <= sent[0].seq;
       if (sent[0].seq == watched_seq) watched_admitted <= 1'b1;
+      else if (head_reset) watched_admitted <= 1'b0;
+    end else if (stream_reset) begin
+      any_admitted     <= 1'b0;
+      watched_admitted <= 1'b0;
     end
   end
 
@@ -189,9 +222,9 @@ module ptl_frer_prop
       // The head is back from the RAM when its report comes
       if (report) assert (dut.head_valid);
       // At most once
-      if (admitted && sent[0].seq == watched_seq) assert (!watched_admitted);
+      if (admitted && !head_reset && sent[0].seq == watched_seq) assert (!watched_admitted);
       // In order, where the stream asks for it
-      if (admitted && any_admitted && in_order) assert (sent[0].seq > last_seq);
+      if (admitted && !head_reset && any_admitted && in_order) assert (sent[0].seq > last_seq);
       // Reach: a second admitted frame, and a duplicate turned away
       cover (admitted && any_admitted);
       cover (report && sent[0].marked && any_admitted);
