@@ -935,7 +935,7 @@ Every RAM of the buffer and the queues carries SECDED, and the tables carry pari
      - ``ERR_FRAME_ECC``
    * - Cell owner
      - The audit skips the cell in this sweep and reads it again in the next.
-     - ``ERR_OWNER_ECC``
+     - ``ERR_OWNER_ECC``, index = cell
    * - Replay RAM
      - See Replay.
      - ``ERR_REPLAY_ECC``
