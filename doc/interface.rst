@@ -925,7 +925,7 @@ Every RAM of the buffer and the queues carries SECDED, and the tables carry pari
      - The free walk takes the next pointer stored with the cell's data instead.
      - ``ERR_LINK_ECC``
    * - Copy descriptor
-     - The copy is sent without R-tag or timestamp request and released through the head cell kept in the queue link entry.
+     - The copy is sent without R-tag or timestamp request and released through the head cell kept in the queue link entry. A copy to the host also loses the sideband kept in the descriptor, so its ``in_port`` and ``ts`` read 0, and its ``tclass`` is the class of its queue.
      - ``ERR_DESC_ECC``, index = descriptor
    * - Queue link
      - Each next-descriptor index is stored twice, in the queue link RAM and in a second RAM with its own SECDED code. Both copies hold the whole entry. When the first copy fails, the second is used, so the rest of the queue is kept. When both fail, the queue is cut at its head, and the queue sweep releases the copies behind the cut (see below). Both cases are counted (statistics 0x2C0 + 10 and + 11).
