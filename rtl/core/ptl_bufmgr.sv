@@ -81,7 +81,7 @@ module ptl_bufmgr
   localparam int unsigned INIT_COUNT = (NUM_CELLS > NUM_DESC) ? NUM_CELLS : NUM_DESC;
   localparam int unsigned INIT_W = $clog2(INIT_COUNT + 1);
   localparam int unsigned WALK_COUNT_W = $clog2(WALK_DEPTH + 1);
-  localparam int unsigned NUM_ERR_SOURCES = 6;
+  localparam int unsigned NUM_ERR_SOURCES = 7;
 
   typedef enum logic [2:0] {
     SRC_CELL  = 3'd0,
@@ -89,7 +89,8 @@ module ptl_bufmgr
     SRC_LINK  = 3'd2,
     SRC_FRAME = 3'd3,
     SRC_LEAK  = 3'd4,
-    SRC_LIST  = 3'd5
+    SRC_LIST  = 3'd5,
+    SRC_OWNER = 3'd6
   } err_source_e;
 
   // Phase and init
@@ -167,6 +168,7 @@ module ptl_bufmgr
   port_t                           frame_quarantine_port;
   logic                            owner_ecc_corrected;
   logic                            owner_ecc_fatal;
+  cell_t                           owner_ecc_cell;
   logic                            leak_valid;
   cell_t                           leak_cell;
   port_t                           leak_port;
@@ -298,6 +300,7 @@ module ptl_bufmgr
       .frame_quarantine_port (frame_quarantine_port),
       .owner_ecc_corrected   (owner_ecc_corrected),
       .owner_ecc_fatal       (owner_ecc_fatal),
+      .owner_ecc_cell        (owner_ecc_cell),
       .frame_leak_valid      (leak_valid),
       .frame_leak_cell       (leak_cell),
       .frame_leak_port       (leak_port),
@@ -426,6 +429,7 @@ module ptl_bufmgr
   assign err_raise[SRC_FRAME] = frame_quarantine;
   assign err_raise[SRC_LEAK] = leak_valid;
   assign err_raise[SRC_LIST] = list_ecc_fatal || desc_list_ecc_fatal;
+  assign err_raise[SRC_OWNER] = owner_ecc_fatal;
 
   assign err_event[SRC_CELL] = '{kind: ERR_CELL_ECC, port: '0, index: 16'(cell_ecc_idx)};
   assign err_event[SRC_DESC] = '{kind: ERR_DESC_ECC, port: '0, index: 16'(desc_ecc_idx)};
@@ -437,6 +441,7 @@ module ptl_bufmgr
       };
   assign err_event[SRC_LEAK] = '{kind: ERR_LEAK, port: leak_port, index: 16'(leak_cell)};
   assign err_event[SRC_LIST] = '{kind: ERR_LINK_ECC, port: '0, index: 16'(list_ecc_idx)};
+  assign err_event[SRC_OWNER] = '{kind: ERR_OWNER_ECC, port: '0, index: 16'(owner_ecc_cell)};
 
   always_comb begin
     err_send = '0;

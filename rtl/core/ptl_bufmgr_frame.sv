@@ -62,6 +62,7 @@ module ptl_bufmgr_frame
     output port_t        frame_quarantine_port,
     output logic         owner_ecc_corrected,
     output logic         owner_ecc_fatal,
+    output cell_t        owner_ecc_cell,
     output logic         frame_leak_valid,
     output cell_t        frame_leak_cell,
     output port_t        frame_leak_port,
@@ -536,6 +537,9 @@ module ptl_bufmgr_frame
   end
 
   always_ff @(posedge clk) begin
+    if (owner_data_valid_q) begin
+      owner_ecc_cell <= owner_data_cell_q;
+    end
     if (stage_d_valid_q) begin
       frame_quarantine_head <= stage_d_q.op.head;
       frame_quarantine_port <= stage_d_q.state.in_port;

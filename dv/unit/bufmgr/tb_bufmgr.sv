@@ -1110,6 +1110,35 @@ module tb;
     check_all_free("leak");
     errors.delete();
 
+    // An owner word that fails its check is skipped and reported with its
+    // cell, in every sweep until it is written again
+    begin
+      automatic int unsigned owner_cell = 7;
+      automatic int unsigned owner_found = 0;
+      dut.u_frame.u_owner.g_flops.mem[owner_cell][0] = ~dut.u_frame.u_owner.g_flops.mem[owner_cell][0];
+      dut.u_frame.u_owner.g_flops.mem[owner_cell][3] = ~dut.u_frame.u_owner.g_flops.mem[owner_cell][3];
+      sweeps = bufmgr_regs_audit_sweeps;
+      while (bufmgr_regs_audit_sweeps < sweeps + 2) @(posedge clk);
+      dut.u_frame.u_owner.g_flops.mem[owner_cell][0] = ~dut.u_frame.u_owner.g_flops.mem[owner_cell][0];
+      dut.u_frame.u_owner.g_flops.mem[owner_cell][3] = ~dut.u_frame.u_owner.g_flops.mem[owner_cell][3];
+      repeat (100) @(posedge clk);
+      foreach (errors[k]) begin
+        if (errors[k].kind != ERR_OWNER_ECC) begin
+          `FAIL(("owner: unexpected error event of kind %s", errors[k].kind.name()));
+        end else if (errors[k].index != 16'(owner_cell)) begin
+          `FAIL(
+              ("owner: error event names cell %0d, the damaged one is %0d", errors[k].index,
+                 owner_cell));
+        end else begin
+          owner_found++;
+        end
+      end
+      if (owner_found == 0) `FAIL(("owner: no error event for the damaged owner word"));
+      return_spares();
+      check_all_free("owner");
+      errors.delete();
+    end
+
     // Spares held through idle gaps longer than two sweeps are never taken
     hold_spares = 1'b1;
     for (int unsigned k = 0; k < 3; k++) begin
