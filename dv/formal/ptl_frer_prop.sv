@@ -1,5 +1,5 @@
 // Formal properties of FRER elimination at two streams. With RESETS defined
-// the stream also has a reset timeout.
+// the stream also has a reset timeout and may be written again in traffic.
 module ptl_frer_prop
   import ptl_pkg::*;
   import ptl_stream_pkg::*;
@@ -143,13 +143,15 @@ module ptl_frer_prop
     send_entry.seq = out_commit.meta.seq_or_tag[2:0];
   end
 
-  // Environment: configuration only before the first frame and never with
-  // a command pending, and admission reports its frames in order, admitting
-  // none that FRER marked for a drop
+  // Environment: configuration only before the first frame, unless resets
+  // are on, and never with a command pending, and admission reports its
+  // frames in order, admitting none that FRER marked for a drop
   always_comb begin
     if (!started) assume (!rst_n);
     if (started) assume (watched_seq == watched_q);
+`ifndef RESETS
     if (frames_begun) assume (!reg_valid);
+`endif
     if (frame_valid) assume (!dut.cmd_pending && !reg_valid);
     if (done_valid) assume (sent_count != '0);
     if (done_valid && done_admitted) assume (!sent[0].marked);

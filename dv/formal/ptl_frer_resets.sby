@@ -1,4 +1,4 @@
-# FRER at most once and in order, across recovery resets by timeout
+# FRER at most once and in order, across recovery resets by timeout and window writes
 [options]
 mode bmc
 depth 28
