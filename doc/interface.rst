@@ -947,7 +947,7 @@ The leak audit reads the cell owner RAM in spare cycles and finishes a sweep in 
 
 Every descriptor also has a tag in the queue manager, written when its copy is enqueued or put back at the head of its queue, and cleared when the copy is dequeued, flushed or released by the sweep. The tag holds the queue, the queue's epoch at that write, the head cell and the frame length, under its own SECDED code. A put-back copy is therefore released by the sweep like any other copy when a later cut of its queue leaves it behind. A put-back is not taken until the init sweep after core reset has written every tag. Each queue has a 3-bit epoch that a cut advances, so the copies behind a cut keep tags with an old epoch. A copy enqueued in the same cycle as the cut of its queue takes the new epoch and stays in the queue.
 
-A cut starts the queue sweep, which reads the 8,192 tags in turn, one every three core cycles, and ends 8,192 tags after the last cut (77 µs at 320 MHz). A copy whose tag is set with an old epoch of its queue is released like a port-down flush, and its frame is freed once its last copy is gone. These releases are not counted as drops. A tag that fails its check is skipped and raises ``ERR_QLINK_ECC`` with the descriptor as index, and a corrected tag is counted with the queue link corrections (0x2C0 + 4). After a cut, every cell and descriptor is free again once traffic has stopped and the sweep has ended.
+A cut starts the queue sweep, which reads the 8,192 tags in turn, one every three core cycles, and ends 8,192 tags after the last cut (77 µs at 320 MHz). A copy whose tag is set with an old epoch of its queue is released like a port-down flush, and its frame is freed once its last copy is gone. These releases are not counted as drops. A tag that fails its check is skipped and raises ``ERR_QLINK_ECC`` with the descriptor as index, and a corrected tag is counted with the queue link corrections (0x2C0 + 4). A copy whose tag fails its check and that was left behind a cut is not released. Its frame still counts it, so the leak audit never takes its cells either, and its cells and descriptor stay allocated until the next core reset. After a cut, every cell and descriptor is free again once traffic has stopped and the sweep has ended.
 
 A queue can be cut at most seven times during one sweep, because an eighth cut would bring back the epoch of the copies behind the first one. After its seventh cut the queue is held, as if busy, until the sweep has ended. Its copies stay queued and are neither dispatched nor flushed meanwhile, but it still takes enqueues and put-backs. For example, a queue cut seven times within a few microseconds is held for up to 77 µs, and its eighth cut starts a new sweep.
 
