@@ -301,17 +301,17 @@ them. ``make synth-unit UNIT=frer`` gives the following.
      - Cells
      - Registers
      - Area (um\ :sup:`2`)
-     - Setup slack
+     - Slack by the layout estimate
    * - shift register
      - 34,174
      - 9,518
      - 16,313
-     - 552 ps
+     - 191 ps
    * - two RAM queues
      - 40,556
      - 11,353
      - 17,152
-     - 447 ps
+     - 245 ps
 
 So the move costs 1,835 registers and 839 um\ :sup:`2` at this depth. A part
 becomes macros once it passes 4,096 bits, which takes 14 entries for the
