@@ -283,7 +283,7 @@ The FRER flight queue used to be one shift register of 8 entries (4,344
 register bits in the unit's register record). A frame is read at the send
 point and its stream update at the head, often in the same cycle, so it is now
 two circular queues (``ptl_frer_queue``), each in its own ``ptl_ram_1r1w``
-with two output registers. The frame part holds the commit and its side band
+with two output registers. The frame part holds the commit and its sideband
 (303 bits), and the update part the stream entry with the report fields (250
 bits). The stream and active bit of each slot stay in flops for the hazard
 check. An entry pushed while nothing older waits in the RAM goes straight to
@@ -292,7 +292,7 @@ passes 1,000 frames in 1,006 cycles, as before.
 
 At 8 entries both parts stay under the limit, so the wrapper keeps them in
 flops, and the two output registers and the wrapper's read register add to
-them. ``make synth-unit UNIT=frer`` gives the following.
+them. ``make synth-unit UNIT=frer`` gives the following, before and after the move.
 
 .. list-table::
    :header-rows: 1
