@@ -1659,9 +1659,9 @@ Formal proofs
      - The properties of ``eqm``, with a put-back copy at the front of its queue, and a push never meets a refill of its queue, a dequeue, an enqueue or the tag init. Bounded at depth 12, in 140 s. A put-back copy is first dequeued again at step 9.
    * - ``frer``
      - The FRER unit at 2 streams, with a flight queue of 2 and a write buffer of 4. Before the first frame the environment may write stream 0's recovery, in-order and history length fields through the window, with the reset timeout and generation off. Frames of stream 0 or 1 carry 3-bit sequence numbers, and admission reports every frame in order and admits none that FRER marked for a drop.
-     - Stream 0 admits each sequence number at most once, and in in-order mode only in increasing order, and the update of every reported frame is back in its output register when the report comes. Bounded at depth 24, in 151 to 185 s on a loaded machine. The second admission of stream 0 is first reachable at step 20.
+     - Stream 0 admits each sequence number at most once, and in in-order mode only in increasing order, and the update of every reported frame is back in its output register when the report comes. Bounded at depth 24, in 160 s, against 127 s before the flight queue moved to RAM queues, both run side by side at a load average of 54 on 8 cores. The second admission of stream 0 is first reachable at step 20.
    * - ``frer_resets``
      - As for ``frer``, with a flight queue of 1 and a microsecond of one core cycle. The environment may also set stream 0's reset timeout (0 to 7 µs), and it may write the stream through the window at any time, also between frames.
-     - The properties of ``frer``, counted from the last reset of stream 0's recovery. A frame that found its stream timed out carries the reset itself, and the timeout sweep and a window write reset the stream between frames. Bounded at depth 28, in 62 s. A reset carried by a frame is first reachable at step 20 and one by the sweep at step 24. A frame admitted after a window write with a number that was admitted before it is first reachable at step 26, and after a timeout reset at step 27.
+     - The properties of ``frer``, counted from the last reset of stream 0's recovery. A frame that found its stream timed out carries the reset itself, and the timeout sweep and a window write reset the stream between frames. Bounded at depth 28, in 62 to 92 s depending on the load. A reset carried by a frame is first reachable at step 20 and one by the sweep at step 24. A frame admitted after a window write with a number that was admitted before it is first reachable at step 26, and after a timeout reset at step 27.
 
-The buffer manager is proved on its free list only. The frame state pipeline and the free walk, where reference counts and chains live, are checked by the conservation and reference count assertions of the buffer manager's checker in simulation, and are not proved. The queue manager's put-back is proved two steps shallower than the rest of the queue manager. Neither queue manager proof damages a link entry, so the cut and the tag sweep are checked by the checkers in simulation only. The FRER proofs cover the elimination of one stream, with and without recovery resets. The proof with resets runs with a flight queue of one frame to close in time, so the interleaving of a reset with several frames in flight is checked only by the checker in simulation.
+The buffer manager is proved on its free list only. The frame state pipeline and the free walk, where reference counts and chains live, are checked by the conservation and reference count assertions of the buffer manager's checker in simulation, and are not proved. The queue manager's put-back is proved two steps shallower than the rest of the queue manager. Neither queue manager proof damages a link entry, so the cut and the tag sweep are checked by the checkers in simulation only. The FRER proofs cover the elimination of one stream, with and without recovery resets. The proof with resets runs with a flight queue of one frame to close in time, so the interleaving of a reset with several frames in flight is checked only by the checker in simulation. A flight queue of one or two frames fits in the output registers of ``ptl_frer_queue``, so neither proof reaches its RAM path, which the ``frer`` unit tests check at 8 entries against the order model of the queue checker.

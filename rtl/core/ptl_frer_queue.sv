@@ -48,19 +48,24 @@ module ptl_frer_queue #(
   assign load_data = read_pending ? ram_rdata : push_data;
 
   // A word written in this cycle is read in the next one at the earliest,
-  // because the RAM returns the old word on a collision
-  ptl_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
-  ) u_ram (
-      .clk    (clk),
-      .rd_en  (read),
-      .rd_addr(read_ptr),
-      .rd_data(ram_rdata),
-      .wr_en  (push && !bypass),
-      .wr_addr(write_ptr),
-      .wr_data(push_data)
-  );
+  // because the RAM returns the old word on a collision. A queue no deeper
+  // than its output registers always bypasses and needs no RAM.
+  if (DEPTH > OUT_SLOTS) begin : g_ram
+    ptl_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_ram (
+        .clk    (clk),
+        .rd_en  (read),
+        .rd_addr(read_ptr),
+        .rd_data(ram_rdata),
+        .wr_en  (push && !bypass),
+        .wr_addr(write_ptr),
+        .wr_data(push_data)
+    );
+  end else begin : g_no_ram
+    assign ram_rdata = '0;
+  end
 
   // Pointers and counts
   always_ff @(posedge clk or negedge rst_n) begin
