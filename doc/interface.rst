@@ -957,7 +957,7 @@ Every RAM of the buffer and the queues carries SECDED, and the tables carry pari
      - The free walk takes the next pointer stored with the cell's data instead.
      - ``ERR_LINK_ECC``
    * - Copy descriptor
-     - The copy is sent without R-tag or timestamp request and released through the head cell kept in the queue link entry.
+     - The copy is sent without R-tag or timestamp request and released through the head cell kept in the queue link entry. A copy to the host also loses the sideband kept in the descriptor, so its ``in_port`` and ``ts`` read 0, and its ``tclass`` is the class of its queue.
      - ``ERR_DESC_ECC``, index = descriptor
    * - Queue link
      - Each next-descriptor index is stored twice, in the queue link RAM and in a second RAM with its own SECDED code. Both copies hold the whole entry. When the first copy fails, the second is used, so the rest of the queue is kept. When both fail, the queue is cut at its head, and the queue sweep releases the copies behind the cut (see below). Both cases are counted (statistics 0x2C0 + 10 and + 11).
@@ -967,7 +967,7 @@ Every RAM of the buffer and the queues carries SECDED, and the tables carry pari
      - ``ERR_FRAME_ECC``
    * - Cell owner
      - The audit skips the cell in this sweep and reads it again in the next.
-     - ``ERR_OWNER_ECC``
+     - ``ERR_OWNER_ECC``, index = cell
    * - Replay RAM
      - See Replay.
      - ``ERR_REPLAY_ECC``
@@ -979,7 +979,9 @@ The leak audit reads the cell owner RAM in spare cycles and finishes a sweep in 
 
 Every descriptor also has a tag in the queue manager, written when its copy is enqueued or put back at the head of its queue, and cleared when the copy is dequeued, flushed or released by the sweep. The tag holds the queue, the queue's epoch at that write, the head cell and the frame length, under its own SECDED code. A put-back copy is therefore released by the sweep like any other copy when a later cut of its queue leaves it behind. A put-back is not taken until the init sweep after core reset has written every tag. Each queue has a 3-bit epoch that a cut advances, so the copies behind a cut keep tags with an old epoch. A copy enqueued in the same cycle as the cut of its queue takes the new epoch and stays in the queue.
 
-A cut starts the queue sweep, which reads the 8,192 tags in turn, one every three core cycles, and ends 8,192 tags after the last cut (77 µs at 320 MHz). A copy whose tag is set with an old epoch of its queue is released like a port-down flush, and its frame is freed once its last copy is gone. These releases are not counted as drops. A tag that fails its check is skipped and raises ``ERR_QLINK_ECC`` with the descriptor as index, and a corrected tag is counted with the queue link corrections (0x2C0 + 4). After a cut, every cell and descriptor is free again once traffic has stopped and the sweep has ended. A copy is not released if its queue is cut eight more times before the sweep reaches its tag, because the epoch has wrapped.
+A cut starts the queue sweep, which reads the 8,192 tags in turn, one every three core cycles, and ends 8,192 tags after the last cut (77 µs at 320 MHz). A copy whose tag is set with an old epoch of its queue is released like a port-down flush, and its frame is freed once its last copy is gone. These releases are not counted as drops. A tag that fails its check is skipped and raises ``ERR_QLINK_ECC`` with the descriptor as index, and a corrected tag is counted with the queue link corrections (0x2C0 + 4). A copy whose tag fails its check and that was left behind a cut is not released. Its frame still counts it, so the leak audit never takes its cells either, and its cells and descriptor stay allocated until the next core reset. After a cut, every cell and descriptor is free again once traffic has stopped and the sweep has ended.
+
+A queue can be cut at most seven times during one sweep, because an eighth cut would bring back the epoch of the copies behind the first one. After its seventh cut the queue is held, as if busy, until the sweep has ended. Its copies stay queued and are neither dispatched nor flushed meanwhile, but it still takes enqueues and put-backs. For example, a queue cut seven times within a few microseconds is held for up to 77 µs, and its eighth cut starts a new sweep.
 
 Performance targets
 -------------------
@@ -1689,6 +1691,9 @@ Formal proofs
      - The properties of ``eqm``, with a put-back copy at the front of its queue, and a push never meets a refill of its queue, a dequeue, an enqueue or the tag init. Bounded at depth 12, in 140 s. A put-back copy is first dequeued again at step 9.
    * - ``frer``
      - The FRER unit at 2 streams, with a flight queue of 2 and a write buffer of 4. Before the first frame the environment may write stream 0's recovery, in-order and history length fields through the window, with the reset timeout and generation off. Frames of stream 0 or 1 carry 3-bit sequence numbers, and admission reports every frame in order and admits none that FRER marked for a drop.
-     - Stream 0 admits each sequence number at most once, and in in-order mode only in increasing order. Bounded at depth 24, in about 90 s. The second admission of stream 0 is first reachable at step 20.
+     - Stream 0 admits each sequence number at most once, and in in-order mode only in increasing order, and the update of every reported frame is back in its output register when the report comes. Bounded at depth 24, in 160 s, against 127 s before the flight queue moved to RAM queues, both run side by side at a load average of 54 on 8 cores. The second admission of stream 0 is first reachable at step 20.
+   * - ``frer_resets``
+     - As for ``frer``, with a flight queue of 1 and a microsecond of one core cycle. The environment may also set stream 0's reset timeout (0 to 7 µs), and it may write the stream through the window at any time, also between frames.
+     - The properties of ``frer``, counted from the last reset of stream 0's recovery. A frame that found its stream timed out carries the reset itself, and the timeout sweep and a window write reset the stream between frames. Bounded at depth 28, in 62 to 92 s depending on the load. A reset carried by a frame is first reachable at step 20 and one by the sweep at step 24. A frame admitted after a window write with a number that was admitted before it is first reachable at step 26, and after a timeout reset at step 27.
 
-The buffer manager is proved on its free list only. The frame state pipeline and the free walk, where reference counts and chains live, are checked by the conservation and reference count assertions of the buffer manager's checker in simulation, and are not proved. The queue manager's put-back is proved two steps shallower than the rest of the queue manager. Neither queue manager proof damages a link entry, so the cut and the tag sweep are checked by the checkers in simulation only. The FRER proof covers the elimination of one stream without recovery resets, so a reset by timeout or by a window write is checked only by the checker in simulation.
+The buffer manager is proved on its free list only. The frame state pipeline and the free walk, where reference counts and chains live, are checked by the conservation and reference count assertions of the buffer manager's checker in simulation, and are not proved. The queue manager's put-back is proved two steps shallower than the rest of the queue manager. Neither queue manager proof damages a link entry, so the cut and the tag sweep are checked by the checkers in simulation only. The FRER proofs cover the elimination of one stream, with and without recovery resets. The proof with resets runs with a flight queue of one frame to close in time, so the interleaving of a reset with several frames in flight is checked only by the checker in simulation. A flight queue of one or two frames fits in the output registers of ``ptl_frer_queue``, so neither proof reaches its RAM path, which the ``frer`` unit tests check at 8 entries against the order model of the queue checker.
