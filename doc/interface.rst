@@ -698,7 +698,7 @@ Each class of each port is a drop class or a hold class (``hold_classes``). A co
   A window written below the credit outstanding of a drop class takes nothing back. The class is granted again once its outstanding credit is below the new window. One grant of the link decided before the write command may still reach the link after it.
 * The host port holds by lowering ``s_axis_tready``, also inside a frame. The host has no credit, so its frames may use only unpromised cells. Its context takes no new cell while 32 or fewer free cells are unpromised, or while 200 or fewer free descriptors are unpromised, and the host waits until egress has freed more. Without this rule host frames to hold classes of a congested port would fill the cells and descriptors promised to the endpoints, and the host's own copies to hold classes would be dropped as ``DROP_NO_DESC``.
   Descriptors are taken only when admission hands out the copies, so the descriptor margin must cover every host frame that already has its cells when the hold is raised. Up to 20 such frames can be on their way (two in the host context, eight in the stream filter, eight in the recovery queue, one in admission and one whose counts are still a cycle old), each with at most 10 copies, which gives 200.
-  The cells and descriptors the grants keep back must each exceed the host margin by at least one grant (16 cells, or 160 descriptors at 10 copies). Otherwise the host is held for good once every endpoint holds its credit. The margins of 64 cells and 512 descriptors meet this with room to spare.
+  The cells and descriptors the grants keep back must each exceed the host margin plus one grant (16 cells, or 160 descriptors at 10 copies). Otherwise the host is held for good once every endpoint holds its credit. The margins of 64 cells and 512 descriptors meet this with room to spare.
   The free cells and descriptors never fall below the promised ones. The testbench checks this in every cycle after the init sweep and reports the lowest unpromised counts of each run.
 * The uplinks have no flow control. Their frames are admitted against their ingress reservation and the unpromised pool and dropped for space when both are used up.
 
