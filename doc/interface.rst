@@ -693,14 +693,15 @@ Flow control and admission
 Each class of each port is a drop class or a hold class (``hold_classes``). A copy to a drop class is dropped for space (``DROP_NO_SPACE``) when its egress queue uses more cells than its egress reservation plus alpha times the free cells that are not promised. A hold class is never dropped for space at egress. It is held at ingress instead:
 
 * An endpoint link holds a class by credit. The hub grants credit to a hold class of endpoint p only while the cells of (p, class) in use plus the credit outstanding stay below its ingress reservation plus alpha times the unpromised free cells. Every grant promises its cells, and its descriptors at the port's fan-out, to that class, and drop classes and uplinks see only unpromised cells and descriptors. A drop class of an endpoint is granted its credit window (credit window, DATA3) whenever the cells come in, and its frames may be dropped for space.
-  The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. A hold class is granted up to its ingress reservation plus alpha times the pool that is left after the unused reservations of all classes, less the cells it has in use and outstanding. The pool is the unpromised free cells less the unused ingress reservations of the uplinks (reservation minus cells in use, for each uplink class) and less 64 cells kept for the host. The grants also never promise the last 512 free descriptors, so the host, the uplinks and the drop classes find descriptors even when every endpoint holds its credit. A drop class is granted up to its credit window.
-  The descriptors a hold class promises (its credit outstanding times its fan-out) stay within an equal share of the free descriptors less 512, promised or not, divided by the number of hold classes of all endpoint links rounded up to a power of two. For example, with 8,192 free descriptors and 48 hold classes the share is 7,680 / 64 = 120 descriptors, so a class at fan-out 2 holds at most 60 cells of credit. The shares together never exceed the descriptors the grants may promise, so a class visited late in the scan still finds its share of descriptors while earlier classes hold theirs. The ingress reservations of the hold classes are kept in cells but not in descriptors.
+  The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. A hold class is granted up to its ingress reservation plus alpha times the pool that is left after the unused reservations of all classes, less the cells it has in use and outstanding. The grants never promise the last 512 free descriptors, so the host, the uplinks and the drop classes find descriptors even when every endpoint holds its credit. A drop class is granted up to its credit window.
+  The descriptors a hold class promises (its credit outstanding times its fan-out) stay within the unpromised descriptors less 512, and within an equal share of the free descriptors less 512, promised or not, divided by the number of hold classes of all endpoint links rounded up to a power of two. For example, with 8,192 free descriptors and 48 hold classes the share is 7,680 / 64 = 120 descriptors, so a class at fan-out 2 holds at most 60 cells of credit. The shares together never exceed the descriptors the grants may promise, so a class visited late in the scan still finds its share of descriptors while earlier classes hold theirs. The ingress reservations of the hold classes are kept in cells but not in descriptors.
   A window written below the credit outstanding of a drop class takes nothing back. The class is granted again once its outstanding credit is below the new window. One grant of the link decided before the write command may still reach the link after it.
 * The host port holds by lowering ``s_axis_tready``, also inside a frame. The host has no credit, so its frames may use only unpromised cells. Its context takes no new cell while 32 or fewer free cells are unpromised, or while 200 or fewer free descriptors are unpromised, and the host waits until egress has freed more. Without this rule host frames to hold classes of a congested port would fill the cells and descriptors promised to the endpoints, and the host's own copies to hold classes would be dropped as ``DROP_NO_DESC``.
   Descriptors are taken only when admission hands out the copies, so the descriptor margin must cover every host frame that already has its cells when the hold is raised. Up to 20 such frames can be on their way (two in the host context, eight in the stream filter, eight in the recovery queue, one in admission and one whose counts are still a cycle old), each with at most 10 copies, which gives 200.
-  The cells and descriptors the grants keep back must each exceed the host margin plus one grant (16 cells, or 160 descriptors at 10 copies). Otherwise the host is held for good once every endpoint holds its credit. The margins of 64 cells and 512 descriptors meet this with room to spare.
-  The free cells and descriptors never fall below the promised ones. The testbench checks this in every cycle after the init sweep and reports the lowest unpromised counts of each run.
+  The descriptors the grants keep back must exceed the host margin plus one grant (160 descriptors at 10 copies), or the host is held for good once every endpoint holds its credit. The 512 descriptors meet this with room to spare. The grants keep no cells back, so the host waits for egress to free cells when the endpoints hold credit for all but 32 of them.
 * The uplinks have no flow control. Their frames are admitted against their ingress reservation and the unpromised pool and dropped for space when both are used up.
+
+The promise is not kept by construction for cells. Frames take cells while they are received, before admission sees them, and uplink frames within their ingress reservation and drop-class copies within their egress reservation are admitted whether the free cells are promised or not. The free cells can therefore fall below the promised cells under load, and a credited frame then takes cells that the counts show as promised to another class. Descriptors are taken only by admission, which gives copies without credit only unpromised descriptors.
 
 Every threshold is a reservation plus alpha times the unpromised free cells, rounded down, and each (port, class) has its own ingress and egress pair in the thresholds window (see Table windows). Alpha is 2 to the power (e minus 8) for a 4-bit exponent e, so exponent 8 gives alpha 1, exponent 0 gives 1/256 and exponent 15 gives 128. For example, a drop class with egress reservation 16 and exponent 4 may hold 16 + 1,000 / 16 = 78 cells in its queue while 1,000 unpromised cells are free, and a copy that would take it past 78 is dropped. The egress pair of a port applies to its drop classes. The ingress pair applies to the hold classes of an endpoint link, through the grants, and to every class of an uplink. The ingress pairs of the host port and of the drop classes of an endpoint link are kept and read back but have no effect, because the host is held back through ``s_axis_tready`` by the unpromised pool alone, and a drop class of an endpoint gets its credit window. After reset every ingress pair holds reservation 128 with exponent 8, and every egress pair reservation 64 with exponent 8.
 
