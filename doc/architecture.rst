@@ -280,7 +280,14 @@ copy from its queue, and its eligibility check subtracts the cells of
 dispatches still in flight. Grants are decided for one (link, class) pair
 every 2 cycles, at most 16 cells per visit. A hold class may grow to its
 reservation plus alpha times the pool left after the unused reservations,
-less its cells in use, and a drop class to its credit window. A grant is sent
+less its cells in use, and a drop class to its credit window. For
+descriptors each hold class also gets an equal share of the free descriptors
+less 512, so the promises of all hold classes fit even when every endpoint
+sits on its credit and a class visited late still finds its share. We divide
+by the number of hold classes rounded up to a power of two, which costs at
+most half the share but needs only a shift. Grants and syncs from a link that
+is not up are dropped, since they belong to the counts from before the link
+went down. A grant is sent
 to the link as ``EVT_CREDIT_GRANT`` with the increment in value[15:0] and the
 new total in value[31:16], followed by ``EVT_CREDIT_SYNC`` of that total. On
 ``EVT_RESYNC`` every count of that link restarts at zero, and a sync of 0 goes

@@ -513,6 +513,19 @@ package ptl_pkg;
   };
   localparam threshold_t EG_THRESHOLD_RESET = '{reserve: (CELL_W + 1)'(64), alpha: ALPHA_EXP_ONE};
 
+  // Host hold and the descriptors the endpoint grants never promise. The
+  // host descriptor margin covers the host frames that already have their
+  // cells when the hold is raised: two in the host context and those between
+  // the contexts and admission (eight in the stream filter, eight in the
+  // recovery queue, one in admission and one behind the counts), each with
+  // up to one copy per network port.
+  localparam int unsigned GRANT_QUANTUM = 16;
+  localparam int unsigned COMMIT_PIPE_FRAMES = 18;
+  localparam int unsigned HOST_FRAMES_IN_FLIGHT = COMMIT_PIPE_FRAMES + 2;
+  localparam int unsigned HOST_HOLD_CELLS = 32;
+  localparam int unsigned HOST_HOLD_DESC = HOST_FRAMES_IN_FLIGHT * NUM_NET_PORTS;
+  localparam int unsigned GRANT_DESC_RESERVE = 512;
+
   // Statistics indices
   localparam int unsigned STATS_PORT_STRIDE = 64;
   localparam int unsigned STATS_RX_FRAMES = 0;

@@ -13,8 +13,8 @@ module ptl_admit
     parameter int unsigned DESC_MARGIN = 4,
     parameter int unsigned OUT_DEPTH   = 2,
     // Unpromised cells and descriptors below which the host takes no new cell
-    parameter int unsigned HOST_MARGIN      = 32,
-    parameter int unsigned HOST_DESC_MARGIN = 200
+    parameter int unsigned HOST_MARGIN      = HOST_HOLD_CELLS,
+    parameter int unsigned HOST_DESC_MARGIN = HOST_HOLD_DESC
 ) (
     input logic clk,
     input logic rst_n,

@@ -79,10 +79,16 @@ module ptl_credit
   class_t  [NUM_LINKS-1:0] link_class;
   credit_t [NUM_LINKS-1:0] link_value;
 
+  // Grants and syncs of an endpoint that reach the core while its link is
+  // not up were received before the link went down. We drop them, because
+  // after a core reset or a re-sync without state they would be checked
+  // against the new counts, and a kept-state resume sends a sync anyway.
   always_comb begin
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
-      link_grant[l] = events_credit_valid[l] && (events_credit_evt[l].kind == EVT_CREDIT_GRANT);
-      link_sync[l] = events_credit_valid[l] && (events_credit_evt[l].kind == EVT_CREDIT_SYNC);
+      link_grant[l] = events_credit_valid[l] && events_credit_link_up[l]
+                      && (events_credit_evt[l].kind == EVT_CREDIT_GRANT);
+      link_sync[l] = events_credit_valid[l] && events_credit_link_up[l]
+                     && (events_credit_evt[l].kind == EVT_CREDIT_SYNC);
       link_giveback[l] = events_credit_valid[l]
                          && (events_credit_evt[l].kind == EVT_CREDIT_GIVEBACK);
       link_return[l] = events_credit_valid[l] && (events_credit_evt[l].kind == EVT_CREDIT_RETURN);

@@ -4,10 +4,11 @@
 // Hold classes get credit up to their reservation plus a dynamic share of the
 // pool left after the unused reservations, never beyond the unpromised free
 // cells, and drop classes up to a fixed window. The descriptors a hold class
-// promises at its fan-out never exceed the unpromised free descriptors, a
-// dynamic threshold with alpha one. Each grant goes to the link as an increment
-// and then a sync of the new total, and the outstanding credit of hold
-// classes is reported to admission as promised.
+// promises at its fan-out stay within the unpromised descriptors and within
+// an equal part of the free descriptors for every hold class, so a class
+// visited late is never starved by the ones visited before it. Each grant
+// goes to the link as an increment and then a sync of the new total, and the
+// outstanding credit of hold classes is reported to admission as promised.
 module ptl_credit_grant
   import ptl_pkg::*;
   import ptl_credit_pkg::*;
@@ -17,11 +18,11 @@ module ptl_credit_grant
     // Largest grant of one visit. Small grants spread the pool over the
     // pairs in scan order, so the first hold class visited cannot take it
     // all with its reservation.
-    parameter int unsigned GRANT_QUANTUM = 16,
+    parameter int unsigned QUANTUM = GRANT_QUANTUM,
     // Descriptors the grants never promise. It must stay above the host hold
-    // margin of admission plus the overshoot of grants in flight, or the host
-    // is held for good once the endpoints hold their credit.
-    parameter int unsigned DESC_RESERVE = 512
+    // margin of admission plus one grant, or the host is held for good once
+    // the endpoints hold their credit.
+    parameter int unsigned DESC_RESERVE = GRANT_DESC_RESERVE
 ) (
     input logic clk,
     input logic rst_n,
@@ -101,11 +102,39 @@ module ptl_credit_grant
   assign desc_pool = DESC_POOL_W'(free_desc) - DESC_POOL_W'(promised_desc)
       - DESC_POOL_W'(DESC_RESERVE);
 
+  // Equal descriptor share of every hold class: the free descriptors the
+  // grants may promise, promised or not, over the hold classes rounded up to
+  // a power of two. The shares together then never exceed what the grants
+  // may promise, so each class finds its own share unpromised.
+  localparam int unsigned HOLD_COUNT_W = PAIR_W + 1;
+  localparam int unsigned HOLD_SHIFT_W = $clog2(PAIR_W + 1);
+
+  logic signed [DESC_POOL_W-1:0] desc_grantable;
+  logic        [HOLD_COUNT_W-1:0] hold_count;
+  logic        [HOLD_SHIFT_W-1:0] hold_shift;
+
+  assign desc_grantable = DESC_POOL_W'(free_desc) - DESC_POOL_W'(DESC_RESERVE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_count <= '0;
+      hold_shift <= '0;
+    end else begin
+      hold_count <= HOLD_COUNT_W'($countones(cfg_hold));
+      hold_shift <= '0;
+      for (int unsigned b = 1; b <= PAIR_W; b++) begin
+        if (hold_count > HOLD_COUNT_W'(1 << (b - 1))) begin
+          hold_shift <= HOLD_SHIFT_W'(b);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_share <= '0;
     end else begin
-      desc_share <= desc_pool[DESC_POOL_W-1] ? '0 : SHARE_W'(desc_pool);
+      desc_share <= desc_grantable[DESC_POOL_W-1] ? '0 : SHARE_W'(desc_grantable >>> hold_shift);
     end
   end
 
@@ -169,9 +198,10 @@ module ptl_credit_grant
   assign scan_fanout = cfg_fanout[scan_link][scan_class];
 
   // Descriptor room of a hold class in cells. Its fan-out times the credit
-  // outstanding must stay within the unpromised descriptors. Without this
-  // the pairs together promise more descriptors than exist at fan-outs
-  // above one, and every copy from an uplink or the host finds none.
+  // outstanding must stay within its share, and the decision below keeps it
+  // within the unpromised descriptors. Without these the pairs together
+  // promise more descriptors than exist at fan-outs above one, and every
+  // copy from an uplink or the host finds none.
   assign scan_desc_room = (room_t'(desc_share)
                            - room_t'(outstanding[scan_pair]) * room_t'(scan_fanout))
                           >>> fanout_shift(
@@ -233,8 +263,8 @@ module ptl_credit_grant
         decide_room = room_t'(desc_pool) >>> room_shift_s1;
       end
     end
-    if (decide_room > room_t'(GRANT_QUANTUM)) begin
-      decide_room = room_t'(GRANT_QUANTUM);
+    if (decide_room > room_t'(QUANTUM)) begin
+      decide_room = room_t'(QUANTUM);
     end
     decide = room_valid_s1 && (decide_room > 0) && link_up[decide_link]
              && !link_restart[decide_link] && !hold_valid[decide_link];

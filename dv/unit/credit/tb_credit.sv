@@ -15,7 +15,7 @@ module tb;
   // descriptors bind the grants before the cells do
   localparam int FREE_DESC = 1200;
   localparam int DESC_SLACK = 16 * 15;
-  localparam int DESC_RESERVE = 512;
+  localparam int DESC_RESERVE = GRANT_DESC_RESERVE;
   localparam int RESERVE = 20;
   localparam int ALPHA_EXP = 6;
   localparam int SHARE_MAX = (FREE_TOTAL << ALPHA_EXP) >> 8;
@@ -172,6 +172,8 @@ module tb;
   int                   r_deliv        [NP];
   bit                   synced         [NP];
   int                   window_allowed [NP];
+  int                   late_window    [NP];
+  bit                   late_grant     [NP];
   int                   in_use_tb      [NP];
   int                   in_buffer;
   int                   transit_total;
@@ -206,6 +208,7 @@ module tb;
 
   // Snapshot of what the design takes at the coming edge
   bit                   snap_ev_valid  [NL];
+  bit                   snap_link_up   [NL];
   port_evt_t            snap_ev        [NL];
   bit                   snap_deq;
   int                   snap_deq_pair;
@@ -233,6 +236,7 @@ module tb;
       r_deliv[k] = 0;
       synced[k] = 0;
       window_allowed[k] = WINDOW_RESET;
+      late_grant[k] = 0;
       in_use_tb[k] = 0;
     end
     for (int i = 0; i < 4; i++) m_data[i] = 0;
@@ -334,8 +338,11 @@ module tb;
       l = k / NC;
       giveback = snap_ev_valid[l] && snap_ev[l].kind == EVT_CREDIT_GIVEBACK
                  && snap_ev[l].tclass == k % NC;
-      grant = snap_ev_valid[l] && snap_ev[l].kind == EVT_CREDIT_GRANT && snap_ev[l].tclass == k % NC;
-      sync = snap_ev_valid[l] && snap_ev[l].kind == EVT_CREDIT_SYNC && snap_ev[l].tclass == k % NC;
+      // Grants and syncs of a link that is down are dropped
+      grant = snap_ev_valid[l] && snap_link_up[l] && snap_ev[l].kind == EVT_CREDIT_GRANT
+              && snap_ev[l].tclass == k % NC;
+      sync = snap_ev_valid[l] && snap_link_up[l] && snap_ev[l].kind == EVT_CREDIT_SYNC
+             && snap_ev[l].tclass == k % NC;
       if (restart[l]) begin
         m_g[k] = 0;
         m_c[k] = 0;
@@ -375,6 +382,9 @@ module tb;
       case (snap_req.addr)
         WIN_CMD:
         if (index < NP && op == OP_WRITE) begin
+          // One grant of the link decided before the write may still come
+          late_window[index] = m_window[index];
+          late_grant[index] = 1;
           m_space[index]  = m_data[0] & 'hFFFF;
           m_window[index] = m_data[3] & 'h3FFF;
         end
@@ -395,6 +405,14 @@ module tb;
         k = pair_of(l, xevt[l].tclass);
         if (xevt[l].kind == EVT_CREDIT_GRANT) begin
           grant_events++;
+          for (int c = 0; c < NC; c++) begin
+            if (late_grant[pair_of(l, c)]) begin
+              if (c == int'(xevt[l].tclass)
+                  && window_allowed[pair_of(l, c)] < late_window[pair_of(l, c)])
+                window_allowed[pair_of(l, c)] = late_window[pair_of(l, c)];
+              late_grant[pair_of(l, c)] = 0;
+            end
+          end
           if (xevt[l].value[15:0] == 0) fail($sformatf("empty grant to pair %0d", k));
           h_tb[k] = (h_tb[k] + int'(xevt[l].value[15:0])) & 'hFFFF;
           if (int'(xevt[l].value[31:16]) != h_tb[k])
@@ -773,6 +791,7 @@ module tb;
       @(negedge clk);
       for (int l = 0; l < NL; l++) begin
         snap_ev_valid[l] = ev_valid[l];
+        snap_link_up[l] = link_up[l];
         snap_ev[l] = ev[l];
       end
       snap_deq = deq_valid && deq_ready && deq_queue < queue_t'(NP);
@@ -919,6 +938,13 @@ module tb;
     int base_g;
     k = pair_of(0, 3);
     set_entry(k, 20, WINDOW_RESET);
+
+    // A grant and a sync over the space while the link is down are dropped
+    send_event(0, EVT_CREDIT_GRANT, 3, 40);
+    send_event(0, EVT_CREDIT_SYNC, 3, 40);
+    if (m_g[k] != 0 || pred_count[0] != 0) fail("grant or sync of a link that is down applied");
+    check_entry(k, 0);
+    link_up[1:0] = 2'b11;
 
     // Grant within the space, then one that the space clamps
     send_event(0, EVT_CREDIT_GRANT, 3, 12);
@@ -1073,6 +1099,7 @@ module tb;
     send_event(0, EVT_CREDIT_SYNC, 6, 24);
     if (m_g[k] != 24 || m_c[k] != 4 || pred_count[0] != 15) fail("sync after the give-back");
     check_entry(k, 0);
+    link_up[1:0] = 2'b00;
     settle_reports();
   endtask
 
@@ -1318,6 +1345,19 @@ module tb;
     saved_loss = loss_pct;
     loss_pct = 0;
     quiet_hub = 1;
+
+    // A drop class keeps credit granted under a window written lower later
+    // until it is used, so its endpoint sends those cells now
+    for (int k = 0; k < NP; k++) begin
+      int excess;
+      excess = s16(h_tb[k] - r_sent[k]) - m_window[k];
+      if (!port_cfg[k/NC].hold_classes[k%NC] && link_up[k/NC] && excess > 0) begin
+        link_q[k/NC].push_back('{kind: EVT_CREDIT_RETURN, express: 1'b0, tclass: class_t'(k % NC),
+                               code: '0, value: 32'(excess)});
+        r_sent[k] = (r_sent[k] + excess) & 'hFFFF;
+      end
+    end
+
     // Endpoints free what they hold, and the next syncs repair lost credit
     run(800 + 2 * SYNC_PERIOD);
     for (int k = 0; k < NP; k++) begin
