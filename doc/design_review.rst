@@ -36,7 +36,14 @@ whose test does not exist yet says "not yet".
        promise are counted as fan-out overrun. The host takes no new cell
        while 32 or fewer free cells or 200 or fewer free descriptors are
        unpromised, and the grants leave 512 free descriptors unpromised.
-     - ``credit`` (hold classes with a nearly full buffer), ``hub_thresh_hold_drop`` (every endpoint holds its credit while hold classes and the uplinks fill the buffer, and only the drop class loses copies), ``hub_saturation`` (host frames to congested hold classes held back while every port runs at full rate), ``admit`` (host hold against the unpromised cells and descriptors), ``hub_putback_windows`` (host copies to hold classes held back while the endpoints' grants promise most descriptors)
+       The descriptors of each hold class stay within an equal share, so no
+       class visited late is starved. The cell promise is not kept by
+       construction (see Flow control and admission in the interface
+       specification).
+     - ``credit`` (hold classes with a nearly full buffer, every hold class
+       granted while the descriptors bind, seeds 1 to 30),
+       ``hub_saturation_pool`` and ``hub_cell_rate_pool`` (free cells and
+       descriptors checked against the promise in every cycle), ``hub_thresh_hold_drop`` (every endpoint holds its credit while hold classes and the uplinks fill the buffer, and only the drop class loses copies), ``hub_saturation`` (host frames to congested hold classes held back while every port runs at full rate), ``admit`` (host hold against the unpromised cells and descriptors), ``hub_putback_windows`` (host copies to hold classes held back while the endpoints' grants promise most descriptors)
    * - 3
      - The port FIFO has no field for the R-tag sequence or the receive
        timestamp, so recovery sees untagged frames and the generated sequence

@@ -1,0 +1,70 @@
+// Checker of the shared pool against the credit promise
+module ptl_pool_chk
+  import ptl_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            init_done,
+    input logic [CELL_W:0] free_cells,
+    input logic [DESC_W:0] free_desc,
+    input logic [CELL_W:0] promised_cells,
+    input logic [DESC_W:0] promised_desc
+);
+
+  // The promise is checked in runs given +pool_check and measured in all
+  bit check_on;
+
+  initial check_on = $test$plusargs("pool_check");
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || !init_done || !check_on);
+
+  // Credited cells and descriptors are always there when their frames come
+  cells_kept :
+  assert property (free_cells >= promised_cells)
+  else $error("ptl_pool_chk: %0d free cells, %0d promised", free_cells, promised_cells);
+
+  desc_kept :
+  assert property (free_desc >= promised_desc)
+  else $error("ptl_pool_chk: %0d free descriptors, %0d promised", free_desc, promised_desc);
+
+  // The grants keep back more descriptors than the host margin plus one
+  // grant, or the host could be held for good
+  initial begin
+    desc_margin :
+    assert (GRANT_DESC_RESERVE > HOST_HOLD_DESC + GRANT_QUANTUM * NUM_NET_PORTS)
+    else $error("ptl_pool_chk: grant descriptor reserve %0d within the host margin",
+                GRANT_DESC_RESERVE);
+  end
+
+  // Lowest unpromised counts, reported at the end of the run
+  int lowest_cells = NUM_CELLS;
+  int lowest_desc = NUM_DESC;
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      if (int'(free_cells) - int'(promised_cells) < lowest_cells) begin
+        lowest_cells = int'(free_cells) - int'(promised_cells);
+      end
+      if (int'(free_desc) - int'(promised_desc) < lowest_desc) begin
+        lowest_desc = int'(free_desc) - int'(promised_desc);
+      end
+    end
+  end
+
+  final begin
+    $display("pool: lowest unpromised %0d cells, %0d descriptors", lowest_cells, lowest_desc);
+  end
+
+endmodule
+
+bind ptl_hub ptl_pool_chk pool_chk (
+    .clk           (core_clk),
+    .rst_n         (core_rst_sync_n),
+    .init_done     (core_init_done),
+    .free_cells    (bufmgr_admit_free_cells),
+    .free_desc     (bufmgr_admit_free_desc),
+    .promised_cells(credit_admit_promised_cells),
+    .promised_desc (credit_admit_promised_desc)
+);
