@@ -685,7 +685,7 @@ When no frame of the stream has been passed for the reset timeout, the recovery 
 
 The stream state is updated only when at least one copy of the frame is admitted. A frame dropped for space therefore uses no sequence number and never makes its twin a duplicate. Frames of one stream see each other's updates in commit order, even in consecutive cycles. A window access to a stream, filter or meter entry waits until the updates already in flight have landed.
 
-The per-stream counters (Statistics, 0x1000 + 16s) count as follows. Matched counts every frame of the stream that was not dropped for an earlier reason. Passed counts frames of which at least one copy was admitted. Meter yellow frames counts every yellow frame, dropped or not. Lost sequence numbers adds d minus 1 at each pass with d greater than 1. Recovery resets counts resets by the timeout only, not those made by a window write.
+The per-stream counters (Statistics, 0x1000 + 16s) count as follows. Matched counts every frame of the stream that was not dropped for an earlier reason. Passed counts frames of which at least one copy was admitted. Meter drops counts every ``DROP_METER`` of the stream, so a yellow frame dropped by ``drop yellow`` is counted there as well as in meter yellow frames. Meter yellow frames counts every yellow frame, dropped or not. Lost sequence numbers adds d minus 1 at each pass with d greater than 1. Recovery resets counts resets by the timeout only, not those made by a window write.
 
 Flow control and admission
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1556,7 +1556,7 @@ Counters are 64 bits wide, count from zero after a core reset, wrap at 2^64 and 
    * - 0x2C0 + 12 to 14
      - Learn requests dropped for a full queue, learn requests dropped for a set of four static entries, FDB and VLAN parity errors.
    * - 0x1000 + 16s + 0 to 12
-     - Stream s: frames matched, frames passed, filter drops, gate drops, SDU drops, meter red drops, meter yellow frames, duplicates, rogue frames, out-of-order drops, lost sequence numbers, recovery resets, latent errors.
+     - Stream s: frames matched, frames passed, filter drops, gate drops, SDU drops, meter drops, meter yellow frames, duplicates, rogue frames, out-of-order drops, lost sequence numbers, recovery resets, latent errors.
 
 Protocol model results
 ----------------------
