@@ -635,6 +635,8 @@ endfunction
 // Random frames from one port at its full rate until traffic stops. A link's
 // far end takes frames from its queue at once, so a link port is paced at its
 // own line rate here, and the other ports by their queues.
+int unsigned saturation_offered[NUM_PORTS];
+
 task automatic saturation_traffic(input int port);
   while (!traffic_stop) begin
     tb_frame           frame;
@@ -647,6 +649,7 @@ task automatic saturation_traffic(input int port);
     pcp   = 3'(rand_range(0, 7));
     frame = make_frame(port, da, length, pcp);
     void'(send(frame));
+    saturation_offered[port]++;
     if (port < NUM_LINKS) #(projected_ns(port, length));
     while (tx_queue[port].size() > 4 && !traffic_stop) #100;
   end
@@ -656,12 +659,15 @@ endtask
 // and 6 and 7 drop, so nothing of a hold class from a link or the host may be
 // lost. Each port must send at least 99% of what an ideal port would have
 // sent of the same offered copies, with 2 us of forwarding latency granted to
-// the hub.
+// the hub. With +sat_frames traffic also goes on until every port has offered
+// that many frames.
 task automatic test_saturation();
   realtime     start;
   realtime     stop;
   int unsigned run_us;
+  int unsigned min_frames;
   if (!$value$plusargs("sat_us=%d", run_us)) run_us = 1000;
+  if (!$value$plusargs("sat_frames=%d", min_frames)) min_frames = 0;
   uplink_lossy = 1;
   for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h00, 8'h3F);
   learn_stations();
@@ -683,7 +689,14 @@ task automatic test_saturation();
       end while (!traffic_stop);
     end
     begin
+      int unsigned fewest;
       #(real'(run_us) * 1000.0);
+      do begin
+        fewest = min_frames;
+        for (int p = 0; p < NUM_PORTS; p++)
+        if (saturation_offered[p] < fewest) fewest = saturation_offered[p];
+        if (fewest < min_frames) #1000;
+      end while (fewest < min_frames);
       traffic_stop = 1;
     end
   join_none
@@ -743,6 +756,10 @@ task automatic test_saturation();
         "saturation: port %0d sent %0.1f us of %0.1f us allowed (%0.2f%%) over %0.1f us, %0d frames",
         p, sent / 1000.0, allowed / 1000.0, allowed > 0 ? 100.0 * sent / allowed : 100.0,
         (stop - start) / 1000.0, board.sent_frames[p]);
+    $display("saturation: port %0d offered %0d frames", p, saturation_offered[p]);
+    if (saturation_offered[p] < min_frames)
+      tb_error($sformatf("saturation: port %0d offered %0d frames, fewer than %0d", p,
+                         saturation_offered[p], min_frames));
     if (allowed == 0) tb_error($sformatf("saturation: nothing offered to port %0d", p));
     else if (sent < 0.99 * allowed)
       tb_error($sformatf(
