@@ -659,8 +659,9 @@ endtask
 // and 6 and 7 drop, so nothing of a hold class from a link or the host may be
 // lost. Each port must send at least 99% of what an ideal port would have
 // sent of the same offered copies, with 2 us of forwarding latency granted to
-// the hub. With +sat_frames traffic also goes on until every port has offered
-// that many frames.
+// the hub. With +sat_frames traffic also goes on until every network port has
+// offered that many frames. The host port is left out, because its frames
+// are held back while the buffer is promised to the endpoints.
 task automatic test_saturation();
   realtime     start;
   realtime     stop;
@@ -693,7 +694,7 @@ task automatic test_saturation();
       #(real'(run_us) * 1000.0);
       do begin
         fewest = min_frames;
-        for (int p = 0; p < NUM_PORTS; p++)
+        for (int p = 0; p < NUM_NET_PORTS; p++)
         if (saturation_offered[p] < fewest) fewest = saturation_offered[p];
         if (fewest < min_frames) #1000;
       end while (fewest < min_frames);
@@ -757,7 +758,7 @@ task automatic test_saturation();
         p, sent / 1000.0, allowed / 1000.0, allowed > 0 ? 100.0 * sent / allowed : 100.0,
         (stop - start) / 1000.0, board.sent_frames[p]);
     $display("saturation: port %0d offered %0d frames", p, saturation_offered[p]);
-    if (saturation_offered[p] < min_frames)
+    if (p < NUM_NET_PORTS && saturation_offered[p] < min_frames)
       tb_error($sformatf("saturation: port %0d offered %0d frames, fewer than %0d", p,
                          saturation_offered[p], min_frames));
     if (allowed == 0) tb_error($sformatf("saturation: nothing offered to port %0d", p));
