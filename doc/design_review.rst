@@ -36,7 +36,7 @@ whose test does not exist yet says "not yet".
        promise are counted as fan-out overrun. The host takes no new cell
        while 32 or fewer free cells or 200 or fewer free descriptors are
        unpromised, and the grants leave 512 free descriptors unpromised.
-     - ``credit`` (hold classes with a nearly full buffer), ``hub_thresh_hold_drop`` (every endpoint holds its credit while hold classes and the uplinks fill the buffer, and only the drop class loses copies), ``hub_saturation`` (host frames to congested hold classes held back while every port runs at full rate), ``admit`` (host hold against the unpromised cells and descriptors), ``hub_putback_windows`` (host copies to hold classes held back while the endpoints' grants promise most descriptors)
+     - ``credit`` (hold classes with a nearly full buffer), ``hub_thresh_hold_drop`` (every endpoint holds its credit while hold classes and the uplinks fill the buffer, and only the drop class loses copies), ``hub_saturation`` (host frames to congested hold classes held back while every port runs at full rate), ``admit`` (host hold against the unpromised cells and descriptors), ``hub_putback_windows`` (host copies to hold classes held back while the endpoints' grants promise most descriptors), ``hub_descriptor_drops`` (an uplink flood behind closed gates runs out of unpromised descriptors, and hold-class broadcasts past their promise are dropped for fan-out, with every copy either sent or counted)
    * - 3
      - The port FIFO has no field for the R-tag sequence or the receive
        timestamp, so recovery sees untagged frames and the generated sequence
@@ -83,14 +83,14 @@ whose test does not exist yet says "not yet".
      - High
      - A second walker runs one horizon ahead and queues each class's coming
        open and close times. It also applies list swaps early.
-     - ``gate`` (200 ns entries with one class always open reach 99.9% of its rate)
+     - ``gate`` (200 ns entries with one class always open reach 99.9% of its rate), ``hub_gate_swaps`` (swaps on a link and an uplink while frames wait in the guard band, refused swaps and refused admin writes)
    * - 9
      - A copy lost on the fast path arrives later on the slow path behind
        three newer frames, and vector recovery passes it out of order.
      - High
      - A per-stream in-order mode, on by default, discards frames behind the
        last one passed and counts them as out of order.
-     - ``frer`` (in-order mode on and off with a frame lost on one path), ``hub_recovery`` (one ring direction cut in mid-run, every frame delivered once and in order)
+     - ``frer`` (in-order mode on and off with a frame lost on one path), ``hub_recovery`` (one ring direction cut in mid-run, every frame delivered once and in order), ``hub_recovery_windows`` (both edges of the history window, late, rogue, duplicate and out-of-order frames, and a reset by the timeout)
    * - 10
      - 65-byte frames need 8.2 M cells/s per endpoint link, which with a
        full-rate host fills 98% of the cell slots, and single-port tracking

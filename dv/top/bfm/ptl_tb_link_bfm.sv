@@ -451,8 +451,10 @@ module ptl_tb_link_bfm
     if (body.size() == 4 && term != K_ABORT)
       tb_error($sformatf("link %0d: empty link frame without abort", PORT));
     for (int i = 4; i < body.size(); i++) assembly[kind].push_back(body[i]);
-    if (!hdr.express && term == K_END_MORE && body.size() - 4 < LINK_MAX_PAYLOAD)
+    if (!hdr.express && term == K_END_MORE && body.size() - 4 < LINK_MAX_PAYLOAD) begin
       link_cuts_seen[PORT]++;
+      link_cut_frags[PORT][hdr.frag] = 1'b1;
+    end
     if (term == K_END_MORE && assembly[kind].size() % CELL_BYTES != 0)
       tb_error($sformatf(
                "link %0d: fragment ends at %0d, off a 64-byte boundary", PORT, assembly[kind].size()

@@ -395,6 +395,7 @@ package ptl_tb_pkg;
   int unsigned link_aborts[NUM_LINKS];
   int unsigned link_outstanding[NUM_SLOTS];
   int unsigned link_cuts_seen[NUM_LINKS];
+  logic [31:0] link_cut_frags[NUM_LINKS];
 
   // Identifiers of packets the hub ended with K_ABORT, as far as received
   int unsigned link_aborted_ids[NUM_SLOTS][$];
