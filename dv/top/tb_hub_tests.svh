@@ -637,6 +637,11 @@ endfunction
 // own line rate here, and the other ports by their queues.
 int unsigned saturation_offered[NUM_PORTS];
 
+// An endpoint held back by the hub's credit keeps what it is offered. In the
+// long run we stop offering to it while it holds this many packets, so that
+// its backlog stays short and the run drains in time. Zero leaves it free.
+int unsigned saturation_backlog = 0;
+
 task automatic saturation_traffic(input int port);
   while (!traffic_stop) begin
     tb_frame           frame;
@@ -652,6 +657,25 @@ task automatic saturation_traffic(input int port);
     saturation_offered[port]++;
     if (port < NUM_LINKS) #(projected_ns(port, length));
     while (tx_queue[port].size() > 4 && !traffic_stop) #100;
+    while (port < NUM_LINKS && saturation_backlog != 0 &&
+           link_outstanding[port] > saturation_backlog && !traffic_stop)
+      #100;
+  end
+endtask
+
+// Fewest frames received and sent by a network port so far
+task automatic saturation_carried(output longint unsigned fewest, output int lowest);
+  fewest = '1;
+  lowest = -1;
+  for (int p = 0; p < NUM_NET_PORTS; p++) begin
+    longint unsigned received;
+    longint unsigned sent;
+    stat_read(stat_index(p, STAT_RX_FRAMES), received);
+    stat_read(stat_index(p, STAT_TX_FRAMES), sent);
+    if (received + sent < fewest) begin
+      fewest = received + sent;
+      lowest = p;
+    end
   end
 endtask
 
@@ -660,8 +684,9 @@ endtask
 // lost. Each port must send at least 99% of what an ideal port would have
 // sent of the same offered copies, with 2 us of forwarding latency granted to
 // the hub. With +sat_frames traffic also goes on until every network port has
-// offered that many frames. The host port is left out, because its frames
-// are held back while the buffer is promised to the endpoints.
+// carried that many frames, received and sent together by its statistics
+// counters. The host port is left out, because its frames are held back while
+// the buffer is promised to the endpoints.
 task automatic test_saturation();
   realtime     start;
   realtime     stop;
@@ -669,6 +694,7 @@ task automatic test_saturation();
   int unsigned min_frames;
   if (!$value$plusargs("sat_us=%d", run_us)) run_us = 1000;
   if (!$value$plusargs("sat_frames=%d", min_frames)) min_frames = 0;
+  if (min_frames != 0) saturation_backlog = 24;
   uplink_lossy = 1;
   for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h00, 8'h3F);
   learn_stations();
@@ -690,14 +716,16 @@ task automatic test_saturation();
       end while (!traffic_stop);
     end
     begin
-      int unsigned fewest;
       #(real'(run_us) * 1000.0);
-      do begin
-        fewest = min_frames;
-        for (int p = 0; p < NUM_NET_PORTS; p++)
-        if (saturation_offered[p] < fewest) fewest = saturation_offered[p];
-        if (fewest < min_frames) #1000;
-      end while (fewest < min_frames);
+      while (min_frames != 0) begin
+        longint unsigned fewest;
+        int              lowest;
+        saturation_carried(fewest, lowest);
+        $display("saturation: %0.0f us, port %0d has carried %0d frames", ($realtime - start) /
+                 1000.0, lowest, fewest);
+        if (fewest >= min_frames) break;
+        #500_000;
+      end
       traffic_stop = 1;
     end
   join_none
@@ -758,9 +786,15 @@ task automatic test_saturation();
         p, sent / 1000.0, allowed / 1000.0, allowed > 0 ? 100.0 * sent / allowed : 100.0,
         (stop - start) / 1000.0, board.sent_frames[p]);
     $display("saturation: port %0d offered %0d frames", p, saturation_offered[p]);
-    if (p < NUM_NET_PORTS && saturation_offered[p] < min_frames)
-      tb_error($sformatf("saturation: port %0d offered %0d frames, fewer than %0d", p,
-                         saturation_offered[p], min_frames));
+    if (p < NUM_NET_PORTS && min_frames != 0) begin
+      longint unsigned received;
+      stat_read(stat_index(p, STAT_RX_FRAMES), received);
+      $display("saturation: port %0d received %0d frames and sent %0d", p, received,
+               board.sent_frames[p]);
+      if (received + board.sent_frames[p] < min_frames)
+        tb_error($sformatf("saturation: port %0d carried %0d frames, fewer than %0d", p,
+                           received + board.sent_frames[p], min_frames));
+    end
     if (allowed == 0) tb_error($sformatf("saturation: nothing offered to port %0d", p));
     else if (sent < 0.99 * allowed)
       tb_error($sformatf(
