@@ -632,9 +632,7 @@ function automatic real projected_ns(input int port, input int unsigned length);
   return 6.4 * real'(words);
 endfunction
 
-// Random frames from one port at its full rate until traffic stops. A link's
-// far end takes frames from its queue at once, so a link port is paced at its
-// own line rate here, and the other ports by their queues.
+// Frames offered by each port in a saturation run
 int unsigned saturation_offered[NUM_PORTS];
 
 // An endpoint held back by the hub's credit keeps what it is offered. In the
@@ -642,6 +640,9 @@ int unsigned saturation_offered[NUM_PORTS];
 // its backlog stays short and the run drains in time. Zero leaves it free.
 int unsigned saturation_backlog = 0;
 
+// Random frames from one port at its full rate until traffic stops. A link's
+// far end takes frames from its queue at once, so a link port is paced at its
+// own line rate here, and the other ports by their queues.
 task automatic saturation_traffic(input int port);
   while (!traffic_stop) begin
     tb_frame           frame;
