@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # One block through gatesyn, the OpenROAD flow on laypnr, the report check and
 # eqcheck of the routed netlist against the RTL.
-#   tools/layout_block.sh all|eqcheck BLOCK OUT_DIR [NAME=VALUE ..]
+#   [PNR_TOP=MODULE] tools/layout_block.sh all|eqcheck BLOCK OUT_DIR [NAME=VALUE ..]
 set -euo pipefail
 
 step=$1
@@ -11,14 +11,14 @@ shift 3
 sizes=("$@")
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-top=ptl_$block
+top=${PNR_TOP:-ptl_$block}
 threads=${PNR_THREADS:-4}
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow}"
 reduced=0
 if [ ${#sizes[@]} -gt 0 ]; then
   reduced=1
 fi
-nickname=$top$([ $reduced -eq 1 ] && echo _reduced || true)
+nickname=ptl_$block$([ $reduced -eq 1 ] && echo _reduced || true)
 reports=$out/reports/asap7/$nickname/base
 results=$out/results/asap7/$nickname/base
 
@@ -54,7 +54,7 @@ if [ "$step" = all ]; then
   rm -rf "$out/results" "$out/logs" "$out/reports" "$out/objects"
   start=$(date +%s)
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$out" -f "$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$root/syn/config.mk" PTL_BLOCK="$top" PTL_REDUCED=$reduced \
+    DESIGN_CONFIG="$root/syn/config.mk" PTL_BLOCK="ptl_$block" PTL_REDUCED=$reduced \
     OPENROAD_EXE="$(command -v laypnr)" SYNTH_NETLIST_FILES="$out/synth/$top.v" \
     WORK_HOME="$out" NUM_CORES="$threads" > "$out/flow.log" 2>&1 ||
     { tail -30 "$out/flow.log"; echo "FAIL $block: layout flow"; exit 1; }

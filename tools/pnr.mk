@@ -11,8 +11,9 @@ PNR_THREADS ?= 4
 PNR_SCRIPT  := tools/layout_block.sh
 pnr_empty   :=
 pnr_space   := $(pnr_empty) $(pnr_empty)
-# Each block with its sizes joined by '+', as fdb:SETS=128+VLANS=512
-PNR_SPECS    = $(foreach block,$(PNR_BLOCKS),$(block):$(subst $(pnr_space),+,$(strip $(PTL_SIZE_ptl_$(block)))))
+# Each block with its top module and its sizes joined by '+', as
+# fdb:ptl_fdb:SETS=128+VLANS=512
+PNR_SPECS    = $(foreach block,$(PNR_BLOCKS),$(block):$(or $(PTL_TOP_ptl_$(block)),ptl_$(block)):$(subst $(pnr_space),+,$(strip $(PTL_SIZE_ptl_$(block)))))
 
 .PHONY: pnr eqcheck
 
@@ -20,8 +21,8 @@ PNR_SPECS    = $(foreach block,$(PNR_BLOCKS),$(block):$(subst $(pnr_space),+,$(s
 define pnr_run
 	@mkdir -p $(PNR_DIR); failed=0; \
 	for spec in $(PNR_SPECS); do \
-	  block=$${spec%%:*}; sizes=$$(echo $${spec#*:} | tr + ' '); \
-	  PNR_THREADS=$(PNR_THREADS) $(PNR_SCRIPT) $(1) $$block $(PNR_DIR)/$$block $$sizes \
+	  block=$${spec%%:*}; rest=$${spec#*:}; top=$${rest%%:*}; sizes=$$(echo $${rest#*:} | tr + ' '); \
+	  PNR_THREADS=$(PNR_THREADS) PNR_TOP=$$top $(PNR_SCRIPT) $(1) $$block $(PNR_DIR)/$$block $$sizes \
 	    > $(PNR_DIR)/$$block.$(1).txt 2>&1 || failed=1; \
 	  cat $(PNR_DIR)/$$block.$(1).txt; \
 	done; \
