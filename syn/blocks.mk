@@ -1,10 +1,13 @@
 # Blocks taken through layout, each with the sizes it is laid out at.
 # A size pair is NAME=VALUE for a parameter of the block's top module.
 # Every RAM stays above 4,096 bits, so each one still maps to macros.
-# Blocks without sizes are laid out at full size.
+# Blocks without sizes are laid out at full size. A block is named after its
+# top module unless PTL_TOP_ptl_<block> names another, for a second form of
+# the same module.
 
 PNR_BLOCKS ?= fdb stats bufmgr eqm psfp frer frer_count timebase parser irq host xgmac \
-              regs port_events admit link port_xing count_sampler egress credit ingress sched
+              regs port_events admit link port_xing port_xing_uplink count_sampler egress \
+              credit ingress sched
 
 PTL_SIZE_ptl_bufmgr = NUM_CELLS=1024 NUM_DESC=1024
 PTL_SIZE_ptl_eqm    = DESC_DEPTH=1024
@@ -15,6 +18,10 @@ PTL_SIZE_ptl_stats  = STREAMS=128
 PTL_SIZE_ptl_irq    = NUM_SOURCES=7
 PTL_SIZE_ptl_egress = FREE_W=6 EARLY_WORDS=6
 PTL_SIZE_ptl_port_xing = NUM_EG=2
+
+# Uplink and host form of the port crossing, one egress FIFO
+PTL_TOP_ptl_port_xing_uplink  = ptl_port_xing
+PTL_SIZE_ptl_port_xing_uplink = NUM_EG=1
 
 # Pins on every track, for blocks whose die is too small for their ports
 # at every second track

@@ -6,8 +6,11 @@ PTL_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 PTL_BLOCK   ?= ptl_hub
 PTL_REDUCED ?= 0
 
+# Reduced sizes and top modules of the blocks
+include $(PTL_ROOT)/syn/blocks.mk
+
 export PLATFORM        = asap7
-export DESIGN_NAME     = $(PTL_BLOCK)
+export DESIGN_NAME     = $(or $(PTL_TOP_$(PTL_BLOCK)),$(PTL_BLOCK))
 export DESIGN_NICKNAME = $(PTL_BLOCK)$(if $(filter 1,$(PTL_REDUCED)),_reduced)
 
 # Sources, packages first
@@ -59,8 +62,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 # Sign-off figures for syn/check_layout.py
 export POST_FINAL_REPORT_TCL = $(PTL_ROOT)/syn/signoff.tcl
 
-# Reduced sizes for layout runs
-include $(PTL_ROOT)/syn/blocks.mk
+# Pins and reduced sizes for layout runs
 ifneq ($(PTL_PINS_$(PTL_BLOCK)),)
 export PLACE_PINS_ARGS = $(PTL_PINS_$(PTL_BLOCK))
 endif
