@@ -295,16 +295,22 @@ block on a missing section or line it cannot read, on negative setup or hold
 slack at either corner, on a router DRC violation, on an unrouted net, on a
 port without both a minimum and a maximum delay, and on a missing GDS. The
 flow runs on ``PNR_THREADS`` threads, 4 by default. The figures below come
-from ``make pnr`` with a list of blocks in ``PNR_BLOCKS``, run two blocks at a
-time on 2 threads each, and each block took 1 to 21 minutes of layout on the
-shared machine.
+from ``make pnr`` with a list of blocks in ``PNR_BLOCKS``. The first 20 blocks
+were run two at a time on 2 threads each, and each took 1 to 21 minutes of
+layout on the shared machine. The scheduler, the credit manager and the
+uplink form of the port crossing were run one at a time, each by
+``make pnr PNR_BLOCKS=<block> PNR_THREADS=6`` (for example
+``PNR_BLOCKS=sched``), while other jobs kept the machine's load average near
+50.
 
 The blocks with large RAMs are laid out at reduced depths, set in
 ``syn/blocks.mk``. Every RAM stays above 4,096 bits there, so the same macro
 tiling is exercised. For example, the buffer manager is laid out with 1,024
 cells and 1,024 descriptors instead of 8,192 each. The parameters of
 ``ptl_irq``, ``ptl_egress`` and ``ptl_port_xing`` are those that the hub sets
-on its instances (the link form for the port crossing), not reductions. Cells
+on its instances, not reductions. The port crossing is laid out in two forms,
+the link form with two egress FIFOs and the uplink form with one. The host
+crossing has the same parameters as the uplink form. Cells
 are counted after synthesis, before layout adds buffers and the clock tree.
 Slack is the worst over all path groups.
 
@@ -473,6 +479,15 @@ Slack is the worst over all path groups.
      - 17 ps
      - 0, 0
      - proved
+   * - ``ptl_port_xing`` (uplink and host)
+     - ``NUM_EG=1``
+     - 23,075
+     - 1193 ps
+     - 45 ps
+     - 1664 ps
+     - 13 ps
+     - 0, 0
+     - proved
    * - ``ptl_count_sampler``
      - full
      - 216
@@ -500,11 +515,69 @@ Slack is the worst over all path groups.
      - 24 ps
      - 0, 0
      - proved
+   * - ``ptl_credit``
+     - full
+     - 103,674
+     - 287 ps
+     - 64 ps
+     - 933 ps
+     - 24 ps
+     - 0, 0
+     - no answer
+   * - ``ptl_sched``
+     - full
+     - 429,764
+     - 40 ps
+     - 13 ps
+     - 655 ps
+     - 7.4 ps
+     - 0, 0
+     - no answer
 
 The proof of ``ptl_eqm`` ran out of its 30-minute budget without an answer,
 so it counts as failed. The proof of ``ptl_egress`` was still running when
-these results were taken, and is not counted as passed. No layout failed its report check, and no path had
+these results were taken, and is not counted as passed. The proofs of
+``ptl_credit`` and ``ptl_sched`` also ran out of their 30-minute budgets, so
+they count as failed as well. No layout failed its report check, and no path had
 to be fixed in the RTL.
+
+The scheduler was laid out whole, as one block with the gate walkers,
+shapers and put-back. It fits in one run, so it was not split into its
+sub-units. The table below gives the size and layout time of the blocks run
+on 6 threads. Design area is the placed area of the final layout, and the
+layout time is that of the flow alone, without synthesis or the proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Design area
+     - Utilization
+     - Layout time
+   * - ``ptl_port_xing`` (uplink and host)
+     - 3,680 um²
+     - 38%
+     - 9 minutes
+   * - ``ptl_credit``
+     - 15,457 um²
+     - 38%
+     - 14 minutes
+   * - ``ptl_sched``
+     - 86,683 um²
+     - 38%
+     - 29 minutes
+
+In the scheduler the clock tree with its timing repair took 9 of the 29
+minutes, and detailed routing took 4 minutes in 5.8 GB. Its tightest setup
+paths start at input ports. The worst at WC runs from the local time
+(``timebase_sched_time``) into the time difference of the gate unit
+(``local_delta``). Before routing the worst path was the dequeue request
+``sched_eqm_deq_valid``, which depends on the head lengths from the queue
+manager through the check that a gate result belongs to the current head.
+The hold buffers that the fast corner needs on those inputs add about 320 ps
+to it, and after the clock tree it was met with 8 ps to spare. A change to
+that check, or to the port budgets, should be laid out again before it is
+relied on.
 
 Equivalence
 -----------
@@ -563,17 +636,11 @@ These are ``ptl_egress``, ``ptl_stats``, ``ptl_irq``, ``ptl_regs``,
 Not run
 -------
 
-* The hub was not laid out whole. At 1.5 M cells it is far past the 40,000
-  cells up to which one layout run is taken, and its RAM depths are package
-  constants, so it cannot be reduced as a whole.
-* ``ptl_sched``, with the gate walkers and shapers, was not laid out. It is
-  about 400,000 cells, no parameter of its own makes it smaller (the number
-  of ports and classes is fixed by the package), and at the layout speed of
-  the shared machine one run would take well over an hour.
-* ``ptl_credit`` (104,405 cells) was not laid out in the time available.
-* The port crossings were laid out in their link form (two egress FIFOs).
-  The uplink and host forms hold one egress FIFO fewer and were not run
-  alone.
+* The hub was not laid out whole. At 1.5 M cells it is more than three
+  times the scheduler, the largest block laid out in one run, and its RAM
+  depths are package constants, so it cannot be reduced as a whole.
+* The routed netlists of ``ptl_credit`` and ``ptl_sched`` are not proved
+  equal to their RTL. Each proof gave no answer within its budget.
 * No equivalence check covers the hub netlist of ``make synth`` as a whole.
   Each laid-out block is proved against its own RTL instead.
 * The flight queue of ``ptl_frer`` (4,256 bits) stays in flops, as described
