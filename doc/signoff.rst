@@ -541,6 +541,14 @@ these results were taken, and is not counted as passed. The proofs of
 they count as failed as well. No layout failed its report check, and no path had
 to be fixed in the RTL.
 
+Both references hold reads that can give x (one in ``ptl_credit``, two in
+``ptl_sched``), so we also ran each job by hand with only ``golden_x`` set to
+don't care, which lets the netlist take any value where the reference has x.
+The credit manager again gave no answer in 30 minutes, with 1,175 compare
+points undecided (1,048 with x matched). The machine was
+loaded throughout, and the scheduler proof got 845 s of processor time in its
+30 minutes.
+
 The scheduler was laid out whole, as one block with the gate walkers,
 shapers and put-back. It fits in one run, so it was not split into its
 sub-units. The table below gives the size and layout time of the blocks run
