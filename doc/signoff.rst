@@ -532,22 +532,25 @@ Slack is the worst over all path groups.
      - 655 ps
      - 7.4 ps
      - 0, 0
-     - no answer
+     - proved by hand, x as
+       don't care
 
 The proof of ``ptl_eqm`` ran out of its 30-minute budget without an answer,
 so it counts as failed. The proof of ``ptl_egress`` was still running when
 these results were taken, and is not counted as passed. The proofs of
-``ptl_credit`` and ``ptl_sched`` also ran out of their 30-minute budgets, so
-they count as failed as well. No layout failed its report check, and no path had
+``ptl_credit`` and ``ptl_sched`` also ran out of their 30-minute budgets in
+``make pnr``, so they count as failed there. No layout failed its report check, and no path had
 to be fixed in the RTL.
 
 Both references hold reads that can give x (one in ``ptl_credit``, two in
-``ptl_sched``), so we also ran each job by hand with only ``golden_x`` set to
-don't care, which lets the netlist take any value where the reference has x.
-The credit manager again gave no answer in 30 minutes, with 1,175 compare
-points undecided (1,048 with x matched). The machine was
-loaded throughout, and the scheduler proof got 845 s of processor time in its
-30 minutes.
+``ptl_sched``), so we also ran each proof by hand with one setting changed,
+x as don't care, which lets the netlist take any value where the reference
+has x. The scheduler was then proved equal to its RTL with a 60-minute
+budget, in 44 minutes (1,234 s of processor time, 4.0 GB). This run was not
+made by ``make pnr``, whose budget is 30 minutes. The credit manager again
+gave no answer in 30 minutes, with 1,175 compare points undecided (1,048
+with x matched). The machine was loaded throughout, and the first scheduler
+proof got 845 s of processor time in its 30 minutes.
 
 The scheduler was laid out whole, as one block with the gate walkers,
 shapers and put-back. It fits in one run, so it was not split into its
@@ -647,8 +650,11 @@ Not run
 * The hub was not laid out whole. At 1.5 M cells it is more than three
   times the scheduler, the largest block laid out in one run, and its RAM
   depths are package constants, so it cannot be reduced as a whole.
-* The routed netlists of ``ptl_credit`` and ``ptl_sched`` are not proved
-  equal to their RTL. Each proof gave no answer within its budget.
+* The routed netlist of ``ptl_credit`` is not proved equal to its RTL. Its
+  proof gave no answer in 30 minutes, with x matched or as don't care.
+* The proof of ``ptl_sched`` passed only in the run by hand described above,
+  with x as don't care and a budget of 60 minutes. Within the 30 minutes of
+  ``make pnr`` it gives no answer.
 * No equivalence check covers the hub netlist of ``make synth`` as a whole.
   Each laid-out block is proved against its own RTL instead.
 * The flight queue of ``ptl_frer`` (4,256 bits) stays in flops, as described
