@@ -537,13 +537,13 @@ Slack is the worst over all path groups.
 
 The proof of ``ptl_eqm`` ran out of its 30-minute budget without an answer,
 so it counts as failed. The proof of ``ptl_egress`` was still running when
-these results were taken, and is not counted as passed. The proofs of
-``ptl_credit`` and ``ptl_sched`` also ran out of their 30-minute budgets in
-``make pnr``, so they count as failed there. No layout failed its report check, and no path had
+these results were taken, and is not counted as passed. No layout failed its report check, and no path had
 to be fixed in the RTL.
 
-Both references hold reads that can give x (one in ``ptl_credit``, two in
-``ptl_sched``), so we also ran each proof by hand with one setting changed,
+The proofs of ``ptl_credit`` and ``ptl_sched`` ran out of their 30-minute
+budgets in ``make pnr``, so they count as failed there. Both references hold
+reads that can give x (one in ``ptl_credit``, two in ``ptl_sched``), so we
+also ran each proof by hand with one setting changed,
 x as don't care, which lets the netlist take any value where the reference
 has x. The scheduler was then proved equal to its RTL with a 60-minute
 budget, in 44 minutes (1,234 s of processor time, 4.0 GB). This run was not
