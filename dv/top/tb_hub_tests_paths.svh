@@ -66,7 +66,7 @@ endtask
 
 // Stream counters 0 to 6: matched, passed, filter, gate, SDU, red, yellow
 task automatic expect_filter_counts(input int stream, input int unsigned counts[7]);
-  string names[7] = '{"matched", "passed", "filter", "gate", "SDU", "meter red", "meter yellow"};
+  string names[7] = '{"matched", "passed", "filter", "gate", "SDU", "meter drops", "meter yellow"};
   for (int k = 0; k < 7; k++)
     expect_stat(stream_stat(stream, k), counts[k], $sformatf("stream %0d %s", stream, names[k]));
 endtask
@@ -133,7 +133,7 @@ task automatic test_stream_filter_drops();
   expect_filter_counts(12, counts);
   counts = '{4, 3, 0, 0, 0, 1, 1};
   expect_filter_counts(13, counts);
-  counts = '{4, 2, 0, 0, 0, 0, 2};
+  counts = '{4, 2, 0, 0, 0, 2, 2};
   expect_filter_counts(14, counts);
   expect_drop_delta(FILTER_TALKER, DROP_FILTER, baseline[DROP_FILTER], 3);
   expect_drop_delta(FILTER_TALKER, DROP_GATE, baseline[DROP_GATE], 2);
