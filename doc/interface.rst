@@ -621,7 +621,9 @@ Transmit
 
 A frame starts in lane 0 or lane 4, whichever comes first after the gap. The transmitter keeps a deficit idle count, so every gap, counted from the terminate character to the next start, is 9 to 15 bytes and the average is exactly 12 bytes at full load. A frame shorter than 60 bytes is padded with zeros to 60 bytes before the R-tag is inserted. A poisoned copy is sent whole with its FCS inverted. If the egress data runs dry inside a frame (never expected), the frame is ended with an error character and a terminate, and ``ERR_FIFO_OVERFLOW`` is raised.
 
-A gated copy carries a start window. The frame starts on the first clock inside the window at which the gap allows it. A frame that cannot start before the window closes is discarded unsent and counted as ``DROP_LATE`` at the port.
+A gated copy carries a start window. The frame starts on the first clock inside the window at which the gap allows it. A frame that cannot start before the window closes is discarded unsent and counted as ``DROP_LATE`` at the port. So is a copy that is waiting to start when a fault is received, gated or not, because no frame may start while the fault lasts.
+
+The uplink counts its own copies, each exactly once, when the copy leaves the transmitter. A copy whose last byte went out is counted as sent (64p + 2 and + 3, with its bytes as stored, so neither padding, R-tag nor FCS is counted). A discarded copy is counted as ``DROP_LATE``. A poisoned copy is counted only as ``DROP_POISON``, by the core, and one ended by an underrun only by its ``ERR_FIFO_OVERFLOW``. The counts reach the core as ``EVT_STAT`` events in the same way as the link's (see Copy counts).
 
 Fault signalling
 ~~~~~~~~~~~~~~~~
@@ -632,6 +634,8 @@ Host port
 ---------
 
 The host port carries frames without FCS on two 64-bit AXI4-Stream interfaces. ``tkeep`` must be contiguous from byte 0, all ones on every beat but the last, and not zero. A beat that breaks this rule ends its frame with a framing drop. Host frames of 1 to 1,518 bytes are taken, and a longer frame is cut at 1,518 bytes and dropped as oversize. A host frame shorter than 60 bytes is forwarded as it is, and an uplink pads it.
+
+A copy to the host is counted as sent when its ``tlast`` beat is transferred without the bad-frame flag, with the bytes of its beats. A poisoned copy is counted only as ``DROP_POISON``, by the core. Host copies have no start window, so none is ever late.
 
 The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space (see Flow control and admission). The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
 
@@ -800,7 +804,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - yes
    * - ``DROP_LATE``
-     - Copy that could not start in its window (uplink, host or express link copy).
+     - Copy that could not start in its window, or uplink copy waiting to start when a fault came (uplink or express link copy).
      - egress
      - 
    * - ``DROP_OUT_OF_ORDER``
@@ -904,7 +908,7 @@ On an endpoint link, a frame that waits for its gate is projected from one port 
 
 A dispatched copy carries a start window. It opens at the latest of the projected start, the gate's opening and 160 ns after the dispatch, which is the time the port needs to fetch the first words. For a gated copy it closes at the latest start that still lets the frame end (plus guard band) before the gate closes. An ungated copy has a window with no close, and so does a copy whose gate interval is still open at the end of the look-ahead horizon, such as one of a class that is open in every entry of the list. A hold, a replay or express traffic can delay such a copy but never puts it back. The port starts the frame on the first port clock whose local time is inside the window and reports the start. That clock is the one that carries the start character or start word on the port's pins, so a port compares the window with its copy of local time advanced by its own start latency, rounded down to whole nanoseconds. The start report carries the local time of the clock at which the port chose the start. A copy that cannot start in its window (a replay or an express frame held the link, or a fault) is handled as follows:
 
-* On an uplink, the host port or a link's express context it is discarded unsent and counted as ``DROP_LATE``.
+* On an uplink or a link's express context it is discarded unsent and counted as ``DROP_LATE`` by the port.
 * On a link's preemptable context it is put back at the head of its queue, keeping its buffer reference, and sent later in a new window (see Put-back under the endpoint link protocol). It is not counted as a drop. It can only happen when a replay or express traffic delays the packet past its window.
 
 A preemptable packet is dispatched only if all of it, at its projected time, fits before its gate closes. If express packets, holds or replays delay it past its gate's close, the link aborts it as described under Preemption, and it is put back at the head of its queue in the same way. Its credit is given back for the cells not sent, and it consumes its credit again when it is dispatched again.
@@ -1543,7 +1547,7 @@ Counters are 64 bits wide, count from zero after a core reset, wrap at 2^64 and 
    * - 64p + 0, + 1
      - Frames and bytes received on port p (bytes as stored, without FCS).
    * - 64p + 2, + 3
-     - Frames and bytes sent on port p. Endpoint links count a copy when its last link frame is acknowledged (see Copy counts).
+     - Frames and bytes sent on port p, counted by the port itself. Endpoint links count a copy when its last link frame is acknowledged (see Copy counts), uplinks when its last byte leaves and the host port at its ``tlast`` beat. A poisoned, late or lost copy is not counted here.
    * - 64p + 4
      - Link frames or frames received with a bad CRC or FCS.
    * - 64p + 5
