@@ -333,10 +333,12 @@ charged once.
 Statistics
 ----------
 
-Counters live in RAM and are updated by read-modify-write. The frame and byte
-counters of every port (64p + 0 to 3) get lanes of their own, because commit
-and dispatch update them in the same cycles and a shared lane would lose one
-of two updates that meet.
+Counters live in RAM and are updated by read-modify-write. The received frame
+and byte counters of every port (64p + 0 and 1) get lanes of their own,
+because commit updates them in the same cycles as the other sources and a
+shared lane would lose one of two updates that meet. The sent counters
+(64p + 2 and 3) are counted by the ports and reach the statistics as
+``EVT_STAT`` events through the port event hub, like every other port count.
 
 An endpoint link counts its own copies, because only the link knows whether
 the peer got them. The replay store walks behind AS one link frame a clock,
@@ -349,6 +351,17 @@ which keeps one lane per counter and adds to a lane while its event waits, so
 two counts that land in the same or in consecutive clocks both arrive. For
 example, a nak outside the window is a nak received and a protocol error in
 the same clock, and both lanes count it.
+
+The uplinks and the host port count their copies in the same way, with
+``ptl_link_stats`` lanes for frames, bytes and (uplinks only) late drops. An
+uplink pads short frames and inserts R-tags on the way to its encoder, so the
+stored length and the poison flag of each copy are taken as its words leave
+the crossing and wait in a small FIFO until the encoder ends the copy. A copy
+that went out whole counts as sent with that length. One that the encoder
+discards, because its window passed or a fault came while it waited, counts
+as late. A poisoned copy counts only as ``DROP_POISON``, which the egress
+reader reports. The host port counts a copy at its ``tlast`` transfer unless
+the bad-frame flag is set.
 
 Unit interfaces
 ---------------

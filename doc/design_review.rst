@@ -202,3 +202,16 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - The push of a put-back copy to its queue head gives its shaper the
        whole charge back, capped at hiCredit, so the copy is charged once.
      - ``hub_cbs_putback`` (a shaped class of 1500-byte frames put back by a hold in most cycles still sends its idle slope over its open time, less hiCredit minus loCredit and one frame)
+   * - 22
+     - Uplink and host copies are counted as sent at dispatch. A gated uplink
+       copy held by a received local fault until its window closes is
+       discarded unsent but counted as sent, with no ``DROP_LATE``, and a
+       poisoned uplink or host copy is counted both as sent and as
+       ``DROP_POISON``.
+     - Medium
+     - Every port counts its own copies. The uplink counts a copy as sent
+       when its last byte leaves, with the stored length taken at the
+       crossing, and as ``DROP_LATE`` when it discards it. The host port
+       counts at the ``tlast`` transfer. Neither counts a poisoned copy, and
+       the core makes no count at dispatch.
+     - ``hub_uplink_late_counts`` (eight gated uplink copies held by a local fault, each counted late and none as sent), ``xgmac`` (sent, late, poisoned and underrun copies counted against the frames on the line), ``host`` (good and flagged copies counted against the frames at the AXI slave)

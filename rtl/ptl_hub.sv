@@ -64,7 +64,7 @@ module ptl_hub
   localparam int unsigned EG_ADDR_W = 5;
   localparam int unsigned FREE_W = EG_ADDR_W + 1;
   localparam int unsigned NUM_DROP_SRC = 3;
-  localparam int unsigned NUM_COUNT_SRC = 11;
+  localparam int unsigned NUM_COUNT_SRC = 9;
   localparam int unsigned NUM_ERR_SRC = 7;
   localparam int unsigned REG_UNITS = 10;
   localparam int unsigned UNIT_IRQ = 0;
@@ -1093,13 +1093,9 @@ module ptl_hub
   /* verilator lint_off UNUSEDSIGNAL */
   logic                            stats_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
-  port_t                           dispatch_port;
-  logic                            dispatch_link;
 
+  // Every port counts its own copies sent, so no count is made at dispatch
   always_comb begin
-    dispatch_port = port_t'(sched_egress_dispatch.qid[QUEUE_W-1:CLASS_W]);
-    dispatch_link = sched_egress_dispatch.ctx < ctx_t'(UPLINK_CTX_BASE);
-
     count_valid[0] = ingress_psfp_commit_valid && psfp_ingress_commit_ready;
     count_index[0] = stats_port_index(ingress_psfp_commit.in_port, STATS_RX_FRAMES);
     count_amount[0] = 16'd1;
@@ -1107,40 +1103,32 @@ module ptl_hub
     count_index[1] = stats_port_index(ingress_psfp_commit.in_port, STATS_RX_BYTES);
     count_amount[1] = 16'(ingress_psfp_commit.len);
 
-    // Endpoint links count their own copies, once each, as sent or dropped
-    count_valid[2] = sched_egress_dispatch_valid && egress_sched_dispatch_ready && !dispatch_link;
-    count_index[2] = stats_port_index(dispatch_port, STATS_TX_FRAMES);
-    count_amount[2] = 16'd1;
-    count_valid[3] = count_valid[2];
-    count_index[3] = stats_port_index(dispatch_port, STATS_TX_BYTES);
-    count_amount[3] = 16'(sched_egress_dispatch.entry.len);
+    count_valid[2] = events_stats_count_valid;
+    count_index[2] = events_stats_count_index;
+    count_amount[2] = events_stats_count_amount;
 
-    count_valid[4] = events_stats_count_valid;
-    count_index[4] = events_stats_count_index;
-    count_amount[4] = events_stats_count_amount;
+    count_valid[3] = eqm_stats_ecc_corrected;
+    count_index[3] = 16'(STATS_QLINK_CORRECTED);
+    count_amount[3] = 16'd1;
 
-    count_valid[5] = eqm_stats_ecc_corrected;
-    count_index[5] = 16'(STATS_QLINK_CORRECTED);
+    count_valid[4] = eqm_stats_ecc_recovered;
+    count_index[4] = 16'(STATS_QLINK_SECOND_COPY);
+    count_amount[4] = 16'd1;
+    count_valid[5] = eqm_stats_ecc_lost;
+    count_index[5] = 16'(STATS_QLINK_LOST);
     count_amount[5] = 16'd1;
 
-    count_valid[6] = eqm_stats_ecc_recovered;
-    count_index[6] = 16'(STATS_QLINK_SECOND_COPY);
-    count_amount[6] = 16'd1;
-    count_valid[7] = eqm_stats_ecc_lost;
-    count_index[7] = 16'(STATS_QLINK_LOST);
-    count_amount[7] = 16'd1;
+    count_valid[6] = stream_stats_count_valid;
+    count_index[6] = stream_stats_count_index;
+    count_amount[6] = stream_stats_count_amount;
 
-    count_valid[8] = stream_stats_count_valid;
-    count_index[8] = stream_stats_count_index;
-    count_amount[8] = stream_stats_count_amount;
+    count_valid[7] = sampler_stats_count_valid;
+    count_index[7] = sampler_stats_count_index;
+    count_amount[7] = sampler_stats_count_amount;
 
-    count_valid[9] = sampler_stats_count_valid;
-    count_index[9] = sampler_stats_count_index;
-    count_amount[9] = sampler_stats_count_amount;
-
-    count_valid[10] = credit_stats_count_valid;
-    count_index[10] = credit_stats_count_index;
-    count_amount[10] = credit_stats_count_amount;
+    count_valid[8] = credit_stats_count_valid;
+    count_index[8] = credit_stats_count_index;
+    count_amount[8] = credit_stats_count_amount;
   end
 
   ptl_stats #(

@@ -351,6 +351,84 @@ task automatic test_cbs_putback();
                        sent_bits / 1000.0, bound / 1000.0));
 endtask
 
+// Gate list of two entries on one port, class gates closed and then open,
+// put in operation 20 us ahead
+task automatic sched_gate_pair(input int port, input logic [7:0] closed_gates,
+                               input int unsigned closed_ns, input int unsigned open_ns,
+                               input int unsigned guard_ns);
+  logic [31:0] data;
+  logic [31:0] now_ns;
+  int          bank;
+  reg_read(gcl_reg(port, GCL_CTRL), data);
+  bank = data[4] ? 0 : 1;
+  gcl_entry(port, bank, 0, closed_gates, 0, closed_ns);
+  gcl_entry(port, bank, 1, 8'hFF, 0, open_ns);
+  reg_write(gcl_reg(port, GCL_ADMIN_LEN), 2);
+  reg_write(gcl_reg(port, GCL_ADMIN_BASE_NS), 0);
+  reg_write(gcl_reg(port, GCL_ADMIN_BASE_SEC), 0);
+  reg_write(gcl_reg(port, GCL_ADMIN_CYCLE), closed_ns + open_ns);
+  reg_write(gcl_reg(port, GCL_GUARD), guard_ns);
+  reg_read(REG_TIME_NS, now_ns);
+  reg_write(gcl_reg(port, GCL_SWAP_NS), now_ns + 20_000);
+  reg_write(gcl_reg(port, GCL_SWAP_SEC), 0);
+  reg_write(gcl_reg(port, GCL_CTRL), 32'h3);
+  do reg_read(gcl_reg(port, GCL_CTRL), data); while (data[1]);
+endtask
+
+// Class 7 of uplink 9 opens for 1 us every 10 us, and one frame from uplink
+// 8 waits for each opening. From 100 ns before every opening the far end
+// sends local fault ordered sets, so the waiting copy is discarded unsent.
+// Each frame must be seen in its window or counted late, and the frames
+// sent counter must match what the far end received (checked at the end).
+task automatic test_uplink_late_counts();
+  localparam int OUT = UPLINK_PORT_BASE + 1;
+  localparam int unsigned CYCLE_NS = 10_000;
+  localparam int unsigned WINDOW_NS = 1_000;
+  longint unsigned late_before;
+  longint unsigned late_after;
+  tb_frame         gated       [$];
+  int unsigned     delivered;
+
+  allowed_errors |= 32'(1 << ERR_PORT_DOWN);
+  learn_stations();
+  ptp_calibrate();
+  stat_read(stat_index(OUT, STAT_DROP_BASE + DROP_LATE), late_before);
+  sched_gate_pair(OUT, 8'h7F, CYCLE_NS - WINDOW_NS, WINDOW_NS, 0);
+
+  for (int n = 0; n < 8; n++) begin
+    tb_frame frame;
+    real     cycle_start;
+    cycle_start = CYCLE_NS * ($floor(ptp_at($realtime) / CYCLE_NS) + 1);
+    #(cycle_start + 200.0 - ptp_at($realtime));
+    frame = make_frame(UPLINK_PORT_BASE, station_mac(OUT, n % 4), 60, 3'd7);
+    void'(send(frame, 1));
+    gated.push_back(frame);
+    #(cycle_start + CYCLE_NS - WINDOW_NS - 100.0 - ptp_at($realtime));
+    g_xgmii[1].u_bfm.send_fault(400, 0);
+  end
+  drain();
+  #5000;
+
+  stat_read(stat_index(OUT, STAT_DROP_BASE + DROP_LATE), late_after);
+  delivered = 0;
+  foreach (gated[i]) begin
+    real phase;
+    if (!egress_start.exists({32'(OUT), gated[i].id})) continue;
+    delivered++;
+    phase = ptp_at(egress_start[{32'(OUT), gated[i].id}]);
+    phase = phase - CYCLE_NS * $floor(phase / CYCLE_NS);
+    if (phase < CYCLE_NS - WINDOW_NS - 20.0)
+      tb_error($sformatf("uplink 9: class 7 frame %0d starts %0.1f ns into the cycle, gate opens at %0d",
+                         gated[i].id, phase, CYCLE_NS - WINDOW_NS));
+  end
+  $display("uplink late counts: %0d of %0d gated frames sent, %0d counted late", delivered,
+           gated.size(), late_after - late_before);
+  if (late_after == late_before) tb_error("uplink 9: no gated frame was counted late");
+  if (longint'(delivered) + (late_after - late_before) != longint'(gated.size()))
+    tb_error("uplink 9: gated frames sent and counted late do not add up");
+  reg_write(gcl_reg(OUT, GCL_CTRL), 0);
+endtask
+
 task automatic run_sched_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -358,6 +436,7 @@ task automatic run_sched_test(input string name, output bit found);
     "putback_hold": test_putback_hold();
     "putback_open": test_putback_open();
     "cbs_putback": test_cbs_putback();
+    "uplink_late_counts": test_uplink_late_counts();
     default: found = 0;
   endcase
 endtask

@@ -29,6 +29,8 @@ module ptl_host_out
 );
 
   localparam int unsigned ERR_BIT = HOST_TUSER_OUT_W - 3;
+  localparam int unsigned COUNT_W = 16;
+  localparam logic [1:0][7:0] COPY_STAT_CODE = {8'(STATS_TX_BYTES), 8'(STATS_TX_FRAMES)};
 
   logic                        out_advance;
   logic                        meta_take;
@@ -144,6 +146,54 @@ module ptl_host_out
     end
   end
 
+  // Copy length, handed to the tlast beat
+  logic [COUNT_W-1:0] copy_bytes_run;
+  logic [COUNT_W-1:0] copy_bytes_total;
+  logic [COUNT_W-1:0] out_copy_bytes;
+
+  assign copy_bytes_total = copy_bytes_run + ((xing_port_eg_word.eof &&
+                                               (xing_port_eg_word.bytes != 3'd0))
+                                              ? COUNT_W'(xing_port_eg_word.bytes)
+                                              : COUNT_W'(8));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_bytes_run <= '0;
+    end else if (beat_take) begin
+      copy_bytes_run <= xing_port_eg_word.eof ? '0 : copy_bytes_total;
+    end else if (close_frame) begin
+      copy_bytes_run <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_take) out_copy_bytes <= copy_bytes_total;
+  end
+
+  // Copy counts at the tlast transfer, none for a flagged frame
+  logic                    copy_counted;
+  logic [1:0][COUNT_W-1:0] copy_add;
+  logic                    stat_valid;
+  port_evt_t               stat_evt;
+  logic                    stat_take;
+
+  assign copy_counted = m_axis_tvalid && m_axis_tready && m_axis_tlast && !m_axis_tuser[ERR_BIT];
+  assign copy_add[0] = COUNT_W'(copy_counted);
+  assign copy_add[1] = copy_counted ? out_copy_bytes : '0;
+
+  ptl_link_stats #(
+      .NUM_LANES(2),
+      .COUNT_W  (COUNT_W),
+      .LANE_CODE(COPY_STAT_CODE)
+  ) u_copy_stats (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lane_add  (copy_add),
+      .stat_valid(stat_valid),
+      .stat_evt  (stat_evt),
+      .stat_take (stat_take)
+  );
+
   // Transmit timestamp events, two deep. The time copy is read one clock
   // after the transfer, when it holds the time of the transfer edge.
   logic         stamp;
@@ -170,6 +220,8 @@ module ptl_host_out
   end
 
   assign evt_advance = !port_xing_evt_valid || xing_port_evt_ready;
+  // Counts go out only when no stamp waits
+  assign stat_take = core_up && evt_advance && !spare_valid && !stamp && stat_valid;
 
   always_comb begin
     stamp_evt        = '0;
@@ -187,7 +239,7 @@ module ptl_host_out
       port_xing_evt_valid <= 1'b0;
       spare_valid         <= 1'b0;
     end else if (evt_advance) begin
-      port_xing_evt_valid <= spare_valid || stamp;
+      port_xing_evt_valid <= spare_valid || stamp || stat_valid;
       spare_valid         <= spare_valid && stamp;
     end else if (stamp) begin
       spare_valid <= 1'b1;
@@ -196,7 +248,13 @@ module ptl_host_out
 
   always_ff @(posedge clk) begin
     if (evt_advance) begin
-      port_xing_evt <= spare_valid ? spare_evt : stamp_evt;
+      if (spare_valid) begin
+        port_xing_evt <= spare_evt;
+      end else if (stamp) begin
+        port_xing_evt <= stamp_evt;
+      end else begin
+        port_xing_evt <= stat_evt;
+      end
       if (spare_valid && stamp) begin
         spare_evt <= stamp_evt;
       end

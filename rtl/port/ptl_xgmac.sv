@@ -49,6 +49,13 @@ module ptl_xgmac
   // Start decision to the PHY's edge for the first byte after the SFD
   localparam int unsigned TSTAMP_DELAY = 3;
   localparam logic [7:0] STAT_CRC = 8'd4;
+  localparam int unsigned COPY_LEN_DEPTH = 8;
+  localparam int unsigned COUNT_W = 16;
+  localparam logic [2:0][7:0] COPY_STAT_CODE = {
+      8'(STATS_DROP_BASE + DROP_LATE),
+      8'(STATS_TX_BYTES),
+      8'(STATS_TX_FRAMES)
+  };
 
   // Receive path
   logic          rx_valid;
@@ -132,6 +139,9 @@ module ptl_xgmac
   logic                     tx_tstamp;
   logic                     tx_miss;
   logic                     tx_underrun;
+  logic                     copy_end;
+  logic                     copy_sent;
+  logic                     copy_late;
 
   ptl_xgmac_tx_frame u_tx_frame (
       .clk               (clk),
@@ -184,7 +194,82 @@ module ptl_xgmac
       .evt_started  (tx_started),
       .evt_tstamp   (tx_tstamp),
       .evt_miss     (tx_miss),
-      .evt_underrun (tx_underrun)
+      .evt_underrun (tx_underrun),
+      .copy_end     (copy_end),
+      .copy_sent    (copy_sent),
+      .copy_late    (copy_late)
+  );
+
+  // Stored length and poison of each copy, taken as it leaves the crossing,
+  // since padding and the R-tag change the length on the way to the encoder
+  typedef struct packed {
+    logic        poisoned;
+    logic [15:0] bytes;
+  } copy_len_t;
+
+  logic      [15:0] copy_bytes_run;
+  logic      [15:0] copy_bytes_word;
+  logic             copy_take;
+  copy_len_t        copy_len_in;
+  copy_len_t        copy_len_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             copy_len_full;
+  logic             copy_len_empty;
+  logic      [$clog2(COPY_LEN_DEPTH+1)-1:0] copy_len_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign copy_take = xing_port_eg_valid && port_xing_eg_ready && !xing_port_eg_word.sof;
+  assign copy_bytes_word = (xing_port_eg_word.eof && (xing_port_eg_word.bytes != 3'd0))
+                           ? 16'(xing_port_eg_word.bytes) : 16'd8;
+  assign copy_len_in.bytes = copy_bytes_run + copy_bytes_word;
+  assign copy_len_in.poisoned = xing_port_eg_word.err != WERR_NONE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_bytes_run <= '0;
+    end else if (copy_take) begin
+      copy_bytes_run <= xing_port_eg_word.eof ? '0 : copy_len_in.bytes;
+    end
+  end
+
+  ptl_fifo #(
+      .WIDTH($bits(copy_len_t)),
+      .DEPTH(COPY_LEN_DEPTH)
+  ) u_copy_len (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (copy_take && xing_port_eg_word.eof),
+      .push_data(copy_len_in),
+      .full     (copy_len_full),
+      .pop      (copy_end),
+      .pop_data (copy_len_head),
+      .empty    (copy_len_empty),
+      .count    (copy_len_count)
+  );
+
+  // Copy counts, one lane each for frames, bytes and late drops
+  logic                    copy_counted;
+  logic [2:0][COUNT_W-1:0] copy_add;
+  logic                    stat_valid;
+  port_evt_t               stat_evt;
+  logic                    stat_take;
+
+  assign copy_counted = copy_sent && !copy_len_head.poisoned;
+  assign copy_add[0] = COUNT_W'(copy_counted);
+  assign copy_add[1] = copy_counted ? copy_len_head.bytes : '0;
+  assign copy_add[2] = COUNT_W'(copy_late);
+
+  ptl_link_stats #(
+      .NUM_LANES(3),
+      .COUNT_W  (COUNT_W),
+      .LANE_CODE(COPY_STAT_CODE)
+  ) u_copy_stats (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lane_add  (copy_add),
+      .stat_valid(stat_valid),
+      .stat_evt  (stat_evt),
+      .stat_take (stat_take)
   );
 
   // Event sources
@@ -278,6 +363,7 @@ module ptl_xgmac
   logic      take_started;
   logic      take_tstamp;
   logic      take_crc;
+  logic      take_stat;
 
   assign evt_load = xing_port_core_up && (!port_xing_evt_valid || xing_port_evt_ready);
 
@@ -289,6 +375,7 @@ module ptl_xgmac
     take_started  = 1'b0;
     take_tstamp   = 1'b0;
     take_crc      = 1'b0;
+    take_stat     = 1'b0;
     evt_next      = state_evt;
     if (state_pending) begin
       take_state = 1'b1;
@@ -310,8 +397,13 @@ module ptl_xgmac
     end else if (crc_pending) begin
       take_crc = 1'b1;
       evt_next = crc_evt;
+    end else if (stat_valid) begin
+      take_stat = 1'b1;
+      evt_next  = stat_evt;
     end
   end
+
+  assign stat_take = evt_load && take_stat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -336,7 +428,8 @@ module ptl_xgmac
     end else begin
       if (evt_load) begin
         port_xing_evt_valid <= state_pending || overflow_pending || underrun_pending ||
-                               miss_pending || started_pending || tstamp_pending || crc_pending;
+                               miss_pending || started_pending || tstamp_pending || crc_pending ||
+                               stat_valid;
         if (take_state) begin
           state_reported <= 1'b1;
           fault_reported <= link_fault;

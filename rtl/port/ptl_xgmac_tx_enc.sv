@@ -26,7 +26,10 @@ module ptl_xgmac_tx_enc
     output logic                     evt_started,
     output logic                     evt_tstamp,
     output logic                     evt_miss,
-    output logic                     evt_underrun
+    output logic                     evt_underrun,
+    output logic                     copy_end,
+    output logic                     copy_sent,
+    output logic                     copy_late
 );
 
   localparam logic [1:0] FAULT_NONE = 2'd0;
@@ -275,5 +278,12 @@ module ptl_xgmac_tx_enc
   assign evt_tstamp   = start && meta.ts_req;
   assign evt_miss     = discard && meta.gated;
   assign evt_underrun = underrun;
+
+  // Copy outcomes. Every frame ends when its last word is taken, whether it
+  // was sent, drained after a discard or an underrun, or came without
+  // metadata.
+  assign copy_end     = in_valid && in_ready && in_last;
+  assign copy_sent    = copy_end && (state == ENC_SEND);
+  assign copy_late    = discard;
 
 endmodule

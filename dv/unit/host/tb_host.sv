@@ -130,6 +130,8 @@ module tb;
   longint    s_first_accept_cycle;
 
   port_evt_t events               [$];
+  longint    copy_frames;
+  longint    copy_bytes;
   bit        ts_enable = 1'b1;
 
   // Hub to host: words at the egress crossing, then expected at the AXI slave
@@ -281,7 +283,10 @@ module tb;
     m_axis_tready = ($urandom_range(1, 100) <= m_ready_percent);
     sink_m_axis();
     xing_port_evt_ready = ($urandom_range(0, 3) != 0);
-    if (port_xing_evt_valid === 1'b1 && xing_port_evt_ready) events.push_back(port_xing_evt);
+    if (port_xing_evt_valid === 1'b1 && xing_port_evt_ready) begin
+      if (port_xing_evt.kind == EVT_STAT) count_copy(port_xing_evt);
+      else events.push_back(port_xing_evt);
+    end
 
     xing_port_eg_valid = 1'b0;
     xing_port_eg_word  = '0;
@@ -381,11 +386,36 @@ module tb;
     end
   endtask
 
+  function automatic void count_copy(input port_evt_t evt);
+    if (evt.code == 8'(STATS_TX_FRAMES)) copy_frames += longint'(evt.value);
+    else if (evt.code == 8'(STATS_TX_BYTES)) copy_bytes += longint'(evt.value);
+    else `TB_ERROR(("host port counted %0d in counter %0d", evt.value, evt.code));
+  endfunction
+
   task automatic check_m(input string phase);
     frame_c expected;
     frame_c received;
     int index;
+    longint good_frames;
+    longint good_bytes;
     index = 0;
+
+    // Every good copy counted once, with its bytes, and no flagged one
+    wait_cycles(40);
+    good_frames = 0;
+    good_bytes  = 0;
+    foreach (m_expected[i]) begin
+      if (!m_expected[i].bad) begin
+        good_frames++;
+        good_bytes += m_expected[i].data.size();
+      end
+    end
+    if (copy_frames != good_frames || copy_bytes != good_bytes) begin
+      `TB_ERROR(("%s: %0d frames and %0d bytes counted as sent, expected %0d and %0d", phase,
+                 copy_frames, copy_bytes, good_frames, good_bytes));
+    end
+    copy_frames = 0;
+    copy_bytes  = 0;
     while (m_expected.size() != 0) begin
       expected = m_expected.pop_front();
       if (m_received.size() == 0) begin
@@ -450,6 +480,8 @@ module tb;
     m_received.delete();
     m_in_frame = 1'b0;
     events.delete();
+    copy_frames = 0;
+    copy_bytes = 0;
     rst_n = 1'b1;
   endtask
 

@@ -22,6 +22,7 @@ module tb;
     bit                  poison;
     bit                  line_error;
     bit                  dropped;
+    int                  stored_len;
     int                  start_lane;
     int                  ipg;
     longint              start_ps;
@@ -311,6 +312,7 @@ module tb;
     frame.data    = line_bytes;
     frame.poison  = poison;
     frame.dropped = !expect_sent;
+    frame.stored_len = stored.size();
     tx_expected.push_back(frame);
   endfunction
 
@@ -323,6 +325,9 @@ module tb;
 
   // Port events
   port_evt_t events                  [$];
+  longint    copy_frames;
+  longint    copy_bytes;
+  longint    copy_late;
   int        in_ready_low_cycles;
   int        in_ready_low_at_word;
   int        in_ready_low_length = 4;
@@ -461,7 +466,12 @@ module tb;
 
     // Events
     xing_port_evt_ready = 1'($urandom_range(0, 3) != 0);
-    if (port_xing_evt_valid === 1'b1 && xing_port_evt_ready) events.push_back(port_xing_evt);
+    // Bad FCS counts (counter 4) stay with the other events
+    if (port_xing_evt_valid === 1'b1 && xing_port_evt_ready) begin
+      if (port_xing_evt.kind == EVT_STAT && port_xing_evt.code != 8'd4)
+        count_copy(port_xing_evt);
+      else events.push_back(port_xing_evt);
+    end
 
     // Transmit line
     monitor_line();
@@ -552,11 +562,43 @@ module tb;
     end
   endtask
 
+  // Copies counted by the port: sent once with their stored bytes, poisoned
+  // and underrun copies not at all, discarded ones as late
+  function automatic void count_copy(input port_evt_t evt);
+    if (evt.code == 8'(STATS_TX_FRAMES)) copy_frames += longint'(evt.value);
+    else if (evt.code == 8'(STATS_TX_BYTES)) copy_bytes += longint'(evt.value);
+    else if (evt.code == 8'(STATS_DROP_BASE + DROP_LATE)) copy_late += longint'(evt.value);
+    else `TB_ERROR(("uplink counted %0d in counter %0d", evt.value, evt.code));
+  endfunction
+
   task automatic check_tx(input string phase);
     frame_c expected;
     frame_c received;
     int index;
+    longint good_frames;
+    longint good_bytes;
+    longint late;
     index = 0;
+
+    wait_cycles(40);
+    good_frames = 0;
+    good_bytes = 0;
+    late = 0;
+    foreach (tx_expected[i]) begin
+      if (tx_expected[i].dropped) begin
+        late++;
+      end else if (!tx_expected[i].poison && !tx_expected[i].line_error) begin
+        good_frames++;
+        good_bytes += tx_expected[i].stored_len;
+      end
+    end
+    if (copy_frames != good_frames || copy_bytes != good_bytes || copy_late != late) begin
+      `TB_ERROR(("%s: counted %0d frames, %0d bytes and %0d late, expected %0d, %0d and %0d",
+                 phase, copy_frames, copy_bytes, copy_late, good_frames, good_bytes, late));
+    end
+    copy_frames = 0;
+    copy_bytes = 0;
+    copy_late = 0;
     while (tx_expected.size() != 0) begin
       expected = tx_expected.pop_front();
       if (expected.dropped) continue;
