@@ -879,6 +879,8 @@ Software writes the admin bank and its length, base and cycle, sets the swap tim
 
 A frame of class c is eligible only if the gate of c is open from its projected start until its projected end plus ``GCL_GUARD``. A gate that stays open for longer than the look-ahead horizon (8 µs) counts as open for any frame.
 
+The check adds a start margin of 32 ns to the frame's projected time. Half of it keeps the latest start 16 ns ahead of the close, for the port's start latency and its copy of local time, and the other half leaves the port a start window of at least 8 ns. With the rounding of the check, a frame is always eligible when its gate is open from its projected start until 48 ns after its projected end plus ``GCL_GUARD``. For example, a 60-byte express packet on a link projects to 256 ns, so it is eligible in a window of 304 ns with no guard band, and it waits for the next window in one of 276 ns.
+
 When PTP time steps, the walker restarts from the new time, and frames not yet dispatched get their windows from the new schedule. Frames already dispatched keep their windows in local time. They cover at most the fetch lead (400 ns), and the gating target is not measured in the 2 µs after a step.
 
 Dispatch and windows
