@@ -318,7 +318,19 @@ opening and a fetch floor of 160 ns after the dispatch, and a gated copy's
 window has a finite span. The exception is a gate interval that is still
 open where the walker's reach ends (a class open in every entry, say). We
 give such a copy a window with no close, so a hold that delays it never puts
-it back. A context is skipped for 10 cycles after a
+it back.
+
+The span travels in the metadata word in 10 bits of 8 ns (``WIN_UNIT_NS``),
+which covers 8,176 ns and so the whole look-ahead horizon. The scheduler
+rounds the span down, so a port never starts a frame after its latest start.
+The fit check in ``ptl_gate`` therefore asks for the frame's projected time
+plus 16 ns of start latency margin (``CLOSE_MARGIN_NS``) plus two window units
+(``WINDOW_SLACK_NS``), one lost to the rounding and one for the port to find
+its start clock. For example, a 60-byte express packet (256 ns on a link,
+257 ns as the check rounds it) fits an opening of 289 ns or more when it
+waits for the gate.
+
+A context is skipped for 10 cycles after a
 dispatch, until the charge has reached its projection. A link aborts a
 preemptable copy that misses its window or can no longer end before its gate
 closes, reports it with ``EVT_PUTBACK`` and discards later copies up to the

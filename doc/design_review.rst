@@ -215,3 +215,14 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        counts at the ``tlast`` transfer. Neither counts a poisoned copy, and
        the core makes no count at dispatch.
      - ``hub_uplink_late_counts`` (eight gated uplink copies held by a local fault, each counted late and none as sent), ``xgmac`` (sent, late, poisoned and underrun copies counted against the frames on the line), ``host`` (good and flagged copies counted against the frames at the AXI slave)
+   * - 23
+     - The fit check asks for the projected time plus 16 ns plus one 64 ns
+       window unit, because the start window's span is carried in 64 ns
+       units. An express window 20 ns longer than its frame is never
+       eligible, so its copies wait uncounted until the list changes.
+     - Medium
+     - The span is carried in 8 ns units, which still cover the look-ahead
+       horizon, and the check asks for two of them on top of the 16 ns. The
+       specification states the margin, and a frame is eligible whenever
+       its gate is open 48 ns longer than its projected time plus guard band.
+     - ``hub_gate_fit_margin`` (60-byte class 7 frames on link 0 and uplink 9 in windows 48 ns longer than their projected time, each started inside its window), ``gate`` (dispatched frames end before their gate closes)

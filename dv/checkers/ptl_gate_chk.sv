@@ -47,7 +47,7 @@ module ptl_gate_chk
   window_before_close :
   assert property (dispatch_valid_s3 && gated_s3 && !no_close_s3
                    && (NS_W'(latest_lagged) > open_offset)
-                   |-> (open_offset + (NS_W'(span) << 6)) <= NS_W'(latest_lagged))
+                   |-> (open_offset + (NS_W'(span) << WIN_UNIT_SHIFT)) <= NS_W'(latest_lagged))
   else $error("ptl_gate_chk: window of %0d units runs past the gate close", span);
 
   gated_window_closes :

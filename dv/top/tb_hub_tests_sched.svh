@@ -429,6 +429,64 @@ task automatic test_uplink_late_counts();
   reg_write(gcl_reg(OUT, GCL_CTRL), 0);
 endtask
 
+// Class 7 windows on link 0 and uplink 9 that are 48 ns longer than the
+// projected time of a 60-byte frame, the most the gate check may ask for.
+// The ports are otherwise idle, so every frame must start inside its window.
+task automatic test_gate_fit_margin();
+  localparam int unsigned CYCLE_NS = 10_000;
+  localparam int unsigned MARGIN_NS = 48;
+  localparam int FRAMES = 10;
+  int          ports   [2] = '{0, UPLINK_PORT_BASE + 1};
+  int unsigned window  [2];
+  tb_frame     frames  [2] [$];
+  int unsigned in_window [2];
+
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h00);
+  learn_stations();
+  ptp_calibrate();
+  foreach (ports[i]) begin
+    window[i] = int'($ceil(projected_ns(ports[i], 60))) + MARGIN_NS;
+    sched_gate_pair(ports[i], 8'h7F, CYCLE_NS - window[i], window[i], 0);
+  end
+
+  // One frame per port and cycle, arriving while class 7 is closed
+  for (int n = 0; n < FRAMES; n++) begin
+    real cycle_start;
+    cycle_start = CYCLE_NS * ($floor(ptp_at($realtime) / CYCLE_NS) + 1);
+    #(cycle_start + 2000.0 - ptp_at($realtime));
+    foreach (ports[i]) begin
+      tb_frame frame;
+      frame = make_frame(UPLINK_PORT_BASE, station_mac(ports[i], n % 4), 60, 3'd7);
+      void'(send(frame, 1));
+      frames[i].push_back(frame);
+    end
+  end
+  #(2.0 * CYCLE_NS);
+
+  // Copies still queued leave once the lists are off, outside any window
+  foreach (ports[i]) begin
+    in_window[i] = 0;
+    foreach (frames[i][k]) begin
+      real phase;
+      real open;
+      if (!egress_start.exists({32'(ports[i]), frames[i][k].id})) continue;
+      phase = ptp_at(egress_start[{32'(ports[i]), frames[i][k].id}]);
+      phase = phase - CYCLE_NS * $floor(phase / CYCLE_NS);
+      open  = real'(CYCLE_NS - window[i]);
+      if (phase < open - 1.0 || phase + projected_ns(ports[i], 60) > CYCLE_NS + 12.8)
+        tb_error($sformatf("port %0d: class 7 frame %0d starts %0.1f ns into the cycle, window %0.1f to %0d",
+                           ports[i], frames[i][k].id, phase, open, CYCLE_NS));
+      else in_window[i]++;
+    end
+    $display("gate fit margin: port %0d sent %0d of %0d frames in %0d ns windows", ports[i],
+             in_window[i], FRAMES, window[i]);
+    if (in_window[i] != FRAMES)
+      tb_error($sformatf("port %0d: %0d of %0d class 7 frames started in their windows", ports[i],
+                         in_window[i], FRAMES));
+  end
+  foreach (ports[i]) reg_write(gcl_reg(ports[i], GCL_CTRL), 0);
+endtask
+
 task automatic run_sched_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -437,6 +495,7 @@ task automatic run_sched_test(input string name, output bit found);
     "putback_open": test_putback_open();
     "cbs_putback": test_cbs_putback();
     "uplink_late_counts": test_uplink_late_counts();
+    "gate_fit_margin": test_gate_fit_margin();
     default: found = 0;
   endcase
 endtask

@@ -138,13 +138,14 @@ package ptl_pkg;
 
   // Egress metadata word. The frame may start once the port time reaches
   // win_open (seconds bit 0 and nanoseconds), and no later than win_open plus
-  // win_span units of 64 ns. A span of all ones has no close. For uplinks
+  // win_span units of 8 ns. A span of all ones has no close. For uplinks
   // seq_or_tag is the R-tag sequence to insert. For transmit timestamps it is
   // {8'b0, ts_tag}. Links insert no R-tag, so on a link bit META_RESUME_BIT
   // of seq_or_tag marks the first copy dispatched to a preemptable context
   // after a put-back.
   localparam int unsigned WIN_SPAN_W = 10;
-  localparam int unsigned WIN_UNIT_NS = 64;
+  localparam int unsigned WIN_UNIT_SHIFT = 3;
+  localparam int unsigned WIN_UNIT_NS = 1 << WIN_UNIT_SHIFT;
   localparam int unsigned META_RESUME_BIT = 15;
 
   typedef struct packed {

@@ -87,10 +87,10 @@ module ptl_gate
   // have been fetched and crossed, so no start is checked earlier than this.
   localparam rel_t START_FLOOR_NS = rel_t'(160);
   localparam int unsigned CLOSE_MARGIN_NS = 16;
-  // A frame is let through only with at least one window unit to spare, so
-  // a port running a little behind the projection still finds its window
-  // open.
-  localparam int unsigned WINDOW_SLACK_NS = WIN_UNIT_NS;
+  // A frame is let through only with two window units to spare, because the
+  // span is rounded down to whole units and the port needs at least one unit
+  // to find its start clock inside the window.
+  localparam int unsigned WINDOW_SLACK_NS = 2 * WIN_UNIT_NS;
   localparam logic [NS_W+1:0] NS_WRAP = NS_PER_SEC;
 
   // Local time as a running count, with the PTP and local times it stands for

@@ -568,10 +568,11 @@ module ptl_sched
       span = '1;
     end else if (NS_W'(latest_lagged) <= open_offset) begin
       span = '0;
-    end else if (((NS_W'(latest_lagged) - open_offset) >> 6) >= NS_W'(SPAN_LONGEST)) begin
+    end else if (((NS_W'(latest_lagged) - open_offset) >> WIN_UNIT_SHIFT) >=
+                 NS_W'(SPAN_LONGEST)) begin
       span = SPAN_LONGEST;
     end else begin
-      span = WIN_SPAN_W'((NS_W'(latest_lagged) - open_offset) >> 6);
+      span = WIN_SPAN_W'((NS_W'(latest_lagged) - open_offset) >> WIN_UNIT_SHIFT);
     end
   end
 

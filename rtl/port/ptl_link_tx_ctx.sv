@@ -137,7 +137,7 @@ module ptl_link_tx_ctx
   assign open_linear = linear_time(win_open[NS_W], win_open[NS_W-1:0]);
   assign difference = now_linear - open_linear;
   assign delta = (now_linear >= open_linear) ? difference : difference + linear_t'(NS_PER_2SEC);
-  assign span_ns = linear_t'({win_span, 6'd0});
+  assign span_ns = linear_t'(win_span) << WIN_UNIT_SHIFT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

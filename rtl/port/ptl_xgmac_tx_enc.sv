@@ -89,7 +89,7 @@ module ptl_xgmac_tx_enc
   assign now_linear = (now_ahead >= NS_TWO_SEC) ? 31'(now_ahead - NS_TWO_SEC) : 31'(now_ahead);
   assign since_open = {1'b0, now_linear} - {1'b0, open_linear};
   assign since_open_wrapped = since_open[31] ? since_open + NS_TWO_SEC : since_open;
-  assign span_ns = {meta.win_span, 6'd0};
+  assign span_ns = 16'(meta.win_span) << WIN_UNIT_SHIFT;
   assign window_before = since_open_wrapped >= NS_PER_SEC;
   assign window_closed = !window_before && (meta.win_span != '1) &&
                          (since_open_wrapped > 32'(span_ns));

@@ -437,7 +437,7 @@ module tb;
       f.gated = dispatch.meta.gated;
       f.open_ps = (open_ns - LOCAL_BASE_NS) * 1000;
       f.close_ps = dispatch.meta.win_span == '1 ? 64'h3fff_ffff_ffff_ffff :
-          f.open_ps + longint'(dispatch.meta.win_span) * 64_000;
+          f.open_ps + longint'(dispatch.meta.win_span) * WIN_UNIT_NS * 1000;
       f.ready_ps = local_ps + FETCH_PS;
       dispatched++;
       if (dispatch.meta.gated && local_ps - last_step_ps > 64'd2_000_000) begin
@@ -447,7 +447,7 @@ module tb;
         // first start is checked.
         automatic longint t0 = open_ns + ptp_offset_ns;
         automatic longint span_ns =
-            dispatch.meta.win_span == '1 ? 0 : longint'(dispatch.meta.win_span) * 64;
+            dispatch.meta.win_span == '1 ? 0 : longint'(dispatch.meta.win_span) * WIN_UNIT_NS;
         automatic longint t1 = t0 + span_ns + w_ns + guard_ns[p];
         gated_checked++;
         if (!open_throughout(p, c, t0, t1)) begin

@@ -293,7 +293,8 @@ module tb;
       meta.win_open = {
         1'(pkt_open[dir][kind][id] / NS_PER_SEC), NS_W'(pkt_open[dir][kind][id] % NS_PER_SEC)
       };
-      meta.win_span = WIN_SPAN_W'(span);
+      // +span counts 64 ns units
+      meta.win_span = (span == 1023) ? '1 : WIN_SPAN_W'(span * 64 / WIN_UNIT_NS);
       meta.seq_or_tag[META_RESUME_BIT] = drv_resume[dir][kind];
       word.data = WORD_BITS'(meta);
       word.sof = 1'b1;

@@ -976,7 +976,7 @@ module tb;
       meta = plain_meta();
       meta.gated = 1'b1;
       meta.win_open = {1'((open_ps / PS_PER_SEC) % 2), 30'((open_ps / PS_PER_NS) % 1_000_000_000)};
-      meta.win_span = 10'd8;
+      meta.win_span = 10'(512 / WIN_UNIT_NS);
       meta.ts_req = 1'b1;
       meta.seq_or_tag = 16'h00A5;
       tx_push(bytes, meta, 1'b0, 1'b1);
@@ -1035,7 +1035,7 @@ module tb;
         meta.win_open = {
           1'((open_ps / PS_PER_SEC) % 2), 30'((open_ps / PS_PER_NS) % 1_000_000_000)
         };
-        meta.win_span = 10'd8;
+        meta.win_span = 10'(512 / WIN_UNIT_NS);
         meta.ts_req = 1'b1;
         meta.seq_or_tag = 16'(8'hB0 + k);
         tx_push(bytes, meta, 1'b0, 1'b1);
@@ -1089,7 +1089,7 @@ module tb;
     meta.gated    = 1'b1;
     open_ps       = local_ps - 64'd10_000 * PS_PER_NS;
     meta.win_open = {1'((open_ps / PS_PER_SEC) % 2), 30'((open_ps / PS_PER_NS) % 1_000_000_000)};
-    meta.win_span = 10'd2;
+    meta.win_span = 10'(128 / WIN_UNIT_NS);
     tx_push(bytes, meta, 1'b0, 1'b0);
     make_frame(bytes, 100, 1'b0, 1'b0, 16'h0, 16'h0);
     tx_push(bytes, plain_meta(), 1'b0, 1'b1);
