@@ -214,7 +214,7 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        crossing, and as ``DROP_LATE`` when it discards it. The host port
        counts at the ``tlast`` transfer. Neither counts a poisoned copy, and
        the core makes no count at dispatch.
-     - ``hub_uplink_late_counts`` (eight gated uplink copies held by a local fault, each counted late and none as sent), ``xgmac`` (sent, late, poisoned and underrun copies counted against the frames on the line), ``host`` (good and flagged copies counted against the frames at the AXI slave)
+     - ``hub_uplink_late_counts`` (eight gated uplink copies held by a local fault, each counted late and none as sent), ``hub_poison_copy_counts`` (copies poisoned on two links, uplink 8 and the host port, none counted as sent), ``xgmac`` (sent, late, poisoned and underrun copies counted against the frames on the line), ``host`` (good and flagged copies counted against the frames at the AXI slave)
    * - 23
      - The fit check asks for the projected time plus 16 ns plus one 64 ns
        window unit, because the start window's span is carried in 64 ns

@@ -487,6 +487,14 @@ task automatic test_gate_fit_margin();
   foreach (ports[i]) reg_write(gcl_reg(ports[i], GCL_CTRL), 0);
 endtask
 
+// Copies poisoned by double-bit cell errors on two links, uplink 8 and the
+// host port. A poisoned copy counts only as DROP_POISON, so the frames sent
+// counters must match the good frames the far ends received exactly.
+task automatic test_poison_copy_counts();
+  test_cell_ecc(1);
+  check_tx_counters();
+endtask
+
 task automatic run_sched_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -496,6 +504,7 @@ task automatic run_sched_test(input string name, output bit found);
     "cbs_putback": test_cbs_putback();
     "uplink_late_counts": test_uplink_late_counts();
     "gate_fit_margin": test_gate_fit_margin();
+    "poison_copy_counts": test_poison_copy_counts();
     default: found = 0;
   endcase
 endtask
