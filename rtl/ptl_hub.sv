@@ -1084,14 +1084,14 @@ module ptl_hub
   );
 
   // Statistics sources
-  logic  [NUM_COUNT_SRC-1:0]       count_valid;
-  logic  [NUM_COUNT_SRC-1:0][15:0] count_index;
-  logic  [NUM_COUNT_SRC-1:0][15:0] count_amount;
-  logic                            stats_init_done;
+  logic [NUM_COUNT_SRC-1:0]       count_valid;
+  logic [NUM_COUNT_SRC-1:0][15:0] count_index;
+  logic [NUM_COUNT_SRC-1:0][15:0] count_amount;
+  logic                           stats_init_done;
   // Every statistics queue is sized for the hub's event rates, so the
   // overflow flag is only watched by the testbench
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                            stats_overflow;
+  logic                           stats_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Every port counts its own copies sent, so no count is made at dispatch

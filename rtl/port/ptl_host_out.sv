@@ -171,15 +171,15 @@ module ptl_host_out
   end
 
   // Copy counts at the tlast transfer, none for a flagged frame
-  logic                    copy_counted;
-  logic [1:0][COUNT_W-1:0] copy_add;
-  logic                    stat_valid;
-  port_evt_t               stat_evt;
-  logic                    stat_take;
+  logic                         copy_counted;
+  logic      [1:0][COUNT_W-1:0] copy_add;
+  logic                         stat_valid;
+  port_evt_t                    stat_evt;
+  logic                         stat_take;
 
   assign copy_counted = m_axis_tvalid && m_axis_tready && m_axis_tlast && !m_axis_tuser[ERR_BIT];
-  assign copy_add[0] = COUNT_W'(copy_counted);
-  assign copy_add[1] = copy_counted ? out_copy_bytes : '0;
+  assign copy_add[0]  = COUNT_W'(copy_counted);
+  assign copy_add[1]  = copy_counted ? out_copy_bytes : '0;
 
   ptl_link_stats #(
       .NUM_LANES(2),
@@ -221,7 +221,7 @@ module ptl_host_out
 
   assign evt_advance = !port_xing_evt_valid || xing_port_evt_ready;
   // Counts go out only when no stamp waits
-  assign stat_take = core_up && evt_advance && !spare_valid && !stamp && stat_valid;
+  assign stat_take   = core_up && evt_advance && !spare_valid && !stamp && stat_valid;
 
   always_comb begin
     stamp_evt        = '0;

@@ -49,12 +49,13 @@ module ptl_xgmac
   // Start decision to the PHY's edge for the first byte after the SFD
   localparam int unsigned TSTAMP_DELAY = 3;
   localparam logic [7:0] STAT_CRC = 8'd4;
+  // The pad stage holds off the crossing while it makes up words, so far
+  // fewer than eight copies can sit between the crossing and the encoder
   localparam int unsigned COPY_LEN_DEPTH = 8;
+  localparam int unsigned COPY_LEN_COUNT_W = $clog2(COPY_LEN_DEPTH + 1);
   localparam int unsigned COUNT_W = 16;
   localparam logic [2:0][7:0] COPY_STAT_CODE = {
-      8'(STATS_DROP_BASE + DROP_LATE),
-      8'(STATS_TX_BYTES),
-      8'(STATS_TX_FRAMES)
+    8'(STATS_DROP_BASE + DROP_LATE), 8'(STATS_TX_BYTES), 8'(STATS_TX_FRAMES)
   };
 
   // Receive path
@@ -207,15 +208,15 @@ module ptl_xgmac
     logic [15:0] bytes;
   } copy_len_t;
 
-  logic      [15:0] copy_bytes_run;
-  logic      [15:0] copy_bytes_word;
-  logic             copy_take;
-  copy_len_t        copy_len_in;
-  copy_len_t        copy_len_head;
+  logic      [                15:0] copy_bytes_run;
+  logic      [                15:0] copy_bytes_word;
+  logic                             copy_take;
+  copy_len_t                        copy_len_in;
+  copy_len_t                        copy_len_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             copy_len_full;
-  logic             copy_len_empty;
-  logic      [$clog2(COPY_LEN_DEPTH+1)-1:0] copy_len_count;
+  logic                             copy_len_full;
+  logic                             copy_len_empty;
+  logic      [COPY_LEN_COUNT_W-1:0] copy_len_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign copy_take = xing_port_eg_valid && port_xing_eg_ready && !xing_port_eg_word.sof;
@@ -248,16 +249,16 @@ module ptl_xgmac
   );
 
   // Copy counts, one lane each for frames, bytes and late drops
-  logic                    copy_counted;
-  logic [2:0][COUNT_W-1:0] copy_add;
-  logic                    stat_valid;
-  port_evt_t               stat_evt;
-  logic                    stat_take;
+  logic                         copy_counted;
+  logic      [2:0][COUNT_W-1:0] copy_add;
+  logic                         stat_valid;
+  port_evt_t                    stat_evt;
+  logic                         stat_take;
 
   assign copy_counted = copy_sent && !copy_len_head.poisoned;
-  assign copy_add[0] = COUNT_W'(copy_counted);
-  assign copy_add[1] = copy_counted ? copy_len_head.bytes : '0;
-  assign copy_add[2] = COUNT_W'(copy_late);
+  assign copy_add[0]  = COUNT_W'(copy_counted);
+  assign copy_add[1]  = copy_counted ? copy_len_head.bytes : '0;
+  assign copy_add[2]  = COUNT_W'(copy_late);
 
   ptl_link_stats #(
       .NUM_LANES(3),
