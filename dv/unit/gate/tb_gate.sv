@@ -452,11 +452,12 @@ module tb;
         gated_checked++;
         if (!open_throughout(p, c, t0, t1)) begin
           fail($sformatf(
-               "port %0d class %0d window %0d ns + %0d x 64 ns, frame %0d ns, gate closes inside",
+               "port %0d class %0d window %0d ns + %0d x %0d ns, frame %0d ns, gate closes inside",
                p,
                c,
                t0,
                dispatch.meta.win_span,
+               WIN_UNIT_NS,
                w_ns
                ));
         end
