@@ -26,7 +26,10 @@ module ptl_xgmac_tx_enc
     output logic                     evt_started,
     output logic                     evt_tstamp,
     output logic                     evt_miss,
-    output logic                     evt_underrun
+    output logic                     evt_underrun,
+    output logic                     copy_end,
+    output logic                     copy_sent,
+    output logic                     copy_late
 );
 
   localparam logic [1:0] FAULT_NONE = 2'd0;
@@ -86,7 +89,7 @@ module ptl_xgmac_tx_enc
   assign now_linear = (now_ahead >= NS_TWO_SEC) ? 31'(now_ahead - NS_TWO_SEC) : 31'(now_ahead);
   assign since_open = {1'b0, now_linear} - {1'b0, open_linear};
   assign since_open_wrapped = since_open[31] ? since_open + NS_TWO_SEC : since_open;
-  assign span_ns = {meta.win_span, 6'd0};
+  assign span_ns = 16'(meta.win_span) << WIN_UNIT_SHIFT;
   assign window_before = since_open_wrapped >= NS_PER_SEC;
   assign window_closed = !window_before && (meta.win_span != '1) &&
                          (since_open_wrapped > 32'(span_ns));
@@ -275,5 +278,12 @@ module ptl_xgmac_tx_enc
   assign evt_tstamp   = start && meta.ts_req;
   assign evt_miss     = discard && meta.gated;
   assign evt_underrun = underrun;
+
+  // Copy outcomes. Every frame ends when its last word is taken, whether it
+  // was sent, drained after a discard or an underrun, or came without
+  // metadata.
+  assign copy_end     = in_valid && in_ready && in_last;
+  assign copy_sent    = copy_end && (state == ENC_SEND);
+  assign copy_late    = discard;
 
 endmodule
