@@ -1243,14 +1243,22 @@ task automatic test_txts();
              stamp_errors.size(), stamp_errors.min()[0], stamp_errors.max()[0]);
 endtask
 
+// Period of a port clock as its clock generator makes it, in ns
+function automatic real port_clock_ns(input int port);
+  longint half_fs;
+  half_fs = longint'(3_200_000) + longint'(3_200_000) * longint'(port_ppm[port]) / longint'(1_000_000);
+  return real'(2 * half_fs) / 1.0e6;
+endfunction
+
 // Gate accuracy on an uplink and on an endpoint link. Each gate-open first
 // transmission must start 0 to 2 port clocks (12.8 ns) after its schedule,
 // the opening for the first frame of a window and the projected end of the
 // frame before for the others, or the end of a late frame of the window
-// before if that is later. The endpoint sends to the hub all the while,
-// so the link has acks and credit to return in control blocks, and bit
-// errors on the link make it replay. Windows with a nak or replay near their
-// opening are not measured.
+// before if that is later. A frame behind another one is measured in clocks
+// of its port from the start of the frame before. The endpoint sends to the
+// hub all the while, so the link has acks and credit to return in control
+// blocks, and bit errors on the link make it replay. Windows with a nak or
+// replay near their opening are not measured.
 //
 // Starts are taken from the far ends, at the port clock edge before the
 // falling edge that sampled the start, against PTP time as the hub's time
@@ -1269,11 +1277,14 @@ task automatic test_gate_accuracy();
   real                worst       [2];
   real                best        [2];
   real                worst_later [2];
+  real                best_later  [2];
   int unsigned        late        [2];
   int unsigned        naks_before;
   tb_frame            held        [2][$];
+  real                clock_ns    [2];
   ports[0] = UPLINK_PORT_BASE;
   ports[1] = LINK;
+  foreach (ports[k]) clock_ns[k] = port_clock_ns(ports[k]);
   allowed_errors = 32'(1 << ERR_CREDIT_OVER) | 32'(1 << ERR_CREDIT_UNDER);
   drop_counts_exact = 0;
   learn_stations();
@@ -1329,6 +1340,7 @@ task automatic test_gate_accuracy();
     worst[k] = -1e9;
     best[k] = 1e9;
     worst_later[k] = -1e9;
+    best_later[k] = 1e9;
     late[k] = 0;
   end
   for (int w = 0; w < windows; w++) begin
@@ -1364,18 +1376,25 @@ task automatic test_gate_accuracy();
     end
     #(opening + 2400.0 - ($realtime - ptp_zero));
     foreach (ports[k]) begin
-      real previous_end;
+      real previous_start;
+      real previous_span;
 
       // A frame of the window before that a replay pushed past its gate's
       // close goes out first in this one, and the first frame here is then
       // scheduled at its end
-      previous_end = 0;
+      previous_start = -1e9;
+      previous_span  = 0;
       foreach (held[k][i]) begin
-        real held_end;
+        real held_start;
+        real held_span;
         if (!egress_start.exists({32'(ports[k]), held[k][i].id})) continue;
-        held_end = ptp_edge_ns + (egress_start[{32'(ports[k]), held[k][i].id}] - HALF_CLOCK_NS -
-                                  ptp_edge_at) + projected_ns(ports[k], held[k][i].data.size());
-        if (held_end > previous_end) previous_end = held_end;
+        held_start = ptp_edge_ns + (egress_start[{32'(ports[k]), held[k][i].id}] - HALF_CLOCK_NS -
+                                    ptp_edge_at);
+        held_span = projected_ns(ports[k], held[k][i].data.size());
+        if (held_start + held_span > previous_start + previous_span) begin
+          previous_start = held_start;
+          previous_span  = held_span;
+        end
       end
       held[k] = frames[k];
 
@@ -1386,7 +1405,6 @@ task automatic test_gate_accuracy();
       end
       for (int n = 0; n < frames[k].size(); n++) begin
         real start;
-        real scheduled;
         real offset;
         if (!egress_start.exists({32'(ports[k]), frames[k][n].id})) begin
           tb_error($sformatf(
@@ -1399,17 +1417,28 @@ task automatic test_gate_accuracy();
         end
         start = ptp_edge_ns + (egress_start[{32'(ports[k]), frames[k][n].id}] - HALF_CLOCK_NS -
                                ptp_edge_at);
-        scheduled = previous_end > opening ? previous_end : opening;
-        offset = start - scheduled;
-        previous_end = start + projected_ns(ports[k], frames[k][n].data.size());
+
+        // A port clock may be up to 100 ppm off nominal and its edges lie on
+        // the 1 ps grid, so nominal nanoseconds between two starts would put a
+        // frame right behind another a few ps early. We count whole port
+        // clocks from the start before instead, which is the frame's own time.
+        if (previous_start + previous_span > opening) begin
+          offset = 6.4 * $floor((start - previous_start) / clock_ns[k] + 0.5) - previous_span;
+        end else begin
+          offset = start - opening;
+        end
+        offset = real'($rtoi(1000.0 * offset + (offset < 0 ? -0.5 : 0.5))) / 1000.0;
+        previous_start = start;
+        previous_span = projected_ns(ports[k], frames[k][n].data.size());
         if (n == 0) begin
           measured[k]++;
           if (offset > worst[k]) worst[k] = offset;
           if (offset < best[k]) best[k] = offset;
-        end else if (offset > worst_later[k]) begin
-          worst_later[k] = offset;
+        end else begin
+          if (offset > worst_later[k]) worst_later[k] = offset;
+          if (offset < best_later[k]) best_later[k] = offset;
         end
-        if (offset > 12.8 || offset < (n == 0 ? 0.0 : -6.4)) begin
+        if (offset > 12.8 || offset < 0.0) begin
           late[k]++;
           $display(
               "gate accuracy: port %0d frame %0d of the window at %0.0f ns starts %0.1f ns off",
@@ -1425,8 +1454,8 @@ task automatic test_gate_accuracy();
   link_rx_ber_ppm[LINK] = 0;
   foreach (ports[k]) begin
     $display(
-        "gate accuracy: port %0d first starts %0.1f to %0.1f ns after the opening over %0d windows, later frames up to %0.1f ns after the one before, %0d windows skipped for a replay",
-        ports[k], best[k], worst[k], measured[k], worst_later[k], skipped[k]);
+        "gate accuracy: port %0d first starts %0.1f to %0.1f ns after the opening over %0d windows, later frames %0.3f to %0.3f ns after the one before, %0d windows skipped for a replay",
+        ports[k], best[k], worst[k], measured[k], best_later[k], worst_later[k], skipped[k]);
     if (late[k] != 0)
       tb_error($sformatf(
                "gate accuracy: port %0d has %0d starts outside 0 to 12.8 ns", ports[k], late[k]));
