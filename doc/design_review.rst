@@ -90,7 +90,7 @@ whose test does not exist yet says "not yet".
      - High
      - A per-stream in-order mode, on by default, discards frames behind the
        last one passed and counts them as out of order.
-     - ``frer`` (in-order mode on and off with a frame lost on one path), ``hub_recovery`` (one ring direction cut in mid-run, every frame delivered once and in order)
+     - ``frer`` (in-order mode on and off with a frame lost on one path), ``hub_recovery`` (one ring direction cut in mid-run, every frame delivered once and in order), ``hub_recovery_full`` (the same with all eight links of each hub in use, best-effort background into every link and uplink and out of every link, uplink and host port, and ring bit errors in both directions), ``hub_recovery_tool_cut`` (as ``hub_recovery_full``, with the cut on the segment into the tool controller)
    * - 10
      - 65-byte frames need 8.2 M cells/s per endpoint link, which with a
        full-rate host fills 98% of the cell slots, and single-port tracking
@@ -113,7 +113,7 @@ whose test does not exist yet says "not yet".
        open before it has run. Replays stay ungated, the gating target is
        measured on first transmissions, and a window that opens during a
        replay is a miss.
-     - ``link_gate`` (gated starts within two port clocks with control blocks active), ``link_gate_chain`` (gated windows back to back at the projected ends), ``xgmac`` (uplink starts 0 to 12 ns after the opening at the launching edge), ``hub_gate_accuracy`` (an uplink and an endpoint link over 100 windows, the link with traffic from its endpoint and bit errors both ways, windows near a nak or replay left out).
+     - ``link_gate`` (gated starts within two port clocks with control blocks active), ``link_gate_chain`` (gated windows back to back at the projected ends), ``xgmac`` (uplink starts 0 to 12 ns after the opening at the launching edge), ``hub_gate_accuracy`` (an uplink and an endpoint link over 100 windows, the link with traffic from its endpoint and bit errors both ways, windows near a nak or replay left out, later frames of a window 0 to 12.8 ns behind the frame before as counted in clocks of their port).
    * - 12
      - A 64-byte express frame from an uplink sent to all eight endpoints
        reaches about 169 cycles for its eighth copy.

@@ -9,11 +9,11 @@ module tb_ring;
 
   localparam real CORE_PERIOD_NS = 3.125;
   localparam int NUM_HUBS = 4;
-  localparam int RING_LINKS = 4;
   localparam int NUM_SEGMENTS = NUM_HUBS + 1;
-  localparam int TOOL_SLOT = NUM_HUBS * RING_LINKS;
+  localparam int TOOL_SLOT = NUM_HUBS * NUM_LINKS;
   localparam int TOOL = -1;
   localparam int STREAM_PCP = 6;
+  localparam int BACKGROUND_PCP = 0;
   localparam int HISTORY = 16;
   localparam port_mask_t UPLINK_MASK = port_mask_t'(3) << UPLINK_PORT_BASE;
   localparam int STAT_STREAM_BASE = 'h1000;
@@ -22,36 +22,39 @@ module tb_ring;
   // to hub s, and hub 3 to the tool controller's port B (s = 4). Clockwise
   // runs from port A toward port B. Both directions of a segment share one
   // clock, so the cable needs no rate matching.
-  logic                                 core_clk;
-  logic                                 apb_clk;
-  logic        [NUM_SEGMENTS-1:0]       segment_clk;
-  int                                   segment_ppm    [NUM_SEGMENTS];
-  int                                   segment_phase  [NUM_SEGMENTS];
-  int                                   link_ppm       [    NUM_HUBS] [  NUM_LINKS];
-  int                                   link_phase     [    NUM_HUBS] [  NUM_LINKS];
+  logic                                     core_clk;
+  logic                                     apb_clk;
+  logic            [NUM_SEGMENTS-1:0]       segment_clk;
+  int                                       segment_ppm  [NUM_SEGMENTS];
+  int                                       segment_phase[NUM_SEGMENTS];
+  int                                       link_ppm     [    NUM_HUBS] [  NUM_LINKS];
+  int                                       link_phase   [    NUM_HUBS] [  NUM_LINKS];
 
-  logic                                 core_rst_n;
-  logic                                 apb_rst_n;
-  logic                                 host_rst_n;
-  logic        [   NUM_LINKS-1:0]       link_rst_n;
-  logic        [ NUM_UPLINKS-1:0]       xgmii_rst_n;
-  logic        [   NUM_LINKS-1:0]       pcs_up_of      [    NUM_HUBS];
+  logic                                     core_rst_n;
+  logic                                     apb_rst_n;
+  logic                                     host_rst_n;
+  logic            [   NUM_LINKS-1:0]       link_rst_n;
+  logic            [ NUM_UPLINKS-1:0]       xgmii_rst_n;
+  logic            [   NUM_LINKS-1:0]       pcs_up_of    [    NUM_HUBS];
 
-  wire         [NUM_SEGMENTS-1:0][63:0] cw_txd;
-  wire         [NUM_SEGMENTS-1:0][ 7:0] cw_txc;
-  wire         [NUM_SEGMENTS-1:0][63:0] cw_rxd;
-  wire         [NUM_SEGMENTS-1:0][ 7:0] cw_rxc;
-  wire         [NUM_SEGMENTS-1:0][63:0] ccw_txd;
-  wire         [NUM_SEGMENTS-1:0][ 7:0] ccw_txc;
-  wire         [NUM_SEGMENTS-1:0][63:0] ccw_rxd;
-  wire         [NUM_SEGMENTS-1:0][ 7:0] ccw_rxc;
-  bit                                   cw_cut         [NUM_SEGMENTS];
-  bit                                   ccw_cut        [NUM_SEGMENTS];
-  int unsigned                          cw_error_ppm   [NUM_SEGMENTS];
-  int unsigned                          ccw_error_ppm  [NUM_SEGMENTS];
-  int unsigned                          cw_corrupted   [NUM_SEGMENTS];
-  wire         [            15:0]       bfm_granted    [   TOOL_SLOT] [NUM_CLASSES];
-  bit                                   host_frame_seen[    NUM_HUBS];
+  wire             [NUM_SEGMENTS-1:0][63:0] cw_txd;
+  wire             [NUM_SEGMENTS-1:0][ 7:0] cw_txc;
+  wire             [NUM_SEGMENTS-1:0][63:0] cw_rxd;
+  wire             [NUM_SEGMENTS-1:0][ 7:0] cw_rxc;
+  wire             [NUM_SEGMENTS-1:0][63:0] ccw_txd;
+  wire             [NUM_SEGMENTS-1:0][ 7:0] ccw_txc;
+  wire             [NUM_SEGMENTS-1:0][63:0] ccw_rxd;
+  wire             [NUM_SEGMENTS-1:0][ 7:0] ccw_rxc;
+  bit                                       cw_cut       [NUM_SEGMENTS];
+  bit                                       ccw_cut      [NUM_SEGMENTS];
+  int unsigned                              cw_error_ppm [NUM_SEGMENTS];
+  int unsigned                              ccw_error_ppm[NUM_SEGMENTS];
+  int unsigned                              cw_corrupted [NUM_SEGMENTS];
+  int unsigned                              ccw_corrupted[NUM_SEGMENTS];
+  longint unsigned                          cw_data_bits [NUM_SEGMENTS];
+  longint unsigned                          ccw_data_bits[NUM_SEGMENTS];
+  wire             [            15:0]       bfm_granted  [   TOOL_SLOT] [NUM_CLASSES];
+  int unsigned                              host_frames  [    NUM_HUBS];
 
   ptl_tb_clock #(
       .PERIOD_FS(3_125_000)
@@ -105,6 +108,9 @@ module tb_ring;
     );
 
     always @* cw_corrupted[s] = u_cw.frames_corrupted;
+    always @* ccw_corrupted[s] = u_ccw.frames_corrupted;
+    always @* cw_data_bits[s] = u_cw.data_bits;
+    always @* ccw_data_bits[s] = u_ccw.data_bits;
   end
 
   // Hubs
@@ -144,27 +150,23 @@ module tb_ring;
       );
     end
 
+    // Links past +links stay down and idle
     for (genvar i = 0; i < NUM_LINKS; i++) begin : g_link
-      if (i < RING_LINKS) begin : g_endpoint
-        ptl_tb_link_bfm #(
-            .PORT(i),
-            .SLOT(RING_LINKS * h + i)
-        ) u_bfm (
-            .clk       (link_clk[i]),
-            .peer_rst_n(link_rst_n[i] && core_rst_n),
-            .pcs_up    (pcs_up_of[h][i]),
-            .tx_data   (link_rx_data[i]),
-            .tx_k      (link_rx_k[i]),
-            .rx_data   (link_tx_data[i]),
-            .rx_k      (link_tx_k[i])
-        );
+      ptl_tb_link_bfm #(
+          .PORT(i),
+          .SLOT(NUM_LINKS * h + i)
+      ) u_bfm (
+          .clk       (link_clk[i]),
+          .peer_rst_n(link_rst_n[i] && core_rst_n),
+          .pcs_up    (pcs_up_of[h][i]),
+          .tx_data   (link_rx_data[i]),
+          .tx_k      (link_rx_k[i]),
+          .rx_data   (link_tx_data[i]),
+          .rx_k      (link_tx_k[i])
+      );
 
-        for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_granted
-          assign bfm_granted[RING_LINKS*h+i][c] = u_bfm.rx_granted[c];
-        end
-      end else begin : g_unused
-        assign link_rx_data[i] = {K_IDLE, K_IDLE};
-        assign link_rx_k[i] = 2'b11;
+      for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_granted
+        assign bfm_granted[NUM_LINKS*h+i][c] = u_bfm.rx_granted[c];
       end
     end
 
@@ -234,8 +236,10 @@ module tb_ring;
         .pslverr(apb_pslverr)
     );
 
-    // No ring stream goes to a host port
-    always @(posedge link_clk[0]) if (m_axis_tvalid === 1'b1) host_frame_seen[h] = 1;
+    // Only background frames go to a host port
+    always @(posedge link_clk[0])
+      if (m_axis_tvalid === 1'b1 && m_axis_tlast === 1'b1)
+        host_frames[h]++;
   end
 
   // Tool controller ports, A on segment 0 and B on segment 4
@@ -363,7 +367,7 @@ module tb_ring;
     int unsigned        delivered;
   endclass
 
-  ring_stream         streams             [$];
+  ring_stream         streams             [           $];
   int                 stream_of_id        [int unsigned];
   int                 position_of_id      [int unsigned];
   bit                 tool_seen           [longint unsigned];
@@ -374,6 +378,21 @@ module tb_ring;
   int unsigned        tool_duplicates = 0;
   int unsigned        tool_forwarded = 0;
   logic        [15:0] ring_ethertype;
+  int                 active_links;
+  bit                 errors_both_ways;
+
+  // Background frames by id, with where they must arrive and the uplink of
+  // the receiving hub they come in on (-1 for none)
+  bit                 background_on;
+  bit                 background_stop = 0;
+  int                 background_node     [int unsigned];
+  int                 background_port     [int unsigned];
+  int                 background_uplink   [int unsigned];
+  bytes_t             background_sent     [int unsigned];
+  bit                 background_delivered[int unsigned];
+  int unsigned        host_background     [    NUM_HUBS];
+  int unsigned        ring_background_in  [NUM_HUBS + 1]     [2];
+  int unsigned        tool_bad_fcs        [           2];
 
   function automatic string node_name(input int hub, input int link);
     if (hub == TOOL) return "tool controller";
@@ -408,12 +427,121 @@ module tb_ring;
       add_stream(h, 2, TOOL, 0);
       add_stream(TOOL, 0, h, 3);
     end
+    if (active_links < NUM_LINKS) return;
+    for (int h = 0; h < NUM_HUBS; h++) begin
+      add_stream(h, 4, (h + NUM_HUBS - 1) % NUM_HUBS, 5);
+      add_stream(h, 6, TOOL, 0);
+      add_stream(TOOL, 0, h, 7);
+    end
+  endfunction
+
+  // Background, best effort
+  function automatic mac_t background_mac(input int node, input int port);
+    return 48'h0200_00D0_0000 | (48'(node == TOOL ? NUM_HUBS : node) << 8) | 48'(port);
+  endfunction
+
+  // Neighbour of a hub across one of its uplinks
+  function automatic int neighbour(input int hub, input int uplink);
+    if (uplink == 0) return hub == 0 ? TOOL : hub - 1;
+    return hub == NUM_HUBS - 1 ? TOOL : hub + 1;
+  endfunction
+
+  task automatic send_background(input int node, input int port, input int dest_node,
+                                 input int dest_port, input int dest_uplink);
+    tb_frame     frame;
+    mac_t        da;
+    mac_t        sa;
+    int unsigned length;
+    frame = new();
+    frame.id = next_id++;
+    da = background_mac(dest_node, dest_port);
+    sa = 48'h0200_00E0_0000 | (48'(node == TOOL ? NUM_HUBS : node) << 8) | 48'(port);
+    length = rand_range(60, 600);
+    frame.data = build_frame(da, sa, 1, 3'(BACKGROUND_PCP), 12'd1, length, frame.id);
+    frame.tclass = BACKGROUND_PCP;
+    frame.express = 0;
+    background_node[frame.id] = dest_node;
+    background_port[frame.id] = dest_port;
+    background_uplink[frame.id] = dest_uplink;
+    background_sent[frame.id] = frame.data;
+    if (dest_port == HOST_PORT) host_background[dest_node]++;
+    if (node == TOOL) begin
+      tx_queue[TOOL_SLOT+port].push_back(frame);
+    end else begin
+      frame.in_port = port;
+      tx_queue[NUM_LINKS*node+port].push_back(frame);
+    end
+  endtask
+
+  // Each link sends in turn to the next link of its hub, to its host port
+  // and to a link of each neighbour, and the tool controller to a link of
+  // the hub on each side
+  task automatic talk_background(input int node, input int port);
+    for (int n = 0; !background_stop; n++) begin
+      int other;
+      #(real'(period_ns) * real'(rand_range(30, 70)) / 100.0);
+      if (background_stop) break;
+      if (node == TOOL) begin
+        other = port == 0 ? 0 : NUM_HUBS - 1;
+        send_background(node, port, other, rand_range(0, active_links - 1), port);
+        continue;
+      end
+      case (n % 4)
+        0: send_background(node, port, node, (port + 1) % active_links, -1);
+        1: send_background(node, port, node, HOST_PORT, -1);
+        default: begin
+          int uplink;
+          uplink = n % 4 == 2 ? 1 : 0;
+          other  = neighbour(node, uplink);
+          if (other == TOOL) send_background(node, port, TOOL, uplink, uplink);
+          else send_background(node, port, other, port, 1 - uplink);
+        end
+      endcase
+    end
+  endtask
+
+  function automatic bit deliver_background(input int hub, input int port, input tb_frame frame);
+    int unsigned id;
+    id = frame.id;
+    if (!background_node.exists(id)) return 0;
+    if (background_node[id] != hub || background_port[id] != port)
+      tb_error($sformatf(
+               "%s received background frame %0d for %s",
+               node_name(
+                   hub, port
+               ),
+               id,
+               node_name(
+                   background_node[id], background_port[id]
+               )
+               ));
+    else if (background_delivered.exists(id))
+      tb_error($sformatf("%s received background frame %0d twice", node_name(hub, port), id));
+    else if (frame.data != background_sent[id])
+      tb_error($sformatf(
+               "background frame %0d differs at %s\n  expected %s\n  seen     %s",
+               id,
+               node_name(
+                   hub, port
+               ),
+               hex_of(
+                   background_sent[id], 96
+               ),
+               hex_of(
+                   frame.data, 96
+               )
+               ));
+    background_delivered[id] = 1;
+    if (background_uplink[id] >= 0)
+      ring_background_in[hub==TOOL?NUM_HUBS : hub][background_uplink[id]]++;
+    return 1;
   endfunction
 
   // Delivery at a listener: each frame once, in order, unchanged
   function automatic void deliver(input int hub, input int link, input tb_frame frame);
     ring_stream stream;
     int         position;
+    if (!frame.bad_fcs && deliver_background(hub, link, frame)) return;
     if (frame.bad_fcs || !stream_of_id.exists(frame.id)) begin
       tb_error(
           $sformatf(
@@ -490,7 +618,7 @@ module tb_ring;
         tx_queue[TOOL_SLOT+1].push_back(twin);
       end else begin
         frame.in_port = stream.talker_link;
-        tx_queue[RING_LINKS*stream.talker_hub+stream.talker_link].push_back(frame);
+        tx_queue[NUM_LINKS*stream.talker_hub+stream.talker_link].push_back(frame);
       end
     end
   endtask
@@ -501,7 +629,7 @@ module tb_ring;
       @(posedge core_clk);
       for (int slot = 0; slot < TOOL_SLOT; slot++)
       while (rx_queue[slot].size() != 0)
-      deliver(slot / RING_LINKS, slot % RING_LINKS, rx_queue[slot].pop_front());
+      deliver(slot / NUM_LINKS, slot % NUM_LINKS, rx_queue[slot].pop_front());
     end
   endtask
 
@@ -521,10 +649,14 @@ module tb_ring;
           frame = rx_queue[TOOL_SLOT+side].pop_front();
           kept  = frame.copy();
           if (frame.bad_fcs) begin
-            tb_error($sformatf(
-                     "tool controller port %0d received a bad FCS: %s", side, hex_of(frame.data)));
+            tool_bad_fcs[side]++;
+            if (!errors_both_ways)
+              tb_error($sformatf(
+                       "tool controller port %0d received a bad FCS: %s", side, hex_of(frame.data)
+                       ));
             continue;
           end
+          if (deliver_background(TOOL, side, frame)) continue;
           if (!strip_rtag(frame.data, seq)) begin
             tb_error($sformatf(
                      "tool controller port %0d received a frame without R-tag: %s",
@@ -589,7 +721,7 @@ module tb_ring;
   task automatic configure_hub(input int hub);
     wait_init_done(hub);
     reg_write(hub, REG_RTAG_CFG, 32'(ring_ethertype));
-    for (int i = 0; i < RING_LINKS; i++)
+    for (int i = 0; i < active_links; i++)
       reg_write(hub, port_reg(i, PORT_CLASS_MODE), {16'h0, 8'(1 << STREAM_PCP), 8'hC0});
 
     // Talker hubs number a stream and send it both ways, listener hubs
@@ -605,19 +737,36 @@ module tb_ring;
         fdb_insert(hub, streams[g].da, UPLINK_MASK, -1);
       end
     end
+
+    if (!background_on) return;
+    for (int i = 0; i < active_links; i++)
+      fdb_insert(hub, background_mac(hub, i), port_mask_t'(1) << i, -1);
+    fdb_insert(hub, background_mac(hub, HOST_PORT), port_mask_t'(1) << HOST_PORT, -1);
+    for (int u = 0; u < NUM_UPLINKS; u++) begin
+      port_mask_t mask;
+      int         other;
+      mask  = port_mask_t'(1) << (UPLINK_PORT_BASE + u);
+      other = neighbour(hub, u);
+      if (other == TOOL) fdb_insert(hub, background_mac(TOOL, u), mask, -1);
+      else
+        for (int i = 0; i < active_links; i++) fdb_insert(hub, background_mac(other, i), mask, -1);
+    end
   endtask
 
   task automatic wait_ring_up(input int unsigned timeout_ns = 300_000);
-    realtime start;
-    start = $realtime;
+    realtime        start;
+    logic    [31:0] up_mask;
+    up_mask = 32'(UPLINK_MASK) | ((32'(1) << active_links) - 1);
+    start   = $realtime;
     forever begin
       bit all_up;
       all_up = 1;
-      for (int slot = 0; slot < TOOL_SLOT; slot++) if (!link_up[slot]) all_up = 0;
+      for (int slot = 0; slot < TOOL_SLOT; slot++)
+      if (slot % NUM_LINKS < active_links && !link_up[slot]) all_up = 0;
       for (int h = 0; h < NUM_HUBS && all_up; h++) begin
         logic [31:0] ports;
         reg_read(h, REG_PORT_UP, ports);
-        if ((ports & 32'h30F) != 32'h30F) all_up = 0;
+        if ((ports & up_mask) != up_mask) all_up = 0;
       end
       if (all_up) break;
       if ($realtime - start > timeout_ns) $fatal(1, "ring not up after %0d ns", timeout_ns);
@@ -652,7 +801,7 @@ module tb_ring;
       join_none
     end
     wait fork;
-    foreach (pcs_up_of[h]) pcs_up_of[h] = NUM_LINKS'((1 << RING_LINKS) - 1);
+    foreach (pcs_up_of[h]) pcs_up_of[h] = NUM_LINKS'((1 << active_links) - 1);
     wait_ring_up();
   endtask
 
@@ -664,31 +813,62 @@ module tb_ring;
 
   // One direction into a hub stays cut from a random time on. The hub that
   // loses its signal sees a local fault, and its neighbour then a remote one.
+  // +cut_segment and +cut_clockwise choose the cut, which may then also
+  // fall on the direction into the tool controller
   task automatic cut_ring(input realtime at_ns);
     int choice;
-    choice = rand_range(0, 2 * NUM_HUBS - 1);
-    cut_clockwise = choice < NUM_HUBS;
+    int forced_clockwise;
+    if ($value$plusargs("cut_segment=%d", cut_segment)) begin
+      if (!$value$plusargs("cut_clockwise=%d", forced_clockwise)) forced_clockwise = 1;
+      cut_clockwise = forced_clockwise != 0;
+    end else begin
+      choice = rand_range(0, 2 * NUM_HUBS - 1);
+      cut_clockwise = choice < NUM_HUBS;
+      cut_segment = cut_clockwise ? choice : choice - NUM_HUBS + 1;
+    end
+    if (cut_segment < 0 || cut_segment >= NUM_SEGMENTS) $fatal(1, "no segment %0d", cut_segment);
     if (cut_clockwise) begin
-      cut_segment  = choice;
-      cut_receiver = cut_segment;
+      cut_receiver = cut_segment == NUM_HUBS ? TOOL : cut_segment;
       cut_sender   = cut_segment == 0 ? TOOL : cut_segment - 1;
     end else begin
-      cut_segment  = choice - NUM_HUBS + 1;
-      cut_receiver = cut_segment - 1;
+      cut_receiver = cut_segment == 0 ? TOOL : cut_segment - 1;
       cut_sender   = cut_segment == NUM_HUBS ? TOOL : cut_segment;
     end
-    // Ring bit errors, which hit clockwise copies only, stop well before the
-    // cut, so no frame can lose both of its copies
+
+    // Ring bit errors stop well before the cut, so no frame can lose both
+    // of its copies
     #(at_ns - 30_000);
     foreach (cw_error_ppm[s]) cw_error_ppm[s] = 0;
-    $display(
-        "%t ring bit errors stop: clockwise data bits %0d %0d %0d %0d, frames damaged %0d %0d %0d %0d",
-        $realtime, g_segment[0].u_cw.data_bits, g_segment[1].u_cw.data_bits,
-        g_segment[2].u_cw.data_bits, g_segment[3].u_cw.data_bits, cw_corrupted[0], cw_corrupted[1],
-        cw_corrupted[2], cw_corrupted[3]);
+    foreach (ccw_error_ppm[s]) ccw_error_ppm[s] = 0;
+    for (int s = 0; s < NUM_SEGMENTS; s++)
+      $display(
+          "%t ring bit errors stop: segment %0d data bits %0d and %0d, frames damaged %0d and %0d",
+          $realtime,
+          s,
+          cw_data_bits[s],
+          ccw_data_bits[s],
+          cw_corrupted[s],
+          ccw_corrupted[s]
+      );
     #30_000;
-    $display("%t cut %s segment %0d, into hub %0d", $realtime,
-             cut_clockwise ? "clockwise" : "counter-clockwise", cut_segment, cut_receiver);
+
+    // The tool controller model takes a cut inside a frame for a fault of
+    // its own, so a cut into it falls between two frames
+    if (cut_receiver == TOOL) begin
+      if (cut_clockwise)
+        do begin
+          @(posedge segment_clk[NUM_HUBS]);
+          #0.1;
+        end while (g_segment[NUM_HUBS].u_cw.in_frame);
+      else
+        do begin
+          @(posedge segment_clk[0]);
+          #0.1;
+        end while (g_segment[0].u_ccw.in_frame);
+    end
+    $display("%t cut %s segment %0d, into %s", $realtime,
+             cut_clockwise ? "clockwise" : "counter-clockwise", cut_segment,
+             cut_receiver == TOOL ? "the tool controller" : $sformatf("hub %0d", cut_receiver));
     if (cut_clockwise) cw_cut[cut_segment] = 1;
     else ccw_cut[cut_segment] = 1;
   endtask
@@ -745,8 +925,10 @@ module tb_ring;
                ));
   endtask
 
+  // The tool controller model sends no remote fault, so a hub that sends
+  // into a cut toward it sees no fault
   function automatic bit cut_hub(input int hub);
-    return hub == cut_receiver || hub == cut_sender;
+    return hub == cut_receiver || (hub == cut_sender && cut_receiver != TOOL);
   endfunction
 
   // Port-down is the only error, raised by the hubs on either side of the
@@ -794,6 +976,11 @@ module tb_ring;
   // Drops by reason: each one seen must come from an injected error
   longint unsigned ring_crc_drops = 0;
 
+  // Frames damaged on their way into an uplink of a hub
+  function automatic int unsigned uplink_corrupted(input int hub, input int uplink);
+    return uplink == 0 ? cw_corrupted[hub] : ccw_corrupted[hub+1];
+  endfunction
+
   task automatic check_drops(input int hub);
     for (int p = 0; p < NUM_PORTS; p++) begin
       longint unsigned values[$];
@@ -816,30 +1003,39 @@ module tb_ring;
         // uplink flushed has no port left once it is out of the lookup
         if (reason == DROP_NO_ROUTE && cut_hub(hub) && p >= UPLINK_PORT_BASE && p < HOST_PORT)
           allowed = 1;
-        if (reason == DROP_CRC && p == UPLINK_PORT_BASE) begin
+        // So has background from a link toward the cut uplink
+        if (reason == DROP_NO_ROUTE && cut_hub(hub) && background_on && p < active_links)
+          allowed = 1;
+        if (reason == DROP_CRC && p >= UPLINK_PORT_BASE && p < HOST_PORT) begin
           allowed = 1;
           ring_crc_drops += value;
-          if (value != cw_corrupted[hub])
+          if (value != uplink_corrupted(hub, p - UPLINK_PORT_BASE))
             tb_error($sformatf(
-                     "hub %0d: %0d FCS drops on uplink 0, %0d frames corrupted",
+                     "hub %0d: %0d FCS drops on uplink %0d, %0d frames corrupted",
                      hub,
                      value,
-                     cw_corrupted[hub]
+                     p - UPLINK_PORT_BASE,
+                     uplink_corrupted(
+                         hub, p - UPLINK_PORT_BASE
+                     )
                      ));
         end
         if (!allowed)
           tb_error($sformatf(
                    "hub %0d port %0d: %0d drops of reason %s", hub, p, value, reason.name()));
       end
-      if (p == UPLINK_PORT_BASE) begin
+      if (p >= UPLINK_PORT_BASE && p < HOST_PORT) begin
         longint unsigned bad;
         stat_read(hub, stat_index(p, STAT_BAD_CRC), bad);
-        if (bad != cw_corrupted[hub])
+        if (bad != uplink_corrupted(hub, p - UPLINK_PORT_BASE))
           tb_error($sformatf(
-                   "hub %0d: %0d bad FCS counted on uplink 0, %0d frames corrupted",
+                   "hub %0d: %0d bad FCS counted on uplink %0d, %0d frames corrupted",
                    hub,
                    bad,
-                   cw_corrupted[hub]
+                   p - UPLINK_PORT_BASE,
+                   uplink_corrupted(
+                       hub, p - UPLINK_PORT_BASE
+                   )
                    ));
       end
     end
@@ -890,28 +1086,85 @@ module tb_ring;
   // Lost credit returns are repaired by the periodic sync, so once traffic
   // stops the hub's granted count equals the endpoint's
   task automatic check_credit(input int hub);
-    for (int i = 0; i < RING_LINKS; i++) begin
+    for (int i = 0; i < active_links; i++) begin
       logic [31:0] counts;
       window_command(hub, WIN_CREDIT, OP_READ, 8 * i + STREAM_PCP);
       reg_read(hub, WIN_CREDIT + WIN_DATA0 + 4, counts);
-      if (counts[15:0] != bfm_granted[RING_LINKS*hub+i][STREAM_PCP])
+      if (counts[15:0] != bfm_granted[NUM_LINKS*hub+i][STREAM_PCP])
         tb_error($sformatf(
                  "hub %0d link %0d: granted count %0d, endpoint granted %0d",
                  hub,
                  i,
                  counts[15:0],
-                 bfm_granted[RING_LINKS*hub+i][STREAM_PCP]
+                 bfm_granted[NUM_LINKS*hub+i][STREAM_PCP]
                  ));
     end
   endtask
 
   task automatic check_hub(input int hub);
-    if (host_frame_seen[hub]) tb_error($sformatf("hub %0d sent a frame to its host port", hub));
+    if (host_frames[hub] != host_background[hub])
+      tb_error($sformatf(
+               "hub %0d sent %0d frames to its host port, %0d background frames went there",
+               hub,
+               host_frames[hub],
+               host_background[hub]
+               ));
     check_free_lists(hub);
     check_errors(hub);
     check_drops(hub);
     check_stream_counters(hub);
     check_credit(hub);
+  endtask
+
+  // Background inside a hub arrives in full, and background across every
+  // uplink arrives in part at least, since the cut and ring errors lose some
+  task automatic check_background();
+    int unsigned local_lost;
+    int unsigned ring_sent;
+    int unsigned ring_delivered;
+    local_lost = 0;
+    ring_sent = 0;
+    ring_delivered = 0;
+    foreach (background_node[id]) begin
+      if (background_port[id] == HOST_PORT) continue;
+      if (background_uplink[id] < 0) begin
+        if (!background_delivered.exists(id)) local_lost++;
+      end else begin
+        ring_sent++;
+        if (background_delivered.exists(id)) ring_delivered++;
+      end
+    end
+    $display(
+        "background: %0d frames, %0d of %0d across the ring delivered, host ports %0d %0d %0d %0d",
+        background_node.size(), ring_delivered, ring_sent, host_frames[0], host_frames[1],
+        host_frames[2], host_frames[3]);
+    if (local_lost != 0) tb_error($sformatf("%0d background frames inside a hub lost", local_lost));
+    for (int n = 0; n <= NUM_HUBS; n++)
+      for (int u = 0; u < NUM_UPLINKS; u++)
+        if (ring_background_in[n][u] == 0)
+          tb_error($sformatf(
+                   "no background arrived at %s through its uplink %0d",
+                   n == NUM_HUBS ? "the tool controller" : $sformatf(
+                       "hub %0d", n
+                   ),
+                   u
+                   ));
+  endtask
+
+  // The tool controller drops what ring errors damaged on its way in
+  task automatic check_tool_errors();
+    int unsigned corrupted[2];
+    corrupted[0] = ccw_corrupted[0];
+    corrupted[1] = cw_corrupted[NUM_HUBS];
+    for (int side = 0; side < 2; side++) begin
+      if (tool_bad_fcs[side] != corrupted[side])
+        tb_error($sformatf(
+                 "tool controller port %0d: %0d bad FCS received, %0d frames corrupted",
+                 side,
+                 tool_bad_fcs[side],
+                 corrupted[side]
+                 ));
+    end
   endtask
 
   // Link errors both ways, counted by the hubs
@@ -921,7 +1174,7 @@ module tb_ring;
     rx_errors = 0;
     tx_errors = 0;
     for (int h = 0; h < NUM_HUBS; h++) begin
-      for (int i = 0; i < RING_LINKS; i++) begin
+      for (int i = 0; i < active_links; i++) begin
         longint unsigned value;
         stat_read(h, stat_index(i, STAT_BAD_CRC), value);
         rx_errors += value;
@@ -976,11 +1229,17 @@ module tb_ring;
     if (!$value$plusargs("period_ns=%d", period_ns)) period_ns = 20_000;
     if (!$value$plusargs("ring_error_ppm=%d", error_ppm)) error_ppm = 10;
     if (!$value$plusargs("timeout_us=%d", timeout_us)) timeout_us = 4000;
+    if (!$value$plusargs("links=%d", active_links)) active_links = 4;
+    if (active_links < 4 || active_links > NUM_LINKS) $fatal(1, "+links=%0d", active_links);
+    background_on = $test$plusargs("background");
+    errors_both_ways = $test$plusargs("errors_both_ways");
     watchdog_cycles = longint'(real'(timeout_us) * 1000.0 / CORE_PERIOD_NS);
     rng_seed(seed);
     knobs_default();
     link_trace = $test$plusargs("link_trace");
-    $display("test ring_recovery seed %0d", seed);
+    $display("test ring_recovery seed %0d, %0d links a hub%s%s", seed, active_links,
+             background_on ? ", background" : "",
+             errors_both_ways ? ", ring errors both ways" : "");
 
     // Clocks up to 100 ppm either side of nominal
     for (int s = 0; s < NUM_SEGMENTS; s++) begin
@@ -988,11 +1247,12 @@ module tb_ring;
       segment_phase[s] = rand_range(1, 6000);
       cw_cut[s] = 0;
       ccw_cut[s] = 0;
-      cw_error_ppm[s] = s < NUM_HUBS ? error_ppm : 0;
-      ccw_error_ppm[s] = 0;
+      cw_error_ppm[s] = errors_both_ways || s < NUM_HUBS ? error_ppm : 0;
+      ccw_error_ppm[s] = errors_both_ways ? error_ppm : 0;
     end
     for (int h = 0; h < NUM_HUBS; h++) begin
-      host_frame_seen[h] = 0;
+      host_frames[h] = 0;
+      host_background[h] = 0;
       for (int i = 0; i < NUM_LINKS; i++) begin
         link_ppm[h][i]   = int'(rand_range(0, 200)) - 100;
         link_phase[h][i] = rand_range(1, 6000);
@@ -1002,7 +1262,7 @@ module tb_ring;
     // Endpoints grant the receive space the hub holds after reset, and their
     // links run at a bit error rate of 1e-5 both ways with 5% of credit
     // returns lost
-    for (int i = 0; i < RING_LINKS; i++) begin
+    for (int i = 0; i < NUM_LINKS; i++) begin
       link_rx_space[i] = 32;
       link_ber_ppm[i] = 10;
       link_rx_ber_ppm[i] = 10;
@@ -1023,6 +1283,23 @@ module tb_ring;
       listen_tool();
     join_none
 
+    if (background_on) begin
+      for (int h = 0; h < NUM_HUBS; h++)
+      for (int i = 0; i < active_links; i++) begin
+        automatic int hub = h;
+        automatic int link = i;
+        fork
+          talk_background(hub, link);
+        join_none
+      end
+      for (int side = 0; side < 2; side++) begin
+        automatic int tool_side = side;
+        fork
+          talk_background(TOOL, tool_side);
+        join_none
+      end
+    end
+
     // Traffic, with one direction of one segment cut half way
     start = $realtime;
     traffic_ns = real'(frames_per_stream) * real'(period_ns);
@@ -1038,6 +1315,7 @@ module tb_ring;
         wait fork;
       end
     join
+    background_stop = 1;
     drain(200_000);
     #(20_000);
 
@@ -1063,6 +1341,8 @@ module tb_ring;
       check_hub(3);
     join
     check_link_errors();
+    check_tool_errors();
+    if (background_on) check_background();
     if (ring_crc_drops == 0) tb_error("no ring frame was corrupted before the cut");
     $display(
         "ring: %0d frames in %0d streams, %0d passed on by the tool controller, %0d twins eliminated there, %0d ring frames corrupted",

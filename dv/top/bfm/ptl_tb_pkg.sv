@@ -366,7 +366,7 @@ package ptl_tb_pkg;
   // Port queues and knobs
   // Index by hub port number: endpoint links 0 to 7, uplinks 8 and 9, host 10.
   // Slots above the port numbers serve models that stand in for the hub.
-  localparam int NUM_SLOTS = 32;
+  localparam int NUM_SLOTS = 40;
 
   tb_frame tx_queue[NUM_SLOTS][$];
   tb_frame rx_queue[NUM_SLOTS][$];
@@ -471,6 +471,10 @@ package ptl_tb_pkg;
   int unsigned link_tx_flips[NUM_LINKS];
   int unsigned link_rx_bad_frames[NUM_LINKS];
   int unsigned link_credits_dropped[NUM_LINKS];
+
+  // R-tagged frames whose copy a ring channel has damaged, by their first
+  // 22 bytes, so that no channel damages the twin as well
+  bit ring_copy_damaged[string];
 
   // Uplink knobs and counters
   int unsigned xgmii_min_ipg[NUM_UPLINKS];

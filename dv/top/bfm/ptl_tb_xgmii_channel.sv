@@ -17,12 +17,15 @@ module ptl_tb_xgmii_channel
 );
 
   localparam logic [63:0] LOCAL_FAULT = 64'h0100_009C_0100_009C;
+  localparam int KEY_BYTES = 22;
 
   // Frames damaged on the way, for the receiver's FCS counter
   int unsigned frames_corrupted = 0;
   longint unsigned data_bits = 0;
   bit in_frame = 0;
   bit frame_hit = 0;
+  int preamble_left = 0;
+  bytes_t header;
 
   // Errors follow the data bits that pass, one every 1e6 / error_ppm bits,
   // and not the testbench's shared random sequence. Which process draws from
@@ -48,6 +51,22 @@ module ptl_tb_xgmii_channel
     rxc = 8'hFF;
   end
 
+  // Both copies of an R-tagged frame carry the same addresses, VLAN tag and
+  // R-tag. An error due in a copy whose twin was already damaged on another
+  // channel waits for the next frame, because losing both copies would lose
+  // the frame on any ring.
+  function automatic bit may_damage();
+    string key;
+    int    offset;
+    offset = header[12] == 8'h81 && header[13] == 8'h00 ? 16 : 12;
+    if ({header[offset], header[offset+1]} != rtag_ethertype) return 1;
+    key = "";
+    foreach (header[i]) key = {key, $sformatf("%02x", header[i])};
+    if (ring_copy_damaged.exists(key)) return 0;
+    ring_copy_damaged[key] = 1;
+    return 1;
+  endfunction
+
   // Bit errors go only into columns of pure data, so a damaged frame always
   // ends as an FCS error and never as a framing error.
   always @(posedge clk) begin
@@ -56,8 +75,13 @@ module ptl_tb_xgmii_channel
     data = txd;
     for (int lane = 0; lane < 8; lane++) begin
       if (txc[lane] && txd[8*lane+:8] == 8'hFB) begin
-        in_frame  = 1;
+        in_frame = 1;
         frame_hit = 0;
+        preamble_left = 7;
+        header.delete();
+      end else if (!txc[lane] && in_frame) begin
+        if (preamble_left != 0) preamble_left--;
+        else if (header.size() < KEY_BYTES) header.push_back(txd[8*lane+:8]);
       end
       if (txc[lane] && txd[8*lane+:8] == 8'hFD) in_frame = 0;
     end
@@ -71,11 +95,13 @@ module ptl_tb_xgmii_channel
       bits_since_error += 64;
       // A second error due in the same frame waits for the next one, so
       // every error is one FCS drop at the receiver
-      if (bits_since_error >= interval && !frame_hit) begin
-        bits_since_error -= interval;
+      if (bits_since_error >= interval && !frame_hit && header.size() == KEY_BYTES) begin
         frame_hit = 1;
-        data[next_random()%64] ^= 1'b1;
-        frames_corrupted++;
+        if (may_damage()) begin
+          bits_since_error -= interval;
+          data[next_random()%64] ^= 1'b1;
+          frames_corrupted++;
+        end
       end
     end
     if (cut) begin
