@@ -98,7 +98,7 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - High
      - A per-stream in-order mode, on by default, discards frames behind the
        last one passed and counts them as out of order.
-     - ``frer`` (in-order mode on and off with a frame lost on one path), ``hub_recovery`` (one ring direction cut in mid-run, every frame delivered once and in order), ``hub_recovery_windows`` (both edges of the history window, late, rogue, duplicate and out-of-order frames, and a reset by the timeout), ``hub_recovery_full`` (the same with all eight links of each hub in use, best-effort background into every link and uplink and out of every link, uplink and host port, and ring bit errors in both directions), ``hub_recovery_tool_cut`` (as ``hub_recovery_full``, with the cut on the segment into the tool controller)
+     - ``frer`` (in-order mode on and off with a frame lost on one path), ``hub_recovery`` (one ring direction cut in mid-run, every frame delivered once and in order), ``hub_recovery_windows`` (both edges of the history window, late, rogue, duplicate and out-of-order frames, and a reset by the timeout), ``hub_recovery_full`` (as ``hub_recovery``, with all eight links of each hub in use, best-effort background into every link and uplink and out of every link, uplink and host port, and ring bit errors in both directions), ``hub_recovery_tool_cut`` (as ``hub_recovery_full``, with the cut on the segment into the tool controller)
    * - 10
      - 65-byte frames need 8.2 M cells/s per endpoint link, which with a
        full-rate host fills 98% of the cell slots, and single-port tracking
