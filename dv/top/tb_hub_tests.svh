@@ -1008,8 +1008,12 @@ task automatic ptp_calibrate();
   @(posedge core_clk);
   #0.1;
   ptp_edge_at = $realtime - 0.1;
+`ifdef PTL_GATE_LEVEL
+  $fatal(1, "ptp_calibrate reads the time base inside the RTL hub");
+`else
   ptp_edge_ns = real'(u_hub.timebase_time.sec) * 1.0e9 + real'(u_hub.timebase_time.ns) +
       real'(u_hub.timebase_time.frac) / 4294967296.0;
+`endif
 endtask
 
 function automatic real ptp_at(input realtime at);
@@ -1554,6 +1558,9 @@ task automatic test_leak_audit();
   if (freed != 0) tb_error($sformatf("leak audit: %0d cells freed as leaked", freed));
 endtask
 
+// The group tests reach into the RTL by hierarchical path, so a netlist run
+// leaves them out
+`ifndef PTL_GATE_LEVEL
 `include "tb_hub_tests_credit.svh"
 `include "tb_hub_tests_link.svh"
 `include "tb_hub_tests_sched.svh"
@@ -1563,6 +1570,7 @@ endtask
 `include "tb_hub_tests_recovery.svh"
 `include "tb_hub_tests_errors.svh"
 `include "tb_hub_tests_paths.svh"
+`endif
 
 task automatic run_test(input string name);
   if (!$value$plusargs("frames=%d", test_frames)) test_frames = 40;
@@ -1599,6 +1607,7 @@ task automatic run_test(input string name);
     default: begin
       bit found;
       found = 0;
+`ifndef PTL_GATE_LEVEL
       run_credit_test(name, found);
       if (!found) run_link_test(name, found);
       if (!found) run_sched_test(name, found);
@@ -1608,6 +1617,7 @@ task automatic run_test(input string name);
       if (!found) run_recovery_test(name, found);
       if (!found) run_errors_test(name, found);
       if (!found) run_paths_test(name, found);
+`endif
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
