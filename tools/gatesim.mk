@@ -10,6 +10,8 @@ GATESIM_NETLIST ?= $(SYNTH_DIR)/$(TOP)/$(TOP).v
 GATESIM_UNITS   ?=
 GATESIM_TEST    ?= smoke
 GATESIM_SEED    ?= 1
+# Extra simulator options, such as --threads 2 for the whole hub netlist
+GATESIM_FLAGS   ?=
 GATESIM_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
                    $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATESIM_UNIT_DIR = $(GATESIM_DIR)/units
@@ -38,10 +40,11 @@ endif
 	  for cell in $(GATESIM_CELLS); do echo $$cell; done; \
 	  echo -F $(CURDIR)/syn/models/models.f; \
 	  echo +incdir+$(CURDIR)/dv/top; \
+	  echo +define+PTL_GATE_LEVEL; \
 	  grep -vE '^\s*(-F|\+incdir)' dv/top/tb.f | sed 's#^#$(CURDIR)/dv/top/#'; \
 	  echo $(CURDIR)/dv/checkers/ptl_hub_known_chk.sv; \
 	  echo $(CURDIR)/dv/checkers/ptl_hub_known_bind.sv; } > $(GATESIM_DIR)/gate.f
-	cd $(GATESIM_DIR) && $(SIM) $(SIM_FLAGS) -nospecify -F gate.f --top tb_hub \
+	cd $(GATESIM_DIR) && $(SIM) $(SIM_FLAGS) $(GATESIM_FLAGS) -nospecify -F gate.f --top tb_hub \
 	  --seed $(GATESIM_SEED) +test=$(GATESIM_TEST) > run.log 2>&1; \
 	  rc=$$?; tail -5 run.log; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS" run.log && \

@@ -15,6 +15,10 @@ SYNTH_UNITS ?= ptl_link ptl_xgmac ptl_host ptl_port_xing ptl_port_events ptl_ing
                ptl_parser ptl_fdb ptl_psfp ptl_frer ptl_frer_count ptl_admit ptl_bufmgr \
                ptl_eqm ptl_credit ptl_sched ptl_egress ptl_count_sampler ptl_stats ptl_irq \
                ptl_regs ptl_timebase ptl_rst_sync
+# keep: each place of a unit is built where it stands. keep_ports: each unit is
+# built once for each set of parameters, as the netlist simulation of the
+# whole hub uses it.
+SYNTH_KEEP   ?= keep
 
 .PHONY: synth synth-unit
 
@@ -22,7 +26,7 @@ synth: tool-check
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME must name the OpenROAD flow"; exit 1; }
 	mkdir -p $(SYNTH_DIR)/$(TOP)
 	$(SYNTH) $(SYNTH_TCL) $(TOP) $(RTL_F) $(SYNTH_SDC) $(SYNTH_DIR)/$(TOP) $(SYNTH_PARAMS) \
-	  $(foreach unit,$(SYNTH_UNITS),-keep $(unit)) \
+	  $(foreach unit,$(SYNTH_UNITS),-$(SYNTH_KEEP) $(unit)) \
 	  > $(SYNTH_DIR)/$(TOP)/synth.log 2>&1 || { tail -40 $(SYNTH_DIR)/$(TOP)/synth.log; exit 1; }
 	@grep -E "FLOW-04[0-2]" $(SYNTH_DIR)/$(TOP)/synth.log
 	@cat $(SYNTH_DIR)/$(TOP)/results.txt

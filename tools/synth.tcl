@@ -1,5 +1,6 @@
 # Synthesis of one design at the ASAP7 slow corner with the PDK macros
 #   gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [-G NAME=VALUE ..] [-keep MODULE ..]
+#     [-keep_ports MODULE ..] [-stages yes|no]
 
 lassign $argv top file_list sdc out_dir
 set parameters [lrange $argv 4 end]
@@ -74,11 +75,17 @@ foreach dir $includes {
   lappend options -include $dir
 }
 set kept {}
+set kept_ports {}
+set stages yes
 foreach {flag value} $parameters {
   if {$flag eq "-G"} {
     lappend options -parameter $value
   } elseif {$flag eq "-keep"} {
     lappend kept $value
+  } elseif {$flag eq "-keep_ports"} {
+    lappend kept_ports $value
+  } elseif {$flag eq "-stages"} {
+    set stages $value
   } else {
     error "unknown option $flag"
   }
@@ -87,6 +94,13 @@ foreach {flag value} $parameters {
 # Units kept as modules so that cells and registers are counted per unit
 if {[llength $kept] > 0} {
   set_keep_hierarchy {*}$kept
+}
+
+# Units built once for each set of parameters, with the ports of the text.
+# Repeated units are then not built place by place, which keeps the memory
+# of a whole hub run within reach of a shared machine.
+if {[llength $kept_ports] > 0} {
+  set_keep_hierarchy -ports {*}$kept_ports
 }
 # Registers keep their polarity so that equivalence checks pair them
 set_design_rules -same_polarity
@@ -97,7 +111,11 @@ read_sdc $sdc
 # than traded for area
 set_layout_estimate -figures {aim 0.952}
 
-synthesize -stages $out_dir/stages
+if {$stages eq "yes"} {
+  synthesize -stages $out_dir/stages
+} else {
+  synthesize
+}
 
 report_results > $out_dir/results.txt
 report_checks -path_count 10 -digits 0 > $out_dir/paths.txt
