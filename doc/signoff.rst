@@ -576,16 +576,76 @@ every control output (``link_tx_k``, ``xgmii_txc``, ``s_axis_tready``,
 clocks after its own domain and the core leave reset, and stays known for the
 rest of the test.
 
-The full hub netlist of ``make synth`` could not be simulated on the shared
-build machine. Its compile had taken 2.9 GB within two minutes while the
-machine had no memory left, so we stopped it. Instead the test runs on the
-RTL hub with the largest set of units swapped for their netlists, each
-synthesized alone at full size with the same script and constraints. A unit
-whose instance sets parameters keeps its RTL, because its netlist has none.
-These are ``ptl_egress``, ``ptl_stats``, ``ptl_irq``, ``ptl_regs``,
-``ptl_count_sampler`` and the port crossings. Each row below was run with
-``make gatesim`` and ``GATESIM_UNITS`` naming its units, and the hub of
-``make synth`` has 1,545,853 cells for comparison.
+Whole hub
+~~~~~~~~~
+
+The whole hub runs as a netlist when every unit is built once for each set
+of its parameters and kept as a module with the ports of its RTL (the build
+option is in the tools notes). The parameterised units then get netlists of
+their own too, for example the link form and the uplink and host form of the
+port crossing are two modules, and the top level of the hub is gates as
+well. The testbench is compiled without the test groups that reach into the
+RTL by hierarchical path, because the netlist no longer has those names.
+``hub_smoke`` uses none of them.
+
+The hub netlist of ``make synth`` itself, where each place of a unit is built
+where it stands, did not get that far. Its synthesis was killed by the
+machine at 8.6 GB after 14 minutes while other jobs were running.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Measured by
+   * - Netlist
+     - 1,693,758 cells, 393,829 registers
+     - ``make synth`` with units built once per parameter set
+   * - Synthesis
+     - 11 minutes, 2.0 GB at most
+     - the same
+   * - Compile in the simulator
+     - 14 s until the test starts
+     - ``make gatesim`` on that netlist
+   * - Memory of the simulation
+     - 3.8 GB at most
+     - the same
+   * - Run
+     - 78.4 us of simulated time in 7 to 15 minutes, by the load on the
+       machine
+     - the same
+   * - Result
+     - failed: ``s_axis_tready`` or ``m_axis_tvalid`` unknown from
+       78.33 us, then ``link_tx_k`` of links 3 to 7, and the test stopped at
+       its 50th error
+     - the same
+
+The same test and seed pass in the RTL. To find where the two runs part, we
+compared the unknown bits on every port of the scheduler, queue manager,
+admission, credit manager and egress at each core clock from 78.23 us, and
+every register of the scheduler. The two runs are not equal cycle for cycle,
+because the netlist takes some words across the port crossings one core
+clock earlier. Up to 78.258 us the unknown inputs of the scheduler are data
+of idle buses in both runs, such as the head lengths of empty queues, and
+the netlist has no unknown input bit that the RTL lacks. At 78.262 us,
+one clock after a queue of the netlist gets its first entry, the pick stage
+register ``pick_valid_s1[3]`` (context 3) becomes unknown, where the RTL
+keeps it known, and from there
+the dequeue request, the queue manager, admission and the buffer manager go
+unknown within 20 ns. In the RTL that register is written by an ``if`` whose
+condition combines the status and eligibility of a queue, and an ``if`` on an
+unknown condition takes the else branch, here the default of 0. So the RTL
+hides what the gates show. It is not settled whether the netlist is only
+pessimistic here or the scheduler does read an undefined value.
+
+Earlier runs
+~~~~~~~~~~~~
+
+Before the whole hub ran, the test ran on the RTL hub with the largest set of
+units swapped for their netlists, each synthesized alone at full size with
+the same script and constraints. A unit whose instance sets parameters kept
+its RTL there, because its netlist has none. Each row below was run with
+``make gatesim`` and ``GATESIM_UNITS`` naming its units.
 
 .. list-table::
    :header-rows: 1
@@ -623,5 +683,9 @@ Not run
   alone.
 * No equivalence check covers the hub netlist of ``make synth`` as a whole.
   Each laid-out block is proved against its own RTL instead.
+* The whole hub netlist does not pass ``hub_smoke`` yet (see Gate-level
+  simulation), and no other top-level test was run on it. The hub netlist of
+  ``make synth``, with each place of a unit built where it stands, was not
+  simulated.
 * The flight queue of ``ptl_frer`` (4,256 bits) stays in flops, as described
   above.
