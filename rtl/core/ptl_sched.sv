@@ -223,11 +223,27 @@ module ptl_sched
   ctx_t                                             ctx_s3;
   logic                                             gated_s3;
 
+  // Queues that held an entry two clocks ago or earlier. The gate unit takes
+  // the head length two clocks late, and before a queue's first entry that
+  // length is an unwritten register, so its result is not compared then.
+  logic        [   NET_QUEUES-1:0]                  queue_used_s1;
+  logic        [   NET_QUEUES-1:0]                  queue_used_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_used_s1 <= '0;
+      queue_used_s2 <= '0;
+    end else begin
+      queue_used_s1 <= queue_used_s1 | eqm_sched_nonempty[NET_QUEUES-1:0];
+      queue_used_s2 <= queue_used_s1;
+    end
+  end
+
   // A gate result counts only for the head it was computed for
   always_comb begin
     queue_eligible = gate_sched_eligible;
     for (int unsigned q = 0; q < NET_QUEUES; q++) begin
-      queue_eligible[q] = gate_sched_eligible[q] && gate_eligible[q]
+      queue_eligible[q] = gate_sched_eligible[q] && gate_eligible[q] && queue_used_s2[q]
                           && (gate_len[q] == eqm_sched_head_len[q]);
     end
   end
