@@ -586,57 +586,59 @@ their own too, for example the link form and the uplink and host form of the
 port crossing are two modules, and the top level of the hub is gates as
 well. The testbench is compiled without the test groups that reach into the
 RTL by hierarchical path, because the netlist no longer has those names.
-``hub_smoke`` uses none of them.
+``hub_smoke`` uses none of them. The whole hub netlist passes ``hub_smoke``
+from X with every control output known, after a change to the scheduler
+that the first run called for (below).
 
 The hub netlist of ``make synth`` itself, where each place of a unit is built
 where it stands, did not get that far. Its synthesis was killed by the
 machine at 8.6 GB after 14 minutes while other jobs were running.
 
+The first run failed. ``s_axis_tready`` or ``m_axis_tvalid`` became
+unknown at 78.33 us, then ``link_tx_k`` of links 3 to 7, and the test stopped
+at its 50th error. We followed the unknown back through the ports of the core
+units and the registers of the scheduler to the pick stage register
+``pick_valid_s1[3]``, which became unknown at 78.262 us, one clock after a
+queue of port 1 got its first entry. The scheduler takes a queue's gate
+result only while the head length that the gate unit worked on, two clocks
+late, equals the queue's present head length. Before a queue's first entry
+that length is an unwritten register, so for two clocks the comparison read
+an undefined value. The ``if`` of the RTL took the unknown as false, while
+the gates passed it on. In silicon a power-up value could have let the first
+frame of a queue go on a gate result computed for another length. The
+comparison now also needs the queue to have held an entry two clocks before
+(``queue_used_s2``, reset), which keeps the RTL's behaviour as it was.
+
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Result
-     - Measured by
+     - First run
+     - After the scheduler change
    * - Netlist
      - 1,693,758 cells, 393,829 registers
-     - ``make synth`` with units built once per parameter set
-   * - Synthesis
-     - 11 minutes, 2.0 GB at most
-     - the same
-   * - Compile in the simulator
-     - 14 s until the test starts
-     - ``make gatesim`` on that netlist
+     - 1,692,625 cells, 393,989 registers
+   * - Synthesis, time and memory
+     - 11 minutes, 2.0 GB
+     - 15 minutes, 2.3 GB
+   * - Compile in the simulator, until the test starts
+     - 14 s
+     - 17 s
    * - Memory of the simulation
-     - 3.8 GB at most
-     - the same
+     - 3.8 GB
+     - 4.0 GB
    * - Run
-     - 78.4 us of simulated time in 7 to 15 minutes, by the load on the
-       machine
-     - the same
+     - stopped at 78.4 us of simulated time after 7 to 15 minutes, by the
+       load on the machine
+     - the whole test in 14 minutes
    * - Result
-     - failed: ``s_axis_tready`` or ``m_axis_tvalid`` unknown from
-       78.33 us, then ``link_tx_k`` of links 3 to 7, and the test stopped at
-       its 50th error
-     - the same
+     - failed, control outputs unknown from 78.33 us
+     - passed, 660 of 660 frames matched and every control output
+       known
 
-The same test and seed pass in the RTL. To find where the two runs part, we
-compared the unknown bits on every port of the scheduler, queue manager,
-admission, credit manager and egress at each core clock from 78.23 us, and
-every register of the scheduler. The two runs are not equal cycle for cycle,
-because the netlist takes some words across the port crossings one core
-clock earlier. Up to 78.258 us the unknown inputs of the scheduler are data
-of idle buses in both runs, such as the head lengths of empty queues, and
-the netlist has no unknown input bit that the RTL lacks. At 78.262 us,
-one clock after a queue of the netlist gets its first entry, the pick stage
-register ``pick_valid_s1[3]`` (context 3) becomes unknown, where the RTL
-keeps it known, and from there
-the dequeue request, the queue manager, admission and the buffer manager go
-unknown within 20 ns. In the RTL that register is written by an ``if`` whose
-condition combines the status and eligibility of a queue, and an ``if`` on an
-unknown condition takes the else branch, here the default of 0. So the RTL
-hides what the gates show. It is not settled whether the netlist is only
-pessimistic here or the scheduler does read an undefined value.
+Each column was measured by ``make synth`` with the units built once per
+parameter set and ``make gatesim`` on its netlist, on the shared machine
+with other jobs running.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -683,9 +685,8 @@ Not run
   alone.
 * No equivalence check covers the hub netlist of ``make synth`` as a whole.
   Each laid-out block is proved against its own RTL instead.
-* The whole hub netlist does not pass ``hub_smoke`` yet (see Gate-level
-  simulation), and no other top-level test was run on it. The hub netlist of
-  ``make synth``, with each place of a unit built where it stands, was not
-  simulated.
+* Only ``hub_smoke`` was run on the whole hub netlist, on one seed. The hub
+  netlist of ``make synth``, with each place of a unit built where it stands,
+  was not simulated.
 * The flight queue of ``ptl_frer`` (4,256 bits) stays in flops, as described
   above.
