@@ -630,11 +630,11 @@ comparison now also needs the queue to have held an entry two clocks before
    * - Run
      - stopped at 78.4 us of simulated time after 7 to 15 minutes, by the
        load on the machine
-     - the whole test in 14 minutes
+     - the whole test in 14 minutes (seed 1), and 15 minutes (seed 2)
    * - Result
      - failed, control outputs unknown from 78.33 us
-     - passed, 660 of 660 frames matched and every control output
-       known
+     - passed on seeds 1 and 2, 660 of 660 frames matched and every
+       control output known
 
 Each column was measured by ``make synth`` with the units built once per
 parameter set and ``make gatesim`` on its netlist, on the shared machine
@@ -685,7 +685,7 @@ Not run
   alone.
 * No equivalence check covers the hub netlist of ``make synth`` as a whole.
   Each laid-out block is proved against its own RTL instead.
-* Only ``hub_smoke`` was run on the whole hub netlist, on one seed. The hub
+* Only ``hub_smoke`` was run on the whole hub netlist, on seeds 1 and 2. The hub
   netlist of ``make synth``, with each place of a unit built where it stands,
   was not simulated.
 * The flight queue of ``ptl_frer`` (4,256 bits) stays in flops, as described
