@@ -391,13 +391,14 @@ Slack is the worst over all path groups.
      - proved
    * - ``ptl_eqm``
      - ``DESC_DEPTH=1024``
-     - 27,271
-     - 678 ps
-     - 64 ps
-     - 950 ps
-     - 19 ps
+     - 36,321
+     - 653 ps
+     - 65 ps
+     - 926 ps
+     - 8.8 ps
      - 0, 0
-     - not proved
+     - proved, x as
+       don't care
    * - ``ptl_psfp``
      - full
      - 22,649
@@ -535,13 +536,14 @@ Slack is the worst over all path groups.
      - proved
    * - ``ptl_egress``
      - ``FREE_W=6``, ``EARLY_WORDS=6``
-     - 78,933
-     - 885 ps
-     - 24 ps
-     - 1036 ps
-     - 19 ps
+     - 73,349
+     - 745 ps
+     - 37 ps
+     - 974 ps
+     - 10.5 ps
      - 0, 0
-     - not finished
+     - proved, x as
+       don't care
    * - ``ptl_ingress``
      - full
      - 122,347
@@ -571,10 +573,9 @@ Slack is the worst over all path groups.
      - proved by hand, x as
        don't care
 
-The proof of ``ptl_eqm`` ran out of its 30-minute budget without an answer,
-so it counts as failed. The proof of ``ptl_egress`` was still running when
-these results were taken, and is not counted as passed. No layout failed its report check, and no path had
-to be fixed in the RTL.
+The queue manager and egress rows come from a later run, on the current
+RTL, than the other rows. No layout failed its report check, and no path had to be
+fixed in the RTL.
 
 The proofs of ``ptl_credit`` and ``ptl_sched`` ran out of their 30-minute
 budgets in ``make pnr``, so they count as failed there. Both references hold
@@ -639,6 +640,52 @@ off, so its crossings are covered by the simulations only. ``make pnr`` runs
 the proof after each layout, and the equivalence target of the tools notes
 repeats it on layouts already built. The results are in the layout table above.
 
+Reads past the end of an array
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A few reads in the RTL can pass the end of an array that is not 2^n deep.
+For example, the queue manager picks a queue's ready flag by a 7-bit queue
+number from the scheduler, and only 88 queues exist. Simulation gives x for
+queue 88 and above, while synthesis may build any value there. When the
+reference of a block holds such an x, the proof lets the netlist take any
+value in its place (x as don't care), as synthesis does. If the proof has to
+match the x instead, it must show that no such read is ever reached, and
+for these two blocks it did not get there within its budget.
+
+The queue manager and egress both have such reads, and both are proved with
+x as don't care. Each proof covers the whole block at its layout size, not
+split into sub-modules and not reduced below the sizes of the layout table.
+The runs with x matched used the same job with that one setting changed.
+The times are those of the equivalence target of the tools notes on the
+shared machine under load, the reference included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Reads that can give x
+     - x matched
+     - x as don't care
+   * - ``ptl_eqm``
+     - 4 (``eqm_sched_deq_ready`` and ``sched_entry``, picked by the
+       scheduler's queue number, ``flush_entry``, picked for a flush, and the
+       indexed read behind them)
+     - no answer in 20 minutes (30 minutes on the RTL of the earlier
+       layout)
+     - proved in 8 minutes
+   * - ``ptl_egress``
+     - 22 (``egress_sched_dispatch_ready``, picked by the scheduler's
+       context number, with its indexed read and constant, and the head word
+       of each of the 19 three-entry dispatch FIFOs)
+     - no answer in 10 minutes, 21,527 compare points open
+     - proved in 1.4 minutes
+
+A read like these that a test reaches would show as x in the RTL
+simulations. Arrays of 2^n entries, or a default on these reads, could let
+both blocks be proved with x matched as well. The other 18 blocks were proved with x
+matched, and when one is proved again the equivalence target chooses x as
+don't care only if its reference holds such a read.
+
 Gate-level simulation
 ---------------------
 
@@ -649,16 +696,78 @@ every control output (``link_tx_k``, ``xgmii_txc``, ``s_axis_tready``,
 clocks after its own domain and the core leave reset, and stays known for the
 rest of the test.
 
-The full hub netlist of ``make synth`` could not be simulated on the shared
-build machine. Its compile had taken 2.9 GB within two minutes while the
-machine had no memory left, so we stopped it. Instead the test runs on the
-RTL hub with the largest set of units swapped for their netlists, each
-synthesized alone at full size with the same script and constraints. A unit
-whose instance sets parameters keeps its RTL, because its netlist has none.
-These are ``ptl_egress``, ``ptl_stats``, ``ptl_irq``, ``ptl_regs``,
-``ptl_count_sampler`` and the port crossings. Each row below was run with
-``make gatesim`` and ``GATESIM_UNITS`` naming its units, and the hub of
-``make synth`` has 1,545,853 cells for comparison.
+Whole hub
+~~~~~~~~~
+
+The whole hub runs as a netlist when every unit is built once for each set
+of its parameters and kept as a module with the ports of its RTL (the build
+option is in the tools notes). The parameterised units then get netlists of
+their own too, for example the link form and the uplink and host form of the
+port crossing are two modules, and the top level of the hub is gates as
+well. The testbench is compiled without the test groups that reach into the
+RTL by hierarchical path, because the netlist no longer has those names.
+``hub_smoke`` uses none of them. The whole hub netlist passes ``hub_smoke``
+from X with every control output known, after a change to the scheduler
+that the first run called for (below).
+
+The hub netlist of ``make synth`` itself, where each place of a unit is built
+where it stands, did not get that far. Its synthesis was killed by the
+machine at 8.6 GB after 14 minutes while other jobs were running.
+
+The first run failed. ``s_axis_tready`` or ``m_axis_tvalid`` became
+unknown at 78.33 us, then ``link_tx_k`` of links 3 to 7, and the test stopped
+at its 50th error. We followed the unknown back through the ports of the core
+units and the registers of the scheduler to the pick stage register
+``pick_valid_s1[3]``, which became unknown at 78.262 us, one clock after a
+queue of port 1 got its first entry. The scheduler takes a queue's gate
+result only while the head length that the gate unit worked on, two clocks
+late, equals the queue's present head length. Before a queue's first entry
+that length is an unwritten register, so for two clocks the comparison read
+an undefined value. The ``if`` of the RTL took the unknown as false, while
+the gates passed it on. In silicon a power-up value could have let the first
+frame of a queue go on a gate result computed for another length. The
+comparison now also needs the queue to have held an entry two clocks before
+(``queue_used_s2``, reset), which keeps the RTL's behaviour as it was.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - First run
+     - After the scheduler change
+   * - Netlist
+     - 1,693,758 cells, 393,829 registers
+     - 1,692,625 cells, 393,989 registers
+   * - Synthesis, time and memory
+     - 11 minutes, 2.0 GB
+     - 15 minutes, 2.3 GB
+   * - Compile in the simulator, until the test starts
+     - 14 s
+     - 17 s
+   * - Memory of the simulation
+     - 3.8 GB
+     - 4.0 GB
+   * - Run
+     - stopped at 78.4 us of simulated time after 7 to 15 minutes, by the
+       load on the machine
+     - the whole test in 14 minutes (seed 1), and 15 minutes (seed 2)
+   * - Result
+     - failed, control outputs unknown from 78.33 us
+     - passed on seeds 1 and 2, 660 of 660 frames matched and every
+       control output known
+
+Each column was measured by ``make synth`` with the units built once per
+parameter set and ``make gatesim`` on its netlist, on the shared machine
+with other jobs running.
+
+Earlier runs
+~~~~~~~~~~~~
+
+Before the whole hub ran, the test ran on the RTL hub with the largest set of
+units swapped for their netlists, each synthesized alone at full size with
+the same script and constraints. A unit whose instance sets parameters kept
+its RTL there, because its netlist has none. Each row below was run with
+``make gatesim`` and ``GATESIM_UNITS`` naming its units.
 
 .. list-table::
    :header-rows: 1
@@ -693,5 +802,8 @@ Not run
   ``make pnr`` it gives no answer.
 * No equivalence check covers the hub netlist of ``make synth`` as a whole.
   Each laid-out block is proved against its own RTL instead.
+* Only ``hub_smoke`` was run on the whole hub netlist, on seeds 1 and 2. The hub
+  netlist of ``make synth``, with each place of a unit built where it stands,
+  was not simulated.
 * The flight queue of ``ptl_frer`` stays in flops although it is behind the
   RAM wrapper, as described below.
