@@ -83,14 +83,14 @@ test -n "$clocks" || { echo "FAIL $block: no clock ports in the sign-off report"
 resets=$(grep -oE "^\s*input\s+(\[[^]]*\]\s*)?[a-z_]*rst_n\b" "$eq/in/routed.v" | awk '{print $NF}' | sort -u)
 quote() { sed "s/.*/'&'/" | paste -sd, -; }
 
-# Let an x of the reference (a read past the end of an array that is not 2^n
-# deep) take any value, as synthesis does. Under golden_x: free the proof has to
-# show that no such read is ever reached, and the queue manager and egress gave
-# no answer that way.
-golden_x=free
+# An x of the reference (a read past the end of an array that is not 2^n
+# deep) must match the netlist, so the proof has to show that no such read is
+# ever reached. EQCHECK_X=dont_care lets the netlist take any value there
+# instead. That is a weaker check, run by hand only, and its result is never
+# counted as a pass of make pnr.
+golden_x=${EQCHECK_X:-free}
 x_count=$(grep -c "^x " "$eq/in/findings.txt" || true)
 if [ "$x_count" -gt 0 ]; then
-  golden_x=dont_care
   echo "[$block]   $x_count x sources in the reference, listed in $eq/in/findings.txt"
 fi
 {
@@ -119,4 +119,8 @@ if [ $rc -ne 0 ]; then
   echo "FAIL $block: equivalence (exit $rc, log $eq/eqcheck.log)"
   exit 1
 fi
-echo "PASS $block equivalence (golden_x: $golden_x)"
+if [ "$golden_x" != free ]; then
+  echo "FAIL $block: equivalence proved only with golden_x: $golden_x, a weaker check"
+  exit 1
+fi
+echo "PASS $block equivalence"
