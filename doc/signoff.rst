@@ -397,8 +397,8 @@ Slack is the worst over all path groups.
      - 926 ps
      - 8.8 ps
      - 0, 0
-     - proved, x as
-       don't care
+     - no answer with x matched,
+       proved with x as don't care
    * - ``ptl_psfp``
      - full
      - 22,649
@@ -542,8 +542,8 @@ Slack is the worst over all path groups.
      - 974 ps
      - 10.5 ps
      - 0, 0
-     - proved, x as
-       don't care
+     - no answer with x matched,
+       proved with x as don't care
    * - ``ptl_ingress``
      - full
      - 122,347
@@ -570,8 +570,8 @@ Slack is the worst over all path groups.
      - 655 ps
      - 7.4 ps
      - 0, 0
-     - proved by hand, x as
-       don't care
+     - no answer with x matched,
+       proved by hand with x as don't care
 
 The queue manager and egress rows come from a later run, on the current
 RTL, than the other rows. No layout failed its report check, and no path had to be
@@ -646,14 +646,12 @@ Reads past the end of an array
 A few reads in the RTL can pass the end of an array that is not 2^n deep.
 For example, the queue manager picks a queue's ready flag by a 7-bit queue
 number from the scheduler, and only 88 queues exist. Simulation gives x for
-queue 88 and above, while synthesis may build any value there. When the
-reference of a block holds such an x, the proof lets the netlist take any
-value in its place (x as don't care), as synthesis does. If the proof has to
-match the x instead, it must show that no such read is ever reached, and
-for these two blocks it did not get there within its budget.
-
-The queue manager and egress both have such reads, and both are proved with
-x as don't care. Each proof covers the whole block at its layout size, not
+queue 88 and above, while synthesis may build any value there. The proof of
+``make pnr`` matches such an x, so it must show that no such read is ever
+reached. For these two blocks it did not get there within its budget, so
+both count as not proved. We also ran them by hand with x as don't care,
+which lets the netlist take any value in place of the x. That is a weaker
+check, and it is not counted as a pass. Each proof covers the whole block at its layout size, not
 split into sub-modules and not reduced below the sizes of the layout table.
 The runs with x matched used the same job with that one setting changed.
 The times are those of the equivalence target of the tools notes on the
@@ -682,9 +680,8 @@ shared machine under load, the reference included.
 
 A read like these that a test reaches would show as x in the RTL
 simulations. Arrays of 2^n entries, or a default on these reads, could let
-both blocks be proved with x matched as well. The other 18 blocks were proved with x
-matched, and when one is proved again the equivalence target chooses x as
-don't care only if its reference holds such a read.
+both blocks be proved with x matched. The other 18 blocks were proved with x
+matched.
 
 Gate-level simulation
 ---------------------
