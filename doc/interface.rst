@@ -369,8 +369,10 @@ The receiver keeps the next expected sequence number (ES) and handles each link 
      - Discarded. A nak of ES is sent unless one was already sent in this episode.
    * - Bad CRC, framing error, bad version, or more than 256 payload bytes
      - Discarded and counted. A nak of ES is sent unless one was already sent in this episode.
-   * - Good frame with no room in the receive buffer
+   * - Good frame that did not fit in the port crossing
      - Discarded like a bad frame, so the receiver sends a nak and the frame is replayed later. It can only happen while the core holds back the ingress path.
+
+The receiver writes the words of a link frame into the port crossing as they arrive, but the core sees none of them until the frame is accepted. A discarded frame is taken back from the crossing whole, so a frame with a bad CRC, a framing error, a bad version, a duplicate or one out of sequence never reaches the core, not even in part. The crossing of a link holds 64 words, which is room for the longest link frame (a close word, the metadata word and 32 payload words) next to the words the core has not read yet. A frame that finds no room for one of its words does not fit, and is discarded as given in the last row of the table.
 
 A nak episode starts with the first discarded frame after an accepted one and ends when the next frame is accepted, so the receiver sends at most one nak per episode. The ack of a duplicate is needed because the ack of the original may have been lost, and without it the transmitter would replay the same frames until its replay limit.
 
@@ -406,7 +408,7 @@ The replay RAM is protected by SECDED. A corrected word is counted and used. A w
 Packets and reassembly
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The receiver keeps one reassembly context for express packets and one for preemptable ones, and an accepted link frame goes to the context of its ``express`` bit. A link frame with ``first`` 1 starts a packet. If that context still holds an unfinished packet, the old packet is dropped as truncated (``DROP_TRUNCATED``). A link frame with ``first`` 0 must have the ``tclass`` of the open packet and ``frag`` one higher than the previous link frame, and every link frame but the last must carry a multiple of 64 bytes. A packet that breaks one of these rules is dropped as a framing error (``DROP_FRAMING``), and so are the following link frames of that context up to the next one with ``first`` 1. A packet that ends with ``K_ABORT`` is dropped as a framing error too. A packet is complete at ``K_END_LAST``, and it is then checked for length (60 bytes to ``max_frame`` minus 4). These checks decide only the packet. The link frame has already been accepted by its sequence number, so a malformed packet never causes a replay.
+The receiver keeps one reassembly context for express packets and one for preemptable ones, and an accepted link frame goes to the context of its ``express`` bit. A link frame with ``first`` 1 starts a packet. If that context still holds an unfinished packet, the old packet is dropped as truncated (``DROP_TRUNCATED``). A link frame with ``first`` 0 must have the ``tclass`` of the open packet and ``frag`` one higher than the previous link frame, and every link frame but the last must carry a multiple of 64 bytes. A packet that breaks one of these rules is dropped as a framing error (``DROP_FRAMING``), and so are the following link frames of that context up to the next one with ``first`` 1. A packet that ends with ``K_ABORT`` is dropped as a framing error too. A packet is complete at ``K_END_LAST``, and it is then checked for length (60 bytes to ``max_frame`` minus 4). These checks decide only the packet. The link frame has already been accepted by its sequence number, so a malformed packet never causes a replay. When a rule that needs the end of the link frame (an abort, a fragment that is not a multiple of 64 bytes, a packet over ``max_frame``) drops a packet, the words of that link frame are taken back from the crossing at its check and only the packet's error end is published in their place.
 
 Preemption
 ~~~~~~~~~~
