@@ -62,6 +62,7 @@ module ptl_hub
 
 
   localparam int unsigned EG_ADDR_W = 5;
+  localparam int unsigned IN_ADDR_W = 5;
   localparam int unsigned FREE_W = EG_ADDR_W + 1;
   localparam int unsigned NUM_DROP_SRC = 3;
   localparam int unsigned NUM_COUNT_SRC = 11;
@@ -190,6 +191,11 @@ module ptl_hub
         .rst_n_out(link_rst_sync_n[i])
     );
 
+    // Links publish every word as it is written
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [IN_ADDR_W:0] xing_port_in_free;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     ptl_port_xing #(
         .NUM_EG   (2),
         .EG_ADDR_W(EG_ADDR_W)
@@ -220,6 +226,9 @@ module ptl_hub
         .port_xing_in_valid      (port_xing_in_valid),
         .port_xing_in_word       (port_xing_in_word),
         .xing_port_in_ready      (xing_port_in_ready),
+        .port_xing_in_commit     (1'b1),
+        .port_xing_in_discard    (1'b0),
+        .xing_port_in_free       (xing_port_in_free),
         .xing_port_eg_valid      (xing_port_eg_valid),
         .xing_port_eg_word       (xing_port_eg_word),
         .port_xing_eg_ready      (port_xing_eg_ready),
@@ -292,6 +301,11 @@ module ptl_hub
         .rst_n_out(xgmii_rst_sync_n[j])
     );
 
+    // Uplinks publish every word as it is written
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [IN_ADDR_W:0] xing_port_in_free;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     ptl_port_xing #(
         .NUM_EG   (1),
         .EG_ADDR_W(EG_ADDR_W)
@@ -322,6 +336,9 @@ module ptl_hub
         .port_xing_in_valid      (port_xing_in_valid),
         .port_xing_in_word       (port_xing_in_word),
         .xing_port_in_ready      (xing_port_in_ready),
+        .port_xing_in_commit     (1'b1),
+        .port_xing_in_discard    (1'b0),
+        .xing_port_in_free       (xing_port_in_free),
         .xing_port_eg_valid      (xing_port_eg_valid),
         .xing_port_eg_word       (xing_port_eg_word),
         .port_xing_eg_ready      (port_xing_eg_ready),
@@ -388,6 +405,11 @@ module ptl_hub
   logic      xing_host_core_up;
   port_cfg_t xing_host_cfg;
 
+  // The host port publishes every word as it is written
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [IN_ADDR_W:0] xing_host_in_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   ptl_port_xing #(
       .NUM_EG   (1),
       .EG_ADDR_W(EG_ADDR_W)
@@ -418,6 +440,9 @@ module ptl_hub
       .port_xing_in_valid      (host_xing_in_valid),
       .port_xing_in_word       (host_xing_in_word),
       .xing_port_in_ready      (xing_host_in_ready),
+      .port_xing_in_commit     (1'b1),
+      .port_xing_in_discard    (1'b0),
+      .xing_port_in_free       (xing_host_in_free),
       .xing_port_eg_valid      (xing_host_eg_valid),
       .xing_port_eg_word       (xing_host_eg_word),
       .port_xing_eg_ready      (host_xing_eg_ready),

@@ -15,6 +15,19 @@ bind ptl_async_fifo ptl_async_fifo_chk #(
     .rd_side_rst_n(rd_side_rst_n)
 );
 
+bind ptl_frame_fifo ptl_frame_fifo_chk #(
+    .WIDTH (WIDTH),
+    .ADDR_W(ADDR_W)
+) frame_fifo_chk (
+    .*,
+    .wr_accept    (wr_accept),
+    .publish_hold (publish_hold),
+    .publish_idle (publish_idle),
+    .rd_gray      (rd_gray),
+    .wr_side_rst_n(wr_side_rst_n),
+    .rd_side_rst_n(rd_side_rst_n)
+);
+
 bind ptl_rr_arb ptl_rr_arb_chk #(.N(N)) rr_arb_chk (.*);
 
 bind ptl_secded_enc ptl_secded_chk #(

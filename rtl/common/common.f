@@ -5,6 +5,7 @@ ptl_sync.sv
 ptl_rst_sync.sv
 ptl_fifo.sv
 ptl_async_fifo.sv
+ptl_frame_fifo.sv
 ptl_secded_enc.sv
 ptl_secded_dec.sv
 ptl_crc32.sv

@@ -2,16 +2,19 @@
 // in one ingress and NUM_EG egress FIFOs, events cross in a small FIFO each
 // way, port configuration crosses by a toggle handshake that repeats while
 // the core runs, and the port gets its own copies of the PTP time and the
-// local time. Every FIFO is empty while either side is in reset.
+// local time. Every FIFO is empty while either side is in reset. With
+// IN_FRAMES set, the port writes ingress words as they arrive and the core
+// sees them only once the port commits them.
 module ptl_port_xing
   import ptl_pkg::*;
 #(
-    parameter int unsigned NUM_EG = 1,
-    parameter int unsigned IN_ADDR_W = 5,
-    parameter int unsigned EG_ADDR_W = 5,
-    parameter int unsigned EVT_ADDR_W = 3,
-    parameter int unsigned PORT_PERIOD_PS = 6400,
-    parameter int unsigned CORE_PERIOD_PS = 3125,
+    parameter int unsigned NUM_EG          = 1,
+    parameter bit          IN_FRAMES       = 1'b0,
+    parameter int unsigned IN_ADDR_W       = 5,
+    parameter int unsigned EG_ADDR_W       = 5,
+    parameter int unsigned EVT_ADDR_W      = 3,
+    parameter int unsigned PORT_PERIOD_PS  = 6400,
+    parameter int unsigned CORE_PERIOD_PS  = 3125,
     parameter int unsigned TIME_LAG_CYCLES = 0
 ) (
     // Core side
@@ -38,25 +41,31 @@ module ptl_port_xing
     input  port_cfg_t                           core_xing_cfg,
 
     // Port side
-    input  logic                   port_clk,
-    input  logic                   port_rst_n,
-    input  logic                   port_xing_in_valid,
-    input  xword_t                 port_xing_in_word,
-    output logic                   xing_port_in_ready,
-    output logic      [NUM_EG-1:0] xing_port_eg_valid,
-    output xword_t    [NUM_EG-1:0] xing_port_eg_word,
-    input  logic      [NUM_EG-1:0] port_xing_eg_ready,
-    input  logic                   port_xing_evt_valid,
-    input  port_evt_t              port_xing_evt,
-    output logic                   xing_port_evt_ready,
-    output logic                   xing_port_evt_valid,
-    output port_evt_t              xing_port_evt,
-    input  logic                   port_xing_evt_ready,
-    output tod_t                   xing_port_time,
-    output ctime_t                 xing_port_ctime,
-    output ctime_t                 xing_port_local_ctime,
-    output logic                   xing_port_core_up,
-    output port_cfg_t              xing_port_cfg
+    input  logic                    port_clk,
+    input  logic                    port_rst_n,
+    input  logic                    port_xing_in_valid,
+    input  xword_t                  port_xing_in_word,
+    output logic                    xing_port_in_ready,
+    // Only a port with IN_FRAMES set commits and discards
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                    port_xing_in_commit,
+    input  logic                    port_xing_in_discard,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      [IN_ADDR_W:0] xing_port_in_free,
+    output logic      [ NUM_EG-1:0] xing_port_eg_valid,
+    output xword_t    [ NUM_EG-1:0] xing_port_eg_word,
+    input  logic      [ NUM_EG-1:0] port_xing_eg_ready,
+    input  logic                    port_xing_evt_valid,
+    input  port_evt_t               port_xing_evt,
+    output logic                    xing_port_evt_ready,
+    output logic                    xing_port_evt_valid,
+    output port_evt_t               xing_port_evt,
+    input  logic                    port_xing_evt_ready,
+    output tod_t                    xing_port_time,
+    output ctime_t                  xing_port_ctime,
+    output ctime_t                  xing_port_local_ctime,
+    output logic                    xing_port_core_up,
+    output port_cfg_t               xing_port_cfg
 );
 
   localparam int unsigned XWORD_W = $bits(xword_t);
@@ -64,8 +73,7 @@ module ptl_port_xing
 
   // Frame words
   /* verilator lint_off UNUSEDSIGNAL */
-  // The port side has no use for the ingress free count or the egress fill
-  wire [IN_ADDR_W:0] ingress_free;
+  // The core side has no use for the ingress fill or the egress fill
   wire [IN_ADDR_W:0] ingress_avail;
   wire [NUM_EG-1:0][EG_ADDR_W:0] egress_avail;
   wire [EVT_ADDR_W:0] up_evt_free;
@@ -74,23 +82,51 @@ module ptl_port_xing
   wire [EVT_ADDR_W:0] down_evt_avail;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ptl_async_fifo #(
-      .WIDTH (XWORD_W),
-      .ADDR_W(IN_ADDR_W)
-  ) ingress_fifo (
-      .wr_clk  (port_clk),
-      .wr_rst_n(port_rst_n),
-      .wr_valid(port_xing_in_valid),
-      .wr_data (port_xing_in_word),
-      .wr_ready(xing_port_in_ready),
-      .wr_free (ingress_free),
-      .rd_clk  (core_clk),
-      .rd_rst_n(core_rst_n),
-      .rd_valid(xing_ingress_valid),
-      .rd_data (xing_ingress_word),
-      .rd_ready(ingress_xing_ready),
-      .rd_avail(ingress_avail)
-  );
+  if (IN_FRAMES) begin : g_in_frames
+    // The port counts its free space from the published words
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [IN_ADDR_W:0] ingress_free_all;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    ptl_frame_fifo #(
+        .WIDTH (XWORD_W),
+        .ADDR_W(IN_ADDR_W)
+    ) ingress_fifo (
+        .wr_clk           (port_clk),
+        .wr_rst_n         (port_rst_n),
+        .wr_valid         (port_xing_in_valid),
+        .wr_data          (port_xing_in_word),
+        .wr_ready         (xing_port_in_ready),
+        .wr_commit        (port_xing_in_commit),
+        .wr_discard       (port_xing_in_discard),
+        .wr_free          (ingress_free_all),
+        .wr_free_published(xing_port_in_free),
+        .rd_clk           (core_clk),
+        .rd_rst_n         (core_rst_n),
+        .rd_valid         (xing_ingress_valid),
+        .rd_data          (xing_ingress_word),
+        .rd_ready         (ingress_xing_ready),
+        .rd_avail         (ingress_avail)
+    );
+  end else begin : g_in_words
+    ptl_async_fifo #(
+        .WIDTH (XWORD_W),
+        .ADDR_W(IN_ADDR_W)
+    ) ingress_fifo (
+        .wr_clk  (port_clk),
+        .wr_rst_n(port_rst_n),
+        .wr_valid(port_xing_in_valid),
+        .wr_data (port_xing_in_word),
+        .wr_ready(xing_port_in_ready),
+        .wr_free (xing_port_in_free),
+        .rd_clk  (core_clk),
+        .rd_rst_n(core_rst_n),
+        .rd_valid(xing_ingress_valid),
+        .rd_data (xing_ingress_word),
+        .rd_ready(ingress_xing_ready),
+        .rd_avail(ingress_avail)
+    );
+  end
 
   for (genvar e = 0; e < NUM_EG; e++) begin : g_egress
     ptl_async_fifo #(

@@ -1,6 +1,8 @@
 // Port crossing with two egress contexts: words, events, configuration,
 // up indications and time, with each side reset alone in mid-traffic
-module tb;
+module tb #(
+    parameter bit IN_FRAMES = 1'b0
+);
 
   timeunit 1ns; timeprecision 1ps;
 
@@ -37,6 +39,8 @@ module tb;
   logic                                port_xing_in_valid;
   xword_t                              port_xing_in_word;
   logic                                xing_port_in_ready;
+  logic                                port_xing_in_commit;
+  logic      [       5:0]              xing_port_in_free;
   logic      [NUM_EG-1:0]              xing_port_eg_valid;
   xword_t    [NUM_EG-1:0]              xing_port_eg_word;
   logic      [NUM_EG-1:0]              port_xing_eg_ready;
@@ -72,6 +76,7 @@ module tb;
 
   ptl_port_xing #(
       .NUM_EG   (NUM_EG),
+      .IN_FRAMES(IN_FRAMES),
       .IN_ADDR_W(5),
       .EG_ADDR_W(EG_ADDR_W)
   ) dut (
@@ -101,6 +106,9 @@ module tb;
       .port_xing_in_valid      (port_xing_in_valid),
       .port_xing_in_word       (port_xing_in_word),
       .xing_port_in_ready      (xing_port_in_ready),
+      .port_xing_in_commit     (port_xing_in_commit),
+      .port_xing_in_discard    (1'b0),
+      .xing_port_in_free       (xing_port_in_free),
       .xing_port_eg_valid      (xing_port_eg_valid),
       .xing_port_eg_word       (xing_port_eg_word),
       .port_xing_eg_ready      (port_xing_eg_ready),
@@ -127,6 +135,19 @@ module tb;
     #1.7ns;
     forever #(PORT_PERIOD / 2) port_clk = ~port_clk;
   end
+
+  // Ingress words published in random groups when the crossing takes frames
+  logic commit_pick;
+
+  always @(posedge port_clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      commit_pick <= 1'b0;
+    end else begin
+      commit_pick <= ($urandom_range(99) < 30);
+    end
+  end
+
+  assign port_xing_in_commit = !IN_FRAMES || commit_pick;
 
   // Traffic in every FIFO
   tb_stream_pair #(

@@ -1,0 +1,142 @@
+// Checker for ptl_frame_fifo
+module ptl_frame_fifo_chk #(
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned ADDR_W = 4,
+    localparam int unsigned PTR_W  = ADDR_W + 1
+) (
+    input logic             wr_clk,
+    input logic             wr_rst_n,
+    input logic             wr_valid,
+    input logic [WIDTH-1:0] wr_data,
+    input logic             wr_ready,
+    input logic             wr_commit,
+    input logic             wr_discard,
+    input logic [PTR_W-1:0] wr_free,
+    input logic [PTR_W-1:0] wr_free_published,
+    input logic             rd_clk,
+    input logic             rd_rst_n,
+    input logic             rd_valid,
+    input logic [WIDTH-1:0] rd_data,
+    input logic             rd_ready,
+    input logic [PTR_W-1:0] rd_avail,
+    input logic             wr_accept,
+    input logic [PTR_W-1:0] publish_hold,
+    input logic             publish_idle,
+    input logic [PTR_W-1:0] rd_gray,
+    input logic             wr_side_rst_n,
+    input logic             rd_side_rst_n
+);
+
+  localparam int unsigned DEPTH = 1 << ADDR_W;
+
+  logic both_rst_n;
+  logic wr_started;
+  logic rd_started;
+
+  assign both_rst_n = wr_rst_n && rd_rst_n;
+
+  // Checks start with the first clock edge that sees a reset, because a
+  // random start state is only cleared by that edge in simulation
+  initial begin
+    wr_started = 1'b0;
+    rd_started = 1'b0;
+  end
+
+  always @(posedge wr_clk) begin
+    if (!both_rst_n) wr_started <= 1'b1;
+  end
+
+  always @(posedge rd_clk) begin
+    if (!both_rst_n) rd_started <= 1'b1;
+  end
+
+  // Nothing is ready while either side is in reset
+  wr_blocked_in_reset :
+  assert property (@(posedge wr_clk) wr_started && !both_rst_n |-> !wr_ready)
+  else $error("ptl_frame_fifo_chk: wr_ready during a reset");
+
+  rd_blocked_in_reset :
+  assert property (@(posedge rd_clk) rd_started && !both_rst_n |-> !rd_valid)
+  else $error("ptl_frame_fifo_chk: rd_valid during a reset");
+
+  // Counts stay within the depth and match the flags
+  wr_free_order :
+  assert property (@(posedge wr_clk) wr_started |->
+                   wr_free <= wr_free_published && wr_free_published <= PTR_W'(DEPTH))
+  else $error("ptl_frame_fifo_chk: free %0d, published free %0d", wr_free, wr_free_published);
+
+  wr_ready_free :
+  assert property (@(posedge wr_clk) disable iff (!both_rst_n)
+                   wr_started |-> wr_ready == (wr_free != '0))
+  else $error("ptl_frame_fifo_chk: wr_ready disagrees with wr_free");
+
+  rd_valid_avail :
+  assert property (@(posedge rd_clk) disable iff (!both_rst_n)
+                   rd_started |-> rd_valid == (rd_avail != '0))
+  else $error("ptl_frame_fifo_chk: rd_valid disagrees with rd_avail");
+
+  // The bundled pointer holds while its handshake runs
+  publish_hold_stable :
+  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n)
+                   wr_started && !publish_idle |=> $stable(
+      publish_hold
+  ))
+  else $error("ptl_frame_fifo_chk: published pointer moved during its handshake");
+
+  rd_gray_one_bit :
+  assert property (@(posedge rd_clk) rd_started && rd_side_rst_n && $past(
+      rd_side_rst_n
+  ) |-> $countones(
+      rd_gray ^ $past(rd_gray)
+  ) <= 1)
+  else $error("ptl_frame_fifo_chk: read gray pointer moved by more than one bit");
+
+  rd_hold :
+  assert property (@(posedge rd_clk) disable iff (!both_rst_n)
+                   rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_data
+  ))
+  else $error("ptl_frame_fifo_chk: offered word dropped or changed");
+
+  // Data order against a model of published and pending words
+  logic [WIDTH-1:0] published[$];
+  logic [WIDTH-1:0] pending  [$];
+
+  always @(negedge wr_rst_n or negedge rd_rst_n) begin
+    published.delete();
+    pending.delete();
+  end
+
+  always @(posedge wr_clk) begin
+    if (both_rst_n && (DEPTH - published.size() - pending.size() < int'(wr_free))) begin
+      $error("ptl_frame_fifo_chk: wr_free %0d, model holds %0d", wr_free,
+             published.size() + pending.size());
+    end
+    if (both_rst_n) begin
+      if (wr_discard) pending.delete();
+      if (wr_accept) pending.push_back(wr_data);
+      if (wr_commit) begin
+        foreach (pending[i]) published.push_back(pending[i]);
+        pending.delete();
+      end
+    end
+  end
+
+  always @(posedge rd_clk) begin
+    if (both_rst_n && (int'(rd_avail) > published.size())) begin
+      $error("ptl_frame_fifo_chk: rd_avail %0d, model has %0d published", rd_avail,
+             published.size());
+    end
+    if (both_rst_n && rd_valid && rd_ready) begin
+      if (published.size() == 0) begin
+        $error("ptl_frame_fifo_chk: read with nothing published");
+      end else begin
+        if (rd_data !== published[0]) begin
+          $error("ptl_frame_fifo_chk: read %h, expected %h", rd_data, published[0]);
+        end
+        void'(published.pop_front());
+      end
+    end
+  end
+
+endmodule

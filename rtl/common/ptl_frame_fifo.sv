@@ -1,0 +1,181 @@
+// Dual-clock FIFO whose writer publishes words in groups. Words are written
+// as they arrive but the reader sees them only after a commit, and a discard
+// takes every unpublished word back. The published pointer can move by many
+// words at once, so it crosses as bundled data under a toggle handshake
+// instead of in gray code. Resets behave as in ptl_async_fifo.
+module ptl_frame_fifo #(
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned ADDR_W = 4,
+    localparam int unsigned PTR_W  = ADDR_W + 1
+) (
+    input  logic             wr_clk,
+    input  logic             wr_rst_n,
+    input  logic             wr_valid,
+    input  logic [WIDTH-1:0] wr_data,
+    output logic             wr_ready,
+    input  logic             wr_commit,
+    input  logic             wr_discard,
+    output logic [PTR_W-1:0] wr_free,
+    output logic [PTR_W-1:0] wr_free_published,
+    input  logic             rd_clk,
+    input  logic             rd_rst_n,
+    output logic             rd_valid,
+    output logic [WIDTH-1:0] rd_data,
+    input  logic             rd_ready,
+    output logic [PTR_W-1:0] rd_avail
+);
+
+  localparam int unsigned DEPTH = 1 << ADDR_W;
+  localparam logic [PTR_W-1:0] DEPTH_COUNT = PTR_W'(DEPTH);
+
+  function automatic logic [PTR_W-1:0] bin_to_gray(input logic [PTR_W-1:0] bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  function automatic logic [PTR_W-1:0] gray_to_bin(input logic [PTR_W-1:0] gray);
+    logic [PTR_W-1:0] bin;
+    for (int unsigned i = 0; i < PTR_W; i++) begin
+      bin[i] = ^(gray >> i);
+    end
+    return bin;
+  endfunction
+
+  // Local resets
+  logic both_rst_n;
+  logic wr_side_rst_n;
+  logic rd_side_rst_n;
+
+  assign both_rst_n = wr_rst_n & rd_rst_n;
+
+  ptl_rst_sync wr_rst_sync (
+      .clk      (wr_clk),
+      .rst_n_in (both_rst_n),
+      .rst_n_out(wr_side_rst_n)
+  );
+
+  ptl_rst_sync rd_rst_sync (
+      .clk      (rd_clk),
+      .rst_n_in (both_rst_n),
+      .rst_n_out(rd_side_rst_n)
+  );
+
+  // Write side
+  logic [WIDTH-1:0] mem            [DEPTH];
+  logic [PTR_W-1:0] rd_gray;
+  logic [PTR_W-1:0] rd_gray_wrclk;
+  logic [PTR_W-1:0] rd_bin_wrclk;
+  logic [PTR_W-1:0] wr_bin;
+  logic [PTR_W-1:0] published_bin;
+  logic [PTR_W-1:0] wr_base;
+  logic [PTR_W-1:0] wr_used;
+  logic [PTR_W-1:0] published_used;
+  logic             wr_accept;
+  logic [PTR_W-1:0] wr_bin_next;
+  logic [PTR_W-1:0] published_next;
+
+  assign rd_bin_wrclk = gray_to_bin(rd_gray_wrclk);
+  assign wr_used = wr_bin - rd_bin_wrclk;
+  assign published_used = published_bin - rd_bin_wrclk;
+  assign wr_free = wr_side_rst_n ? DEPTH_COUNT - wr_used : '0;
+  assign wr_free_published = wr_side_rst_n ? DEPTH_COUNT - published_used : '0;
+  assign wr_ready = wr_side_rst_n && (wr_used != DEPTH_COUNT);
+
+  // A discard in the same clock as a write puts the word at the published
+  // end, so a frame that is dropped can be replaced by its close word
+  assign wr_base = wr_discard ? published_bin : wr_bin;
+  assign wr_accept = wr_valid && wr_side_rst_n &&
+                     (wr_discard ? (published_used != DEPTH_COUNT) : wr_ready);
+  assign wr_bin_next = wr_base + PTR_W'(wr_accept);
+  assign published_next = wr_commit ? wr_bin_next : published_bin;
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_accept) begin
+      mem[wr_base[ADDR_W-1:0]] <= wr_data;
+    end
+  end
+
+  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
+    if (!wr_side_rst_n) begin
+      wr_bin        <= '0;
+      published_bin <= '0;
+    end else begin
+      wr_bin        <= wr_bin_next;
+      published_bin <= published_next;
+    end
+  end
+
+  ptl_sync #(
+      .WIDTH(PTR_W)
+  ) rd_ptr_sync (
+      .clk  (wr_clk),
+      .rst_n(wr_side_rst_n),
+      .d    (rd_gray),
+      .q    (rd_gray_wrclk)
+  );
+
+  // Published pointer handshake. The held pointer only changes while the
+  // request and its acknowledge agree, so the reader never samples it moving.
+  logic [PTR_W-1:0] publish_hold;
+  logic             publish_req;
+  logic             publish_ack_wrclk;
+  logic             publish_idle;
+
+  assign publish_idle = (publish_req == publish_ack_wrclk);
+
+  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
+    if (!wr_side_rst_n) begin
+      publish_hold <= '0;
+      publish_req  <= 1'b0;
+    end else if (publish_idle && (published_next != publish_hold)) begin
+      publish_hold <= published_next;
+      publish_req  <= ~publish_req;
+    end
+  end
+
+  // Read side
+  logic [PTR_W-1:0] rd_bin;
+  logic [PTR_W-1:0] wr_bin_rdclk;
+  logic             publish_req_rdclk;
+  logic             publish_ack;
+  logic             rd_accept;
+
+  ptl_sync publish_req_sync (
+      .clk  (rd_clk),
+      .rst_n(rd_side_rst_n),
+      .d    (publish_req),
+      .q    (publish_req_rdclk)
+  );
+
+  always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) begin
+      wr_bin_rdclk <= '0;
+      publish_ack  <= 1'b0;
+    end else if (publish_req_rdclk != publish_ack) begin
+      wr_bin_rdclk <= publish_hold;
+      publish_ack  <= publish_req_rdclk;
+    end
+  end
+
+  ptl_sync publish_ack_sync (
+      .clk  (wr_clk),
+      .rst_n(wr_side_rst_n),
+      .d    (publish_ack),
+      .q    (publish_ack_wrclk)
+  );
+
+  assign rd_avail  = wr_bin_rdclk - rd_bin;
+  assign rd_valid  = rd_side_rst_n && (rd_avail != '0);
+  assign rd_accept = rd_valid && rd_ready;
+  assign rd_data   = mem[rd_bin[ADDR_W-1:0]];
+
+  always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) begin
+      rd_bin  <= '0;
+      rd_gray <= '0;
+    end else if (rd_accept) begin
+      rd_bin  <= rd_bin + 1'b1;
+      rd_gray <= bin_to_gray(rd_bin + 1'b1);
+    end
+  end
+
+endmodule
