@@ -264,15 +264,38 @@ transmitter resends from the oldest unacknowledged frame. Credits per class
 count 64-byte cells, and nothing is sent without credit. The wire format and
 every rule of the protocol are given in the interface specification.
 
-The receiver passes a link frame on only after its CRC check, because a bad
-link frame is replayed and must leave no trace in the ingress stream. A
-64-byte express packet therefore leaves the link 12 link clocks (24.6 core
-cycles) after the edge that takes its terminator: one clock for the frame's
-end, one for the check, and then the metadata word and eight data words at
-one word a clock into the crossing. The crossing adds about 2.5 core cycles
-and the ingress context about 5 more up to its commit. Going lower would mean
-writing the words into the crossing as they arrive and publishing them only
-after the check.
+A bad link frame is replayed, so it must leave no trace in the ingress
+stream. Rather than hold a link frame in the link until its CRC check, we
+write its words into the port crossing as they arrive and let the check
+decide whether the core gets them. The crossing of a link
+(``ptl_frame_fifo``) has a write pointer and a published pointer. Reassembly
+plans the frame from its header, writes a close word and the metadata word
+at once and each payload word as the next one arrives, and keeps the last
+payload word back until the check. A passed check writes that word with its
+end marks and publishes the frame in the same clock. A failed check moves
+the write pointer back to the published one. If the check finds a rule that
+needed the whole frame broken (an abort, say), the frame is taken back and
+its packet's error end is published in its place. A word that finds the
+crossing full marks the frame as not fitting, so it is refused and replayed,
+and the writer never waits.
+
+The published pointer can jump by a whole frame, so it cannot cross in gray
+code. It crosses as bundled data: the writer holds it in a register, toggles
+a request and changes the register again only after the acknowledge has come
+back. The core loads it when it sees the request change. The read pointer
+still crosses in gray code, because it moves by one.
+
+For a 64-byte express packet the last word now leaves the link 2 link clocks
+(4.1 core cycles) after the edge that takes its terminator: one clock for the
+frame's end and one for the check. The handshake adds about 3 core cycles,
+and the ingress context then reads the metadata word and eight data words at
+one a cycle, so the packet is in the ingress context 16.1 core cycles after
+its terminator and committed after 21.0. The receiver before this one
+forwarded a frame only after its check, at one word a link clock, and its
+last word left the link after 24.6 core cycles. Note that the crossing stage
+is now longer than its 6 core cycles in the latency budget, because the core
+can no longer take words while the frame is still arriving. The two stages
+together take 16.1 core cycles against 14 in the budget.
 
 A packet that the receiver has to close early (a new first frame while it is
 open, or a re-sync without state) leaves the link with the word error

@@ -202,3 +202,13 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - The push of a put-back copy to its queue head gives its shaper the
        whole charge back, capped at hiCredit, so the copy is charged once.
      - ``hub_cbs_putback`` (a shaped class of 1500-byte frames put back by a hold in most cycles still sends its idle slope over its open time, less hiCredit minus loCredit and one frame)
+   * - 22
+     - A link frame is handed to the port crossing only after its CRC check,
+       and its words then cross at one per link clock, so a 64-byte express
+       packet leaves the link 24.6 core cycles after its terminator against 8
+       in the latency budget.
+     - Low
+     - The link writes each link frame into its crossing as the words arrive
+       and publishes the frame at its check. A frame that fails the check is
+       taken back whole, so the core never sees it.
+     - ``hub_rx_latency`` (4.1 core cycles to leave the link), ``link_ber`` and ``hub_link_errors`` (bad link frames taken back from the crossing), ``port_xing_frames`` (words published in random groups)

@@ -63,6 +63,9 @@ module ptl_hub
 
   localparam int unsigned EG_ADDR_W = 5;
   localparam int unsigned IN_ADDR_W = 5;
+  // A link frame sits whole in its crossing before it is published, so the
+  // link crossings are deep enough for the longest one behind earlier words
+  localparam int unsigned LINK_IN_ADDR_W = 6;
   localparam int unsigned FREE_W = EG_ADDR_W + 1;
   localparam int unsigned NUM_DROP_SRC = 3;
   localparam int unsigned NUM_COUNT_SRC = 11;
@@ -164,6 +167,8 @@ module ptl_hub
     logic            port_xing_in_valid;
     xword_t          port_xing_in_word;
     logic            xing_port_in_ready;
+    logic            port_xing_in_commit;
+    logic            port_xing_in_discard;
     logic      [1:0] xing_port_eg_valid;
     xword_t    [1:0] xing_port_eg_word;
     logic      [1:0] port_xing_eg_ready;
@@ -191,13 +196,12 @@ module ptl_hub
         .rst_n_out(link_rst_sync_n[i])
     );
 
-    // Links publish every word as it is written
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [IN_ADDR_W:0] xing_port_in_free;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic [LINK_IN_ADDR_W:0] xing_port_in_free;
 
     ptl_port_xing #(
         .NUM_EG   (2),
+        .IN_FRAMES(1'b1),
+        .IN_ADDR_W(LINK_IN_ADDR_W),
         .EG_ADDR_W(EG_ADDR_W)
     ) u_xing (
         .core_clk                (core_clk),
@@ -226,8 +230,8 @@ module ptl_hub
         .port_xing_in_valid      (port_xing_in_valid),
         .port_xing_in_word       (port_xing_in_word),
         .xing_port_in_ready      (xing_port_in_ready),
-        .port_xing_in_commit     (1'b1),
-        .port_xing_in_discard    (1'b0),
+        .port_xing_in_commit     (port_xing_in_commit),
+        .port_xing_in_discard    (port_xing_in_discard),
         .xing_port_in_free       (xing_port_in_free),
         .xing_port_eg_valid      (xing_port_eg_valid),
         .xing_port_eg_word       (xing_port_eg_word),
@@ -245,7 +249,9 @@ module ptl_hub
         .xing_port_cfg           (xing_port_cfg)
     );
 
-    ptl_link u_link (
+    ptl_link #(
+        .IN_ADDR_W(LINK_IN_ADDR_W)
+    ) u_link (
         .clk                  (link_clk[i]),
         .rst_n                (link_rst_sync_n[i]),
         .pcs_up               (link_pcs_up[i]),
@@ -256,6 +262,9 @@ module ptl_hub
         .port_xing_in_valid   (port_xing_in_valid),
         .port_xing_in_word    (port_xing_in_word),
         .xing_port_in_ready   (xing_port_in_ready),
+        .port_xing_in_commit  (port_xing_in_commit),
+        .port_xing_in_discard (port_xing_in_discard),
+        .xing_port_in_free    (xing_port_in_free),
         .xing_port_eg_valid   (xing_port_eg_valid),
         .xing_port_eg_word    (xing_port_eg_word),
         .port_xing_eg_ready   (port_xing_eg_ready),

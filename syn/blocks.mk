@@ -14,7 +14,7 @@ PTL_SIZE_ptl_stats  = STREAMS=128
 # Parameters that the hub sets on its instance
 PTL_SIZE_ptl_irq    = NUM_SOURCES=7
 PTL_SIZE_ptl_egress = FREE_W=6 EARLY_WORDS=6
-PTL_SIZE_ptl_port_xing = NUM_EG=2
+PTL_SIZE_ptl_port_xing = NUM_EG=2 IN_FRAMES=1 IN_ADDR_W=6
 
 # Pins on every track, for blocks whose die is too small for their ports
 # at every second track

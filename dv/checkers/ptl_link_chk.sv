@@ -8,15 +8,17 @@ module ptl_link_chk
     input logic             port_xing_in_valid,
     input xword_t           port_xing_in_word,
     input logic             xing_port_in_ready,
+    input logic             port_xing_in_commit,
+    input logic             port_xing_in_discard,
     input logic             port_xing_evt_valid,
     input port_evt_t        port_xing_evt,
     input logic             xing_port_evt_ready,
     input logic      [15:0] pcs_tx_data,
     input logic      [ 1:0] pcs_tx_k,
-    input logic             rx_buf_wr_en,
+    input logic             rx_word_valid,
+    input logic             rx_head_valid,
     input logic             rx_check_valid,
     input logic             rx_frame_valid,
-    input logic             rx_job_space_at_accept,
     input logic      [11:0] source_valid,
     input logic      [11:0] pending_valid,
     input logic      [11:0] pending_take,
@@ -41,13 +43,31 @@ module ptl_link_chk
            (code == K_END_MORE) || (code == K_ABORT);
   endfunction
 
-  // Ingress words hold until taken, unless the core went down
-  a_in_hold :
+  // Ingress words never wait. A word the crossing refused spoils its frame,
+  // so nothing is committed until the frame has been discarded.
+  logic in_refused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_refused <= 1'b0;
+    end else if (port_xing_in_discard) begin
+      in_refused <= port_xing_in_valid && !xing_port_in_ready;
+    end else if (port_xing_in_valid && !xing_port_in_ready) begin
+      in_refused <= 1'b1;
+    end
+  end
+
+  a_in_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-    port_xing_in_valid && !xing_port_in_ready && xing_port_core_up |=>
-      !xing_port_core_up || (port_xing_in_valid && $stable(
-      port_xing_in_word
-  )));
+    port_xing_in_commit && !port_xing_in_discard |->
+      !in_refused && !(port_xing_in_valid && !xing_port_in_ready));
+
+  // Only a passed check or a close with nothing pending publishes words
+  a_in_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_xing_in_commit |-> rx_frame_valid || (!rx_check_valid && port_xing_in_valid &&
+                                               port_xing_in_word.eof &&
+                                               (port_xing_in_word.err == WERR_TRUNCATED)));
 
   a_evt_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -56,29 +76,47 @@ module ptl_link_chk
       port_xing_evt
   ));
 
-  // Ingress packets per kind: metadata word, data words, one eof
+  // Ingress packets per kind: metadata word, data words, one eof. The open
+  // state of written words goes back to the published one at a discard.
   logic [1:0] in_open;
+  logic [1:0] in_open_base;
+  logic [1:0] in_open_next;
+  logic [1:0] in_open_published;
+
+  assign in_open_base = port_xing_in_discard ? in_open_published : in_open;
+
+  always_comb begin
+    in_open_next = in_open_base;
+    if (port_xing_in_valid && xing_port_in_ready) begin
+      in_open_next[port_xing_in_word.express] = port_xing_in_word.sof ||
+          (in_open_base[port_xing_in_word.express] && !port_xing_in_word.eof);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_open <= '0;
+      in_open           <= '0;
+      in_open_published <= '0;
     end else if (!xing_port_core_up) begin
-      in_open <= '0;
-    end else if (port_xing_in_valid && xing_port_in_ready) begin
-      in_open[port_xing_in_word.express] <= port_xing_in_word.sof ||
-          (in_open[port_xing_in_word.express] && !port_xing_in_word.eof);
+      in_open           <= '0;
+      in_open_published <= '0;
+    end else begin
+      in_open <= in_open_next;
+      if (port_xing_in_commit) begin
+        in_open_published <= in_open_next;
+      end
     end
   end
 
   a_in_sof_outside :
   assert property (@(posedge clk) disable iff (!rst_n)
     port_xing_in_valid && xing_port_in_ready && port_xing_in_word.sof |->
-      !in_open[port_xing_in_word.express] && !port_xing_in_word.eof);
+      !in_open_base[port_xing_in_word.express] && !port_xing_in_word.eof);
 
   a_in_data_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
     port_xing_in_valid && xing_port_in_ready && !port_xing_in_word.sof |->
-      in_open[port_xing_in_word.express]);
+      in_open_base[port_xing_in_word.express]);
 
   // Only known control symbols leave the transmitter
   a_tx_symbols :
@@ -88,12 +126,11 @@ module ptl_link_chk
       pcs_tx_data[15:8]
   )));
 
-  // The receive buffer is never written while a check moves its pointer
-  a_rx_pointer :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_check_valid |-> !rx_buf_wr_en);
-
-  a_rx_job_space :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_frame_valid |-> rx_job_space_at_accept);
+  // A check never meets a payload word or a header, so its writes take the
+  // crossing alone
+  a_rx_check_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_check_valid |-> !rx_word_valid && !rx_head_valid);
 
   // No event is overwritten before it is queued. Counts have lanes of their own.
   a_evt_overrun :
@@ -161,37 +198,39 @@ module ptl_link_chk
 endmodule
 
 bind ptl_link ptl_link_chk u_ptl_link_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .xing_port_core_up     (core_up_q),
-    .port_xing_in_valid    (port_xing_in_valid),
-    .port_xing_in_word     (port_xing_in_word),
-    .xing_port_in_ready    (xing_port_in_ready),
-    .port_xing_evt_valid   (port_xing_evt_valid),
-    .port_xing_evt         (port_xing_evt),
-    .xing_port_evt_ready   (xing_port_evt_ready),
-    .pcs_tx_data           (pcs_tx_data),
-    .pcs_tx_k              (pcs_tx_k),
-    .rx_buf_wr_en          (rx_buf_wr_en),
-    .rx_check_valid        (u_rx.check_valid),
-    .rx_frame_valid        (rx_frame_valid),
-    .rx_job_space_at_accept(rx_job_space),
-    .source_valid          (source_valid),
-    .pending_valid         (pending_valid),
-    .pending_take          (pending_take),
-    .link_up               (link_up),
-    .new_start             (new_start),
-    .new_end               (new_end),
-    .replay_pending        (replay_pending),
-    .replay_take           (replay_take),
-    .outstanding           (u_replay.outstanding),
-    .fetch_pop             (fetch_pop),
-    .fetch_valid           (fetch_valid),
-    .block_start           (u_tx.block_start),
-    .init_pending          (init_pending),
-    .preempt_taken         (meta_taken[1]),
-    .preempt_end           (end_valid),
-    .restart               (up_restart),
-    .walk_caught_up        (u_replay.walk_seq == u_replay.as_seq)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .xing_port_core_up   (core_up_q),
+    .port_xing_in_valid  (port_xing_in_valid),
+    .port_xing_in_word   (port_xing_in_word),
+    .xing_port_in_ready  (xing_port_in_ready),
+    .port_xing_in_commit (port_xing_in_commit),
+    .port_xing_in_discard(port_xing_in_discard),
+    .port_xing_evt_valid (port_xing_evt_valid),
+    .port_xing_evt       (port_xing_evt),
+    .xing_port_evt_ready (xing_port_evt_ready),
+    .pcs_tx_data         (pcs_tx_data),
+    .pcs_tx_k            (pcs_tx_k),
+    .rx_word_valid       (rx_word_valid),
+    .rx_head_valid       (rx_head_valid),
+    .rx_check_valid      (rx_check_valid),
+    .rx_frame_valid      (rx_frame_valid),
+    .source_valid        (source_valid),
+    .pending_valid       (pending_valid),
+    .pending_take        (pending_take),
+    .link_up             (link_up),
+    .new_start           (new_start),
+    .new_end             (new_end),
+    .replay_pending      (replay_pending),
+    .replay_take         (replay_take),
+    .outstanding         (u_replay.outstanding),
+    .fetch_pop           (fetch_pop),
+    .fetch_valid         (fetch_valid),
+    .block_start         (u_tx.block_start),
+    .init_pending        (init_pending),
+    .preempt_taken       (meta_taken[1]),
+    .preempt_end         (end_valid),
+    .restart             (up_restart),
+    .walk_caught_up      (u_replay.walk_seq == u_replay.as_seq)
 );
 

@@ -1,12 +1,14 @@
 // Endpoint link layer of one endpoint port. The receiver checks link frames
-// and control blocks and hands accepted payload to reassembly, which feeds the
-// ingress word stream. The transmitter frames the two egress streams and sends
+// and control blocks, and reassembly writes each link frame into the ingress
+// crossing as it arrives and commits it once the check has passed. The transmitter frames the two egress streams and sends
 // the control blocks asked for by the receiver and by core events. Events to
 // the core queue in a small FIFO, each source holding one event meanwhile,
 // and statistics counts add up in lanes of their own behind the sources.
 module ptl_link
   import ptl_pkg::*;
-(
+#(
+    parameter int unsigned IN_ADDR_W = 6
+) (
     input logic clk,
     input logic rst_n,
 
@@ -16,9 +18,12 @@ module ptl_link
     output logic [15:0] pcs_tx_data,
     output logic [ 1:0] pcs_tx_k,
 
-    output logic   port_xing_in_valid,
+    output logic port_xing_in_valid,
     output xword_t port_xing_in_word,
-    input  logic   xing_port_in_ready,
+    input logic xing_port_in_ready,
+    output logic port_xing_in_commit,
+    output logic port_xing_in_discard,
+    input logic [IN_ADDR_W:0] xing_port_in_free,
 
     input  logic   [1:0] xing_port_eg_valid,
     input  xword_t [1:0] xing_port_eg_word,
@@ -41,8 +46,6 @@ module ptl_link
     input global_cfg_t global_cfg
 );
 
-  localparam int unsigned BUF_DEPTH = 64;
-  localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
   localparam int unsigned NUM_SOURCES = 12;
   localparam int unsigned EVT_DEPTH = 8;
 
@@ -166,16 +169,17 @@ module ptl_link
   assign link_active = pcs_up_q && core_up_q;
 
   // Receiver
-  logic                       rx_buf_wr_en;
-  logic      [BUF_ADDR_W-1:0] rx_buf_wr_addr;
-  logic      [          63:0] rx_buf_wr_data;
-  logic      [  BUF_ADDR_W:0] rx_buf_rd_ptr;
-  logic                       rx_job_space;
+  logic                       rx_head_valid;
+  link_hdr_t                  rx_head;
+  ctime_t                     rx_head_ts;
+  logic                       rx_word_valid;
+  logic      [          63:0] rx_word_data;
+  logic                       rx_check_valid;
+  logic                       rx_deliver_fits;
   logic                       rx_frame_valid;
   link_hdr_t                  rx_frame_hdr;
   logic      [           7:0] rx_frame_term;
   logic      [           8:0] rx_frame_bytes;
-  ctime_t                     rx_frame_ts;
   logic      [LINK_SEQ_W-1:0] rx_expected_seq;
   logic                       rx_cb_valid;
   link_cb_t                   rx_cb;
@@ -189,9 +193,7 @@ module ptl_link
   logic                       rx_err_overflow;
   logic                       rx_err_cb;
 
-  ptl_link_rx #(
-      .BUF_DEPTH(BUF_DEPTH)
-  ) u_rx (
+  ptl_link_rx u_rx (
       .clk            (clk),
       .rst_n          (rst_n),
       .link_active    (link_active),
@@ -201,16 +203,17 @@ module ptl_link
       .pcs_rx_data    (pcs_rx_data_q),
       .pcs_rx_k       (pcs_rx_k_q),
       .port_ctime     (xing_port_ctime),
-      .rx_buf_wr_en   (rx_buf_wr_en),
-      .rx_buf_wr_addr (rx_buf_wr_addr),
-      .rx_buf_wr_data (rx_buf_wr_data),
-      .rx_buf_rd_ptr  (rx_buf_rd_ptr),
-      .rx_job_space   (rx_job_space),
+      .rx_head_valid  (rx_head_valid),
+      .rx_head        (rx_head),
+      .rx_head_ts     (rx_head_ts),
+      .rx_word_valid  (rx_word_valid),
+      .rx_word_data   (rx_word_data),
+      .rx_check_valid (rx_check_valid),
+      .rx_deliver_fits(rx_deliver_fits),
       .rx_frame_valid (rx_frame_valid),
       .rx_frame_hdr   (rx_frame_hdr),
       .rx_frame_term  (rx_frame_term),
       .rx_frame_bytes (rx_frame_bytes),
-      .rx_frame_ts    (rx_frame_ts),
       .rx_expected_seq(rx_expected_seq),
       .rx_cb_valid    (rx_cb_valid),
       .rx_cb          (rx_cb),
@@ -226,26 +229,30 @@ module ptl_link
   );
 
   ptl_link_rx_deliver #(
-      .BUF_DEPTH(BUF_DEPTH)
+      .IN_ADDR_W(IN_ADDR_W)
   ) u_deliver (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .flush             (!core_up_q),
-      .reassembly_reset  (up_restart),
-      .max_frame         (global_cfg.max_frame),
-      .rx_buf_wr_en      (rx_buf_wr_en),
-      .rx_buf_wr_addr    (rx_buf_wr_addr),
-      .rx_buf_wr_data    (rx_buf_wr_data),
-      .rx_buf_rd_ptr     (rx_buf_rd_ptr),
-      .rx_job_space      (rx_job_space),
-      .rx_frame_valid    (rx_frame_valid),
-      .rx_frame_hdr      (rx_frame_hdr),
-      .rx_frame_term     (rx_frame_term),
-      .rx_frame_bytes    (rx_frame_bytes),
-      .rx_frame_ts       (rx_frame_ts),
-      .port_xing_in_valid(port_xing_in_valid),
-      .port_xing_in_word (port_xing_in_word),
-      .xing_port_in_ready(xing_port_in_ready)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flush               (!core_up_q),
+      .reassembly_reset    (up_restart),
+      .max_frame           (global_cfg.max_frame),
+      .rx_head_valid       (rx_head_valid),
+      .rx_head             (rx_head),
+      .rx_head_ts          (rx_head_ts),
+      .rx_word_valid       (rx_word_valid),
+      .rx_word_data        (rx_word_data),
+      .rx_check_valid      (rx_check_valid),
+      .rx_deliver_fits     (rx_deliver_fits),
+      .rx_frame_valid      (rx_frame_valid),
+      .rx_frame_hdr        (rx_frame_hdr),
+      .rx_frame_term       (rx_frame_term),
+      .rx_frame_bytes      (rx_frame_bytes),
+      .port_xing_in_valid  (port_xing_in_valid),
+      .port_xing_in_word   (port_xing_in_word),
+      .xing_port_in_ready  (xing_port_in_ready),
+      .port_xing_in_commit (port_xing_in_commit),
+      .port_xing_in_discard(port_xing_in_discard),
+      .xing_port_in_free   (xing_port_in_free)
   );
 
   // Init handshake

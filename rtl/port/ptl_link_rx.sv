@@ -1,14 +1,11 @@
 // Endpoint link receive framing. We follow the K-framed symbol stream from the
 // PCS, split link frames from control blocks, run the CRC-32 over header and
 // payload and the CRC-16 over control blocks, and apply the sequence check one
-// clock after the terminator. Payload words are written to the receive buffer
-// as they arrive, and the buffer write pointer is kept or rewound by the check.
+// clock after the terminator. The header and the packed payload words are
+// passed on as they arrive, and the check decides later whether they stay.
 module ptl_link_rx
   import ptl_pkg::*;
-#(
-    parameter  int unsigned BUF_DEPTH  = 64,
-    localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH)
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -20,17 +17,18 @@ module ptl_link_rx
     input logic   [           1:0] pcs_rx_k,
     input ctime_t                  port_ctime,
 
-    output logic                  rx_buf_wr_en,
-    output logic [BUF_ADDR_W-1:0] rx_buf_wr_addr,
-    output logic [          63:0] rx_buf_wr_data,
-    input  logic [  BUF_ADDR_W:0] rx_buf_rd_ptr,
-    input  logic                  rx_job_space,
+    output logic             rx_head_valid,
+    output link_hdr_t        rx_head,
+    output ctime_t           rx_head_ts,
+    output logic             rx_word_valid,
+    output logic      [63:0] rx_word_data,
+    output logic             rx_check_valid,
+    input  logic             rx_deliver_fits,
 
     output logic                       rx_frame_valid,
     output link_hdr_t                  rx_frame_hdr,
     output logic      [           7:0] rx_frame_term,
     output logic      [           8:0] rx_frame_bytes,
-    output ctime_t                     rx_frame_ts,
     output logic      [LINK_SEQ_W-1:0] rx_expected_seq,
 
     output logic     rx_cb_valid,
@@ -92,30 +90,27 @@ module ptl_link_rx
   assign end_zero  = in_k[0] && is_term(byte0);
 
   // Frame and block state
-  rx_state_e                  state;
-  word_count_t                word_count;
-  logic        [        15:0] hold1;
-  logic        [        15:0] hold2;
-  logic        [        31:0] crc_state;
-  logic        [         8:0] pay_count;
-  logic        [        63:0] pack_word;
-  logic        [        15:0] hdr_high;
-  link_hdr_t                  hdr;
-  logic                       overflow;
-  ctime_t                     frame_ts;
-  logic        [         1:0] block_count;
-  logic        [        15:0] block_high;
-  logic        [        15:0] block_low;
-  logic        [BUF_ADDR_W:0] wr_ptr;
-  logic        [BUF_ADDR_W:0] frame_start_ptr;
+  rx_state_e          state;
+  word_count_t        word_count;
+  logic        [15:0] hold1;
+  logic        [15:0] hold2;
+  logic        [31:0] crc_state;
+  logic        [ 8:0] pay_count;
+  logic        [63:0] pack_word;
+  logic        [15:0] hdr_high;
+  link_hdr_t          hdr;
+  ctime_t             frame_ts;
+  logic        [ 1:0] block_count;
+  logic        [15:0] block_high;
+  logic        [15:0] block_low;
 
   // Body bytes leave a two-word delay once the CRC position is known
-  logic                       body_valid;
-  logic                       body_two;
-  logic        [        15:0] body;
-  logic                       body_header;
-  logic        [        31:0] crc_next;
-  logic        [        31:0] crc_received;
+  logic               body_valid;
+  logic               body_two;
+  logic        [15:0] body;
+  logic               body_header;
+  logic        [31:0] crc_next;
+  logic        [31:0] crc_received;
 
   assign body_two = word_data;
   assign body = word_data ? hold2 : {8'h00, hold2[7:0]};
@@ -139,7 +134,6 @@ module ptl_link_rx
   logic [ 8:0] pay_count_next;
   logic [63:0] pack_merged;
   logic        pay_too_long;
-  logic        buf_full;
   logic        write_word;
   logic        write_final;
 
@@ -152,15 +146,17 @@ module ptl_link_rx
     pack_merged[{pay_count[2:1], 4'd0}+:16] = body;
   end
 
-  assign buf_full = ((wr_ptr - rx_buf_rd_ptr) == (BUF_ADDR_W + 1)'(BUF_DEPTH));
-  assign write_final = (state == RX_FRAME) && in_valid && end_zero &&
-                       (pay_count[2:0] != 3'd0) && !overflow;
-  assign write_word = (pay_valid && !pay_too_long && !overflow &&
-                       ((pay_count[2:1] == 2'd3) || end_one)) || write_final;
+  assign write_final = (state == RX_FRAME) && in_valid && end_zero && (pay_count[2:0] != 3'd0);
+  assign write_word = (pay_valid && !pay_too_long && ((pay_count[2:1] == 2'd3) || end_one)) ||
+                      write_final;
 
-  assign rx_buf_wr_en = write_word && !buf_full;
-  assign rx_buf_wr_addr = wr_ptr[BUF_ADDR_W-1:0];
-  assign rx_buf_wr_data = write_final ? pack_word : pack_merged;
+  assign rx_word_valid = write_word;
+  assign rx_word_data = write_final ? pack_word : pack_merged;
+
+  // Header, as soon as its second half is on the body path
+  assign rx_head_valid = body_valid && (word_count == word_count_t'(3));
+  assign rx_head = link_hdr_t'({hdr_high[7:0], hdr_high[15:8], body[7:0], body[15:8]});
+  assign rx_head_ts = frame_ts;
 
   // Frame end
   logic frame_end;
@@ -180,13 +176,11 @@ module ptl_link_rx
   logic             check_valid;
   logic             check_lost;
   logic             check_framing;
-  logic             check_overflow;
   logic      [31:0] check_crc_state;
   logic      [31:0] check_crc_received;
   logic      [ 7:0] check_term;
   link_hdr_t        check_hdr;
   logic      [ 8:0] check_bytes;
-  ctime_t           check_ts;
   logic             block_check_valid;
   logic      [31:0] block_check_body;
   logic      [15:0] block_check_crc;
@@ -254,7 +248,7 @@ module ptl_link_rx
       hdr_high <= body;
     end
     if (body_valid && (word_count == word_count_t'(3))) begin
-      hdr <= link_hdr_t'({hdr_high[7:0], hdr_high[15:8], body[7:0], body[15:8]});
+      hdr <= rx_head;
     end
     if (pay_valid) begin
       pack_word <= pack_merged;
@@ -273,17 +267,10 @@ module ptl_link_rx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pay_count <= '0;
-      overflow  <= 1'b0;
     end else if (word_slf) begin
       pay_count <= '0;
-      overflow  <= 1'b0;
     end else if (pay_valid) begin
       pay_count <= pay_count_next;
-      if (write_word && buf_full) begin
-        overflow <= 1'b1;
-      end
-    end else if (write_final && buf_full) begin
-      overflow <= 1'b1;
     end
   end
 
@@ -302,13 +289,11 @@ module ptl_link_rx
     if (frame_end) begin
       check_lost <= frame_lost;
       check_framing <= frame_symbol_error || pay_too_long || !(end_one || end_zero) || frame_short;
-      check_overflow <= overflow || (write_word && buf_full);
       check_crc_state <= body_valid ? crc_next : crc_state;
       check_crc_received <= crc_received;
       check_term <= end_one ? byte1 : byte0;
       check_hdr <= hdr;
       check_bytes <= pay_valid ? pay_count_next : pay_count;
-      check_ts <= frame_ts;
     end
     if ((state == RX_BLOCK) && word_data && (block_count == 2'd2)) begin
       block_check_body <= {block_high[7:0], block_high[15:8], block_low[7:0], block_low[15:8]};
@@ -341,7 +326,7 @@ module ptl_link_rx
   assign frame_intact = check_valid && !check_lost && !check_framing && crc_good &&
                         (check_hdr.version == 4'd0) &&
                         ((check_bytes != 9'd0) || (check_term == K_ABORT));
-  assign frame_fits = !check_overflow && rx_job_space;
+  assign frame_fits = rx_deliver_fits;
   assign seq_diff = check_hdr.seq - expected_seq;
   assign frame_accept = frame_intact && frames_enable && (seq_diff == '0) && frame_fits;
   assign frame_duplicate = frame_intact && frames_enable && seq_diff[LINK_SEQ_W-1];
@@ -363,27 +348,11 @@ module ptl_link_rx
     end
   end
 
-  // Buffer pointers: keep an accepted frame, rewind anything else
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_ptr          <= '0;
-      frame_start_ptr <= '0;
-    end else if (check_valid) begin
-      if (frame_accept) begin
-        frame_start_ptr <= wr_ptr;
-      end else begin
-        wr_ptr <= frame_start_ptr;
-      end
-    end else if (rx_buf_wr_en) begin
-      wr_ptr <= wr_ptr + 1'b1;
-    end
-  end
-
   assign rx_frame_valid = frame_accept;
   assign rx_frame_hdr = check_hdr;
   assign rx_frame_term = check_term;
   assign rx_frame_bytes = check_bytes;
-  assign rx_frame_ts = check_ts;
+  assign rx_check_valid = check_valid;
   assign rx_expected_seq = expected_seq;
 
   assign rx_ack_req = frame_accept || frame_duplicate;

@@ -136,6 +136,11 @@ module tb;
   logic        [ 1:0]       in_valid;
   xword_t      [ 1:0]       in_word;
   logic        [ 1:0]       in_ready;
+  logic        [ 1:0]       in_commit;
+  logic        [ 1:0]       in_discard;
+  logic        [ 1:0][ 6:0] in_free;
+  logic        [ 1:0]       out_valid;
+  xword_t      [ 1:0]       out_word;
   logic        [ 1:0][ 1:0] eg_valid;
   xword_t      [ 1:0][ 1:0] eg_word;
   logic        [ 1:0][ 1:0] eg_ready;
@@ -174,6 +179,9 @@ module tb;
         .port_xing_in_valid   (in_valid[l]),
         .port_xing_in_word    (in_word[l]),
         .xing_port_in_ready   (in_ready[l]),
+        .port_xing_in_commit  (in_commit[l]),
+        .port_xing_in_discard (in_discard[l]),
+        .xing_port_in_free    (in_free[l]),
         .xing_port_eg_valid   (eg_valid[l]),
         .xing_port_eg_word    (eg_word[l]),
         .port_xing_eg_ready   (eg_ready[l]),
@@ -423,21 +431,28 @@ module tb;
   bit         mon_bad  [2][2];
   logic [2:0] mon_class[2][2];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_ready <= '0;
-    end else begin
-      for (int l = 0; l < 2; l++) begin
-        in_ready[l] <= ($urandom % 100) < ready_pct;
-      end
-    end
+  // The core takes published words on ready_pct of its clocks
+  for (genvar l = 0; l < 2; l++) begin : g_sink
+    tb_frame_sink u_sink (
+        .clk       (clk),
+        .rst_n     (rst_n && !link_reset[l] && core_up),
+        .drain_pct (ready_pct),
+        .in_valid  (in_valid[l]),
+        .in_word   (in_word[l]),
+        .in_ready  (in_ready[l]),
+        .in_commit (in_commit[l]),
+        .in_discard(in_discard[l]),
+        .in_free   (in_free[l]),
+        .out_valid (out_valid[l]),
+        .out_word  (out_word[l])
+    );
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int l = 0; l < 2; l++) begin
-        if (in_valid[l] && in_ready[l]) begin
-          check_word(l, in_word[l]);
+        if (out_valid[l]) begin
+          check_word(l, out_word[l]);
         end
       end
     end

@@ -3,4 +3,5 @@
 ../../checkers/ptl_link_chk.sv
 ../../checkers/ptl_link_stats_chk.sv
 tb_link_pkg.sv
+tb_frame_sink.sv
 tb_link_rx.sv

@@ -45,7 +45,25 @@ module tb;
   assign eg_word = '0;
   assign evt_in_valid = 1'b0;
   assign evt_in = '0;
-  assign in_ready = 1'b1;
+  logic         in_commit;
+  logic         in_discard;
+  logic   [6:0] in_free;
+  logic         out_valid;
+  xword_t       out_word;
+
+  tb_frame_sink u_sink (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .drain_pct (100),
+      .in_valid  (in_valid),
+      .in_word   (in_word),
+      .in_ready  (in_ready),
+      .in_commit (in_commit),
+      .in_discard(in_discard),
+      .in_free   (in_free),
+      .out_valid (out_valid),
+      .out_word  (out_word)
+  );
 
   ptl_link dut (
       .clk                  (clk),
@@ -58,6 +76,9 @@ module tb;
       .port_xing_in_valid   (in_valid),
       .port_xing_in_word    (in_word),
       .xing_port_in_ready   (in_ready),
+      .port_xing_in_commit  (in_commit),
+      .port_xing_in_discard (in_discard),
+      .xing_port_in_free    (in_free),
       .xing_port_eg_valid   (eg_valid),
       .xing_port_eg_word    (eg_word),
       .port_xing_eg_ready   (eg_ready),
@@ -104,30 +125,30 @@ module tb;
   class_t rec_class[2];
 
   always @(posedge clk) begin
-    if (rst_n && in_valid && in_ready) begin
+    if (rst_n && out_valid) begin
       int kind;
-      kind = in_word.express ? 1 : 0;
-      if (in_word.sof) begin
+      kind = out_word.express ? 1 : 0;
+      if (out_word.sof) begin
         in_meta_t meta;
-        meta = in_meta_t'(in_word.data);
+        meta = in_meta_t'(out_word.data);
         rec_class[kind] = meta.tclass;
         rec_bytes[kind] = 0;
         rec_sum[kind] = 0;
       end else begin
         int count;
-        count = in_word.eof ? ((in_word.bytes == 0) ? 8 : int'(in_word.bytes)) : 8;
-        if (in_word.eof && in_word.err != WERR_NONE && rec_bytes[kind] == 0) begin
+        count = out_word.eof ? ((out_word.bytes == 0) ? 8 : int'(out_word.bytes)) : 8;
+        if (out_word.eof && out_word.err != WERR_NONE && rec_bytes[kind] == 0) begin
           count = 0;
         end
-        if (!(in_word.eof && in_word.err != WERR_NONE && in_word.bytes == 0 && in_word.data == 0)) begin
+        if (!(out_word.eof && out_word.err != WERR_NONE && out_word.bytes == 0 && out_word.data == 0)) begin
           for (int b = 0; b < count; b++) begin
-            rec_sum[kind] = (rec_sum[kind] * 31 + int'(in_word.data[8*b+:8])) % 65521;
+            rec_sum[kind] = (rec_sum[kind] * 31 + int'(out_word.data[8*b+:8])) % 65521;
           end
           rec_bytes[kind] += count;
         end
-        if (in_word.eof) begin
-          if (in_word.err != WERR_NONE) begin
-            records.push_back($sformatf("D%0d e%0d", kind, in_word.err));
+        if (out_word.eof) begin
+          if (out_word.err != WERR_NONE) begin
+            records.push_back($sformatf("D%0d e%0d", kind, out_word.err));
           end else begin
             records.push_back(
                 $sformatf(
