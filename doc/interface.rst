@@ -372,7 +372,7 @@ The receiver keeps the next expected sequence number (ES) and handles each link 
    * - Good frame that did not fit in the port crossing
      - Discarded like a bad frame, so the receiver sends a nak and the frame is replayed later. It can only happen while the core holds back the ingress path.
 
-The receiver writes the words of a link frame into the port crossing as they arrive, but the core sees none of them until the frame is accepted. A discarded frame is taken back from the crossing whole, so a frame with a bad CRC, a framing error, a bad version, a duplicate or one out of sequence never reaches the core, not even in part. The crossing of a link holds 64 words, which is room for the longest link frame (a close word, the metadata word and 32 payload words) next to the words the core has not read yet. A frame that finds no room for one of its words does not fit, and is discarded as given in the last row of the table.
+The receiver writes the words of a link frame into the port crossing as they arrive, but the core sees none of them until the frame is accepted. A discarded frame is taken back from the crossing whole, so a frame with a bad CRC, a framing error, a bad version, a duplicate or one out of sequence never reaches the core, not even in part. The crossing of a link holds 64 words, so the longest link frame (a close word, the metadata word and 32 payload words) fits while up to 30 earlier words still wait for the core. A frame that finds no room for one of its words does not fit, and is discarded as given in the last row of the table.
 
 A nak episode starts with the first discarded frame after an accepted one and ends when the next frame is accepted, so the receiver sends at most one nak per episode. The ack of a duplicate is needed because the ack of the original may have been lost, and without it the transmitter would replay the same frames until its replay limit.
 
