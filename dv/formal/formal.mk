@@ -4,6 +4,7 @@
 FORMAL_BUILD  ?= $(BUILD)/formal
 FORMAL_PROOFS := fifo:ptl_fifo.sby \
                  async_fifo:ptl_async_fifo.sby \
+                 frame_fifo:ptl_frame_fifo.sby \
                  rr_arb:ptl_rr_arb.sby \
                  secded_13:ptl_secded.sby:w13 \
                  secded_64:ptl_secded.sby:w64 \

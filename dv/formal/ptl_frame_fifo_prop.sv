@@ -1,0 +1,163 @@
+// Formal properties of ptl_frame_fifo with both clocks free
+module ptl_frame_fifo_prop #(
+    parameter  int unsigned WIDTH  = 1,
+    parameter  int unsigned ADDR_W = 2,
+    localparam int unsigned PTR_W  = ADDR_W + 1,
+    localparam int unsigned SEQ_W  = PTR_W
+) (
+    input logic             wr_clk,
+    input logic             wr_rst_n,
+    input logic             wr_valid,
+    input logic [WIDTH-1:0] wr_data,
+    input logic             wr_commit,
+    input logic             wr_discard,
+    input logic             rd_clk,
+    input logic             rd_rst_n,
+    input logic             rd_ready,
+    input logic             track_start
+);
+
+  localparam int unsigned DEPTH = 1 << ADDR_W;
+
+  logic             wr_ready;
+  logic [PTR_W-1:0] wr_free;
+  logic [PTR_W-1:0] wr_free_published;
+  logic             rd_valid;
+  logic [WIDTH-1:0] rd_data;
+  logic [PTR_W-1:0] rd_avail;
+
+  ptl_frame_fifo #(
+      .WIDTH (WIDTH),
+      .ADDR_W(ADDR_W)
+  ) dut (
+      .wr_clk           (wr_clk),
+      .wr_rst_n         (wr_rst_n),
+      .wr_valid         (wr_valid),
+      .wr_data          (wr_data),
+      .wr_ready         (wr_ready),
+      .wr_commit        (wr_commit),
+      .wr_discard       (wr_discard),
+      .wr_free          (wr_free),
+      .wr_free_published(wr_free_published),
+      .rd_clk           (rd_clk),
+      .rd_rst_n         (rd_rst_n),
+      .rd_valid         (rd_valid),
+      .rd_data          (rd_data),
+      .rd_ready         (rd_ready),
+      .rd_avail         (rd_avail)
+  );
+
+  logic both_rst_n;
+  logic rd_accept;
+
+  assign both_rst_n = wr_rst_n && rd_rst_n;
+  assign rd_accept  = rd_valid && rd_ready;
+
+  // Both resets in the first step
+  logic started;
+
+  initial started = 1'b0;
+
+  always_ff @(posedge wr_clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) assume (!both_rst_n);
+  end
+
+  // Words written, published and read, counted in their own domains. A
+  // discard takes the written count back to the published one.
+  logic [SEQ_W-1:0] written;
+  logic [SEQ_W-1:0] published;
+  logic [SEQ_W-1:0] read;
+  logic [SEQ_W-1:0] written_base;
+  logic [SEQ_W-1:0] written_next;
+
+  assign written_base = wr_discard ? published : written;
+  assign written_next = written_base + SEQ_W'(dut.wr_accept);
+
+  always_ff @(posedge wr_clk or negedge both_rst_n) begin
+    if (!both_rst_n) begin
+      written   <= '0;
+      published <= '0;
+    end else begin
+      written <= written_next;
+      if (wr_commit) published <= written_next;
+    end
+  end
+
+  always_ff @(posedge rd_clk or negedge both_rst_n) begin
+    if (!both_rst_n) begin
+      read <= '0;
+    end else if (rd_accept) begin
+      read <= read + 1'b1;
+    end
+  end
+
+  // Tracked word, dropped again if a discard takes it back
+  logic             tracked;
+  logic [SEQ_W-1:0] tracked_seq;
+  logic [WIDTH-1:0] tracked_data;
+  logic             tracked_public;
+
+  always_ff @(posedge wr_clk or negedge both_rst_n) begin
+    if (!both_rst_n) begin
+      tracked        <= 1'b0;
+      tracked_seq    <= '0;
+      tracked_data   <= '0;
+      tracked_public <= 1'b0;
+    end else if (!tracked) begin
+      if (track_start && dut.wr_accept) begin
+        tracked        <= 1'b1;
+        tracked_seq    <= written_base;
+        tracked_data   <= wr_data;
+        tracked_public <= wr_commit;
+      end
+    end else if (!tracked_public) begin
+      if (wr_discard) begin
+        tracked <= 1'b0;
+      end else if (wr_commit) begin
+        tracked_public <= 1'b1;
+      end
+    end
+  end
+
+  logic tracked_read;
+
+  always_ff @(posedge rd_clk or negedge both_rst_n) begin
+    if (!both_rst_n) begin
+      tracked_read <= 1'b0;
+    end else if (tracked && read == tracked_seq && rd_accept) begin
+      tracked_read <= 1'b1;
+    end
+  end
+
+  // Published pointer as seen one write edge earlier
+  logic [PTR_W-1:0] hold_last;
+  logic             idle_last;
+
+  always_ff @(posedge wr_clk or negedge dut.wr_side_rst_n) begin
+    if (!dut.wr_side_rst_n) begin
+      hold_last <= '0;
+      idle_last <= 1'b1;
+    end else begin
+      hold_last <= dut.publish_hold;
+      idle_last <= dut.publish_idle;
+    end
+  end
+
+  always_comb begin
+    if (started) begin
+      assert (SEQ_W'(written - read) <= SEQ_W'(DEPTH));
+      assert (SEQ_W'(published - read) <= SEQ_W'(written - read));
+      assert (SEQ_W'(rd_avail) <= SEQ_W'(published - read));
+      assert (SEQ_W'(wr_free) <= SEQ_W'(DEPTH) - SEQ_W'(written - read));
+      assert (idle_last || (dut.publish_hold == hold_last));
+      if (tracked && tracked_public && !tracked_read && read == tracked_seq && rd_valid)
+        assert (rd_data == tracked_data);
+      if (tracked && !tracked_public && !tracked_read && rd_valid) assert (read != tracked_seq);
+    end
+  end
+
+endmodule
