@@ -233,3 +233,13 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        specification states the margin, and a frame is eligible whenever
        its gate is open 48 ns longer than its projected time plus guard band.
      - ``hub_gate_fit_margin`` (60-byte class 7 frames on link 0 and uplink 9 in windows 48 ns longer than their projected time, each started inside its window), ``gate`` (dispatched frames end before their gate closes)
+   * - 24
+     - A link frame is handed to the port crossing only after its CRC check,
+       and its words then cross at one per link clock, so a 64-byte express
+       packet leaves the link 24.6 core cycles after its terminator against 8
+       in the latency budget.
+     - Low
+     - The link writes each link frame into its crossing as the words arrive
+       and publishes the frame at its check. A frame that fails the check is
+       taken back whole, so the core never sees it.
+     - ``hub_rx_latency`` (4.1 core cycles to leave the link), ``link_ber`` and ``hub_link_errors`` (bad link frames taken back from the crossing), ``port_xing_frames`` (words published in random groups)
