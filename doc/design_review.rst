@@ -209,3 +209,16 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - The push of a put-back copy to its queue head gives its shaper the
        whole charge back, capped at hiCredit, so the copy is charged once.
      - ``hub_cbs_putback`` (a shaped class of 1500-byte frames put back by a hold in most cycles still sends its idle slope over its open time, less hiCredit minus loCredit and one frame)
+   * - 22
+     - Admission makes the first enqueue of a frame wait for its reference
+       count, and it flagged the copy of the first destination step as that
+       first enqueue. When the lowest destination of a frame is dropped, the
+       count is written on the drop step and no enqueue is flagged, so the
+       counter of written counts drifts up by one and wraps at eight. A frame
+       whose own count then wraps it to zero waits for ever, its other copies
+       fill the enqueue buffer, and every ingress port stops. In long
+       saturation runs this overflowed an uplink crossing and took endpoint
+       links down through their replay limit.
+     - High
+     - The flag goes with the first admitted copy of the frame.
+     - ``hub_admit_first_dropped`` (40 frames to links 0 and 3 that lose their link 0 copy for space, each followed by a frame to the other seven links, all delivered)

@@ -445,6 +445,74 @@ task automatic test_port_down_lookup();
   drain();
 endtask
 
+// Multicast frames from uplink 8 to links 0 and 3 in a drop class. Link 0
+// holds its credit back, so its queue of the class fills to a low egress
+// threshold and every later frame loses its link 0 copy for space while its
+// link 3 copy is admitted. Admission steps through the destinations in port
+// order, so each of these frames starts with a drop step. Every link 3 copy
+// must leave in order, and every lost link 0 copy must be counted as no space.
+task automatic test_admit_first_dropped();
+  localparam int DROP_CLASS = 7;
+  localparam int FRAMES = 40;
+  localparam int FRAME_BYTES = 1000;
+  localparam int QUEUE_RESERVE = 16;
+  localparam int MIN_DROPPED = 16;
+  localparam int NEAR_LINK = 0;
+  localparam int FAR_LINK = 3;
+  tb_frame         frames  [$];
+  mac_t            group;
+  mac_t            wide_group;
+  longint unsigned counted;
+  int unsigned     lost;
+  int unsigned     far_seen;
+
+  learn_stations();
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h00, 8'h3F);
+  thresh_write(NEAR_LINK, DROP_CLASS, THRESH_IN_RESET, thresh_value(QUEUE_RESERVE, 0));
+  group = group_mac(1);
+  fdb_insert(group, 12'd1, port_mask_t'((1 << NEAR_LINK) | (1 << FAR_LINK)), 0);
+  wide_group = group_mac(2);
+  fdb_insert(wide_group, 12'd1, port_mask_t'(8'hFF & ~(1 << NEAR_LINK)), 0);
+  link_credit_hold[NEAR_LINK] = 1;
+  port_disturbed[NEAR_LINK]   = 1;
+
+  // A short frame to every other link behind each one starts with an admit
+  // step, and its copies fill the enqueue buffer if its first copy is held
+  for (int n = 0; n < FRAMES; n++) begin
+    tb_frame frame;
+    frame = make_frame(UPLINK_PORT_BASE, group, FRAME_BYTES, 3'(DROP_CLASS));
+    void'(send(frame));
+    frames.push_back(frame);
+    void'(send(make_frame(UPLINK_PORT_BASE, wide_group, 60, 3'(DROP_CLASS))));
+  end
+
+  // Link 3 must receive everything while link 0 is still held
+  drain();
+
+  link_credit_hold[NEAR_LINK] = 0;
+  drain();
+  thresh_wait_empty();
+  port_disturbed[NEAR_LINK] = 0;
+
+  lost = 0;
+  far_seen = 0;
+  foreach (frames[i]) begin
+    if (!egress_start.exists({32'(NEAR_LINK), frames[i].id})) lost++;
+    if (egress_start.exists({32'(FAR_LINK), frames[i].id})) far_seen++;
+  end
+  stat_read(stat_index(NEAR_LINK, STAT_DROP_BASE + DROP_NO_SPACE), counted);
+  $display("admit: link %0d lost %0d of %0d copies, %0d counted as no space, link %0d sent %0d",
+           NEAR_LINK, lost, FRAMES, counted, FAR_LINK, far_seen);
+  if (lost < MIN_DROPPED)
+    tb_error($sformatf("admit: only %0d frames lost their first copy, at least %0d needed", lost,
+                       MIN_DROPPED));
+  if (counted != lost)
+    tb_error($sformatf("admit: %0d no-space drops counted for %0d lost copies", counted, lost));
+  if (far_seen != FRAMES)
+    tb_error($sformatf("admit: link %0d sent %0d of %0d copies", FAR_LINK, far_seen, FRAMES));
+  thresh_write(NEAR_LINK, DROP_CLASS, THRESH_IN_RESET, THRESH_EG_RESET);
+endtask
+
 task automatic run_credit_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -453,6 +521,7 @@ task automatic run_credit_test(input string name, output bit found);
     "thresh_live": test_thresh_live();
     "credit_clamp_giveback": test_credit_clamp_giveback();
     "port_down_lookup": test_port_down_lookup();
+    "admit_first_dropped": test_admit_first_dropped();
     default: found = 0;
   endcase
 endtask

@@ -286,6 +286,7 @@ module ptl_admit
   // Stage 2: one destination a cycle
   logic                         frame_valid_s2;
   logic                         first_step_s2;
+  logic                         first_copy_s2;
   logic         [NUM_PORTS-1:0] remaining_drop_s2;
   logic         [NUM_PORTS-1:0] space_drop_s2;
   drop_reason_e                 frame_reason_s2;
@@ -351,6 +352,7 @@ module ptl_admit
     if (!rst_n) begin
       frame_valid_s2     <= 1'b0;
       first_step_s2      <= 1'b0;
+      first_copy_s2      <= 1'b0;
       remaining_admit_s2 <= '0;
       remaining_drop_s2  <= '0;
       desc_popped_recent <= '0;
@@ -359,10 +361,12 @@ module ptl_admit
       if (copy_take) begin
         frame_valid_s2     <= frame_valid_s1;
         first_step_s2      <= frame_valid_s1;
+        first_copy_s2      <= frame_valid_s1;
         remaining_admit_s2 <= frame_valid_s1 ? admit_s1 : '0;
         remaining_drop_s2  <= frame_valid_s1 ? (space_drop_s1 | desc_drop_s1) : '0;
       end else if (step_fire) begin
         first_step_s2      <= 1'b0;
+        first_copy_s2      <= first_copy_s2 && !step_admit;
         remaining_admit_s2 <= remaining_admit_s2 & ~step_onehot;
         remaining_drop_s2  <= remaining_drop_s2 & ~step_onehot;
       end
@@ -477,9 +481,12 @@ module ptl_admit
   logic      enq_allowed;
   logic      enq_fire;
 
+  // The wait for the reference count goes with the first admitted copy, not
+  // the first step. A frame whose lowest destination is dropped writes its
+  // count on that drop step, and ref_ahead would otherwise drift up and wrap.
   always_comb begin
     copy_enq                = '0;
-    copy_enq.first          = first_step_s2;
+    copy_enq.first          = first_copy_s2;
     copy_enq.enq.qid        = queue_of(step_port, class_s2);
     copy_enq.enq.entry.desc = bufmgr_admit_desc;
     copy_enq.enq.entry.len  = frame_s2.len;
