@@ -839,7 +839,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - 
 
-A frame that meets several reasons is counted once, under the first of: truncated, framing, runt or oversize, CRC, VLAN, no route, filter, gate, SDU, meter, rogue, duplicate, out of order, no space. The first four follow the port's own order (see Receive), so an XGMII error character inside a frame with a bad FCS counts as ``DROP_FRAMING``.
+A frame that meets several reasons is counted once, under the first of: truncated, FIFO overflow, framing, runt or oversize, CRC, VLAN, no route, filter, gate, SDU, meter, rogue, duplicate, out of order, no space. Framing, length and CRC follow the port's own order (see Receive), so an XGMII error character inside a frame with a bad FCS counts as ``DROP_FRAMING``. A frame cut by a full FIFO is not checked further.
 
 Scheduling and gating
 ---------------------
