@@ -281,6 +281,11 @@ Fragment, class and abort errors stay ``WERR_FRAMING``. The link reports its
 state to the core in ``EVT_LINK_STATE`` with value bits {kept, state[1:0],
 up}, and a re-sync without state as ``EVT_RESYNC``.
 
+An uplink frame cut at a full ingress crossing ends with ``WERR_OVERFLOW``,
+which ``ptl_admit`` counts as ``DROP_FIFO_OVERFLOW``. A frame that loses its
+metadata word there never reaches the core, so the MAC counts it itself with a
+statistics event.
+
 Credit
 ------
 

@@ -222,3 +222,13 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - High
      - The flag goes with the first admitted copy of the frame.
      - ``hub_admit_first_dropped`` (40 frames to links 0 and 3 that lose their link 0 copy for space, each followed by a frame to the other seven links, all delivered)
+   * - 23
+     - An uplink frame that meets a full ingress crossing is never counted as
+       ``DROP_FIFO_OVERFLOW``. A frame cut there ends with a length error and
+       is counted as runt or oversize, and one dropped whole at its start is
+       not counted at all. Only ``ERR_FIFO_OVERFLOW`` is raised.
+     - Low
+     - A cut frame ends with its own word error, which admission counts as
+       ``DROP_FIFO_OVERFLOW``. The MAC counts frames dropped whole in a
+       statistics event of that counter.
+     - ``xgmac`` (a cut frame ends with the overflow error and is not counted by the MAC, a frame dropped whole is counted once)

@@ -108,7 +108,8 @@ package ptl_pkg;
     WERR_CRC       = 3'd1,
     WERR_FRAMING   = 3'd2,
     WERR_LENGTH    = 3'd3,
-    WERR_TRUNCATED = 3'd4
+    WERR_TRUNCATED = 3'd4,
+    WERR_OVERFLOW  = 3'd5
   } word_err_e;
 
   // The first word of every frame (sof) is a metadata word. bytes gives the

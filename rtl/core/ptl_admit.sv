@@ -211,6 +211,8 @@ module ptl_admit
       frame_reason_s1 = DROP_CRC;
     end else if (frame_s1.err == WERR_FRAMING) begin
       frame_reason_s1 = DROP_FRAMING;
+    end else if (frame_s1.err == WERR_OVERFLOW) begin
+      frame_reason_s1 = DROP_FIFO_OVERFLOW;
     end else if (frame_s1.err == WERR_LENGTH) begin
       frame_reason_s1 = (frame_s1.len < len_t'(MIN_FRAME_BYTES)) ? DROP_RUNT : DROP_OVERSIZE;
     end else if (!frame_s1.meta.directed && !frame_s1.fdb.vlan_member) begin

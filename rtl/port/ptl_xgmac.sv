@@ -49,6 +49,7 @@ module ptl_xgmac
   // Start decision to the PHY's edge for the first byte after the SFD
   localparam int unsigned TSTAMP_DELAY = 3;
   localparam logic [7:0] STAT_CRC = 8'd4;
+  localparam logic [7:0] STAT_FIFO_DROP = 8'(STATS_DROP_BASE + DROP_FIFO_OVERFLOW);
 
   // Receive path
   logic          rx_valid;
@@ -59,6 +60,7 @@ module ptl_xgmac
   logic          tag_valid;
   xword_t        tag_word;
   logic          rx_overflow;
+  logic          rx_discard;
 
   ptl_xgmac_rx u_rx (
       .clk               (clk),
@@ -96,7 +98,8 @@ module ptl_xgmac
       .fifo_valid(port_xing_in_valid),
       .fifo_word (port_xing_in_word),
       .fifo_ready(xing_port_in_ready),
-      .overflow  (rx_overflow)
+      .overflow  (rx_overflow),
+      .discard   (rx_discard)
   );
 
   // Link fault
@@ -199,7 +202,10 @@ module ptl_xgmac
   logic            crc_seen;
   logic      [7:0] crc_count;
   logic            crc_pending;
+  logic      [7:0] discard_count;
+  logic            discard_pending;
   port_evt_t       crc_evt;
+  port_evt_t       discard_evt;
   port_evt_t       miss_evt;
   port_evt_t       started_evt;
   port_evt_t       tstamp_evt;
@@ -215,6 +221,10 @@ module ptl_xgmac
   assign crc_seen    = rx_valid && rx_word.eof && (rx_word.err == WERR_CRC);
   assign crc_pending = (crc_count != '0);
 
+  // Frames dropped whole at a full crossing never reach admission, so we
+  // count them here. A cut frame is counted by admission from its end word.
+  assign discard_pending = (discard_count != '0);
+
   always_comb begin
     state_evt          = '0;
     state_evt.kind     = EVT_LINK_STATE;
@@ -229,6 +239,9 @@ module ptl_xgmac
     crc_evt.kind       = EVT_STAT;
     crc_evt.code       = STAT_CRC;
     crc_evt.value      = 32'(crc_count);
+    discard_evt        = crc_evt;
+    discard_evt.code   = STAT_FIFO_DROP;
+    discard_evt.value  = 32'(discard_count);
     frame_evt          = '0;
     frame_evt.tclass   = tx_meta.tclass;
     frame_evt.express  = tx_meta.express;
@@ -278,6 +291,7 @@ module ptl_xgmac
   logic      take_started;
   logic      take_tstamp;
   logic      take_crc;
+  logic      take_discard;
 
   assign evt_load = xing_port_core_up && (!port_xing_evt_valid || xing_port_evt_ready);
 
@@ -289,6 +303,7 @@ module ptl_xgmac
     take_started  = 1'b0;
     take_tstamp   = 1'b0;
     take_crc      = 1'b0;
+    take_discard  = 1'b0;
     evt_next      = state_evt;
     if (state_pending) begin
       take_state = 1'b1;
@@ -310,6 +325,9 @@ module ptl_xgmac
     end else if (crc_pending) begin
       take_crc = 1'b1;
       evt_next = crc_evt;
+    end else if (discard_pending) begin
+      take_discard = 1'b1;
+      evt_next     = discard_evt;
     end
   end
 
@@ -323,6 +341,7 @@ module ptl_xgmac
       started_pending     <= 1'b0;
       tstamp_pending      <= 1'b0;
       crc_count           <= '0;
+      discard_count       <= '0;
       port_xing_evt_valid <= 1'b0;
     end else if (!xing_port_core_up) begin
       state_reported      <= 1'b0;
@@ -332,11 +351,13 @@ module ptl_xgmac
       started_pending     <= 1'b0;
       tstamp_pending      <= 1'b0;
       crc_count           <= '0;
+      discard_count       <= '0;
       port_xing_evt_valid <= 1'b0;
     end else begin
       if (evt_load) begin
         port_xing_evt_valid <= state_pending || overflow_pending || underrun_pending ||
-                               miss_pending || started_pending || tstamp_pending || crc_pending;
+                               miss_pending || started_pending || tstamp_pending || crc_pending ||
+                               discard_pending;
         if (take_state) begin
           state_reported <= 1'b1;
           fault_reported <= link_fault;
@@ -352,6 +373,11 @@ module ptl_xgmac
         crc_count <= 8'(crc_seen);
       end else if (crc_seen && (crc_count != '1)) begin
         crc_count <= crc_count + 1'b1;
+      end
+      if (evt_load && take_discard) begin
+        discard_count <= 8'(rx_discard);
+      end else if (rx_discard && (discard_count != '1)) begin
+        discard_count <= discard_count + 1'b1;
       end
     end
   end

@@ -1,8 +1,8 @@
 // Receive push into the ingress crossing. The MAC cannot stall the line, so a
 // word that finds the output slot still full is lost, and the frame is then
-// closed with an empty error word as soon as the slot frees. A frame whose
-// metadata word is lost is dropped whole, and nothing is pushed while the
-// core is down.
+// closed with an empty overflow word as soon as the slot frees. A frame whose
+// metadata word is lost is dropped whole and reported on discard, and nothing
+// is pushed while the core is down.
 module ptl_xgmac_rx_push
   import ptl_pkg::*;
 (
@@ -14,7 +14,8 @@ module ptl_xgmac_rx_push
     output logic   fifo_valid,
     output xword_t fifo_word,
     input  logic   fifo_ready,
-    output logic   overflow
+    output logic   overflow,
+    output logic   discard
 );
 
   typedef enum logic [1:0] {
@@ -31,6 +32,7 @@ module ptl_xgmac_rx_push
   logic        slot_load;
   xword_t      slot_word_next;
   logic        overflow_next;
+  logic        discard_next;
   xword_t      trunc_word;
 
   assign slot_free = !fifo_valid || fifo_ready;
@@ -38,7 +40,7 @@ module ptl_xgmac_rx_push
   always_comb begin
     trunc_word     = '0;
     trunc_word.eof = 1'b1;
-    trunc_word.err = WERR_LENGTH;
+    trunc_word.err = WERR_OVERFLOW;
   end
 
   always_comb begin
@@ -47,6 +49,7 @@ module ptl_xgmac_rx_push
     slot_load          = 1'b0;
     slot_word_next     = in_word;
     overflow_next      = 1'b0;
+    discard_next       = 1'b0;
 
     // Owed error word first
     if (trunc_pending && slot_free) begin
@@ -63,6 +66,7 @@ module ptl_xgmac_rx_push
           state_next     = PUSH_ACCEPT;
         end else begin
           overflow_next = 1'b1;
+          discard_next  = 1'b1;
           state_next    = PUSH_DROP;
         end
       end else if (state == PUSH_ACCEPT) begin
@@ -88,6 +92,7 @@ module ptl_xgmac_rx_push
       slot_load          = 1'b0;
       trunc_pending_next = 1'b0;
       overflow_next      = 1'b0;
+      discard_next       = 1'b0;
       if (state_next == PUSH_ACCEPT) begin
         state_next = PUSH_DROP;
       end
@@ -100,10 +105,12 @@ module ptl_xgmac_rx_push
       trunc_pending <= 1'b0;
       fifo_valid    <= 1'b0;
       overflow      <= 1'b0;
+      discard       <= 1'b0;
     end else begin
       state         <= state_next;
       trunc_pending <= trunc_pending_next;
       overflow      <= overflow_next;
+      discard       <= discard_next;
       if (!core_up) begin
         fifo_valid <= 1'b0;
       end else if (slot_free) begin

@@ -12,6 +12,7 @@ module tb;
   localparam logic [15:0] ETHERTYPE_IP = 16'h0800;
   localparam logic [15:0] VLAN_TPID = 16'h8100;
   localparam int unsigned MAX_FRAME = 1522;
+  localparam int FIFO_DROP_STAT = STATS_DROP_BASE + DROP_FIFO_OVERFLOW;
 
   // Frames as the testbench sees them
   class frame_c;
@@ -815,20 +816,22 @@ module tb;
     wait_rx_idle();
     void'(rx_expected.pop_back());
     make_frame(bytes, 10, 1'b0, 1'b0, 16'h0, 16'h0);
-    void'(rx_expect(bytes, WERR_LENGTH));
+    void'(rx_expect(bytes, WERR_OVERFLOW));
     rx_good(200, 1'b0, 1'b0, 1'b0, 12);
     rx_word_end();
     wait_rx_idle();
     check_rx("receive overflow mid-frame");
     if (count_events(EVT_ERROR) != 1)
       `TB_ERROR(("overflow: %0d error events", count_events(EVT_ERROR)));
+    if (stat_total(FIFO_DROP_STAT) != 0)
+      `TB_ERROR(("overflow: a cut frame counted by the MAC, which admission counts"));
     events.delete();
     // The metadata word still finds the empty slot, so the frame ends truncated
     in_ready_low_cycles = 60;
     rx_good(100, 1'b0, 1'b0, 1'b0, 12);
     rx_word_end();
     wait_rx_idle();
-    rx_expected[rx_expected.size()-1].err = WERR_LENGTH;
+    rx_expected[rx_expected.size()-1].err = WERR_OVERFLOW;
     rx_good(100, 1'b0, 1'b0, 1'b1, 12);
     rx_word_end();
     wait_rx_idle();
@@ -850,6 +853,8 @@ module tb;
     check_rx("receive metadata word lost");
     if (count_events(EVT_ERROR) != 1)
       `TB_ERROR(("metadata word lost: %0d error events", count_events(EVT_ERROR)));
+    if (stat_total(FIFO_DROP_STAT) != 1)
+      `TB_ERROR(("metadata word lost: %0d FIFO overflow drops counted", stat_total(FIFO_DROP_STAT)));
     events.delete();
 
     // Receive: nothing is pushed while the core is down
