@@ -243,3 +243,26 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        and publishes the frame at its check. A frame that fails the check is
        taken back whole, so the core never sees it.
      - ``hub_rx_latency`` (4.1 core cycles to leave the link), ``link_ber`` and ``hub_link_errors`` (bad link frames taken back from the crossing), ``port_xing_frames`` (words published in random groups)
+   * - 25
+     - Admission makes the first enqueue of a frame wait for its reference
+       count, and it flagged the copy of the first destination step as that
+       first enqueue. When the lowest destination of a frame is dropped, the
+       count is written on the drop step and no enqueue is flagged, so the
+       counter of written counts drifts up by one and wraps at eight. A frame
+       whose own count then wraps it to zero waits for ever, its other copies
+       fill the enqueue buffer, and every ingress port stops. In long
+       saturation runs this overflowed an uplink crossing and took endpoint
+       links down through their replay limit.
+     - High
+     - The flag goes with the first admitted copy of the frame.
+     - ``hub_admit_first_dropped`` (40 frames to links 0 and 3 that lose their link 0 copy for space, each followed by a frame to the other seven links, all delivered)
+   * - 26
+     - An uplink frame that meets a full ingress crossing is never counted as
+       ``DROP_FIFO_OVERFLOW``. A frame cut there ends with a length error and
+       is counted as runt or oversize, and one dropped whole at its start is
+       not counted at all. Only ``ERR_FIFO_OVERFLOW`` is raised.
+     - Low
+     - A cut frame ends with its own word error, which admission counts as
+       ``DROP_FIFO_OVERFLOW``. The MAC counts frames dropped whole in a
+       statistics event of that counter.
+     - ``xgmac`` (a cut frame ends with the overflow error and is not counted by the MAC, a frame dropped whole is counted once)
