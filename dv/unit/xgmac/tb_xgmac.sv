@@ -467,9 +467,11 @@ module tb;
 
     // Events
     xing_port_evt_ready = 1'($urandom_range(0, 3) != 0);
-    // Bad FCS counts (counter 4) stay with the other events
+    // Bad FCS counts (counter 4) and frames dropped at a full crossing stay
+    // with the other events
     if (port_xing_evt_valid === 1'b1 && xing_port_evt_ready) begin
-      if (port_xing_evt.kind == EVT_STAT && port_xing_evt.code != 8'd4)
+      if (port_xing_evt.kind == EVT_STAT && port_xing_evt.code != 8'd4 &&
+          port_xing_evt.code != FIFO_DROP_STAT)
         count_copy(port_xing_evt);
       else events.push_back(port_xing_evt);
     end
