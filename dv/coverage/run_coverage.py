@@ -6,6 +6,7 @@ import concurrent.futures as futures
 import hashlib
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
@@ -167,9 +168,17 @@ def run_test(directory, binary, test, run_args, timeout):
             code = "timeout"
     with open(log_path, errors="replace") as log:
         text = log.read()
-    passed = (code == 0 and re.search(r"^PASS", text, re.M)
-              and not re.search(r"^(FAIL|ERROR)|Error:|Assertion failed", text, re.M))
-    return bool(passed), code, time.time() - start, data if os.path.exists(data) else None
+    if code == "timeout":
+        outcome = "TIMEOUT"
+    elif code not in (0, 1):
+        # Killed by a signal, or an exit code that neither $finish nor $fatal gives
+        outcome = "CRASH"
+    elif (code == 0 and re.search(r"^PASS", text, re.M)
+          and not re.search(r"^(FAIL|ERROR)|Error:|Assertion failed", text, re.M)):
+        outcome = "PASS"
+    else:
+        outcome = "FAIL"
+    return outcome, code, time.time() - start, data if os.path.exists(data) else None
 
 
 def parse_ranges(text):
@@ -380,6 +389,7 @@ def main():
     start = time.time()
     failures = []
     notes = []
+    results = {}
     build_seconds = 0.0
 
     if not options.report_only:
@@ -440,21 +450,28 @@ def main():
                                                   options.timeout)
                                 pending[run] = ("run", test["name"])
                     else:
-                        passed, code, seconds, data = future.result()
+                        outcome, code, seconds, data = future.result()
                         log = os.path.join(build_root, "run", item, "run.log")
-                        if passed:
-                            print(f"PASS {item} ({seconds:.0f} s)", flush=True)
-                        elif item in known:
-                            print(f"KNOWN {item} (exit {code}, log {log})", flush=True)
-                            notes.append(f"KNOWN {item}: listed in the known issues, failed here too")
-                        else:
-                            print(f"FAIL {item} (exit {code}, log {log})", flush=True)
-                            failures.append(f"run {item}")
+                        if outcome == "FAIL" and item in known:
+                            outcome = "KNOWN"
+                        if outcome not in ("PASS", "KNOWN"):
+                            failures.append(f"{outcome.lower()} {item}")
                         if data:
                             data_files.append(data)
-                        elif passed:
-                            print(f"FAIL {item}: no coverage data", flush=True)
-                            failures.append(f"data {item}")
+                        else:
+                            failures.append(f"no data {item}")
+                        detail = f"{seconds:.0f} s, exit {code}"
+                        if not data:
+                            detail += ", no coverage data"
+                        if outcome != "PASS" or not data:
+                            detail += f", log {log}"
+                        print(f"{outcome} {item} ({detail})", flush=True)
+                        results[item] = (outcome if data else f"{outcome} NO DATA", code, seconds)
+
+        for _, test, _ in runs:
+            if test["name"] not in results:
+                results[test["name"]] = ("NOT RUN", "-", 0.0)
+                failures.append(f"not run {test['name']}")
 
         if not data_files:
             sys.exit("no coverage data")
@@ -464,6 +481,9 @@ def main():
                         "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
 
     # Tables
+    rows = [f"{'test':<32} {'result':<16} {'exit':>7} {'seconds':>8}"] if results else []
+    for name, (outcome, code, seconds) in results.items():
+        rows.append(f"{name:<32} {outcome:<16} {str(code):>7} {seconds:>8.0f}")
     exclusions = read_exclusions(options.exclusions)
     files, missed_lines, missed_branches, stale = tabulate(read_points(merged), exclusions)
     with open(os.path.join(build_root, "files.txt"), "w") as handle:
@@ -476,7 +496,7 @@ def main():
             handle.write(f"line   {source}:{line}\n")
         for source, line, column, comment in missed_branches:
             handle.write(f"branch {source}:{line}:{column} {comment}\n")
-    rows = report(files, options.target)
+    rows += report(files, options.target)
     if not files:
         rows.append("FAIL no line or branch point of rtl/ in the data")
         failures.append("line and branch data")
@@ -505,8 +525,10 @@ def main():
         notes.append(f"STALE exclusion {entry}: no coverage point there")
     rows += notes
     if not options.report_only:
+        usage = resource.getrusage(resource.RUSAGE_CHILDREN)
         rows.append(f"build time {build_seconds:.0f} s for the longest build, "
-                    f"wall time {time.time() - start:.0f} s with {options.jobs} jobs")
+                    f"wall time {time.time() - start:.0f} s with {options.jobs} jobs, "
+                    f"CPU time {usage.ru_utime + usage.ru_stime:.0f} s")
     with open(os.path.join(build_root, "report.txt"), "w") as handle:
         handle.write("\n".join(rows) + "\n")
     print("\n".join(rows))
