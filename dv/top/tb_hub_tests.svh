@@ -1564,50 +1564,130 @@ endtask
 `include "tb_hub_tests_errors.svh"
 `include "tb_hub_tests_paths.svh"
 
+// Every test and test group runs in a fork of its own. This changes nothing in the
+// simulator, but Verilator then makes a separate C++ function of each, where one
+// process holding every test gave a single function that took most of the
+// coverage build's compile time.
 task automatic run_test(input string name);
   if (!$value$plusargs("frames=%d", test_frames)) test_frames = 40;
   case (name)
-    "smoke": test_smoke();
-    "corpus": test_corpus();
-    "static_fdb": test_static_fdb();
-    "vlan": test_vlan();
-    "directed": test_directed();
-    "random_traffic": test_random_traffic(1000);
-    "backpressure": test_backpressure();
-    "fcs_errors": test_fcs_errors();
-    "link_errors": test_link_errors();
-    "reset_link": test_reset(RESET_LINK, rand_range(0, NUM_LINKS - 1));
-    "reset_uplink": test_reset(RESET_UPLINK, rand_range(0, NUM_UPLINKS - 1));
-    "reset_host": test_reset(RESET_HOST, 0);
-    "reset_apb": test_reset(RESET_APB, 0);
-    "reset_core": test_reset(RESET_CORE, 0);
-    "latency_express": test_latency_express();
-    "line_rate": test_line_rate();
-    "express_mix": test_express_mix();
-    "uplink_cut": test_uplink_cut();
-    "link_down": test_link_down();
-    "replay_limit": test_replay_limit();
-    "frer": test_frer();
-    "saturation": test_saturation();
-    "gating": test_gating();
-    "holdoff": test_holdoff();
-    "link_counters": test_link_counters();
-    "txts": test_txts();
-    "gate_accuracy": test_gate_accuracy();
-    "cbs": test_cbs();
-    "leak_audit": test_leak_audit();
+    "smoke": fork
+      test_smoke();
+    join
+    "corpus": fork
+      test_corpus();
+    join
+    "static_fdb": fork
+      test_static_fdb();
+    join
+    "vlan": fork
+      test_vlan();
+    join
+    "directed": fork
+      test_directed();
+    join
+    "random_traffic": fork
+      test_random_traffic(1000);
+    join
+    "backpressure": fork
+      test_backpressure();
+    join
+    "fcs_errors": fork
+      test_fcs_errors();
+    join
+    "link_errors": fork
+      test_link_errors();
+    join
+    "reset_link": fork
+      test_reset(RESET_LINK, rand_range(0, NUM_LINKS - 1));
+    join
+    "reset_uplink": fork
+      test_reset(RESET_UPLINK, rand_range(0, NUM_UPLINKS - 1));
+    join
+    "reset_host": fork
+      test_reset(RESET_HOST, 0);
+    join
+    "reset_apb": fork
+      test_reset(RESET_APB, 0);
+    join
+    "reset_core": fork
+      test_reset(RESET_CORE, 0);
+    join
+    "latency_express": fork
+      test_latency_express();
+    join
+    "line_rate": fork
+      test_line_rate();
+    join
+    "express_mix": fork
+      test_express_mix();
+    join
+    "uplink_cut": fork
+      test_uplink_cut();
+    join
+    "link_down": fork
+      test_link_down();
+    join
+    "replay_limit": fork
+      test_replay_limit();
+    join
+    "frer": fork
+      test_frer();
+    join
+    "saturation": fork
+      test_saturation();
+    join
+    "gating": fork
+      test_gating();
+    join
+    "holdoff": fork
+      test_holdoff();
+    join
+    "link_counters": fork
+      test_link_counters();
+    join
+    "txts": fork
+      test_txts();
+    join
+    "gate_accuracy": fork
+      test_gate_accuracy();
+    join
+    "cbs": fork
+      test_cbs();
+    join
+    "leak_audit": fork
+      test_leak_audit();
+    join
     default: begin
       bit found;
       found = 0;
-      run_credit_test(name, found);
-      if (!found) run_link_test(name, found);
-      if (!found) run_sched_test(name, found);
-      if (!found) run_buffer_test(name, found);
-      if (!found) run_corner_test(name, found);
-      if (!found) run_cover_test(name, found);
-      if (!found) run_recovery_test(name, found);
-      if (!found) run_errors_test(name, found);
-      if (!found) run_paths_test(name, found);
+      fork
+        run_credit_test(name, found);
+      join
+      if (!found) fork
+        run_link_test(name, found);
+      join
+      if (!found) fork
+        run_sched_test(name, found);
+      join
+      if (!found) fork
+        run_buffer_test(name, found);
+      join
+      if (!found) fork
+        run_corner_test(name, found);
+      join
+      if (!found) fork
+        run_cover_test(name, found);
+      join
+      if (!found) fork
+        run_recovery_test(name, found);
+      join
+      if (!found) fork
+        run_errors_test(name, found);
+      join
+      if (!found) fork
+        run_paths_test(name, found);
+      join
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

@@ -1291,27 +1291,64 @@ task automatic test_model_replay_ecc(input bit accepted);
   corner_check_tx_counters(ended);
 endtask
 
+// One fork per test, as in run_test
 task automatic run_corner_test(input string name, output bit found);
   found = 1;
   case (name)
-    "cell_ecc_double": test_cell_ecc(1);
-    "cell_ecc_single": test_cell_ecc(0);
-    "nak_cut_fragment": test_nak_cut_fragment();
-    "swap_guard": test_swap_guard();
-    "sync_at_zero": test_sync_at_zero();
-    "cell_rate": test_cell_rate();
-    "short_backlog": test_short_backlog();
-    "model_case1": test_model_case1();
-    "model_case2": test_model_case2();
-    "model_case3": test_model_case3();
-    "model_case4": test_model_case4();
-    "model_case5": test_model_case5();
-    "model_case6": test_model_case6();
-    "model_case7": test_model_replay_ecc(1);
-    "model_case8": test_model_replay_ecc(0);
-    "model_case9": test_model_case9();
-    "model_case10": test_model_case10();
-    "model_case11": test_model_case11();
+    "cell_ecc_double": fork
+      test_cell_ecc(1);
+    join
+    "cell_ecc_single": fork
+      test_cell_ecc(0);
+    join
+    "nak_cut_fragment": fork
+      test_nak_cut_fragment();
+    join
+    "swap_guard": fork
+      test_swap_guard();
+    join
+    "sync_at_zero": fork
+      test_sync_at_zero();
+    join
+    "cell_rate": fork
+      test_cell_rate();
+    join
+    "short_backlog": fork
+      test_short_backlog();
+    join
+    "model_case1": fork
+      test_model_case1();
+    join
+    "model_case2": fork
+      test_model_case2();
+    join
+    "model_case3": fork
+      test_model_case3();
+    join
+    "model_case4": fork
+      test_model_case4();
+    join
+    "model_case5": fork
+      test_model_case5();
+    join
+    "model_case6": fork
+      test_model_case6();
+    join
+    "model_case7": fork
+      test_model_replay_ecc(1);
+    join
+    "model_case8": fork
+      test_model_replay_ecc(0);
+    join
+    "model_case9": fork
+      test_model_case9();
+    join
+    "model_case10": fork
+      test_model_case10();
+    join
+    "model_case11": fork
+      test_model_case11();
+    join
     default: found = 0;
   endcase
 endtask
