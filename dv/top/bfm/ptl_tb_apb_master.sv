@@ -19,11 +19,27 @@ module ptl_tb_apb_master
     input  logic                  pslverr
 );
 
-  int unsigned timeout_cycles = 20000;
-  bit          last_error;
-  semaphore    lock;
+  int unsigned                  timeout_cycles = 20000;
+  bit                           last_error;
+  semaphore                     lock;
+
+  // Bus values set by the tasks
+  logic                         drive_psel;
+  logic                         drive_penable;
+  logic                         drive_pwrite;
+  logic        [REG_ADDR_W-1:0] drive_paddr;
+  logic        [          31:0] drive_pwdata;
+  logic        [           3:0] drive_pstrb;
+  logic        [           2:0] drive_pprot;
 
   initial begin
+    drive_psel = 1'b0;
+    drive_penable = 1'b0;
+    drive_pwrite = 1'b0;
+    drive_paddr = '0;
+    drive_pwdata = '0;
+    drive_pstrb = '0;
+    drive_pprot = '0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -34,28 +50,44 @@ module ptl_tb_apb_master
     lock = new(1);
   end
 
+  // The tasks write the bus through this one block, whose nonblocking
+  // assignments land in the same time step as they would from the task.
+  // Tests inline the tasks thousands of times, and Verilator keeps a pending
+  // flag for every nonblocking assignment it inlines and checks them all in
+  // every time step, which took most of a test's run time.
+  always @(drive_psel, drive_penable, drive_pwrite, drive_paddr, drive_pwdata, drive_pstrb,
+           drive_pprot) begin
+    psel <= drive_psel;
+    penable <= drive_penable;
+    pwrite <= drive_pwrite;
+    paddr <= drive_paddr;
+    pwdata <= drive_pwdata;
+    pstrb <= drive_pstrb;
+    pprot <= drive_pprot;
+  end
+
   task automatic access (input bit write, input logic [REG_ADDR_W-1:0] addr,
                          input logic [31:0] wdata, output logic [31:0] rdata, output bit error);
     int unsigned waited;
     lock.get(1);
     @(posedge clk);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= addr;
-    pwdata <= write ? wdata : 32'h0;
-    pstrb <= write ? 4'hF : 4'h0;
-    pprot <= 3'b000;
+    drive_psel = 1'b1;
+    drive_penable = 1'b0;
+    drive_pwrite = write;
+    drive_paddr = addr;
+    drive_pwdata = write ? wdata : 32'h0;
+    drive_pstrb = write ? 4'hF : 4'h0;
+    drive_pprot = 3'b000;
     @(posedge clk);
-    penable <= 1'b1;
+    drive_penable = 1'b1;
     waited = 0;
     do begin
       @(negedge clk);
       if (rst_n !== 1'b1) begin
         rdata = 0;
         error = 1;
-        psel <= 1'b0;
-        penable <= 1'b0;
+        drive_psel = 1'b0;
+        drive_penable = 1'b0;
         lock.put(1);
         return;
       end
@@ -66,8 +98,8 @@ module ptl_tb_apb_master
     error = pslverr;
     last_error = pslverr;
     @(posedge clk);
-    psel <= 1'b0;
-    penable <= 1'b0;
+    drive_psel = 1'b0;
+    drive_penable = 1'b0;
     lock.put(1);
   endtask
 
@@ -90,20 +122,20 @@ module ptl_tb_apb_master
                                     output bit error);
     lock.get(1);
     @(posedge rst_n);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= addr;
-    pwdata <= wdata;
-    pstrb <= write ? 4'hF : 4'h0;
+    drive_psel = 1'b1;
+    drive_penable = 1'b0;
+    drive_pwrite = write;
+    drive_paddr = addr;
+    drive_pwdata = wdata;
+    drive_pstrb = write ? 4'hF : 4'h0;
     @(posedge clk);
-    penable <= 1'b1;
+    drive_penable = 1'b1;
     do @(negedge clk); while (pready !== 1'b1);
     rdata = prdata;
     error = pslverr;
     @(posedge clk);
-    psel <= 1'b0;
-    penable <= 1'b0;
+    drive_psel = 1'b0;
+    drive_penable = 1'b0;
     lock.put(1);
   endtask
 
