@@ -21,16 +21,22 @@ BUILD_FLAGS = [
     "-o", "sim",
 ]
 
+# Verilator's gate and lifetime passes took 700 of the 770 s it spent on the
+# hub testbench and changed the generated code by under one percent, so they
+# are switched off. Verilator warns that this may cause ordering problems,
+# which the tests would show as failures.
+BUILD_FLAGS += ["-fno-gate", "-fno-life", "-fno-life-post"]
+
 # The generated C++ is large and runs briefly, so a light optimisation level
 # builds far sooner than Verilator's default and runs nearly as fast
 OPTIMIZE = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
-# Verilator cannot split a coroutine, and every top-level test is inlined
-# into the testbench's one initial process. Such a file alone would hold up
+# Verilator cannot split a coroutine, so a testbench process with much
+# inlined code can give one very large file. Such a file alone would hold up
 # the build for many minutes at -O1, so a compile unit holding a file past
 # this size is compiled at -O0 beside the rest, from the plain header because
-# the precompiled one is built with other options. Small groups keep the
-# large file apart from the rest.
+# the precompiled one is built with other options. Small groups keep a large
+# file apart from the rest.
 LARGE_CPP_BYTES = 4_000_000
 
 
@@ -82,6 +88,23 @@ def split_args(test):
         else:
             unknown.append(arg)
     return build, run, unknown
+
+
+def source_bytes(flist):
+    """Size of every source a file list names, through nested -F lists."""
+    total = 0
+    base = os.path.dirname(flist)
+    with open(flist) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields or fields[0].startswith(("//", "#", "+")):
+                continue
+            if fields[0] in ("-F", "-f") and len(fields) > 1:
+                total += source_bytes(os.path.join(base, fields[1]))
+            elif not fields[0].startswith("-"):
+                path = os.path.join(base, fields[0])
+                total += os.path.getsize(path) if os.path.exists(path) else 0
+    return total
 
 
 def build_key(test, options):
@@ -414,20 +437,26 @@ def main():
         if not runs:
             sys.exit("no test to run")
 
-        # The build with the most tests (the hub's) is also the longest, so it starts first
+        # Builds of the whole hub (the hub's many tests and the ring's one long test)
+        # take longest, so the largest sources start first
         users = defaultdict(int)
         for key, _, _ in runs:
             users[key] += 1
-        order = sorted(builds, key=lambda key: (-users[key], key))
+        size = {key: source_bytes(os.path.join(ROOT, builds[key][0]["flist"])) for key in builds}
+        order = sorted(builds, key=lambda key: (-size[key], -users[key], key))
         data_files = []
-        # Half the jobs build, so that tests of finished builds start early
-        with futures.ThreadPoolExecutor(max_workers=max(1, options.jobs // 2)) as builder, \
+        # Two builds share the jobs, so that the hub and the ring build side by side
+        # and tests of finished builds start early. More builds at once would
+        # only crowd the memory with compilers.
+        builders = max(1, min(2, options.jobs // 2))
+        make_jobs = max(1, options.jobs // builders)
+        with futures.ThreadPoolExecutor(max_workers=builders) as builder, \
                 futures.ThreadPoolExecutor(max_workers=options.jobs) as runner:
             pending = {}
             for key in order:
                 test, build_options = builds[key]
                 future = builder.submit(run_build, options.verilator, os.path.join(build_root, key),
-                                     test, build_options, options.jobs)
+                                     test, build_options, make_jobs)
                 pending[future] = ("build", key)
             while pending:
                 done, _ = futures.wait(pending, return_when=futures.FIRST_COMPLETED)
