@@ -182,13 +182,26 @@ def run_test(directory, binary, test, run_args, timeout):
     command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+error+limit+100000", *run_args]
     log_path = os.path.join(directory, "run.log")
     start = time.time()
+    cpu = 0.0
     with open(log_path, "w") as log:
-        try:
-            result = subprocess.run(command, cwd=directory, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
+        # The test is reaped here rather than by subprocess, so that its own
+        # CPU time can be read on a machine shared with other work
+        process = subprocess.Popen(command, cwd=directory, stdout=log, stderr=subprocess.STDOUT)
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                cpu = usage.ru_utime + usage.ru_stime
+                process.returncode = code
+                break
+            if time.time() - start > timeout:
+                process.kill()
+                _, _, usage = os.wait4(process.pid, 0)
+                cpu = usage.ru_utime + usage.ru_stime
+                process.returncode = -9
+                code = "timeout"
+                break
+            time.sleep(0.2)
     with open(log_path, errors="replace") as log:
         text = log.read()
     if code == "timeout":
@@ -201,7 +214,7 @@ def run_test(directory, binary, test, run_args, timeout):
         outcome = "PASS"
     else:
         outcome = "FAIL"
-    return outcome, code, time.time() - start, data if os.path.exists(data) else None
+    return outcome, code, time.time() - start, cpu, data if os.path.exists(data) else None
 
 
 def parse_ranges(text):
@@ -479,7 +492,7 @@ def main():
                                                   options.timeout)
                                 pending[run] = ("run", test["name"])
                     else:
-                        outcome, code, seconds, data = future.result()
+                        outcome, code, seconds, cpu, data = future.result()
                         log = os.path.join(build_root, "run", item, "run.log")
                         if outcome == "FAIL" and item in known:
                             outcome = "KNOWN"
@@ -489,17 +502,17 @@ def main():
                             data_files.append(data)
                         else:
                             failures.append(f"no data {item}")
-                        detail = f"{seconds:.0f} s, exit {code}"
+                        detail = f"{seconds:.0f} s, {cpu:.0f} s CPU, exit {code}"
                         if not data:
                             detail += ", no coverage data"
                         if outcome != "PASS" or not data:
                             detail += f", log {log}"
                         print(f"{outcome} {item} ({detail})", flush=True)
-                        results[item] = (outcome if data else f"{outcome} NO DATA", code, seconds)
+                        results[item] = (outcome if data else f"{outcome} NO DATA", code, seconds, cpu)
 
         for _, test, _ in runs:
             if test["name"] not in results:
-                results[test["name"]] = ("NOT RUN", "-", 0.0)
+                results[test["name"]] = ("NOT RUN", "-", 0.0, 0.0)
                 failures.append(f"not run {test['name']}")
 
         if not data_files:
@@ -510,9 +523,9 @@ def main():
                         "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
 
     # Tables
-    rows = [f"{'test':<32} {'result':<16} {'exit':>7} {'seconds':>8}"] if results else []
-    for name, (outcome, code, seconds) in results.items():
-        rows.append(f"{name:<32} {outcome:<16} {str(code):>7} {seconds:>8.0f}")
+    rows = [f"{'test':<32} {'result':<16} {'exit':>7} {'wall s':>8} {'CPU s':>8}"] if results else []
+    for name, (outcome, code, seconds, cpu) in results.items():
+        rows.append(f"{name:<32} {outcome:<16} {str(code):>7} {seconds:>8.0f} {cpu:>8.0f}")
     exclusions = read_exclusions(options.exclusions)
     files, missed_lines, missed_branches, stale = tabulate(read_points(merged), exclusions)
     with open(os.path.join(build_root, "files.txt"), "w") as handle:
