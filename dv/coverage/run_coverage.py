@@ -163,7 +163,7 @@ def run_build(verilator, directory, test, options, make_jobs):
         processes = [make_objects(log, obj, prefix, 1, [name], ["OPT_FAST=-O0", "OPT_SLOW=-O0", *plain])
                      for name in large]
         if rest:
-            processes.append(make_objects(log, obj, prefix, max(1, make_jobs - len(large)), rest))
+            processes.append(make_objects(log, obj, prefix, make_jobs, rest))
         code = step(processes)
         if code:
             return code, time.time() - start
