@@ -23,8 +23,10 @@ BUILD_FLAGS = [
 
 # Verilator's gate and lifetime passes took 700 of the 770 s it spent on the
 # hub testbench and changed the generated code by under one percent, so they
-# are switched off. Verilator warns that this may cause ordering problems,
-# which the tests would show as failures.
+# are switched off. The models then run about a fifth slower (a link unit
+# test took 2.8 s instead of 2.3 s), which costs far less than the passes did
+# on the hub and ring builds. Verilator warns that this may cause ordering
+# problems, which the tests would show as failures.
 BUILD_FLAGS += ["-fno-gate", "-fno-life", "-fno-life-post"]
 
 # The generated C++ is large and runs briefly, so a light optimisation level
