@@ -109,6 +109,15 @@ def source_bytes(flist):
     return total
 
 
+def expected_length(run):
+    """Sort key that starts tests with a longer watchdog (+timeout_us) first,
+    since the longest test of a build bounds the end of the run."""
+    _, _, run_args = run
+    limits = [int(arg.split("=", 1)[1]) for arg in run_args
+              if arg.startswith("+timeout_us=") and arg.split("=", 1)[1].isdigit()]
+    return -max(limits, default=0)
+
+
 def build_key(test, options):
     stem = os.path.splitext(os.path.basename(test["flist"]))[0]
     key = f"{stem}_{test['top']}"
@@ -487,7 +496,7 @@ def main():
                         print(f"built {item} ({seconds:.0f} s)", flush=True)
                         build_seconds = max(build_seconds, seconds)
                         binary = os.path.join(build_root, item, "obj", "sim")
-                        for key, test, run_args in runs:
+                        for key, test, run_args in sorted(runs, key=expected_length):
                             if key == item:
                                 directory = os.path.join(build_root, "run", test["name"])
                                 run = runner.submit(run_test, directory, binary, test, run_args,
