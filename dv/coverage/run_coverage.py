@@ -21,13 +21,10 @@ BUILD_FLAGS = [
     "-o", "sim",
 ]
 
-# Verilator's gate and lifetime passes took 700 of the 770 s it spent on the
-# hub testbench and changed the generated code by under one percent, so they
-# are switched off. The models then run about a fifth slower (a link unit
-# test took 2.8 s instead of 2.3 s), which costs far less than the passes did
-# on the hub and ring builds. Verilator warns that this may cause ordering
-# problems, which the tests would show as failures.
-BUILD_FLAGS += ["-fno-gate", "-fno-life", "-fno-life-post"]
+# Verilator's gate and lifetime passes take 700 of the 770 s it spends on the
+# hub testbench, but they stay on: with them off (-fno-gate -fno-life
+# -fno-life-post), hub_putback_windows and hub_saturation_2 failed, and
+# Verilator warns that switching off the gate pass may cause ordering problems.
 
 # The generated C++ is large and runs briefly, so a light optimisation level
 # builds far sooner than Verilator's default and runs nearly as fast
