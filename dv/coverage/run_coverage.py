@@ -6,6 +6,7 @@ import concurrent.futures as futures
 import hashlib
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
@@ -20,16 +21,21 @@ BUILD_FLAGS = [
     "-o", "sim",
 ]
 
+# Verilator's gate and lifetime passes take 700 of the 770 s it spends on the
+# hub testbench, but they stay on: with them off (-fno-gate -fno-life
+# -fno-life-post), hub_putback_windows and hub_saturation_2 failed, and
+# Verilator warns that switching off the gate pass may cause ordering problems.
+
 # The generated C++ is large and runs briefly, so a light optimisation level
 # builds far sooner than Verilator's default and runs nearly as fast
 OPTIMIZE = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
-# Verilator cannot split a coroutine, and every top-level test is inlined
-# into the testbench's one initial process. Such a file alone would hold up
+# Verilator cannot split a coroutine, so a testbench process with much
+# inlined code can give one very large file. Such a file alone would hold up
 # the build for many minutes at -O1, so a compile unit holding a file past
 # this size is compiled at -O0 beside the rest, from the plain header because
-# the precompiled one is built with other options. Small groups keep the
-# large file apart from the rest.
+# the precompiled one is built with other options. Small groups keep a large
+# file apart from the rest.
 LARGE_CPP_BYTES = 4_000_000
 
 
@@ -81,6 +87,32 @@ def split_args(test):
         else:
             unknown.append(arg)
     return build, run, unknown
+
+
+def source_bytes(flist):
+    """Size of every source a file list names, through nested -F lists."""
+    total = 0
+    base = os.path.dirname(flist)
+    with open(flist) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields or fields[0].startswith(("//", "#", "+")):
+                continue
+            if fields[0] in ("-F", "-f") and len(fields) > 1:
+                total += source_bytes(os.path.join(base, fields[1]))
+            elif not fields[0].startswith("-"):
+                path = os.path.join(base, fields[0])
+                total += os.path.getsize(path) if os.path.exists(path) else 0
+    return total
+
+
+def expected_length(run):
+    """Sort key that starts tests with a longer watchdog (+timeout_us) first,
+    since the longest test of a build bounds the end of the run."""
+    _, _, run_args = run
+    limits = [int(arg.split("=", 1)[1]) for arg in run_args
+              if arg.startswith("+timeout_us=") and arg.split("=", 1)[1].isdigit()]
+    return -max(limits, default=0)
 
 
 def build_key(test, options):
@@ -139,7 +171,7 @@ def run_build(verilator, directory, test, options, make_jobs):
         processes = [make_objects(log, obj, prefix, 1, [name], ["OPT_FAST=-O0", "OPT_SLOW=-O0", *plain])
                      for name in large]
         if rest:
-            processes.append(make_objects(log, obj, prefix, max(1, make_jobs - len(large)), rest))
+            processes.append(make_objects(log, obj, prefix, make_jobs, rest))
         code = step(processes)
         if code:
             return code, time.time() - start
@@ -158,18 +190,39 @@ def run_test(directory, binary, test, run_args, timeout):
     command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+error+limit+100000", *run_args]
     log_path = os.path.join(directory, "run.log")
     start = time.time()
+    cpu = 0.0
     with open(log_path, "w") as log:
-        try:
-            result = subprocess.run(command, cwd=directory, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
+        # The test is reaped here rather than by subprocess, so that its own
+        # CPU time can be read on a machine shared with other work
+        process = subprocess.Popen(command, cwd=directory, stdout=log, stderr=subprocess.STDOUT)
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                cpu = usage.ru_utime + usage.ru_stime
+                process.returncode = code
+                break
+            if time.time() - start > timeout:
+                process.kill()
+                _, _, usage = os.wait4(process.pid, 0)
+                cpu = usage.ru_utime + usage.ru_stime
+                process.returncode = -9
+                code = "timeout"
+                break
+            time.sleep(0.2)
     with open(log_path, errors="replace") as log:
         text = log.read()
-    passed = (code == 0 and re.search(r"^PASS", text, re.M)
-              and not re.search(r"^(FAIL|ERROR)|Error:|Assertion failed", text, re.M))
-    return bool(passed), code, time.time() - start, data if os.path.exists(data) else None
+    if code == "timeout":
+        outcome = "TIMEOUT"
+    elif code not in (0, 1):
+        # Killed by a signal, or an exit code that neither $finish nor $fatal gives
+        outcome = "CRASH"
+    elif (code == 0 and re.search(r"^PASS", text, re.M)
+          and not re.search(r"^(FAIL|ERROR)|Error:|Assertion failed", text, re.M)):
+        outcome = "PASS"
+    else:
+        outcome = "FAIL"
+    return outcome, code, time.time() - start, cpu, data if os.path.exists(data) else None
 
 
 def parse_ranges(text):
@@ -380,6 +433,7 @@ def main():
     start = time.time()
     failures = []
     notes = []
+    results = {}
     build_seconds = 0.0
 
     if not options.report_only:
@@ -404,20 +458,26 @@ def main():
         if not runs:
             sys.exit("no test to run")
 
-        # The build with the most tests (the hub's) is also the longest, so it starts first
+        # Builds of the whole hub (the hub's many tests and the ring's one long test)
+        # take longest, so the largest sources start first
         users = defaultdict(int)
         for key, _, _ in runs:
             users[key] += 1
-        order = sorted(builds, key=lambda key: (-users[key], key))
+        size = {key: source_bytes(os.path.join(ROOT, builds[key][0]["flist"])) for key in builds}
+        order = sorted(builds, key=lambda key: (-size[key], -users[key], key))
         data_files = []
-        # Half the jobs build, so that tests of finished builds start early
-        with futures.ThreadPoolExecutor(max_workers=max(1, options.jobs // 2)) as builder, \
+        # Two builds share the jobs, so that the hub and the ring build side by side
+        # and tests of finished builds start early. More builds at once would
+        # only crowd the memory with compilers.
+        builders = max(1, min(2, options.jobs // 2))
+        make_jobs = max(1, options.jobs // builders)
+        with futures.ThreadPoolExecutor(max_workers=builders) as builder, \
                 futures.ThreadPoolExecutor(max_workers=options.jobs) as runner:
             pending = {}
             for key in order:
                 test, build_options = builds[key]
                 future = builder.submit(run_build, options.verilator, os.path.join(build_root, key),
-                                     test, build_options, options.jobs)
+                                     test, build_options, make_jobs)
                 pending[future] = ("build", key)
             while pending:
                 done, _ = futures.wait(pending, return_when=futures.FIRST_COMPLETED)
@@ -433,28 +493,35 @@ def main():
                         print(f"built {item} ({seconds:.0f} s)", flush=True)
                         build_seconds = max(build_seconds, seconds)
                         binary = os.path.join(build_root, item, "obj", "sim")
-                        for key, test, run_args in runs:
+                        for key, test, run_args in sorted(runs, key=expected_length):
                             if key == item:
                                 directory = os.path.join(build_root, "run", test["name"])
                                 run = runner.submit(run_test, directory, binary, test, run_args,
                                                   options.timeout)
                                 pending[run] = ("run", test["name"])
                     else:
-                        passed, code, seconds, data = future.result()
+                        outcome, code, seconds, cpu, data = future.result()
                         log = os.path.join(build_root, "run", item, "run.log")
-                        if passed:
-                            print(f"PASS {item} ({seconds:.0f} s)", flush=True)
-                        elif item in known:
-                            print(f"KNOWN {item} (exit {code}, log {log})", flush=True)
-                            notes.append(f"KNOWN {item}: listed in the known issues, failed here too")
-                        else:
-                            print(f"FAIL {item} (exit {code}, log {log})", flush=True)
-                            failures.append(f"run {item}")
+                        if outcome == "FAIL" and item in known:
+                            outcome = "KNOWN"
+                        if outcome not in ("PASS", "KNOWN"):
+                            failures.append(f"{outcome.lower()} {item}")
                         if data:
                             data_files.append(data)
-                        elif passed:
-                            print(f"FAIL {item}: no coverage data", flush=True)
-                            failures.append(f"data {item}")
+                        else:
+                            failures.append(f"no data {item}")
+                        detail = f"{seconds:.0f} s, {cpu:.0f} s CPU, exit {code}"
+                        if not data:
+                            detail += ", no coverage data"
+                        if outcome != "PASS" or not data:
+                            detail += f", log {log}"
+                        print(f"{outcome} {item} ({detail})", flush=True)
+                        results[item] = (outcome if data else f"{outcome} NO DATA", code, seconds, cpu)
+
+        for _, test, _ in runs:
+            if test["name"] not in results:
+                results[test["name"]] = ("NOT RUN", "-", 0.0, 0.0)
+                failures.append(f"not run {test['name']}")
 
         if not data_files:
             sys.exit("no coverage data")
@@ -464,6 +531,9 @@ def main():
                         "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
 
     # Tables
+    rows = [f"{'test':<32} {'result':<16} {'exit':>7} {'wall s':>8} {'CPU s':>8}"] if results else []
+    for name, (outcome, code, seconds, cpu) in results.items():
+        rows.append(f"{name:<32} {outcome:<16} {str(code):>7} {seconds:>8.0f} {cpu:>8.0f}")
     exclusions = read_exclusions(options.exclusions)
     files, missed_lines, missed_branches, stale = tabulate(read_points(merged), exclusions)
     with open(os.path.join(build_root, "files.txt"), "w") as handle:
@@ -476,7 +546,7 @@ def main():
             handle.write(f"line   {source}:{line}\n")
         for source, line, column, comment in missed_branches:
             handle.write(f"branch {source}:{line}:{column} {comment}\n")
-    rows = report(files, options.target)
+    rows += report(files, options.target)
     if not files:
         rows.append("FAIL no line or branch point of rtl/ in the data")
         failures.append("line and branch data")
@@ -505,8 +575,10 @@ def main():
         notes.append(f"STALE exclusion {entry}: no coverage point there")
     rows += notes
     if not options.report_only:
+        usage = resource.getrusage(resource.RUSAGE_CHILDREN)
         rows.append(f"build time {build_seconds:.0f} s for the longest build, "
-                    f"wall time {time.time() - start:.0f} s with {options.jobs} jobs")
+                    f"wall time {time.time() - start:.0f} s with {options.jobs} jobs, "
+                    f"CPU time {usage.ru_utime + usage.ru_stime:.0f} s")
     with open(os.path.join(build_root, "report.txt"), "w") as handle:
         handle.write("\n".join(rows) + "\n")
     print("\n".join(rows))
