@@ -25,7 +25,9 @@ stored once.
   64-byte boundaries, start windows, poisoned copies ended by an abort,
   preemption hold and release applied at their time tags, and the put-back of
   a preemptable copy whose gate closes or whose window passes (abort, credit
-  give-back, resend from its start in a later window).
+  give-back, resend from its start in a later window). A link frame is written
+  into the port crossing as it arrives and published at its check, and each
+  port counts its own copies once, as sent or as dropped with its reason.
 - Credit manager: per endpoint and class cumulative grant and consumption
   counts with clamping, credit-sync repair and give-back, periodic hub syncs,
   and the hub's own grants with promised cells and descriptors for admission.
@@ -60,9 +62,10 @@ equivalence and netlist results. The register header for software is
 
 This is not release 1.0 yet. Every feature of the first release is built and
 tested at the top level and every target of the requirements has a measured
-figure, but layout, equivalence and the netlist simulation are incomplete,
-the link receiver misses its latency budget in the architecture, and four
-tests fail in the coverage build (see Known issues).
+figure, but two saturation tests fail (a drain that does not finish and the
+pool promise check), line and branch coverage is not yet in CI, four block
+proofs are not closed and the hub has not been laid out whole (see Known
+issues).
 
 ## Building and testing
 
@@ -80,7 +83,7 @@ make lint test elab mutants formal
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its catching test |
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
 | `make coverage` | every unit and top-level test again in Verilator, gated at 90% of the lines and branches of `rtl/`, with the test plan's cover points reported bin by bin (outside CI, see Known issues) |
-| `make test-long` | the long ring run of `dv/top/tests_long.list` (outside CI) |
+| `make test-long` | the long ring and saturation runs of `dv/top/tests_long.list` (outside CI) |
 | `make model` | the Murphi models of the link retry and credit protocol (outside CI) |
 | `make synth` | synthesis of the whole hub at full size with RAM macros, timed at the slow corner (outside CI) |
 | `make pnr` | layout of each block with its report check and the equivalence of its routed netlist (outside CI) |
@@ -104,25 +107,25 @@ measured it.
 | Back-to-back 64-byte frames out of each uplink, and out of the host port | 100.0% of line rate | at least 99% | `make test` (`hub_line_rate`) |
 | Back-to-back 64-byte frames into the host port | 9 host clocks a frame | line rate of a 10 Gb/s port (10.5 clocks) | `make test` (`hub_line_rate`) |
 | Shaped class of 64-byte frames on an uplink | 2.504 Gb/s for an idle slope of 2.500 Gb/s, within idle slope times time plus hiCredit in every window | 802.1Qav | `make test` (`hub_cbs`) |
-| Saturation, 1 ms of traffic on three seeds: each port's share of what its gates allow | 99.49% on the worst port (uplink 8, seed 22), every other port at least 100.00%, no hold-class frame lost | at least 99%, no hold-class frame lost | `make test` (`hub_saturation`, `_2`, `_3`) |
-| Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 109 to 110 windows each, later frames at most 12.8 ns after the frame before | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`) |
+| Saturation, 1 ms of traffic on three seeds: each port's share of what its gates allow | every port at least 100.00% on all three seeds, no hold-class frame lost. `hub_saturation_2` then fails its drain (see Known issues) | at least 99%, no hold-class frame lost | `make test` (`hub_saturation`, `_2`, `_3`) |
+| Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 109 to 110 windows each, later frames 0 to 12.8 ns after the end of the frame before, counted in port clocks | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`) |
 | Timestamps against their timestamp points | receive -2.8 to 4.5 ns, transmit -2.5 to 5.0 ns | within 6.4 ns | `make test` (`hub_txts`) |
 | Preemption hold at its time tag | the preemptable stream stops at most 215.6 ns after the tag, the express frame starts 0 to 6.2 ns after its window opens | 224 ns plus one link clock, 12.8 ns | `make test` (`hub_hold_timing`) |
 | Cell rate, 65-byte frames on all ten ports with a full-rate host | 142.5 M cells/s written (89.1% of the cell slots), no drop on any port, two audit sweeps finished | no drop on the network ports | `make test` (`hub_cell_rate`) |
-| Recovery, four hubs and a tool controller in a ring, 1e-5 bit error rate on the links, 5% of credit returns dropped, one ring direction cut | every stream delivered exactly once and in order, errors reported, every cell and descriptor free after traffic | as stated | `make test` (`hub_recovery`, 342 us), `make test-long` (`hub_recovery_long`, 1.2 ms) |
-| Endpoint receive latency, terminator to the packet leaving the link receiver | 24.6 core cycles | 8 core cycles in the architecture's budget | `make test` (`hub_rx_latency`, a known miss) |
+| Recovery, four hubs and a tool controller in a ring, 1e-5 bit error rate on the links, 5% of credit returns dropped, one ring direction cut | every stream delivered exactly once and in order, errors reported, every cell and descriptor free after traffic | as stated | `make test` (`hub_recovery`, 342 us, and `hub_recovery_full` and `hub_recovery_tool_cut` with all eight links of each hub, background traffic, bit errors in both ring directions and a cut next to the tool controller), `make test-long` (`hub_recovery_long` and `hub_recovery_full_long`, 1.2 ms) |
+| Endpoint receive latency, terminator to the packet leaving the link receiver | 4.1 core cycles | 8 core cycles in the architecture's budget | `make test` (`hub_rx_latency`) |
 | Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 169 ps to spare by the synthesis layout estimate, 1,545,853 cells, 360,849 registers, 471 RAM macros | 320 MHz | `make synth` |
-| Layout, unit by unit | 20 blocks routed to GDS with no router DRC violation, setup slack at least 450 ps at the slow corner and hold slack 9.7 to 30 ps at the fast corner. FDB, statistics, buffer manager and queue manager at reduced sizes. The scheduler and the credit manager were not laid out | no violation at 320 and 156.25 MHz | `make pnr` |
-| Equivalence of routed netlists | 18 blocks proved. The queue manager gave no answer in 30 minutes and the egress proof was stopped after 22 | every block | `make pnr` |
-| Netlist simulation from X | `hub_smoke` passes with 15 units as netlists (720,419 cells) and every control output known after reset. The whole hub netlist was not run | the whole hub | `make gatesim` |
+| Layout, unit by unit | 23 blocks routed to GDS with no router DRC violation and no negative slack at either corner, among them the scheduler whole (429,764 cells, setup slack 39.6 ps at the slow corner, hold slack 7.4 ps at the fast corner) and the credit manager (103,674 cells). FDB, statistics, buffer manager and queue manager at reduced sizes. Several blocks changed after their layout (see Known issues) | no violation at 320 and 156.25 MHz | `make pnr` |
+| Equivalence of routed netlists | 19 blocks proved. The queue manager, egress and scheduler give no answer with the x of their reads past the end of an array matched, and are proved only with that x as don't care, a weaker check that is not counted. The credit manager gives no answer either way | every block | `make pnr` |
+| Netlist simulation from X | the whole hub netlist (1,692,625 cells, each unit synthesized once per parameter set) passes `hub_smoke` on seeds 1 and 2 with every control output known after reset, on the tree before the last link, admission and port count changes | the whole hub | `make gatesim` (settings in `doc/signoff.rst`) |
 | Mutants | 30 of 30 rows killed by their catching tests, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
-| Formal proofs | full proofs of the FIFO, asynchronous FIFO, arbiter, SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12) and FRER at most once and in order (depth 24) | | `make formal` |
+| Formal proofs | full proofs of the FIFO, asynchronous FIFO, arbiter, SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12), FRER at most once and in order (depth 24, and depth 28 across recovery resets) and the link crossing FIFO that publishes whole frames (depth 20) | | `make formal` |
 | Protocol models | link messages (6.7 M states), drain (2.6 M), link-domain reset (2.8 M), credit pipeline (382 k) and replay pipeline (37 k) states, no error | each under five minutes | `make model` (not rerun after this release's link changes) |
 
 Line and branch coverage is measured by `make coverage`, which runs outside
-CI. The last complete tabulation, on a tree from before the last changes of
-this release, gave 98.6% of the lines and 96.8% of the branches of `rtl/`
-against a gate of 90% each.
+CI. The last complete run, on a tree from before the last changes of this
+release, gave 98.6% of the lines and 97.1% of the branches of `rtl/` against a
+gate of 90% each, and hit 57 of the 95 cover bins.
 
 ## Known issues
 
@@ -132,25 +135,23 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 
 | Item | Reason |
 |---|---|
-| `credit`, `credit_x` | Both pass in the simulator on their listed seeds but fail in the Verilator run of `make coverage`, whose random sequence differs ("hold pair got no credit", and once "drop pair 33 holds 24, window 12"). In the simulator the same unit test fails on seeds 2, 3, 4, 6 and 11 with "hold pair got no credit" since the grants keep 512 descriptors back, and passes on them without that reserve. The testbench offers only 1,200 free descriptors, so the fixed reserve may simply leave too little to promise there, but a hold pair that never gets credit could also be a real starvation. Not analysed yet. |
-| `hub_reset_core` | Passes in the simulator. In the Verilator run of `make coverage`, with its own random sequence, `ERR_STATUS` reads `ERR_CREDIT_OVER` after the core reset in mid-traffic, which the test does not allow. Whether an over-return after a core reset is expected is not settled in the specification, and the case was not analysed. |
-| `hub_recovery` | Passes in the simulator. In the Verilator run of `make coverage` the ring channels' random bit errors hit no frame before the cut, so the test's check that its stimulus happened fails. The channel should damage frames on a schedule that does not depend on the random sequence. |
-| Endpoint receive latency | A 64-byte express packet leaves the link receiver 24.6 core cycles after its terminator (30.7 before this release), against 8 in the architecture's budget. A link frame is forwarded only after its CRC check, and its words then cross to the core at one per link clock. Going lower needs a crossing that takes words early and publishes them after the check. The end-to-end latency target is met. |
-| Gate accuracy margin | Later frames on an endpoint link land on 0, 6.4 or 12.8 ns after the frame before, so the worst case sits exactly at the limit. The test accepts later frames from -6.4 ns, where the specification's figure starts at 0. Both are left as they are and need a closer look. |
-| Layout | The scheduler (about 400,000 cells) and the credit manager have not been laid out, nor the whole hub or the uplink and host forms of the port crossing. Hold slack at the fast corner is 10 to 30 ps on every block. |
-| Equivalence | The queue manager and egress proofs did not finish. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
-| Netlist simulation | The whole hub netlist ran out of memory while compiling. The units whose instances set parameters (egress, statistics, interrupt, registers, count sampler, port crossings) stay RTL in the netlist runs. |
-| State in flops | The FRER flight queue (4,256 bits) sits in flops. Moving it to a RAM needs a circular queue and a register in front of admission. |
-| Coverage outside CI | `make coverage` works but is not in CI, because it is too slow. In a run on this 8-core machine the hub's Verilator build took 22 minutes and its top-level tests 4 to 8 minutes each, so coverage alone took over an hour, against half an hour for the whole of CI here and well inside 120 minutes on a 2-core machine. The rest of CI (lint, test, elab, mutants, formal) took about 16 minutes here. A faster Verilator build and shorter top-level runs are needed before coverage can join CI. |
-| Cover points | The test plan's cover points are reported bin by bin by `make coverage`. In the last complete tabulation 39 of 95 bins were hit. The missed bins (link framing and protocol errors, uplink remote fault and FIFO overflow, 12 drop reasons, gate swap and guard band, both CBS limits, most FRER window and reset bins, six error sources and 13 error kinds) have no test yet. |
-| Saturation length | The requirements ask for at least 10,000 frames per port. The saturation runs are 1 ms long, which gives a few hundred to about a thousand frames per port. |
-| Host and uplink share of the pool | The host is held while 32 or fewer cells or 200 or fewer descriptors are unpromised, and grants keep 512 descriptors back. These margins come from counting the frames in flight and were not measured, and no assertion ties the grant reserve to the host margin. Uplink frames are admitted up to their ingress reservation without the grants setting those reservations aside, which under other loads could push the free cells below the promise. |
-| Port-down counting | An express copy lost with its link has no end report and is counted as sent. A copy whose last link frame was unacknowledged at a re-sync without state is counted both as sent and as `DROP_PORT_DOWN`, and one only partly sent then is not counted as port-down. `ERR_PORT_DOWN` is also raised when an endpoint link re-syncs. |
-| Put-back | A put-back copy is charged to its shaper again when it is dispatched again. Preemptable copies of an always-open class on a gated link get a window close, so a long hold can put them back. |
-| Queue cut sweep | A copy behind a cut is missed if its queue is cut eight more times before the sweep reaches it, and a copy whose own tag is uncorrectable stays lost (the error is reported). |
-| Link statistics | One event source of the link carries several counts (corrected, cut, miss, late, link-up), and two close together can lose one. |
-| Ring test scope | `hub_recovery` uses four of the eight links of each hub with no background traffic, bit errors reach only the clockwise copies, and the cut never falls next to the tool controller. |
+| `hub_saturation_2` | After the fix of the admission stall below, the drain at the end of this run fails: 2 ms after traffic stops, 28 class 0 copies to endpoint link 5 are still queued in the hub while the link is idle with credit in hand. A probe of the same symptom on seed 22 of `hub_saturation`, on an earlier tree, saw the queue empty at about 3.2 ms with nothing lost, but whether this is a slow drain or a stuck queue was not settled. The test's 2 ms drain window is left as it is. Not analysed further. |
+| `hub_saturation_pool` | The same saturation run with the credit promise checked in every cycle. The free cells fall below the cells promised to the endpoints (lowest -107 on seed 22, -109 and -64 on the other seeds), because frames still being received, uplink frames within their reservation and drop-class copies within their egress reservation take cells without regard to the promise. The descriptors keep their promise (lowest 2,249 unpromised). No hold-class frame was lost in these runs. The promise is not kept by construction. |
+| `hub_late_express` | Express copies on link 0 whose class 7 window is 276 ns long, for a 60-byte packet that projects to 256 ns. The specification now gives the fit check's margin (a frame is always eligible when its gate is open 48 ns longer than its projected time plus the guard band), so these copies wait for a window that never fits and are neither sent nor counted, while the test expects each to be sent or counted late. A frame that fits no window of its class blocks its queue. |
+| `credit`, `credit_x`, `hub_reset_core`, `hub_recovery` | Listed because they failed in the Verilator run of `make coverage`. Their causes were fixed since (an unfair descriptor share that starved hold classes late in the scan, grants and syncs of a link that is down taken after a core reset, and ring bit errors drawn from the shared random sequence), and all pass in the simulator, but no coverage run on the current tree has confirmed them. |
+| Admission stall, fixed | Admission made a frame's first enqueue wait for its reference count but flagged the first destination step instead of the first admitted copy, so a drift in a 3-bit counter could stop every ingress port for good after a few milliseconds of saturation. This overflowed uplink crossings and took endpoint links down through their replay limit. Fixed and tested by `hub_admit_first_dropped`. The long saturation run (`make test-long`, `hub_saturation_long`) was not rerun to its end on the fixed tree, and no run has yet reached 10,000 frames on every port, because the endpoint links receive only 100 to 200 frames per millisecond under saturation. |
+| Coverage outside CI | The coverage build is now about ten times faster (one C++ function per test, one process for the APB master), but a full run on a loaded machine still took 92 minutes, and at the current build settings it needs an estimated 25 to 30 minutes on this 8-core machine and about 80 minutes on a 2-core one. In that run three tests failed only in Verilator: `hub_putback_windows` (class 0 sent 98.96% of what its windows allow), `hub_saturation_2` (order errors and stuck copies, likely the admission stall fixed since) and `hub_port_down_lookup` (6 routeless drops for 8 frames). None was analysed. |
+| Cover points | 57 of 95 bins were hit in the last coverage run, on a tree without the new error, drop, gate, shaper, preemption and recovery-window tests, which were written for most of the 38 missed bins and checked in the simulator through the visible counters. The uplink FIFO overflow bins and `ERR_LEAK` cannot be reached from the ports. `DROP_LATE` on a link waits on `hub_late_express`. The FRER reset by frame cannot be told from a reset by the sweep at the ports. |
+| Equivalence | The queue manager, egress and scheduler read past the end of arrays that are not 2^n deep (4, 22 and 2 places), and their proofs give no answer while that x must match. Arrays of 2^n entries or a default on those reads would let them close. The credit manager's proof gives no answer. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
+| Layout | The hub has not been laid out whole. The link crossing, the FRER unit, the buffer manager, the queue manager, admission and the gate unit changed after their layouts and proofs, which were not rerun. Hold slack at the fast corner is 7.4 ps on the scheduler and 8.8 ps on the queue manager. |
+| Netlist simulation | Only `hub_smoke` runs on the whole hub netlist, and that netlist keeps one copy of each unit per parameter set. The netlist of the default `make synth` was not simulated. `frer_psfp_commit_ready` is unknown from 3.46 us in the netlist run, which looks harmless but was not proved. |
+| State in flops | The FRER flight queue is behind the RAM wrapper as two circular queues, but at eight entries both stay under 4,096 bits and are built in flops, which costs 1,835 more registers than before. |
+| Gate window margin | The start window is carried in 8 ns units, and the fit check asks for the projected time plus 32 ns, so up to 48 ns of a window can go unused. |
+| Port counts | A copy spoiled by an uncorrectable replay RAM word is reported only by its error. A host frame cut when the core goes down is not counted. A waiting uplink copy discarded for a received fault counts as `DROP_LATE`. The aborted attempt of a put-back copy uses the wire but is not charged to its shaper. |
+| Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
+| Stream class mode | The hub takes a copy's express class from the egress link's `PORT_CLASS_MODE`, while one sentence of the specification names the ingress port. The tests set every port the same. |
 | Ingress random start | `ingress_x` failed once while its cases were being reordered. Each case passes alone and the committed order passes. The cause was not found. |
-| Formal | The FRER proof leaves out recovery resets. No proof injects queue link faults. The asynchronous FIFO and 64-bit SECDED proofs sit near their 120 s limit on a loaded machine. |
-| Protocol model | The link message model runs with one fault of any kind. With two faults it showed no error in 19 minutes outside `make model`, and its drain run with two faults did not finish. The models were not rerun after the put-back, timed holds and the control block order changed the link. |
+| Formal | No proof injects queue link faults. At one or two entries the FRER flight queue fits in its output registers, so neither FRER proof reaches its RAM path. The link crossing FIFO is proved to depth 20 only. The asynchronous FIFO and 64-bit SECDED proofs sit near their 120 s limit on a loaded machine. |
+| Protocol model | The models were not rerun after the put-back, timed holds, the control block order and the receive crossing changed the link, and the link message model runs with one fault of any kind. |
+| Ring test scope | The tool controller model never answers a cut with a remote fault, the ring testbench sends nothing into the host ports, and the CI lines damage about one frame per channel direction before the errors stop. |
 | Cover module | The cover module reaches into the RTL by hierarchical path and copies some encodings, so a renumbered code would misfile bins without an error. |
