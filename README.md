@@ -117,7 +117,7 @@ measured it.
 | Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 169 ps to spare by the synthesis layout estimate, 1,545,853 cells, 360,849 registers, 471 RAM macros | 320 MHz | `make synth` |
 | Layout, unit by unit | 23 blocks routed to GDS with no router DRC violation and no negative slack at either corner, among them the scheduler whole (429,764 cells, setup slack 39.6 ps at the slow corner, hold slack 7.4 ps at the fast corner) and the credit manager (103,674 cells). FDB, statistics, buffer manager and queue manager at reduced sizes. Several blocks changed after their layout (see Known issues) | no violation at 320 and 156.25 MHz | `make pnr` |
 | Equivalence of routed netlists | 19 blocks proved. The queue manager, egress and scheduler give no answer with the x of their reads past the end of an array matched, and are proved only with that x as don't care, a weaker check that is not counted. The credit manager gives no answer either way | every block | `make pnr` |
-| Netlist simulation from X | the whole hub netlist (1,692,625 cells, each unit synthesized once per parameter set) passes `hub_smoke` on seeds 1 and 2 with every control output known after reset, on the tree before the last link, admission and port count changes | the whole hub | `make gatesim` (settings in `doc/signoff.rst`) |
+| Netlist simulation from X | the whole hub netlist (1,692,625 cells, each unit synthesized once per parameter set) passes `hub_smoke` on seeds 1 and 2 with every control output known after reset, on the tree before the last link, admission and port count changes | the whole hub | `make gatesim` (settings in `tools/README.rst`) |
 | Mutants | 30 of 30 rows killed by their catching tests, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
 | Formal proofs | full proofs of the FIFO, asynchronous FIFO, arbiter, SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12), FRER at most once and in order (depth 24, and depth 28 across recovery resets) and the link crossing FIFO that publishes whole frames (depth 20) | | `make formal` |
 | Protocol models | link messages (6.7 M states), drain (2.6 M), link-domain reset (2.8 M), credit pipeline (382 k) and replay pipeline (37 k) states, no error | each under five minutes | `make model` (not rerun after this release's link changes) |
