@@ -97,21 +97,21 @@ but are not counted.
 ## Measured results
 
 Only figures that were measured are listed, each with the target that
-measured it.
+measured it. The `make test` figures are those of the last full CI run.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
-| Express latency, single copy on an idle link | 69.2 to 77.9 core cycles | 160 core cycles | `make test` (`hub_latency_express`) |
+| Express latency, single copy on an idle link | 63.4 to 72.4 core cycles | 160 core cycles | `make test` (`hub_latency_express`) |
 | Express latency, eighth copy of an eight-way fan-out | 82.9 to 86.9 core cycles | 160 core cycles | `make test` (`hub_latency_express`) |
 | Express latency behind a preemptable frame, from the last ingress byte | up to 132.6 core cycles (414 ns) | 160 core cycles plus 128 link byte times (909.6 ns) | `make test` (`hub_latency_express`) |
 | Back-to-back 64-byte frames out of each uplink, and out of the host port | 100.0% of line rate | at least 99% | `make test` (`hub_line_rate`) |
 | Back-to-back 64-byte frames into the host port | 9 host clocks a frame | line rate of a 10 Gb/s port (10.5 clocks) | `make test` (`hub_line_rate`) |
 | Shaped class of 64-byte frames on an uplink | 2.504 Gb/s for an idle slope of 2.500 Gb/s, within idle slope times time plus hiCredit in every window | 802.1Qav | `make test` (`hub_cbs`) |
 | Saturation, 1 ms of traffic on three seeds: each port's share of what its gates allow | every port at least 100.00% on all three seeds, no hold-class frame lost. `hub_saturation_2` then fails its drain (see Known issues) | at least 99%, no hold-class frame lost | `make test` (`hub_saturation`, `_2`, `_3`) |
-| Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 109 to 110 windows each, later frames 0 to 12.8 ns after the end of the frame before, counted in port clocks | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`) |
-| Timestamps against their timestamp points | receive -2.8 to 4.5 ns, transmit -2.5 to 5.0 ns | within 6.4 ns | `make test` (`hub_txts`) |
-| Preemption hold at its time tag | the preemptable stream stops at most 215.6 ns after the tag, the express frame starts 0 to 6.2 ns after its window opens | 224 ns plus one link clock, 12.8 ns | `make test` (`hub_hold_timing`) |
-| Cell rate, 65-byte frames on all ten ports with a full-rate host | 142.5 M cells/s written (89.1% of the cell slots), no drop on any port, two audit sweeps finished | no drop on the network ports | `make test` (`hub_cell_rate`) |
+| Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 108 to 110 windows each, later frames 0 to 12.8 ns after the end of the frame before, counted in port clocks | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`) |
+| Timestamps against their timestamp points | receive -2.8 to 4.5 ns, transmit -2.0 to 5.0 ns | within 6.4 ns | `make test` (`hub_txts`) |
+| Preemption hold at its time tag | the preemptable stream stops at most 146.9 ns after the tag, the express frame starts 0 to 6.2 ns after its window opens | 224 ns plus one link clock, 12.8 ns | `make test` (`hub_hold_timing`) |
+| Cell rate, 65-byte frames on all ten ports with a full-rate host | 143.5 M cells/s written (89.7% of the cell slots), no drop on any port, two audit sweeps finished | no drop on the network ports | `make test` (`hub_cell_rate`) |
 | Recovery, four hubs and a tool controller in a ring, 1e-5 bit error rate on the links, 5% of credit returns dropped, one ring direction cut | every stream delivered exactly once and in order, errors reported, every cell and descriptor free after traffic | as stated | `make test` (`hub_recovery`, 342 us, and `hub_recovery_full` and `hub_recovery_tool_cut` with all eight links of each hub, background traffic, bit errors in both ring directions and a cut next to the tool controller), `make test-long` (`hub_recovery_long` and `hub_recovery_full_long`, 1.2 ms) |
 | Endpoint receive latency, terminator to the packet leaving the link receiver | 4.1 core cycles | 8 core cycles in the architecture's budget | `make test` (`hub_rx_latency`) |
 | Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 169 ps to spare by the synthesis layout estimate, 1,545,853 cells, 360,849 registers, 471 RAM macros | 320 MHz | `make synth` |
