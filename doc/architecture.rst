@@ -376,6 +376,33 @@ its start clock. For example, a 60-byte express packet (256 ns on a link,
 257 ns as the check rounds it) fits an opening of 289 ns or more when it
 waits for the gate.
 
+A frame longer than every open interval of its class is dropped as late
+instead of waiting for good. Each walker keeps, per class, the longest span
+it has pushed in the cycle it is reading (a running maximum, with the span
+length computed in the cycle of the push) and latches it at every wrap of
+the list. A class that is open at the wrap and pushed no span counts as open
+throughout, and one that pushed none and is closed never opens. We skip the
+first wrap after a restart or a swap cut, because the class state the walker
+starts from is not the one the list leaves at its end, so an interval that
+runs across the first cycle start is seen short. The figure is capped at the
+horizon less the fetch lead (7,600 ns), since nothing longer can be fitted,
+and it is hidden while a swap is armed. ``ptl_gate`` compares it with the
+same need as the fit check and flags a head that neither fits now nor ever
+can (``gate_sched_late``).
+
+The scheduler picks a flagged queue ahead of the eligible classes of its
+context, needing only the port up, the dispatch hold down and no put-back
+stop, so a late drop never waits for the backlog or the reader. The copy is
+dequeued as usual but leaves stage 3 as a release instead of a dispatch. It
+charges neither the backlog, the shaper nor the start tracker, and the
+credit manager's dequeue snoop is masked for it, since the endpoint never
+sees the cells. Releases wait in a four-entry FIFO that shares the
+scheduler's release port with the put-back store, which goes first, and the
+scheduler counts each drop through a fourth drop source of the statistics.
+For example, a 60-byte class 7 packet on a link whose class 7 opens for
+276 ns needs 257 + 32 ns at the check, so two cycles after the list starts
+every such packet is dropped within a few cycles of reaching the head.
+
 A context is skipped for 10 cycles after a
 dispatch, until the charge has reached its projection. A link aborts a
 preemptable copy that misses its window or can no longer end before its gate

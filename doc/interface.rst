@@ -813,7 +813,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - yes
    * - ``DROP_LATE``
-     - Copy that could not start in its window, or uplink copy waiting to start when a fault came (uplink or express link copy).
+     - Copy that could not start in its window, or uplink copy waiting to start when a fault came (uplink or express link copy), or head copy longer than every open interval of its class (see Frames that fit no interval).
      - egress
      - 
    * - ``DROP_OUT_OF_ORDER``
@@ -886,9 +886,46 @@ Each port has one look-ahead walker that reads the operating list 8 µs ahead of
 
 Software writes the admin bank and its length, base and cycle, sets the swap time and writes ``GCL_CTRL.swap``. At the swap time the admin bank becomes the operating bank and starts from its own base time. A swap time less than 10 µs ahead of the present PTP time when ``swap`` is written is refused, ``swap`` clears and ``ERR_GCL_SWAP`` is raised. While a swap is armed, writes to either bank through the window are refused with ``WSTATUS.error``, and writes to ``GCL_ADMIN_LEN``, ``GCL_ADMIN_BASE_*``, ``GCL_ADMIN_CYCLE`` and ``GCL_SWAP_*`` are dropped with ``apb_pslverr``. The look-ahead walker passes the swap time one horizon before it comes and from there on follows the new list, so a frame that would run across the swap time is checked against the old list up to the swap and the new one after it. A swap that lands inside a guard band is handled the same way.
 
-A frame of class c is eligible only if the gate of c is open from its projected start until its projected end plus ``GCL_GUARD``. A gate that stays open for longer than the look-ahead horizon (8 µs) counts as open for any frame.
+A frame of class c is eligible only if the gate of c is open from its projected start until its projected end plus ``GCL_GUARD``. A gate that stays open for longer than the look-ahead horizon (8 µs) counts as open for any frame that needs at most 7,600 ns with the margin below.
 
 The check adds a start margin of 32 ns to the frame's projected time. Half of it keeps the latest start 16 ns ahead of the close, for the port's start latency and its copy of local time, and the other half leaves the port a start window of at least 8 ns. With the rounding of the check, a frame is always eligible when its gate is open from its projected start until 48 ns after its projected end plus ``GCL_GUARD``. For example, a 60-byte express packet on a link projects to 256 ns, so it is eligible in a window of 304 ns with no guard band, and it waits for the next window in one of 276 ns.
+
+Frames that fit no interval
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A head copy that no open interval of its class can ever fit would block its queue for good, so it is dropped instead. Each port keeps, per class, the longest open interval of one whole cycle of the operating list. An interval that runs across the end of the cycle counts whole, and an interval longer than 7,600 ns (the 8 µs horizon less the 400 ns fetch lead) counts as 7,600 ns. A class that is open in every entry therefore has a longest interval of 7,600 ns.
+
+A head copy is dropped when all of the following hold:
+
+* ``GCL_CTRL.enable`` is set, no swap is armed, and the longest interval of the class is known (see below).
+* The class is open in at least one entry of the operating list.
+* The copy does not fit its gate now.
+* Its projected time plus ``GCL_GUARD`` plus the 32 ns margin is longer than the longest interval. The check uses its own rounding of the projected time, which adds up to 3 ns, so a copy within 3 ns of the limit can go either way.
+
+The copy is taken from its queue without being sent. It uses neither endpoint credit nor shaper credit, its buffer reference is released, and it is counted once as ``DROP_LATE`` at its egress port (64p + 32 + 14). It is not a window miss (64p + 17), and the port sees nothing of it. It is dropped ahead of the other classes of its context, whatever the backlog of the context, but not while the port is down, its queue is held after a cut, or a put-back is in progress on its context. Once the conditions hold, it leaves its queue within 256 core cycles. For example, with class 7 of a link open for 276 ns in every cycle, every 60-byte express packet of class 7 is dropped, because it needs 256 + 32 ns plus rounding.
+
+The longest interval is known once the walker has read two whole cycles of the operating list since it last started (enable, PTP step) or since it moved to a new list at a swap. One cycle would not do, because an interval that runs across the start of the first cycle is seen in part only. While the figure is not known, and while a swap is armed, a copy that does not fit waits at the head of its queue as before, so a copy that the new list can fit is never dropped on the figure of the old one. For example, after a swap to a list with a 5 µs cycle that starts at the swap time, drops resume 2 µs after the swap time, because the walker reads the list 8 µs ahead.
+
+A class that is closed in every entry of the operating list has no interval, and its copies are never dropped for their length. They stay queued while the list keeps the gate closed, as they would behind any closed gate, and leave once a list that opens the gate is swapped in or gating is disabled. Meanwhile further copies of the class meet the queue's threshold like those of any stalled queue.
+
+These rules cover the special lists as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - List
+     - Outcome
+   * - Class open in every entry, or a list of one entry with the class open
+     - Longest interval 7,600 ns. Only a copy that needs more than that with its guard band and margin is dropped.
+   * - List of one entry with the class closed
+     - The class never opens, and its copies wait.
+   * - Cycle time longer than the 8 µs look-ahead
+     - Same rules. The figure is known two cycles after the walker starts.
+   * - ``GCL_GUARD`` longer than an interval
+     - Every copy of a class whose longest interval is shorter than the guard band plus the copy's projected time and margin is dropped.
+   * - Gating disabled
+     - Every gate is open and nothing is dropped for its length.
 
 When PTP time steps, the walker restarts from the new time, and frames not yet dispatched get their windows from the new schedule. Frames already dispatched keep their windows in local time. They cover at most the fetch lead (400 ns), and the gating target is not measured in the 2 µs after a step.
 
