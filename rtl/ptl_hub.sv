@@ -67,7 +67,7 @@ module ptl_hub
   // link crossings are deep enough for the longest one behind earlier words
   localparam int unsigned LINK_IN_ADDR_W = 6;
   localparam int unsigned FREE_W = EG_ADDR_W + 1;
-  localparam int unsigned NUM_DROP_SRC = 3;
+  localparam int unsigned NUM_DROP_SRC = 4;
   localparam int unsigned NUM_COUNT_SRC = 9;
   localparam int unsigned NUM_ERR_SRC = 7;
   localparam int unsigned REG_UNITS = 10;
@@ -885,6 +885,9 @@ module ptl_hub
   // Queues
   logic                       sched_eqm_deq_valid;
   queue_t                     sched_eqm_deq_queue;
+  logic                       sched_credit_deq_late;
+  logic                       sched_stats_drop_valid;
+  drop_evt_t                  sched_stats_drop;
   logic                       eqm_sched_deq_ready;
   logic                       eqm_sched_entry_valid;
   qentry_t                    eqm_sched_entry;
@@ -951,7 +954,8 @@ module ptl_hub
       .credit_xing_evt_valid      (credit_link_evt_valid),
       .credit_xing_evt            (credit_link_evt),
       .xing_credit_evt_ready      (credit_link_evt_ready),
-      .sched_eqm_deq_valid        (sched_eqm_deq_valid),
+      // A late drop is dequeued but never reaches the endpoint
+      .sched_eqm_deq_valid        (sched_eqm_deq_valid && !sched_credit_deq_late),
       .sched_eqm_deq_queue        (sched_eqm_deq_queue),
       .eqm_sched_deq_ready        (eqm_sched_deq_ready),
       .eqm_sched_head_len         (eqm_sched_head_len),
@@ -1014,6 +1018,7 @@ module ptl_hub
       .sched_eqm_deq_valid        (sched_eqm_deq_valid),
       .sched_eqm_deq_queue        (sched_eqm_deq_queue),
       .eqm_sched_deq_ready        (eqm_sched_deq_ready),
+      .sched_credit_deq_late      (sched_credit_deq_late),
       .eqm_sched_entry_valid      (eqm_sched_entry_valid),
       .eqm_sched_entry            (eqm_sched_entry),
       .eqm_sched_entry_queue      (eqm_sched_entry_queue),
@@ -1034,7 +1039,9 @@ module ptl_hub
       .egress_sched_fetch_dropped (egress_sched_fetch_dropped),
       .sched_egress_release_valid (sched_egress_release_valid),
       .sched_egress_release       (sched_egress_release),
-      .egress_sched_release_ready (egress_sched_release_ready)
+      .egress_sched_release_ready (egress_sched_release_ready),
+      .sched_stats_drop_valid     (sched_stats_drop_valid),
+      .sched_stats_drop           (sched_stats_drop)
   );
 
   // Egress readers
@@ -1173,8 +1180,9 @@ module ptl_hub
       .rst_n          (core_rst_sync_n),
       .reg_req        (regs_unit_req[UNIT_STATS]),
       .reg_rsp        (unit_regs_rsp[UNIT_STATS]),
-      .drop_valid     ({egress_stats_drop_valid, eqm_stats_drop_valid, admit_stats_drop_valid}),
-      .drop_evt       ({egress_stats_drop, eqm_stats_drop, admit_stats_drop}),
+      .drop_valid     ({sched_stats_drop_valid, egress_stats_drop_valid, eqm_stats_drop_valid,
+                        admit_stats_drop_valid}),
+      .drop_evt       ({sched_stats_drop, egress_stats_drop, eqm_stats_drop, admit_stats_drop}),
       .count_valid    (count_valid),
       .count_index    (count_index),
       .count_amount   (count_amount),

@@ -11,6 +11,7 @@ module ptl_sched_chk
     input queue_t                          eqm_sched_entry_queue,
     input logic      [NUM_QUEUES-1:0]      eqm_sched_busy,
     input logic      [NUM_QUEUES-1:0]      gate_sched_eligible,
+    input logic                            serve_late,
     input logic                            sched_egress_dispatch_valid,
     input dispatch_t                       sched_egress_dispatch,
     input logic                            egress_sched_dispatch_ready,
@@ -34,8 +35,9 @@ module ptl_sched_chk
   assert property (sched_eqm_deq_valid |-> eqm_sched_deq_ready)
   else $error("ptl_sched_chk: dequeue of queue %0d refused", sched_eqm_deq_queue);
 
+  // A late drop needs no endpoint credit
   deq_eligible :
-  assert property (sched_eqm_deq_valid |-> gate_sched_eligible[sched_eqm_deq_queue]
+  assert property (sched_eqm_deq_valid |-> (gate_sched_eligible[sched_eqm_deq_queue] || serve_late)
                    && !eqm_sched_busy[sched_eqm_deq_queue])
   else $error("ptl_sched_chk: dequeue of a busy or ineligible queue");
 

@@ -3,8 +3,10 @@
 // each queue's head frame at the projected start of its context: a class is
 // eligible when its frame, guard band included, fits whole in one of the two
 // intervals and the interval opens within the fetch lead. The result carries
-// the window the frame will get. Register blocks, the list and shaper table
-// windows, and the time-tagged hold events of the links sit here as well.
+// the window the frame will get. A head that fits neither now nor in the
+// longest interval its class had over a whole cycle is flagged late, and the
+// scheduler drops it. Register blocks, the list and shaper table windows,
+// and the time-tagged hold events of the links sit here as well.
 module ptl_gate
   import ptl_pkg::*;
   import ptl_gate_pkg::*;
@@ -57,6 +59,7 @@ module ptl_gate
 
     // Per network queue: eligibility and the window of its head frame
     output logic [NUM_NET_PORTS*NUM_CLASSES-1:0]                  gate_sched_eligible,
+    output logic [NUM_NET_PORTS*NUM_CLASSES-1:0]                  gate_sched_late,
     output len_t [NUM_NET_PORTS*NUM_CLASSES-1:0]                  gate_sched_len,
     output rel_t [NUM_NET_PORTS*NUM_CLASSES-1:0]                  gate_sched_open,
     output rel_t [NUM_NET_PORTS*NUM_CLASSES-1:0]                  gate_sched_latest,
@@ -92,6 +95,9 @@ module ptl_gate
   // to find its start clock inside the window.
   localparam int unsigned WINDOW_SLACK_NS = 2 * WIN_UNIT_NS;
   localparam logic [NS_W+1:0] NS_WRAP = NS_PER_SEC;
+  // Nothing longer than this can be fitted, since a window must open within
+  // the fetch lead and its close be known within the horizon
+  localparam int unsigned LONGEST_CAP_NS = HORIZON_NS - FETCH_LEAD_NS;
 
   // Local time as a running count, with the PTP and local times it stands for
   logic   [NS_W-1:0] local_prev_ns;
@@ -310,6 +316,8 @@ module ptl_gate
   class_win_t [NUM_NET_PORTS-1:0][NUM_CLASSES-1:0] class_win;
   logic       [NUM_NET_PORTS-1:0][           15:0] guard;
   logic       [NUM_NET_PORTS-1:0]                  port_gated;
+  logic       [NUM_NET_PORTS-1:0]                  longest_known;
+  rel_t       [NUM_NET_PORTS-1:0][NUM_CLASSES-1:0] class_longest;
   // Uplinks have no hold
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [NUM_NET_PORTS-1:0]                  hold_now;
@@ -321,9 +329,10 @@ module ptl_gate
 
   for (genvar p = 0; p < NUM_NET_PORTS; p++) begin : g_port
     ptl_gate_port #(
-        .IS_LINK   (p < NUM_LINKS),
-        .HORIZON_NS(HORIZON_NS),
-        .SPAN_DEPTH(SPAN_DEPTH)
+        .IS_LINK       (p < NUM_LINKS),
+        .HORIZON_NS    (HORIZON_NS),
+        .SPAN_DEPTH    (SPAN_DEPTH),
+        .LONGEST_CAP_NS(LONGEST_CAP_NS)
     ) u_port (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -347,6 +356,8 @@ module ptl_gate
         .open_now      (gate_open_now[p]),
         .class_win     (class_win[p]),
         .guard_ns      (guard[p]),
+        .longest_known (longest_known[p]),
+        .class_longest (class_longest[p]),
         .hold_now      (hold_now[p]),
         .hold_evt_valid(hold_valid[p]),
         .hold_evt      (hold_head[p]),
@@ -441,9 +452,14 @@ module ptl_gate
     return end_at <= (REL_W + 2)'(span.close);
   endfunction
 
+  // A class that never opens has a longest interval of zero and keeps its
+  // copies, which wait for a list that opens it. So does a class whose
+  // longest interval cannot hold the guard band and margin alone, since no
+  // frame at all can use it until the guard band is lowered.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gate_sched_eligible <= '0;
+      gate_sched_late     <= '0;
       gate_sched_gated    <= '0;
     end else begin
       gate_sched_gated <= port_gated;
@@ -453,7 +469,15 @@ module ptl_gate
         automatic rel_t need = wire_ns[q] + rel_t'(guard[p]);
         automatic logic fit_first = fits(win.first, start_ns[q], need);
         automatic logic fit_second = fits(win.second, start_ns[q], need);
+        automatic rel_t longest = class_longest[p][q%NUM_CLASSES];
+        automatic logic [REL_W+1:0] need_total = (REL_W + 2)'(wire_ns[q]) + (REL_W + 2)'(guard[p])
+            + (REL_W + 2)'(CLOSE_MARGIN_NS + WINDOW_SLACK_NS);
+        automatic logic [REL_W+1:0] guard_total = (REL_W + 2)'(guard[p])
+            + (REL_W + 2)'(CLOSE_MARGIN_NS + WINDOW_SLACK_NS);
+        automatic logic too_long = port_gated[p] && longest_known[p]
+            && ((REL_W + 2)'(longest) > guard_total) && (need_total > (REL_W + 2)'(longest));
         gate_sched_eligible[q] <= cbs_ok[q] && (!port_gated[p] || fit_first || fit_second);
+        gate_sched_late[q] <= too_long && !fit_first && !fit_second;
       end
     end
   end

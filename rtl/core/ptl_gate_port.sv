@@ -11,7 +11,9 @@ module ptl_gate_port
     parameter bit          IS_LINK    = 1'b1,
     parameter int unsigned HORIZON_NS = 8000,
     parameter int unsigned SPAN_DEPTH = 6,
-    parameter int unsigned HOLD_DEPTH = 4
+    parameter int unsigned HOLD_DEPTH = 4,
+    // Longest interval a frame can be fitted into, longer ones count as this
+    parameter int unsigned LONGEST_CAP_NS = 7600
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,6 +45,10 @@ module ptl_gate_port
     output logic       [NUM_CLASSES-1:0] open_now,
     output class_win_t [NUM_CLASSES-1:0] class_win,
     output logic       [           15:0] guard_ns,
+    // Longest open interval per class over a whole cycle, zero for a class
+    // that never opens
+    output logic                         longest_known,
+    output rel_t       [NUM_CLASSES-1:0] class_longest,
 
     // Preemption hold
     output logic      hold_now,
@@ -778,6 +784,74 @@ module ptl_gate_port
       if (walk_apply && seg_gates[c] && !class_open[c]) begin
         class_since[c] <= seg_start;
       end
+    end
+  end
+
+  // Longest open interval per class. Spans pushed in the cycle being walked
+  // are kept as a running maximum and latched when the walker wraps. The
+  // first wrap after a restart or a swap cut is skipped, because the class
+  // states the walker starts from are not the ones the list leaves at its
+  // end, so a span across the first cycle start would be seen short.
+  localparam rel_t LONGEST_CAP = rel_t'(LONGEST_CAP_NS);
+
+  logic                   cycle_wrap;
+  logic                   figure_reset;
+  logic [            1:0] wraps_seen;
+  logic [NUM_CLASSES-1:0] cycle_closed;
+  rel_t [NUM_CLASSES-1:0] cycle_longest;
+  rel_t [NUM_CLASSES-1:0] span_length;
+
+  assign cycle_wrap = walk_advance && !walk_cut && !walk_gap
+                      && ((32'(walk_idx) + 1 >= 32'(walk_len)) || (seg_end == cycle_end));
+  assign figure_reset = restart || (walk_advance && walk_cut);
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      automatic ltime_t length = seg_start - class_since[c];
+      span_length[c] = (length >= ltime_t'(LONGEST_CAP)) ? LONGEST_CAP : rel_t'(length);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wraps_seen    <= '0;
+      cycle_closed  <= '0;
+      cycle_longest <= '0;
+      class_longest <= '0;
+    end else if (figure_reset) begin
+      wraps_seen    <= '0;
+      cycle_closed  <= '0;
+      cycle_longest <= '0;
+    end else if (cycle_wrap) begin
+      if (wraps_seen != 2'd2) wraps_seen <= wraps_seen + 1'b1;
+      cycle_closed  <= '0;
+      cycle_longest <= '0;
+      if (wraps_seen != '0) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          if (cycle_closed[c]) begin
+            class_longest[c] <= cycle_longest[c];
+          end else begin
+            class_longest[c] <= class_open[c] ? LONGEST_CAP : '0;
+          end
+        end
+      end
+    end else begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        if (span_push[c]) begin
+          cycle_closed[c] <= 1'b1;
+          if (span_length[c] > cycle_longest[c]) cycle_longest[c] <= span_length[c];
+        end
+      end
+    end
+  end
+
+  // Hidden while a swap is armed, so the old list's figure is never used
+  // for a copy the new list may fit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      longest_known <= 1'b0;
+    end else begin
+      longest_known <= (wraps_seen == 2'd2) && !figure_reset && !swap_armed;
     end
   end
 

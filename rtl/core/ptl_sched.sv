@@ -7,7 +7,9 @@
 // Gates and shapers of the network ports decide eligibility from the
 // projected start, and a gated frame's window waits for its gate to open.
 // Copies of the preemptable link contexts stay recorded until their link
-// reports them done or puts them back.
+// reports them done or puts them back. A head that the gate flags late is
+// dequeued ahead of its context's classes and released as a drop instead of
+// being dispatched.
 module ptl_sched
   import ptl_pkg::*;
   import ptl_gate_pkg::*;
@@ -48,6 +50,8 @@ module ptl_sched
     output logic   sched_eqm_deq_valid,
     output queue_t sched_eqm_deq_queue,
     input  logic   eqm_sched_deq_ready,
+    // The dequeue is a late drop, which uses no endpoint credit
+    output logic   sched_credit_deq_late,
 
     input logic    eqm_sched_entry_valid,
     input qentry_t eqm_sched_entry,
@@ -89,7 +93,10 @@ module ptl_sched
     input  logic     [NUM_LINKS-1:0] egress_sched_fetch_dropped,
     output logic                     sched_egress_release_valid,
     output release_t                 sched_egress_release,
-    input  logic                     egress_sched_release_ready
+    input  logic                     egress_sched_release_ready,
+
+    output logic      sched_stats_drop_valid,
+    output drop_evt_t sched_stats_drop
 );
 
   localparam int unsigned BACKLOG_W = 24;
@@ -130,6 +137,8 @@ module ptl_sched
   // is taken from the backlog at the dequeue less four periods.
   localparam logic [BACKLOG_W:0] CHARGE_DRAIN = (BACKLOG_W + 1)'(4 * CORE_PERIOD_UNITS);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned LATE_DEPTH = 4;
+  localparam int unsigned LATE_COUNT_W = $clog2(LATE_DEPTH + 1);
 
   typedef enum logic [1:0] {
     KIND_LINK   = 2'd0,
@@ -195,6 +204,8 @@ module ptl_sched
   logic        [   NUM_QUEUES-1:0]                  queue_eligible;
   logic        [    NUM_LINKS-1:0]                  link_hold;
   logic        [   NET_QUEUES-1:0]                  gate_eligible;
+  logic        [   NET_QUEUES-1:0]                  gate_late;
+  logic        [   NUM_QUEUES-1:0]                  queue_late;
   len_t        [   NET_QUEUES-1:0]                  gate_len;
   rel_t        [   NET_QUEUES-1:0]                  gate_open;
   rel_t        [   NET_QUEUES-1:0]                  gate_latest;
@@ -220,6 +231,8 @@ module ptl_sched
   logic                                             dispatch_valid_s3;
   ctx_t                                             ctx_s3;
   logic                                             gated_s3;
+  logic                                             late_s3;
+  logic                                             serve_late;
 
   // Queues that held an entry two clocks ago or earlier. The gate unit takes
   // the head length two clocks late, and before a queue's first entry that
@@ -240,9 +253,11 @@ module ptl_sched
   // A gate result counts only for the head it was computed for
   always_comb begin
     queue_eligible = gate_sched_eligible;
+    queue_late     = '0;
     for (int unsigned q = 0; q < NET_QUEUES; q++) begin
       queue_eligible[q] = gate_sched_eligible[q] && gate_eligible[q] && queue_used_s2[q]
                           && (gate_len[q] == eqm_sched_head_len[q]);
+      queue_late[q] = gate_late[q] && queue_used_s2[q] && (gate_len[q] == eqm_sched_head_len[q]);
     end
   end
 
@@ -280,14 +295,14 @@ module ptl_sched
       .eqm_gate_nonempty      (eqm_sched_nonempty),
       .eqm_gate_head_len      (eqm_sched_head_len),
       .sched_gate_start       (ctx_start),
-      .sched_gate_deq_valid   (deq_fire),
+      .sched_gate_deq_valid   (deq_fire && !serve_late),
       .sched_gate_deq_queue   (sched_eqm_deq_queue),
       .sched_gate_charge_valid(charge_valid),
       .sched_gate_charge      (charge),
       .sched_gate_refund_valid(refund_valid_s3),
       .sched_gate_refund_queue(refund_queue_s3),
       .sched_gate_refund_bits (refund_bits_s3),
-      .sched_gate_record_valid(dispatch_valid_s3 && gated_s3),
+      .sched_gate_record_valid(dispatch_valid_s3 && gated_s3 && !late_s3),
       .sched_gate_record_ctx  (ctx_s3),
       .sched_gate_track_flush (track_flush),
       .port_gate_evt_valid    (port_sched_evt_valid),
@@ -296,6 +311,7 @@ module ptl_sched
       .gate_sched_shift_ns    (shift_ns),
       .sched_gate_shift_taken (shift_taken),
       .gate_sched_eligible    (gate_eligible),
+      .gate_sched_late        (gate_late),
       .gate_sched_len         (gate_len),
       .gate_sched_open        (gate_open),
       .gate_sched_latest      (gate_latest),
@@ -320,16 +336,40 @@ module ptl_sched
     end
   end
 
-  // Pick stage: best class per context
-  logic   [NUM_CTX-1:0] pick_valid;
-  class_t [NUM_CTX-1:0] pick_class;
-  logic   [NUM_CTX-1:0] pick_valid_s1;
-  class_t [NUM_CTX-1:0] pick_class_s1;
+  // Late drops need neither backlog room nor reader room
+  logic [NUM_CTX-1:0] late_open;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      late_open[c] = events_sched_port_ready[port_of_ctx(c)] && (ctx_hold[c] == '0);
+      if ((c < UPLINK_CTX_BASE) && ((c % 2) == 1)) begin
+        late_open[c] = late_open[c] && !putback_stop[c/2];
+      end
+    end
+  end
+
+  // Pick stage: a late head first, else the best class per context
+  logic   [NUM_CTX-1:0] pick_valid;
+  class_t [NUM_CTX-1:0] pick_class;
+  logic   [NUM_CTX-1:0] pick_late;
+  logic   [NUM_CTX-1:0] pick_valid_s1;
+  class_t [NUM_CTX-1:0] pick_class_s1;
+  logic   [NUM_CTX-1:0] pick_late_s1;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      automatic logic   late_any = 1'b0;
+      automatic class_t late_class = '0;
       pick_valid[c] = 1'b0;
       pick_class[c] = '0;
+      pick_late[c]  = 1'b0;
+      for (int unsigned k = 0; k < NUM_CLASSES; k++) begin
+        automatic queue_t q = queue_of(port_of_ctx(c), class_t'(k));
+        if (ctx_class_map[c][k] && eqm_sched_nonempty[q] && !eqm_sched_busy[q] && queue_late[q]) begin
+          late_any   = 1'b1;
+          late_class = class_t'(k);
+        end
+      end
       for (int unsigned k = 0; k < NUM_CLASSES; k++) begin
         if (ctx_class_map[c][k] && eqm_sched_nonempty[port_of_ctx(
                 c
@@ -341,6 +381,11 @@ module ptl_sched
           pick_valid[c] = ctx_open[c];
           pick_class[c] = class_t'(k);
         end
+      end
+      if (late_any && late_open[c]) begin
+        pick_valid[c] = 1'b1;
+        pick_class[c] = late_class;
+        pick_late[c]  = 1'b1;
       end
     end
   end
@@ -355,6 +400,7 @@ module ptl_sched
 
   always_ff @(posedge clk) begin
     pick_class_s1 <= pick_class;
+    pick_late_s1  <= pick_late;
   end
 
   // Serve stage: one context a cycle, express contexts first
@@ -408,7 +454,11 @@ module ptl_sched
   logic [OUT_COUNT_W-1:0] out_count;
   logic                   out_empty;
 
-  assign serve_room = (32'(out_count) + 32'(dispatch_valid_s2) + 32'(dispatch_valid_s3)) < OUT_DEPTH;
+  logic [LATE_COUNT_W-1:0] late_count;
+
+  assign serve_room = ((32'(out_count) + 32'(dispatch_valid_s2) + 32'(dispatch_valid_s3)) < OUT_DEPTH)
+                      && ((32'(late_count) + 32'(dispatch_valid_s2) + 32'(dispatch_valid_s3))
+                          < LATE_DEPTH);
 
   // The queue is checked again against the current status, since the pick
   // is a cycle old and a refill, flush, gate change or hold may have come
@@ -418,11 +468,16 @@ module ptl_sched
   assign serve_held = (serve_ctx < ctx_t'(UPLINK_CTX_BASE)) && serve_ctx[0]
                       && link_hold[serve_ctx[LINK_IDX_W:1]];
   assign serve_any = (serve_grant != '0) && serve_room;
-  // A put-back push takes the cycle, or a busy scheduler would starve it
+  assign serve_late = queue_late[serve_queue];
+  // A put-back push takes the cycle, or a busy scheduler would starve it. A
+  // context picked for a late head that is no longer late waits for the
+  // next pick, since it was not checked for room.
   assign sched_eqm_deq_valid = serve_any && eqm_sched_nonempty[serve_queue]
-                               && !eqm_sched_busy[serve_queue] && queue_eligible[serve_queue]
-                               && !serve_held && !sched_eqm_push_valid;
+                               && !eqm_sched_busy[serve_queue] && !sched_eqm_push_valid
+                               && (serve_late || (queue_eligible[serve_queue] && !serve_held
+                                                  && !pick_late_s1[serve_ctx]));
   assign sched_eqm_deq_queue = serve_queue;
+  assign sched_credit_deq_late = serve_late;
   assign deq_fire = sched_eqm_deq_valid && eqm_sched_deq_ready;
 
   // Stage 2: wire size and window base
@@ -437,6 +492,7 @@ module ptl_sched
   rel_t                open_s2;
   rel_t                latest_s2;
   logic                no_close_s2;
+  logic                late_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -450,6 +506,7 @@ module ptl_sched
     if (deq_fire) begin
       ctx_s2      <= serve_ctx;
       class_s2    <= serve_class;
+      late_s2     <= serve_late;
       len_s2      <= eqm_sched_head_len[serve_queue];
       backlog_s2  <= ctx_backlog[serve_ctx];
       sec_s2      <= timebase_sched_time.sec[0];
@@ -537,6 +594,7 @@ module ptl_sched
       open_s3       <= open_s2;
       latest_s3     <= latest_s2;
       no_close_s3   <= no_close_s2;
+      late_s3       <= late_s2;
     end
   end
 
@@ -621,7 +679,7 @@ module ptl_sched
   end
 
   // Shaper charge: bits on the wire, the wire time
-  assign charge_valid = dispatch_valid_s3;
+  assign charge_valid = dispatch_valid_s3 && !late_s3;
 
   // and its projected start, 6.4 ns a link word and 0.8 ns an uplink byte
   always_comb begin
@@ -675,7 +733,7 @@ module ptl_sched
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (dispatch_valid_s3),
+      .push     (dispatch_valid_s3 && !late_s3),
       .push_data(dispatch_s3),
       .full     (out_full),
       .pop      (egress_sched_dispatch_ready && !out_empty),
@@ -685,6 +743,61 @@ module ptl_sched
   );
 
   assign sched_egress_dispatch_valid = !out_empty;
+
+  // Late drops are released beside the put-back store, which goes first
+  logic     putback_release_valid;
+  release_t putback_release;
+  release_t late_release;
+  logic     late_empty;
+  release_t late_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire      late_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    late_release         = '0;
+    late_release.desc    = entry_s3.desc;
+    late_release.head    = entry_s3.head;
+    late_release.eg_port = port_t'(queue_s3[QUEUE_W-1:CLASS_W]);
+    late_release.tclass  = queue_s3[CLASS_W-1:0];
+    late_release.cells   = cells_of(entry_s3.len);
+    late_release.flushed = 1'b1;
+  end
+
+  ptl_fifo #(
+      .WIDTH($bits(release_t)),
+      .DEPTH(LATE_DEPTH)
+  ) u_late_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (dispatch_valid_s3 && late_s3),
+      .push_data(late_release),
+      .full     (late_full),
+      .pop      (egress_sched_release_ready && !putback_release_valid && !late_empty),
+      .pop_data (late_head),
+      .empty    (late_empty),
+      .count    (late_count)
+  );
+
+  assign sched_egress_release_valid = putback_release_valid || !late_empty;
+  assign sched_egress_release = putback_release_valid ? putback_release : late_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_stats_drop_valid <= 1'b0;
+    end else begin
+      sched_stats_drop_valid <= dispatch_valid_s3 && late_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dispatch_valid_s3 && late_s3) begin
+      sched_stats_drop.reason       <= DROP_LATE;
+      sched_stats_drop.port         <= port_t'(queue_s3[QUEUE_W-1:CLASS_W]);
+      sched_stats_drop.stream_valid <= 1'b0;
+      sched_stats_drop.stream       <= '0;
+    end
+  end
 
   // Put-back store, fed at stage 3. A context's dequeue has reached the store
   // once its hold is down.
@@ -707,7 +820,7 @@ module ptl_sched
         .clk              (clk),
         .rst_n            (rst_n),
         .port_down        (core_sched_port_down),
-        .record_valid     (dispatch_valid_s3 && (kind_s3 == KIND_LINK) && ctx_s3[0]),
+        .record_valid     (dispatch_valid_s3 && !late_s3 && (kind_s3 == KIND_LINK) && ctx_s3[0]),
         .record_link      (ctx_s3[LINK_IDX_W:1]),
         .record_queue     (queue_s3),
         .record_entry     (entry_s3),
@@ -719,8 +832,8 @@ module ptl_sched
         .link_stop        (putback_stop),
         .link_resume      (putback_resume),
         .link_restored    (putback_restored),
-        .release_valid    (sched_egress_release_valid),
-        .release_copy     (sched_egress_release),
+        .release_valid    (putback_release_valid),
+        .release_copy     (putback_release),
         .release_ready    (egress_sched_release_ready),
         .push_valid       (sched_eqm_push_valid),
         .push_queue       (sched_eqm_push_queue),
@@ -740,8 +853,8 @@ module ptl_sched
     assign putback_stop = '0;
     assign putback_resume = '0;
     assign putback_restored = '0;
-    assign sched_egress_release_valid = 1'b0;
-    assign sched_egress_release = '0;
+    assign putback_release_valid = 1'b0;
+    assign putback_release = '0;
     assign sched_eqm_push_valid = 1'b0;
     assign sched_eqm_push_queue = '0;
     assign sched_eqm_push_entry = '0;
@@ -765,7 +878,7 @@ module ptl_sched
     if (!rst_n) begin
       charge_valid_s4 <= 1'b0;
     end else begin
-      charge_valid_s4 <= dispatch_valid_s3;
+      charge_valid_s4 <= dispatch_valid_s3 && !late_s3;
     end
   end
 

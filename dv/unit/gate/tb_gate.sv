@@ -51,6 +51,11 @@ module tb;
   port_evt_t [   NUM_CTX-1:0] report_evt;
   logic                       err_valid;
   err_evt_t                   err;
+  logic                       deq_late;
+  logic                       release_valid;
+  release_t                   release_copy;
+  logic                       drop_valid;
+  drop_evt_t                  drop_evt;
 
   ptl_eqm u_eqm (
       .clk                    (clk),
@@ -100,6 +105,7 @@ module tb;
       .sched_eqm_deq_valid        (deq_valid),
       .sched_eqm_deq_queue        (deq_queue),
       .eqm_sched_deq_ready        (deq_ready),
+      .sched_credit_deq_late      (deq_late),
       .eqm_sched_entry_valid      (entry_valid),
       .eqm_sched_entry            (entry),
       .eqm_sched_entry_queue      (entry_queue),
@@ -124,9 +130,11 @@ module tb;
       .core_sched_port_down       ('0),
       .egress_sched_fetch_valid   ('0),
       .egress_sched_fetch_dropped ('0),
-      .sched_egress_release_valid (),
-      .sched_egress_release       (),
-      .egress_sched_release_ready (1'b1)
+      .sched_egress_release_valid (release_valid),
+      .sched_egress_release       (release_copy),
+      .egress_sched_release_ready (1'b1),
+      .sched_stats_drop_valid     (drop_valid),
+      .sched_stats_drop           (drop_evt)
   );
 
   int unsigned errors = 0;
@@ -583,6 +591,20 @@ module tb;
     end
   end
 
+  // Late drops as the scheduler reports them
+  int unsigned late_dequeued[NUM_QUEUES];
+  int unsigned late_counted[NUM_NET_PORTS];
+  int unsigned late_released[NUM_QUEUES];
+
+  always @(posedge clk) begin
+    if (rst_n && deq_valid && deq_ready && deq_late) late_dequeued[deq_queue]++;
+    if (rst_n && drop_valid) begin
+      if (drop_evt.reason != DROP_LATE) fail("scheduler drop with a reason other than late");
+      else late_counted[drop_evt.port]++;
+    end
+    if (rst_n && release_valid) late_released[queue_of(release_copy.eg_port, release_copy.tclass)]++;
+  end
+
   // Hold events against the model
   int unsigned hold_events = 0;
   longint hold_ignore_until = 0;
@@ -984,6 +1006,86 @@ module tb;
       $display("link 3 class 0 sent %0d around a swap armed with the enable",
                port_sent[7] - sent_before);
       if (port_sent[7] - sent_before < 40) fail("link 3 class 0 stalled around the swap");
+    end
+
+    // Longest intervals on link 2 across a swap. The first list opens class
+    // 7 for 300 ns, too short for a 100-byte packet (384 ns), and never opens
+    // class 3. The second opens both for 1,000 ns.
+    fill_queues.delete();
+    begin
+      automatic int unsigned q7 = queue_of(2, 7);
+      automatic int unsigned q3 = queue_of(2, 3);
+      automatic int unsigned dropped_at_arm;
+      automatic int unsigned sent_at_swap;
+      automatic longint swap_at;
+      l = empty_list();
+      l.cycle = 5_000;
+      l.base = 0;
+      add_entry(l, 8'h77, 0, 4_700);
+      add_entry(l, 8'hF7, 0, 300);
+      load_admin(2, l);
+      arm_swap(2, ptp_ns_now() + 20_000, 1'b0);
+      run_ns(25_000);
+      enable_port(2);
+      run_ns(1_000);
+      if (dut.u_gate.g_port[2].u_port.longest_known)
+        fail("longest interval known before two cycles were read");
+      run_ns(11_000);
+      if (!dut.u_gate.g_port[2].u_port.longest_known) fail("longest interval not known");
+      if (dut.u_gate.g_port[2].u_port.class_longest[7] != 300)
+        fail($sformatf("class 7 longest %0d ns, list opens it for 300",
+                       dut.u_gate.g_port[2].u_port.class_longest[7]));
+      if (dut.u_gate.g_port[2].u_port.class_longest[3] != 0)
+        fail("class 3 never opens, but has a longest interval");
+      if (dut.u_gate.g_port[2].u_port.class_longest[0] != 7600)
+        fail("class 0 open throughout, but its longest interval is not the cap");
+
+      fill_len[q7] = 100;
+      fill_len[q3] = 100;
+      fill_queues.push_back(q7);
+      fill_queues.push_back(q3);
+      run_ns(20_000);
+      $display("link 2 under the 300 ns list: class 7 %0d dropped late, %0d counted, %0d released",
+               late_dequeued[q7], late_counted[2], late_released[q7]);
+      if (late_dequeued[q7] < 20) fail("class 7 packets longer than their window not dropped");
+      if (late_dequeued[q3] != 0) fail("class 3, which never opens, was dropped");
+      if (port_sent[4] != 0 || port_sent[5] != 0) fail("link 2 sent under a list that fits nothing");
+
+      // From the arming on nothing is dropped on the old list's figure
+      l = empty_list();
+      l.cycle = 5_000;
+      l.base = 0;
+      add_entry(l, 8'h77, 0, 4_000);
+      add_entry(l, 8'hFF, 0, 1_000);
+      load_admin(2, l);
+      swap_at = 5_000 * ((ptp_ns_now() + 20_000) / 5_000);
+      arm_swap(2, swap_at, 1'b0);
+      run_ns(100);
+      if (late_counted[2] != late_dequeued[q7] || late_released[q7] != late_dequeued[q7])
+        fail("late drops dequeued, counted and released differ");
+      dropped_at_arm = late_dequeued[q7];
+      if (dut.u_gate.g_port[2].u_port.longest_known) fail("longest interval used while armed");
+      run_ns(swap_at - ptp_ns_now());
+      sent_at_swap = port_sent[4];
+      run_ns(1_000);
+      if (dut.u_gate.g_port[2].u_port.longest_known)
+        fail("new list's longest interval known before two cycles of it were read");
+      run_ns(9_000);
+      if (!dut.u_gate.g_port[2].u_port.longest_known ||
+          dut.u_gate.g_port[2].u_port.class_longest[7] != 1000 ||
+          dut.u_gate.g_port[2].u_port.class_longest[3] != 1000)
+        fail($sformatf("after the swap: known %0d, class 7 longest %0d, class 3 longest %0d",
+                       dut.u_gate.g_port[2].u_port.longest_known,
+                       dut.u_gate.g_port[2].u_port.class_longest[7],
+                       dut.u_gate.g_port[2].u_port.class_longest[3]));
+      run_ns(20_000);
+      $display("link 2 after the swap to 1,000 ns: class 7 sent %0d, class 3 sent %0d, dropped %0d",
+               port_sent[4] - sent_at_swap, port_sent[5], late_dequeued[q7] - dropped_at_arm);
+      if (late_dequeued[q7] != dropped_at_arm) fail("class 7 dropped after the swap was armed");
+      if (port_sent[4] - sent_at_swap < 20) fail("class 7 not sent after the swap");
+      if (port_sent[5] < 5) fail("class 3 not sent once its gate opens");
+      if (late_dequeued[q3] != 0) fail("class 3 dropped");
+      fill_queues.delete();
     end
 
     fill_queues.delete();

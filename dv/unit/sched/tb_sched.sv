@@ -108,6 +108,7 @@ module tb;
       .sched_eqm_deq_valid        (deq_valid),
       .sched_eqm_deq_queue        (deq_queue),
       .eqm_sched_deq_ready        (deq_ready),
+      .sched_credit_deq_late      (),
       .eqm_sched_entry_valid      (entry_valid),
       .eqm_sched_entry            (entry),
       .eqm_sched_entry_queue      (entry_queue),
@@ -134,7 +135,9 @@ module tb;
       .egress_sched_fetch_dropped (fetched_dropped),
       .sched_egress_release_valid (release_valid),
       .sched_egress_release       (release_copy),
-      .egress_sched_release_ready (release_ready)
+      .egress_sched_release_ready (release_ready),
+      .sched_stats_drop_valid     (),
+      .sched_stats_drop           ()
   );
 
   // Time base, started just before a seconds boundary
