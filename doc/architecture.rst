@@ -388,7 +388,9 @@ runs across the first cycle start is seen short. The figure is capped at the
 horizon less the fetch lead (7,600 ns), since nothing longer can be fitted,
 and it is hidden while a swap is armed. ``ptl_gate`` compares it with the
 same need as the fit check and flags a head that neither fits now nor ever
-can (``gate_sched_late``).
+can (``gate_sched_late``). A class whose figure cannot hold the guard band
+and margin alone carries no frame at all, so we leave its copies queued as
+for a class that never opens, until software lowers the guard band.
 
 The scheduler picks a flagged queue ahead of the eligible classes of its
 context, needing only the port up, the dispatch hold down and no put-back

@@ -898,7 +898,7 @@ A head copy that no open interval of its class can ever fit would block its queu
 A head copy is dropped when all of the following hold:
 
 * ``GCL_CTRL.enable`` is set, no swap is armed, and the longest interval of the class is known (see below).
-* The class is open in at least one entry of the operating list.
+* The longest interval is longer than ``GCL_GUARD`` plus 32 ns, so the class can carry some frame.
 * The copy does not fit its gate now.
 * Its projected time plus ``GCL_GUARD`` plus the 32 ns margin is longer than the longest interval. The check uses its own rounding of the projected time, which adds up to 3 ns, so a copy within 3 ns of the limit can go either way.
 
@@ -906,7 +906,7 @@ The copy is taken from its queue without being sent. It uses neither endpoint cr
 
 The longest interval is known once the walker has read two whole cycles of the operating list since it last started (enable, PTP step) or since it moved to a new list at a swap. One cycle would not do, because an interval that runs across the start of the first cycle is seen in part only. While the figure is not known, and while a swap is armed, a copy that does not fit waits at the head of its queue as before, so a copy that the new list can fit is never dropped on the figure of the old one. For example, after a swap to a list with a 5 µs cycle that starts at the swap time, drops resume 2 µs after the swap time, because the walker reads the list 8 µs ahead.
 
-A class that is closed in every entry of the operating list has no interval, and its copies are never dropped for their length. They stay queued while the list keeps the gate closed, as they would behind any closed gate, and leave once a list that opens the gate is swapped in or gating is disabled. Meanwhile further copies of the class meet the queue's threshold like those of any stalled queue.
+A class that is closed in every entry of the operating list has no interval, and its copies are never dropped for their length. They stay queued while the list keeps the gate closed, as they would behind any closed gate, and leave once a list that opens the gate is swapped in or gating is disabled. Meanwhile further copies of the class meet the queue's threshold like those of any stalled queue. A class whose longest interval is no longer than ``GCL_GUARD`` plus 32 ns can carry no frame with that guard band, and its copies wait in the same way until the guard band is lowered or a list with longer intervals is swapped in.
 
 These rules cover the special lists as follows:
 
@@ -922,8 +922,10 @@ These rules cover the special lists as follows:
      - The class never opens, and its copies wait.
    * - Cycle time longer than the 8 µs look-ahead
      - Same rules. The figure is known two cycles after the walker starts.
-   * - ``GCL_GUARD`` longer than an interval
-     - Every copy of a class whose longest interval is shorter than the guard band plus the copy's projected time and margin is dropped.
+   * - ``GCL_GUARD`` plus 32 ns shorter than the longest interval
+     - A copy whose projected time plus guard band and margin is longer than the interval is dropped.
+   * - ``GCL_GUARD`` plus 32 ns as long as the longest interval or longer
+     - The class can carry no frame, and its copies wait until the guard band is lowered.
    * - Gating disabled
      - Every gate is open and nothing is dropped for its length.
 
