@@ -413,6 +413,12 @@ module ptl_sched
   queue_t               serve_queue;
   logic                 serve_any;
   logic                 serve_room;
+  logic                 serve_picked_late;
+  // Late flags by port and class, read with the granted context's own port
+  // so the read stays inside the array
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] class_late;
+
+  assign class_late = queue_late;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -437,14 +443,18 @@ module ptl_sched
   );
 
   always_comb begin
-    serve_ctx   = '0;
-    serve_class = '0;
-    serve_queue = '0;
+    serve_ctx         = '0;
+    serve_class       = '0;
+    serve_queue       = '0;
+    serve_late        = 1'b0;
+    serve_picked_late = 1'b0;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       if (serve_grant[c]) begin
-        serve_ctx   = ctx_t'(c);
-        serve_class = pick_class_s1[c];
-        serve_queue = queue_of(port_of_ctx(c), pick_class_s1[c]);
+        serve_ctx         = ctx_t'(c);
+        serve_class       = pick_class_s1[c];
+        serve_queue       = queue_of(port_of_ctx(c), pick_class_s1[c]);
+        serve_late        = class_late[port_of_ctx(c)][pick_class_s1[c]];
+        serve_picked_late = pick_late_s1[c];
       end
     end
   end
@@ -468,14 +478,13 @@ module ptl_sched
   assign serve_held = (serve_ctx < ctx_t'(UPLINK_CTX_BASE)) && serve_ctx[0]
                       && link_hold[serve_ctx[LINK_IDX_W:1]];
   assign serve_any = (serve_grant != '0) && serve_room;
-  assign serve_late = queue_late[serve_queue];
   // A put-back push takes the cycle, or a busy scheduler would starve it. A
   // context picked for a late head that is no longer late waits for the
   // next pick, since it was not checked for room.
   assign sched_eqm_deq_valid = serve_any && eqm_sched_nonempty[serve_queue]
                                && !eqm_sched_busy[serve_queue] && !sched_eqm_push_valid
                                && (serve_late || (queue_eligible[serve_queue] && !serve_held
-                                                  && !pick_late_s1[serve_ctx]));
+                                                  && !serve_picked_late));
   assign sched_eqm_deq_queue = serve_queue;
   assign sched_credit_deq_late = serve_late;
   assign deq_fire = sched_eqm_deq_valid && eqm_sched_deq_ready;

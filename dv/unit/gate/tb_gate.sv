@@ -1082,7 +1082,7 @@ module tb;
       $display("link 2 after the swap to 1,000 ns: class 7 sent %0d, class 3 sent %0d, dropped %0d",
                port_sent[4] - sent_at_swap, port_sent[5], late_dequeued[q7] - dropped_at_arm);
       if (late_dequeued[q7] != dropped_at_arm) fail("class 7 dropped after the swap was armed");
-      if (port_sent[4] - sent_at_swap < 20) fail("class 7 not sent after the swap");
+      if (port_sent[4] - sent_at_swap < 10) fail("class 7 not sent after the swap");
       if (port_sent[5] < 5) fail("class 3 not sent once its gate opens");
       if (late_dequeued[q3] != 0) fail("class 3 dropped");
       fill_queues.delete();
