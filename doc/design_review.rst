@@ -266,3 +266,35 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        ``DROP_FIFO_OVERFLOW``. The MAC counts frames dropped whole in a
        statistics event of that counter.
      - ``xgmac`` (a cut frame ends with the overflow error and is not counted by the MAC, a frame dropped whole is counted once)
+   * - 27
+     - A head copy whose projected time plus guard band and margin is longer
+       than every open interval of its class never fits. It waits for good,
+       is never counted and blocks every copy behind it (60-byte express
+       packets on link 0 whose class 7 opens for 276 ns).
+     - High
+     - Each walker keeps the longest open interval per class over a whole
+       cycle of the list. A head that does not fit now and is longer than
+       that interval is dequeued ahead of its context's classes, released
+       without being sent and counted as ``DROP_LATE`` at its port, using no
+       endpoint or shaper credit.
+     - ``hub_late_express`` (all 30 packets counted late), ``gate`` (drops,
+       counts and releases agree), and the bound of 256 cycles in the gate
+       checker
+   * - 28
+     - After a swap the longest interval of the old list would drop copies
+       that the new list fits, and a first cycle read after a start or swap
+       sees an interval across the cycle start in part only.
+     - Medium
+     - The figure is hidden while a swap is armed and is latched at the
+       second wrap of the walker after a start or swap cut.
+     - ``gate`` (300 ns figure after two cycles, none while armed, 1,000 ns
+       after two cycles of the new list), ``hub_late_swap``
+   * - 29
+     - A class that is closed in every entry, or whose longest interval
+       cannot hold the guard band alone, would have every copy dropped as
+       late although no frame of it could ever be sent with that list.
+     - Low
+     - Such a class keeps its copies queued, as behind any closed gate, until
+       a list that opens it is swapped in or the guard band is lowered.
+     - ``hub_gate_never_open``, ``hub_gate_swaps`` (20 us guard band),
+       ``gate`` (class 3 of link 2 kept, then sent)

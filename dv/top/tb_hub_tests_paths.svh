@@ -511,6 +511,154 @@ task automatic test_late_express();
   reg_write(gcl_reg(0, GCL_CTRL), 0);
 endtask
 
+// The list of the late express test on link 0 drops every 60-byte class 7
+// packet as late. A swap then widens the window to 1,000 ns. Packets queued
+// while the swap is armed wait for it instead of being dropped on the old
+// list's figure, and every packet sent after the swap leaves inside the new
+// window.
+localparam int unsigned WIDE_WINDOW_NS = 1_000;
+
+task automatic test_late_swap();
+  logic            [7:0] gates      [] = '{8'h7F, 8'hFF};
+  int unsigned           narrow     [] = '{LATE_CYCLE_NS - LATE_WINDOW_NS, LATE_WINDOW_NS};
+  int unsigned           wide       [] = '{LATE_CYCLE_NS - WIDE_WINDOW_NS, WIDE_WINDOW_NS};
+  longint unsigned       late_before;
+  longint unsigned       late_narrow;
+  longint unsigned       late_after;
+  longint                swap_at;
+  tb_frame               dropped    [$];
+  tb_frame               kept       [$];
+  tb_frame               frame;
+
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h00);
+  learn_stations();
+  gate_load(0, gates, narrow, LATE_CYCLE_NS, 0, 0);
+  gate_arm(0, ptp_now() + 20_000);
+  wait_swap(0);
+  #(LATE_CYCLE_NS * 3);
+
+  // Narrow window: each packet is dropped
+  drop_count(0, DROP_LATE, late_before);
+  for (int n = 0; n < 4; n++) begin
+    frame = make_frame(UPLINK_PORT_BASE, station_mac(0, n % 4), 60, 3'd7);
+    void'(send(frame, 1));
+    dropped.push_back(frame);
+    #2000;
+  end
+  #3000;
+  drop_count(0, DROP_LATE, late_narrow);
+  foreach (dropped[i])
+    if (egress_start.exists({32'(0), dropped[i].id}))
+      tb_error($sformatf("link 0: frame %0d left through a 276 ns window", dropped[i].id));
+  if (late_narrow - late_before != longint'(dropped.size()))
+    tb_error($sformatf("link 0: %0d of %0d packets longer than their window counted late",
+                       late_narrow - late_before, dropped.size()));
+
+  // Wide window armed, packets queued before the swap wait for it. The swap
+  // lands on a cycle start, so no all-open gap comes before the new list.
+  swap_at = LATE_CYCLE_NS * ((ptp_now() + 30_000) / LATE_CYCLE_NS);
+  gate_load(0, gates, wide, LATE_CYCLE_NS, 0, 0);
+  gate_arm(0, swap_at);
+  for (int n = 0; n < 6; n++) begin
+    frame = make_frame(UPLINK_PORT_BASE, station_mac(0, n % 4), 60, 3'd7);
+    void'(send(frame));
+    kept.push_back(frame);
+    #3000;
+  end
+  wait_swap(0);
+
+  // Right after the swap, before the new list's figure is known, and later
+  for (int n = 0; n < 6; n++) begin
+    frame = make_frame(UPLINK_PORT_BASE, station_mac(0, n % 4), 60, 3'd7);
+    void'(send(frame));
+    kept.push_back(frame);
+    #(LATE_CYCLE_NS);
+  end
+  drain();
+  #3000;
+
+  drop_count(0, DROP_LATE, late_after);
+  foreach (kept[i]) begin
+    real phase;
+    if (!egress_start.exists({32'(0), kept[i].id})) begin
+      tb_error($sformatf("link 0: frame %0d never left after the swap", kept[i].id));
+      continue;
+    end
+    phase = egress_start[{32'(0), kept[i].id}] - ptp_zero;
+    if (phase < real'(swap_at))
+      tb_error($sformatf("link 0: frame %0d left before the swap", kept[i].id));
+    phase = phase - LATE_CYCLE_NS * $floor(phase / LATE_CYCLE_NS);
+    if (phase < LATE_CYCLE_NS - WIDE_WINDOW_NS - 20.0 ||
+        phase + projected_ns(0, 60) > LATE_CYCLE_NS + 20.0)
+      tb_error($sformatf("link 0: frame %0d starts %0.1f ns into the cycle, gate opens at %0d",
+                         kept[i].id, phase, LATE_CYCLE_NS - WIDE_WINDOW_NS));
+  end
+  $display("late swap: %0d of %0d dropped under the 276 ns window, %0d more after the swap was armed, %0d sent",
+           late_narrow - late_before, dropped.size(), late_after - late_narrow, kept.size());
+  if (late_after != late_narrow) tb_error("link 0: packets dropped late after the swap was armed");
+  reg_write(gcl_reg(0, GCL_CTRL), 0);
+endtask
+
+// Class 3 of uplink 9 is closed in every entry of its list. Its copies wait
+// without being counted and do not hold up class 0 of the same port, and
+// they leave once a list that opens class 3 is swapped in.
+task automatic test_gate_never_open();
+  localparam int OUT = UPLINK_PORT_BASE + 1;
+  logic            [7:0] closed_gates [] = '{8'hF7, 8'h01};
+  int unsigned           closed_times [] = '{3000, 2000};
+  logic            [7:0] open_gates   [] = '{8'hFF};
+  int unsigned           open_times   [] = '{5000};
+  longint unsigned       late_before;
+  longint unsigned       late_after;
+  tb_frame               held         [$];
+  tb_frame               passing      [$];
+  tb_frame               frame;
+
+  // The swap lands on a cycle start, since every gate is open before the
+  // first cycle of a list
+  learn_stations();
+  gate_load(OUT, closed_gates, closed_times, 5000, 0, 0);
+  gate_arm(OUT, 5000 * ((ptp_now() + 20_000) / 5000));
+  wait_swap(OUT);
+  drop_count(OUT, DROP_LATE, late_before);
+
+  for (int n = 0; n < 4; n++) begin
+    frame = make_frame(UPLINK_PORT_BASE, station_mac(OUT, n % 4), 200, 3'd3);
+    void'(send(frame));
+    held.push_back(frame);
+  end
+  for (int n = 0; n < 8; n++) begin
+    frame = make_frame(UPLINK_PORT_BASE, station_mac(OUT, n % 4), 200, 3'd0);
+    void'(send(frame));
+    passing.push_back(frame);
+    #1000;
+  end
+  #30_000;
+
+  foreach (held[i])
+    if (egress_start.exists({32'(OUT), held[i].id}))
+      tb_error($sformatf("uplink 9: class 3 frame %0d left while its gate never opens", held[i].id));
+  foreach (passing[i])
+    if (!egress_start.exists({32'(OUT), passing[i].id}))
+      tb_error($sformatf("uplink 9: class 0 frame %0d held up behind class 3", passing[i].id));
+  drop_count(OUT, DROP_LATE, late_after);
+  if (late_after != late_before)
+    tb_error($sformatf("uplink 9: %0d copies counted late while class 3 never opens",
+                       late_after - late_before));
+
+  // A list that opens class 3 lets them go
+  gate_load(OUT, open_gates, open_times, 5000, 0, 0);
+  gate_arm(OUT, ptp_now() + 20_000);
+  wait_swap(OUT);
+  drain();
+  #3000;
+  drop_count(OUT, DROP_LATE, late_after);
+  $display("never open: %0d class 3 frames held and then sent, %0d class 0 frames passed, %0d counted late",
+           held.size(), passing.size(), late_after - late_before);
+  if (late_after != late_before) tb_error("uplink 9: class 3 copies counted late");
+  reg_write(gcl_reg(OUT, GCL_CTRL), 0);
+endtask
+
 // Class 7 of uplink 9 opens for 1 us every 10 us. A frame waits for each
 // opening, and the far end starts sending local fault ordered sets 100 ns
 // before it, so the port cannot start the frame in its window and drops it
@@ -835,6 +983,8 @@ task automatic run_paths_test(input string name, output bit found);
     "descriptor_drops": test_descriptor_drops();
     "late_express": test_late_express();
     "late_uplink": test_late_uplink();
+    "late_swap": test_late_swap();
+    "gate_never_open": test_gate_never_open();
     "gate_swaps": test_gate_swaps();
     "shaper_limits": test_shaper_limits();
     "preemption_cuts": test_preemption_cuts();
