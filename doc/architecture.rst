@@ -83,8 +83,11 @@ the cell is written. The spare left at the frame's end becomes the next
 frame's head, and a context that stays idle for 1 us gives its spare back. As
 soon as the first 32 bytes are staged the header goes to ``ptl_parser`` and
 ``ptl_fdb``, and the lookup result waits in the context. The parser also marks
-the frame express or preemptable from its class, and express frames take
-priority at every shared resource from then on. The host port gets only the
+the frame express or preemptable from its class at the ingress port, and
+express frames take priority at every shared resource up to admission. Each
+copy then takes the mode of its class at its egress port, because preemption
+is set per egress port and class, so one frame can leave express on one link
+and preemptable on another. The host port gets only the
 cell write slots that the ten network ports leave. Its context also takes no
 new cell while 32 or fewer free cells are unpromised (``ptl_admit`` raises
 the hold), because the host has no credit and would otherwise fill the cells

@@ -681,7 +681,7 @@ Every frame goes through the same steps between its last byte in and its first b
 Classification and lookup
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A frame with TPID 0x8100 at bytes 12 and 13 is tagged, and its PCP and VID come from the tag. An untagged frame, or one with VID 0, takes the port's ``pvid``, and an untagged frame has PCP 0. The class is ``pcp_to_class`` of the PCP, unless the link header or the host sideband gives one. The class is express when its bit in ``express_classes`` of the ingress port is set. An express frame takes priority over preemptable ones at every shared resource of the core, whatever port it came from.
+A frame with TPID 0x8100 at bytes 12 and 13 is tagged, and its PCP and VID come from the tag. An untagged frame, or one with VID 0, takes the port's ``pvid``, and an untagged frame has PCP 0. The class is ``pcp_to_class`` of the PCP, unless the link header or the host sideband gives one. Preemption is set per egress port and class, as in IEEE 802.1Qbu. A copy to an endpoint link is sent as an express packet when its class has its bit set in ``express_classes`` of that egress link, and as a preemptable packet otherwise. The copies of one frame can therefore leave express on one link and preemptable on another. For example, with class 5 express at link 0 and preemptable at link 3, a class 5 frame that link 0's endpoint sends as an express packet goes out to link 3 as a preemptable packet and may be cut there, and a frame from link 3 to link 0 in the same class goes the other way round. Until its destinations are known, a frame takes express priority in the core when its class is express at its ingress port, and from its egress queue on a copy takes it when its class is express at its egress port. Express traffic goes ahead of preemptable traffic at every shared resource of the core, whatever port it came from.
 
 The FDB is searched with the destination address and the VID. A hit gives the entry's port mask, and a miss floods the frame to every port. The result is then reduced to the members of the VID, less the ingress port and less disabled or down ports. A frame whose ingress port is not a member of its VID is dropped. A hit also gives the stream handle, if the entry has one. Streams are therefore identified by destination address and VID.
 
@@ -1364,7 +1364,7 @@ Each port p (0 to 10) has a block at 0x0400 + 0x40 × p. The first four register
      - ``PORT_CLASS_MODE``
      - RW
      - 0x00000000
-     - [7:0] ``express_classes``, classes sent as express on an endpoint link and given express priority in the core. [15:8] ``hold_classes``, classes that are held back instead of dropped (see Flow control).
+     - [7:0] ``express_classes``, classes this port sends as express (endpoint links only), and classes given express priority in the core on their way from this port or to it (see Classification and lookup). [15:8] ``hold_classes``, classes that are held back instead of dropped (see Flow control).
    * - +0x0C
      - ``PORT_HOLDOFF``
      - RW
