@@ -1652,6 +1652,7 @@ endtask
 `include "tb_hub_tests_recovery.svh"
 `include "tb_hub_tests_errors.svh"
 `include "tb_hub_tests_paths.svh"
+`include "tb_hub_tests_modes.svh"
 `endif
 
 // Every test and test group runs in a fork of its own. This changes nothing in the
@@ -1778,6 +1779,9 @@ task automatic run_test(input string name);
       join
       if (!found) fork
         run_paths_test(name, found);
+      join
+      if (!found) fork
+        run_modes_test(name, found);
       join
 `endif
       if (!found) $fatal(1, "unknown test %s", name);

@@ -246,7 +246,7 @@ package ptl_tb_model_pkg;
             while (copy.data.size() < MIN_FRAME_BYTES) copy.data.push_back(8'h00);
           if (generated && out >= UPLINK_PORT_BASE && out < HOST_PORT)
             copy.data = insert_rtag(copy.data, generated_seq);
-          copy.express = express_classes[port][tclass];
+          copy.express = express_classes[out][tclass];
           copy.t_in = frame.t_last;
           copies.push_back(copy);
           copies_out++;
