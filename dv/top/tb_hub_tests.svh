@@ -1652,6 +1652,7 @@ endtask
 `include "tb_hub_tests_recovery.svh"
 `include "tb_hub_tests_errors.svh"
 `include "tb_hub_tests_paths.svh"
+`include "tb_hub_tests_pool.svh"
 `include "tb_hub_tests_modes.svh"
 `endif
 
@@ -1779,6 +1780,9 @@ task automatic run_test(input string name);
       join
       if (!found) fork
         run_paths_test(name, found);
+      join
+      if (!found) fork
+        run_pool_test(name, found);
       join
       if (!found) fork
         run_modes_test(name, found);

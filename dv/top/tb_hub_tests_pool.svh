@@ -1,0 +1,325 @@
+// Shared pool against the credit promise
+
+localparam logic [7:0] POOL_HOLD_CLASSES = 8'h0F;
+localparam int POOL_FRAME_BYTES = 1500;
+localparam int POOL_BURST_FRAMES = 4;
+localparam int POOL_HOST_FRAMES = 8;
+
+// Uplink frames fill whatever the endpoints were not promised, since their
+// ingress threshold is reservation 0 with alpha 128
+localparam logic [31:0] POOL_UPLINK_THRESH = 32'h000F_0000;
+
+bit pool_flood_stop = 0;
+tb_frame pool_frames[$];
+int pool_targets[$];
+
+task automatic pool_setup();
+  for (int p = 0; p < NUM_PORTS; p++)
+    set_class_mode(p, 8'h00, p < NUM_LINKS ? POOL_HOLD_CLASSES : 8'h00);
+  for (int u = UPLINK_PORT_BASE; u < HOST_PORT; u++)
+    for (int c = 0; c < NUM_CLASSES; c++) thresh_write(u, c, POOL_UPLINK_THRESH, THRESH_EG_RESET);
+endtask
+
+function automatic void pool_send(input tb_frame frame, input int target, input bit optional);
+  void'(send(frame, optional));
+  pool_frames.push_back(frame);
+  pool_targets.push_back(target);
+endfunction
+
+// Every drop counted so far, over all ports and reasons
+task automatic pool_drop_total(output longint unsigned total);
+  total = 0;
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int r = 1; r < NUM_DROP_REASONS; r++) begin
+      longint unsigned value;
+      stat_read(stat_index(p, STAT_DROP_BASE + r), value);
+      total += value;
+    end
+endtask
+
+task automatic pool_uplink_space_drops(output longint unsigned total);
+  total = 0;
+  for (int u = UPLINK_PORT_BASE; u < HOST_PORT; u++) begin
+    longint unsigned value;
+    stat_read(stat_index(u, STAT_DROP_BASE + DROP_NO_SPACE), value);
+    total += value;
+  end
+endtask
+
+// Full-size uplink frames to the stations of the given links
+task automatic pool_flood(input int port, input logic [NUM_LINKS-1:0] targets);
+  int n;
+  n = 0;
+  while (!pool_flood_stop && !traffic_stop) begin
+    int target;
+    do target = rand_range(0, NUM_LINKS - 1); while (!targets[target]);
+    pool_send(make_frame(port, station_mac(target, n % 4), POOL_FRAME_BYTES, 3'd0), target, 1);
+    n++;
+    while (tx_queue[port].size() > 2 && !pool_flood_stop && !traffic_stop) #100;
+  end
+endtask
+
+// Wait until the uplinks are dropped for space and the free cells have
+// stopped falling
+task automatic pool_wait_floor(input longint unsigned drops_before);
+  logic            [31:0] cells;
+  longint unsigned        drops;
+  int unsigned            last;
+  int                     steady;
+  realtime                start;
+  last   = NUM_CELLS;
+  steady = 0;
+  drops  = drops_before;
+  start  = $realtime;
+  do begin
+    #2000;
+    reg_read(REG_FREE_CELLS, cells);
+    steady = (cells[13:0] >= last - 24) ? steady + 1 : 0;
+    last   = cells[13:0];
+    if (steady >= 3) pool_uplink_space_drops(drops);
+  end while ((steady < 3 || drops == drops_before) && $realtime - start < 500_000);
+  $display("pool: %0d free cells, %0d uplink frames dropped for space after %0.0f ns", last,
+           drops - drops_before, $realtime - start);
+  if (drops == drops_before) tb_error("pool: the uplinks were never dropped for space");
+endtask
+
+// Every endpoint sends its hold classes, the uplinks and the host send too,
+// all in the same instant. The link frames go to other held links, so each
+// takes its promised cells and keeps them.
+task automatic pool_burst(input bit optional);
+  for (int s = 0; s < NUM_LINKS; s++)
+    for (int n = 0; n < POOL_BURST_FRAMES; n++)
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int target;
+        if (!POOL_HOLD_CLASSES[c]) continue;
+        target = (s + 1 + n) % NUM_LINKS;
+        pool_send(make_frame(s, station_mac(target, c), POOL_FRAME_BYTES, 3'(c)), target, optional);
+      end
+  for (int u = UPLINK_PORT_BASE; u < HOST_PORT; u++) begin
+    int target;
+    target = rand_range(0, NUM_LINKS - 1);
+    pool_send(make_frame(u, station_mac(target, 0), POOL_FRAME_BYTES, 3'd0), target, 1);
+  end
+  for (int n = 0; n < POOL_HOST_FRAMES; n++) begin
+    int target;
+    target = n % NUM_LINKS;
+    pool_send(make_frame(HOST_PORT, station_mac(target, 1), POOL_FRAME_BYTES, 3'd1), target, 1);
+  end
+endtask
+
+task automatic pool_wait_links_sent(input realtime give_up_ns);
+  realtime start;
+  bit      busy;
+  start = $realtime;
+  do begin
+    #1000;
+    busy = 0;
+    for (int s = 0; s < NUM_LINKS; s++) if (tx_queue[s].size() != 0) busy = 1;
+  end while (busy && $realtime - start < give_up_ns);
+  if (busy) tb_error("pool: the endpoints still hold frames they could not send");
+endtask
+
+// A lost frame must be counted as a drop, once. Every frame here is unicast
+// to a learned station, so one copy is one frame.
+task automatic pool_check_losses(input longint unsigned drops_before);
+  longint unsigned drops_after;
+  int unsigned     missing;
+  int unsigned     missing_by_port[NUM_PORTS];
+  thresh_wait_empty();
+  pool_drop_total(drops_after);
+  missing = 0;
+  foreach (missing_by_port[p]) missing_by_port[p] = 0;
+  foreach (pool_frames[i]) begin
+    if (!egress_start.exists({32'(pool_targets[i]), pool_frames[i].id})) begin
+      missing++;
+      missing_by_port[pool_frames[i].in_port]++;
+    end
+  end
+  $display("pool: %0d frames, %0d lost (links %0d, uplinks %0d, host %0d), %0d drops counted",
+           pool_frames.size(), missing, missing_by_port[0:NUM_LINKS-1].sum(),
+           missing_by_port[UPLINK_PORT_BASE] + missing_by_port[UPLINK_PORT_BASE+1],
+           missing_by_port[HOST_PORT], drops_after - drops_before);
+  if (drops_after - drops_before != missing)
+    tb_error($sformatf(
+             "pool: %0d frames lost and %0d drops counted", missing, drops_after - drops_before));
+endtask
+
+// Pool filled by the uplinks, then every port at once
+task automatic pool_fill_and_burst(input bit optional);
+  longint unsigned space_drops;
+  pool_uplink_space_drops(space_drops);
+  for (int s = 0; s < NUM_LINKS; s++) link_credit_hold[s] = 1;
+  pool_flood_stop = 0;
+  fork
+    pool_flood(UPLINK_PORT_BASE, '1);
+    pool_flood(UPLINK_PORT_BASE + 1, '1);
+    begin
+      pool_wait_floor(space_drops);
+      pool_burst(optional);
+      pool_wait_links_sent(400_000);
+      #20_000;
+      pool_flood_stop = 1;
+    end
+  join
+endtask
+
+task automatic pool_release();
+  for (int s = 0; s < NUM_LINKS; s++) link_credit_hold[s] = 0;
+  drain();
+endtask
+
+// Every port starts a reception in the same instant while the unpromised
+// pool is empty. The credited frames must find their cells, and the others
+// must be held or dropped and counted.
+task automatic test_pool_burst();
+  longint unsigned drops_before;
+  uplink_lossy = 1;
+  pool_setup();
+  learn_stations();
+  pool_drop_total(drops_before);
+  pool_fill_and_burst(0);
+  pool_release();
+  pool_check_losses(drops_before);
+endtask
+
+// Endpoints send their hold classes to the uplinks, which free cells and so
+// bring new grants all the time, while the uplinks take cells at the margin
+// for copies to four held links. Grants, takes and frees then meet in the
+// same cycles in every combination.
+task automatic pool_churn(input int unsigned frames);
+  for (int s = 0; s < NUM_LINKS; s++) begin
+    automatic int sender = s;
+    fork
+      for (int n = 0; n < frames; n++) begin
+        int target;
+        int tclass;
+        target = UPLINK_PORT_BASE + rand_range(0, NUM_UPLINKS - 1);
+        do tclass = rand_range(0, NUM_CLASSES - 1); while (!POOL_HOLD_CLASSES[tclass]);
+        pool_send(make_frame(
+                  sender, station_mac(target, rand_range(0, 3)), rand_range(60, 1518), 3'(tclass)),
+                  target, 0);
+        while (tx_queue[sender].size() > 4) #100;
+      end
+    join_none
+  end
+  wait fork;
+endtask
+
+task automatic pool_churn_with_flood(input int unsigned frames);
+  longint unsigned space_drops;
+  pool_uplink_space_drops(space_drops);
+  for (int s = 0; s < NUM_LINKS / 2; s++) link_credit_hold[s] = 1;
+  pool_flood_stop = 0;
+  fork
+    pool_flood(UPLINK_PORT_BASE, 8'h0F);
+    pool_flood(UPLINK_PORT_BASE + 1, 8'h0F);
+    begin
+      pool_wait_floor(space_drops);
+      pool_churn(frames);
+      pool_flood_stop = 1;
+    end
+  join
+endtask
+
+task automatic test_pool_grant_pop();
+  longint unsigned drops_before;
+  uplink_lossy = 1;
+  pool_setup();
+  learn_stations();
+  pool_drop_total(drops_before);
+  pool_churn_with_flood(test_frames);
+  pool_release();
+  pool_check_losses(drops_before);
+endtask
+
+// The same churn while the ingress pairs of the hold classes and of the
+// uplinks are rewritten at random
+task automatic test_pool_thresh_live();
+  longint unsigned drops_before;
+  int unsigned     writes;
+  bit              churn_done;
+  uplink_lossy = 1;
+  pool_setup();
+  learn_stations();
+  pool_drop_total(drops_before);
+  churn_done = 0;
+  writes = 0;
+  fork
+    begin
+      pool_churn_with_flood(test_frames);
+      churn_done = 1;
+    end
+    while (!churn_done) begin
+      int port;
+      int tclass;
+      port = rand_range(0, HOST_PORT - 1);
+      do begin
+        tclass = rand_range(0, NUM_CLASSES - 1);
+      end while (port < NUM_LINKS && !POOL_HOLD_CLASSES[tclass]);
+      thresh_write(port, tclass, thresh_value(rand_range(0, 2000), rand_range(0, 15)),
+                   THRESH_EG_RESET);
+      writes++;
+      #(rand_range(200, 2000));
+    end
+  join
+  $display("pool: %0d ingress pairs rewritten", writes);
+  if (writes < 20) tb_error($sformatf("pool: only %0d ingress pairs rewritten", writes));
+  pool_release();
+  pool_check_losses(drops_before);
+endtask
+
+// A core reset in the middle of a burst at an empty pool, then the same
+// again from the state after the init sweep
+task automatic test_pool_reset_core();
+  longint unsigned drops_before;
+  longint unsigned space_drops;
+  drop_counts_exact = 0;
+  check_tx_stats = 0;
+  link_expect_resync = 1;
+  allowed_errors = 32'(1 << ERR_PORT_DOWN);
+  uplink_lossy = 1;
+  pool_setup();
+  learn_stations();
+  pool_uplink_space_drops(space_drops);
+  for (int s = 0; s < NUM_LINKS; s++) link_credit_hold[s] = 1;
+  pool_flood_stop = 0;
+  fork
+    pool_flood(UPLINK_PORT_BASE, '1);
+    pool_flood(UPLINK_PORT_BASE + 1, '1);
+    begin
+      pool_wait_floor(space_drops);
+      pool_burst(1);
+      #(rand_range(1000, 8000));
+      for (int s = 0; s < NUM_LINKS; s++) link_credit_hold[s] = 0;
+      reset_one(RESET_CORE, 0);
+    end
+  join
+
+  // Learned entries are gone, so copies still in flight may flood
+  drain();
+  board.make_all_optional();
+  for (int p = 0; p < NUM_PORTS; p++) port_disturbed[p] = 0;
+  traffic_stop = 0;
+  thresh_wait_empty();
+
+  // Registers are back at their reset values
+  pool_frames.delete();
+  pool_targets.delete();
+  pool_setup();
+  learn_stations();
+  pool_drop_total(drops_before);
+  pool_fill_and_burst(0);
+  pool_release();
+  pool_check_losses(drops_before);
+endtask
+
+task automatic run_pool_test(input string name, output bit found);
+  found = 1;
+  case (name)
+    "pool_burst": test_pool_burst();
+    "pool_grant_pop": test_pool_grant_pop();
+    "pool_thresh_live": test_pool_thresh_live();
+    "pool_reset_core": test_pool_reset_core();
+    default: found = 0;
+  endcase
+endtask
