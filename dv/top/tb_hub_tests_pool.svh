@@ -6,7 +6,8 @@ localparam int POOL_BURST_FRAMES = 4;
 localparam int POOL_HOST_FRAMES = 8;
 
 // Uplink frames fill whatever the endpoints were not promised, since their
-// ingress threshold is reservation 0 with alpha 128
+// ingress threshold is reservation 0 with alpha 128. Classes 0 to 3 are hold
+// classes at every port, so no copy of them is dropped for space at egress.
 localparam logic [31:0] POOL_UPLINK_THRESH = 32'h000F_0000;
 
 bit pool_flood_stop = 0;
@@ -14,8 +15,7 @@ tb_frame pool_frames[$];
 int pool_targets[$];
 
 task automatic pool_setup();
-  for (int p = 0; p < NUM_PORTS; p++)
-    set_class_mode(p, 8'h00, p < NUM_LINKS ? POOL_HOLD_CLASSES : 8'h00);
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h00, POOL_HOLD_CLASSES);
   for (int u = UPLINK_PORT_BASE; u < HOST_PORT; u++)
     for (int c = 0; c < NUM_CLASSES; c++) thresh_write(u, c, POOL_UPLINK_THRESH, THRESH_EG_RESET);
 endtask
@@ -26,14 +26,16 @@ function automatic void pool_send(input tb_frame frame, input int target, input 
   pool_targets.push_back(target);
 endfunction
 
-// Every drop counted so far, over all ports and reasons
+// Every drop counted so far, over all ports and reasons. The counts of the
+// last call stay in pool_drop_counts.
+longint unsigned pool_drop_counts[NUM_PORTS][NUM_DROP_REASONS];
+
 task automatic pool_drop_total(output longint unsigned total);
   total = 0;
   for (int p = 0; p < NUM_PORTS; p++)
     for (int r = 1; r < NUM_DROP_REASONS; r++) begin
-      longint unsigned value;
-      stat_read(stat_index(p, STAT_DROP_BASE + r), value);
-      total += value;
+      stat_read(stat_index(p, STAT_DROP_BASE + r), pool_drop_counts[p][r]);
+      total += pool_drop_counts[p][r];
     end
 endtask
 
@@ -125,8 +127,22 @@ task automatic pool_check_losses(input longint unsigned drops_before);
   longint unsigned drops_after;
   int unsigned     missing;
   int unsigned     missing_by_port[NUM_PORTS];
+  longint unsigned counts_before  [NUM_PORTS] [NUM_DROP_REASONS];
   thresh_wait_empty();
+  counts_before = pool_drop_counts;
   pool_drop_total(drops_after);
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int r = 1; r < NUM_DROP_REASONS; r++) begin
+      drop_reason_e reason;
+      reason = drop_reason_e'(r);
+      if (pool_drop_counts[p][r] != counts_before[p][r])
+        $display(
+            "pool: port %0d counted %0d drops as %s",
+            p,
+            pool_drop_counts[p][r] - counts_before[p][r],
+            reason.name()
+        );
+    end
   missing = 0;
   foreach (missing_by_port[p]) missing_by_port[p] = 0;
   foreach (pool_frames[i]) begin
@@ -313,6 +329,152 @@ task automatic test_pool_reset_core();
   pool_check_losses(drops_before);
 endtask
 
+// Credit window of one (link, class), keeping the receive space
+task automatic pool_credit_window(input int link, input int tclass, input int cells);
+  window_command(WIN_CREDIT, OP_READ, 8 * link + tclass);
+  reg_write(WIN_CREDIT + WIN_DATA0 + 12, 32'(cells));
+  window_command(WIN_CREDIT, OP_WRITE, 8 * link + tclass);
+endtask
+
+// Every link's hold classes have taken their credit. Their fan-out is then
+// doubled under traffic, which must not promise more descriptors than are
+// free.
+task automatic test_pool_fanout_write();
+  learn_stations();
+  pool_setup();
+  #20_000;
+  for (int s = 0; s < NUM_LINKS; s++) reg_write(port_reg(s, PORT_FANOUT), 32'h4444_4444);
+  pool_churn(test_frames);
+  drain();
+  for (int s = 0; s < NUM_LINKS; s++) reg_write(port_reg(s, PORT_FANOUT), 32'h2222_2222);
+  unicast_sweep(rand_range(60, 1518));
+endtask
+
+// A drop class whose endpoint sits on a credit window of 200 cells is made a
+// hold class on every link while the uplinks hold the pool at its floor
+task automatic test_pool_mode_write();
+  localparam int DROP_CLASS = 6;
+  longint unsigned drops_before;
+  longint unsigned space_drops;
+  uplink_lossy = 1;
+  pool_setup();
+  for (int s = 0; s < NUM_LINKS; s++) pool_credit_window(s, DROP_CLASS, 200);
+  learn_stations();
+  pool_drop_total(drops_before);
+  pool_uplink_space_drops(space_drops);
+  for (int s = 0; s < NUM_LINKS; s++) link_credit_hold[s] = 1;
+  pool_flood_stop = 0;
+  fork
+    pool_flood(UPLINK_PORT_BASE, '1);
+    pool_flood(UPLINK_PORT_BASE + 1, '1);
+    begin
+      pool_wait_floor(space_drops);
+      for (int s = 0; s < NUM_LINKS; s++)
+      set_class_mode(s, 8'h00, POOL_HOLD_CLASSES | 8'(1 << DROP_CLASS));
+      #20_000;
+      pool_burst(0);
+      pool_wait_links_sent(400_000);
+      pool_flood_stop = 1;
+    end
+  join
+  pool_release();
+  pool_check_losses(drops_before);
+endtask
+
+// Links 1 to 7 keep their returns back and send their whole credit as
+// 60-byte frames to a group of all links, 7 copies each against a promise of
+// 2. Link 0 then sends single copies within its own promise, and none of
+// them may be lost.
+task automatic test_pool_overfanout();
+  localparam int GROUP = 3;
+  localparam int GROUP_FRAMES = 300;
+  localparam int OWN_FRAMES = 40;
+  int unsigned senders_done;
+  realtime     start;
+  learn_stations();
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h00, 8'h3F);
+  fdb_insert(group_mac(GROUP), 12'd1, port_mask_t'(8'hFF), 1);
+  for (int s = 1; s < NUM_LINKS; s++) link_credit_hold[s] = 1;
+  senders_done = 0;
+  #20_000;
+
+  for (int s = 1; s < NUM_LINKS; s++) begin
+    automatic int sender = s;
+    fork
+      begin
+        for (int n = 0; n < GROUP_FRAMES; n++) begin
+          void'(send(make_frame(sender, group_mac(GROUP), 60, 3'(n % 6)), 1));
+          while (tx_queue[sender].size() > 4) #100;
+        end
+        senders_done++;
+      end
+    join_none
+  end
+  #60_000;
+  for (int n = 0; n < OWN_FRAMES; n++)
+    void'(send(make_frame(0, station_mac(UPLINK_PORT_BASE, n % 4), 60, 3'(n % 6))));
+  start = $realtime;
+  while (senders_done < NUM_LINKS - 1 && $realtime - start < 300_000) #1000;
+  #20_000;
+  for (int s = 1; s < NUM_LINKS; s++) link_credit_hold[s] = 0;
+  drain();
+  thresh_wait_empty();
+endtask
+
+// With the pool at its floor and nothing freed, each link sends a frame of
+// a drop class and then one of a hold class, both to the uplinks. The
+// credited frame must get through while the floor lasts, whatever happens
+// to the one ahead of it.
+task automatic test_pool_drop_head();
+  localparam int DROP_CLASS = 6;
+  localparam int HOLD_CLASS = 0;
+  longint unsigned drops_before;
+  longint unsigned space_drops;
+  tb_frame         credited     [$];
+  realtime         start;
+  int unsigned     arrived;
+  uplink_lossy = 1;
+  pool_setup();
+  learn_stations();
+  pool_drop_total(drops_before);
+  pool_uplink_space_drops(space_drops);
+  for (int s = 0; s < NUM_LINKS; s++) link_credit_hold[s] = 1;
+  pool_flood_stop = 0;
+  fork
+    pool_flood(UPLINK_PORT_BASE, '1);
+    pool_flood(UPLINK_PORT_BASE + 1, '1);
+    begin
+      pool_wait_floor(space_drops);
+      for (int s = 0; s < NUM_LINKS; s++) begin
+        tb_frame frame;
+        pool_send(make_frame(s, station_mac(UPLINK_PORT_BASE, 0), POOL_FRAME_BYTES, 3'(DROP_CLASS)),
+                  UPLINK_PORT_BASE, 1);
+        frame =
+            make_frame(s, station_mac(UPLINK_PORT_BASE + 1, 0), POOL_FRAME_BYTES, 3'(HOLD_CLASS));
+        pool_send(frame, UPLINK_PORT_BASE + 1, 0);
+        credited.push_back(frame);
+      end
+      start = $realtime;
+      do begin
+        #1000;
+        arrived = 0;
+        foreach (credited[i])
+        if (egress_start.exists({32'(UPLINK_PORT_BASE + 1), credited[i].id})) arrived++;
+      end while (arrived < credited.size() && $realtime - start < 50_000);
+      $display("pool: %0d of %0d credited frames through in %0.0f ns at the floor", arrived,
+               credited.size(), $realtime - start);
+      if (arrived < credited.size())
+        tb_error($sformatf(
+                 "pool: %0d credited frames still waiting 50 us after they were sent",
+                 credited.size() - arrived
+                 ));
+      pool_flood_stop = 1;
+    end
+  join
+  pool_release();
+  pool_check_losses(drops_before);
+endtask
+
 task automatic run_pool_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -320,6 +482,10 @@ task automatic run_pool_test(input string name, output bit found);
     "pool_grant_pop": test_pool_grant_pop();
     "pool_thresh_live": test_pool_thresh_live();
     "pool_reset_core": test_pool_reset_core();
+    "pool_fanout_write": test_pool_fanout_write();
+    "pool_mode_write": test_pool_mode_write();
+    "pool_overfanout": test_pool_overfanout();
+    "pool_drop_head": test_pool_drop_head();
     default: found = 0;
   endcase
 endtask

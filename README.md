@@ -137,7 +137,9 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 |---|---|
 | `hub_saturation_2` | After the fix of the admission stall below, the drain at the end of this run fails: 2 ms after traffic stops, 28 class 0 copies to endpoint link 5 are still queued in the hub while the link is idle with credit in hand. The same run from a scratch copy of the testbench with a 20 ms drain window passed, every copy delivered and nothing lost, so the copies do leave, but the queue sits idle for a long time while its link has credit. The cause (a gate, a shaper or the scheduler) was not found. The test's 2 ms drain window is left as it is. |
 | `hub_saturation_pool` | The same saturation run with the credit promise checked in every cycle. The free cells fall below the cells promised to the endpoints (lowest -107 on seed 22, -109 and -64 on the other seeds), because frames still being received, uplink frames within their reservation and drop-class copies within their egress reservation take cells without regard to the promise. The descriptors keep their promise (lowest 2,249 unpromised). No hold-class frame was lost in these runs. The promise is not kept by construction. |
-| `hub_pool_burst`, `hub_pool_grant_pop`, `hub_pool_thresh_live`, `hub_pool_reset_core` | The credit promise, checked in every cycle, with the uplinks holding the unpromised pool at its floor: every port starting a frame in the same instant, grants and takes meeting while endpoints send and egress frees cells, ingress thresholds rewritten under that traffic, and a core reset in the middle of it. On the current RTL each run breaks the promise for the reason given for `hub_saturation_pool` (lowest unpromised count -67, -33, -178 and -65 cells on the listed seeds), while every hold-class frame was delivered and every lost frame was counted once as a drop. |
+| `hub_pool_burst`, `hub_pool_grant_pop`, `hub_pool_thresh_live`, `hub_pool_reset_core`, `hub_pool_drop_head` | The credit promise is checked in every cycle while the uplinks hold the unpromised pool at its floor. The cases are every port starting a frame in the same instant, grants and takes meeting while endpoints send and egress frees cells, ingress thresholds rewritten under that traffic, a core reset in the middle of it, and a drop-class frame ahead of a credited one on every link. On the current RTL each run breaks the promise for the reason given for `hub_saturation_pool` (lowest unpromised count -67, -33, -178, -65 and -216 cells on the listed seeds). In the same runs every hold-class frame was delivered and every lost frame was counted once as a drop. |
+| `hub_pool_fanout_write`, `hub_pool_mode_write` | A `PORT_FANOUT` write that doubles the fan-out of every link, and a `PORT_CLASS_MODE` write that turns a drop class with 200 cells of credit outstanding into a hold class, each under traffic. The promise follows the credit outstanding of the classes that are hold classes now, at the fan-out set now. Either write therefore raises the promise past the free count at once (lowest unpromised -7,168 descriptors, and -1,640 cells with -2,868 descriptors). |
+| `hub_pool_overfanout` | Seven endpoints send their whole credit as 60-byte frames with 7 copies each, against a promise of 2 descriptors per cell. Copies beyond a frame's promise take promised descriptors (lowest unpromised -2,956 descriptors), and 514 to 604 copies per link are dropped as `DROP_FANOUT`. The frames of link 0, which stay within their own promise, all arrived. |
 | `hub_late_express` | Express copies on link 0 whose class 7 window is 276 ns long, for a 60-byte packet that projects to 256 ns. The specification now gives the fit check's margin (a frame is always eligible when its gate is open 48 ns longer than its projected time plus the guard band), so these copies wait for a window that never fits and are neither sent nor counted, while the test expects each to be sent or counted late. A frame that fits no window of its class blocks its queue. |
 | `credit`, `credit_x`, `hub_reset_core`, `hub_recovery` | Listed because they failed in the Verilator run of `make coverage`. Their causes were fixed since (an unfair descriptor share that starved hold classes late in the scan, grants and syncs of a link that is down taken after a core reset, and ring bit errors drawn from the shared random sequence), and all pass in the simulator, but no coverage run on the current tree has confirmed them. |
 | Admission stall, fixed | Admission made a frame's first enqueue wait for its reference count but flagged the first destination step instead of the first admitted copy, so a drift in a 3-bit counter could stop every ingress port for good after a few milliseconds of saturation. This overflowed uplink crossings and took endpoint links down through their replay limit. Fixed and tested by `hub_admit_first_dropped`. The long saturation run (`make test-long`, `hub_saturation_long`) was not rerun to its end on the fixed tree, and no run has yet reached 10,000 frames on every port, because the endpoint links receive only 100 to 200 frames per millisecond under saturation. |
