@@ -138,6 +138,9 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 |---|---|
 | `hub_saturation_2` | After the fix of the admission stall below, the drain at the end of this run fails: 2 ms after traffic stops, 28 class 0 copies to endpoint link 5 are still queued in the hub while the link is idle with credit in hand. The same run from a scratch copy of the testbench with a 20 ms drain window passed, every copy delivered and nothing lost, so the copies do leave, but the queue sits idle for a long time while its link has credit. The cause (a gate, a shaper or the scheduler) was not found. The test's 2 ms drain window is left as it is. |
 | `hub_saturation_pool` | The same saturation run with the credit promise checked in every cycle. The free cells fall below the cells promised to the endpoints (lowest -107 on seed 22, -109 and -64 on the other seeds), because frames still being received, uplink frames within their reservation and drop-class copies within their egress reservation take cells without regard to the promise. The descriptors keep their promise (lowest 2,249 unpromised). No hold-class frame was lost in these runs. The promise is not kept by construction. |
+| `hub_pool_burst`, `hub_pool_grant_pop`, `hub_pool_thresh_live`, `hub_pool_reset_core`, `hub_pool_drop_head` | The credit promise is checked in every cycle while the uplinks hold the unpromised pool at its floor. The cases are every port starting a frame in the same instant, grants and takes meeting while endpoints send and egress frees cells, ingress thresholds rewritten under that traffic, a core reset in the middle of it, and a drop-class frame ahead of a credited one on every link. On the current RTL each run breaks the promise for the reason given for `hub_saturation_pool` (lowest unpromised count -67, -33, -178, -65 and -216 cells on the listed seeds). In the same runs every hold-class frame was delivered and every lost frame was counted once as a drop. |
+| `hub_pool_fanout_write`, `hub_pool_mode_write` | A `PORT_FANOUT` write that doubles the fan-out of every link, and a `PORT_CLASS_MODE` write that turns a drop class with 200 cells of credit outstanding into a hold class, each under traffic. The promise follows the credit outstanding of the classes that are hold classes now, at the fan-out set now. Either write therefore raises the promise past the free count at once (lowest unpromised -7,168 descriptors, and -1,640 cells with -2,868 descriptors). |
+| `hub_pool_overfanout` | Seven endpoints send their whole credit as 60-byte frames with 7 copies each, against a promise of 2 descriptors per cell. Copies beyond a frame's promise take promised descriptors (lowest unpromised -2,956 descriptors), and 514 to 604 copies per link are dropped as `DROP_FANOUT`. The frames of link 0, which stay within their own promise, all arrived. |
 | `credit`, `credit_x`, `hub_reset_core`, `hub_recovery` | Listed because they failed in the Verilator run of `make coverage`. Their causes were fixed since (an unfair descriptor share that starved hold classes late in the scan, grants and syncs of a link that is down taken after a core reset, and ring bit errors drawn from the shared random sequence), and all pass in the simulator, but no coverage run on the current tree has confirmed them. |
 | Admission stall, fixed | Admission made a frame's first enqueue wait for its reference count but flagged the first destination step instead of the first admitted copy, so a drift in a 3-bit counter could stop every ingress port for good after a few milliseconds of saturation. This overflowed uplink crossings and took endpoint links down through their replay limit. Fixed and tested by `hub_admit_first_dropped`. The long saturation run (`make test-long`, `hub_saturation_long`) was not rerun to its end on the fixed tree, and no run has yet reached 10,000 frames on every port, because the endpoint links receive only 100 to 200 frames per millisecond under saturation. |
 | Coverage outside CI | The coverage build is now about ten times faster (one C++ function per test, one process for the APB master), but a full run on a loaded machine still took 92 minutes, and at the current build settings it needs an estimated 25 to 30 minutes on this 8-core machine and about 80 minutes on a 2-core one. In that run three tests failed only in Verilator: `hub_putback_windows` (class 0 sent 98.96% of what its windows allow), `hub_saturation_2` (order errors and stuck copies, likely the admission stall fixed since) and `hub_port_down_lookup` (6 routeless drops for 8 frames). None was analysed. The rest of CI (lint, test, elab, mutants, formal) took 22 minutes in a clean clone on this machine. |
@@ -150,7 +153,6 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Late drops and swaps | A copy that fits no window of its class is dropped as `DROP_LATE` only while no swap is armed, so a swap armed far ahead keeps such a copy, and the copies behind it in its queue, waiting until two cycles of the new list have been read after the swap. A class that never opens, or whose longest interval cannot hold the guard band alone, keeps its copies queued until the list or the guard band changes. Both are specified behaviour (see the interface specification, Frames that fit no interval). |
 | Port counts | A copy spoiled by an uncorrectable replay RAM word is reported only by its error. A host frame cut when the core goes down is not counted. A waiting uplink copy discarded for a received fault counts as `DROP_LATE`. The aborted attempt of a put-back copy uses the wire but is not charged to its shaper. |
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
-| Stream class mode | The hub takes a copy's express class from the egress link's `PORT_CLASS_MODE`, while one sentence of the specification names the ingress port. The tests set every port the same. |
 | Ingress random start | `ingress_x` failed once while its cases were being reordered. Each case passes alone and the committed order passes. The cause was not found. |
 | Formal | No proof injects queue link faults. At one or two entries the FRER flight queue fits in its output registers, so neither FRER proof reaches its RAM path. The link crossing FIFO is proved to depth 20 only. The asynchronous FIFO and 64-bit SECDED proofs sit near their 120 s limit on a loaded machine. |
 | Protocol model | The models were not rerun after the put-back, timed holds, the control block order and the receive crossing changed the link, and the link message model runs with one fault of any kind. |
