@@ -99,6 +99,8 @@ var
   ep_nak_sent: boolean;
   ep_nak_pending: boolean;
   ep_ack_pending: boolean;
+  ep_sync_pending: boolean;
+  ep_ack_yield: boolean;
   ep_open: boolean;
   ep_open_pkt: pkt_t;
   ep_open_cells: occ_t;
@@ -218,7 +220,11 @@ begin
   assert ep_occ >= n "endpoint frees more than it holds";
   ep_occ := ep_occ - n;
   ep_g := cnt_add(ep_g, n);
-  ep_return := ep_return + n;
+  -- pending returns are cleared while the link is not up, and the sync
+  -- that follows a kept-state resume repairs them
+  if ep.state = ST_UP then
+    ep_return := ep_return + n;
+  endif;
 end;
 
 -- a packet identity leaves the ghost window once the endpoint is past it
@@ -301,6 +307,11 @@ begin
   both := ep.kept & ep.peer_kept;
   ep.state := ST_UP;
   ep.has_state := true;
+  ep_nak_pending := false;
+  ep_ack_pending := false;
+  ep_ack_yield := false;
+  ep_return := 0;
+  ep_sync_pending := both;
   if !both then
     ep_es := 0;
     ep_nak_sent := false;
@@ -437,6 +448,8 @@ begin
   ep_nak_sent := false;
   ep_nak_pending := false;
   ep_ack_pending := false;
+  ep_sync_pending := false;
+  ep_ack_yield := false;
   ep_open := false;
   undefine ep_open_pkt;
   ep_open_cells := 0;
@@ -515,6 +528,8 @@ begin
   ep_nak_sent := false;
   ep_nak_pending := false;
   ep_ack_pending := false;
+  ep_sync_pending := false;
+  ep_ack_yield := false;
 end;
 
 rule "hub link reset"
@@ -612,38 +627,45 @@ begin
   endif;
 end;
 
--- poison (requeue false) or gate close of a preemptable packet (requeue true)
-ruleset requeue: boolean do
+-- Poison (requeue false) or put-back of a preemptable packet (requeue true).
+-- Between link frames the packet is closed by an empty abort frame, or by
+-- none if it never started (a missed window). Inside a link frame that frame
+-- carries its cell and ends with K_ABORT, and that cell counts as sent.
+ruleset requeue: boolean; inside: boolean do
   rule "hub aborts packet in progress"
     hub.state = ST_UP & hub_cur_valid & !hub_replay
-    & (hub_cur_sent = 0 | (outstanding() < MAX_OUT & down.count < CH_DEPTH))
+    & (inside -> (!hub_cur_kill & hub_cur_sent + 1 < hub_cur_n))
+    & ((hub_cur_sent = 0 & !inside) | (outstanding() < MAX_OUT & down.count < CH_DEPTH))
     & (faults > 0 | (hub_cur_kill & !requeue))
   ==>
   var m: msg_t;
+  var k: cells_t;
   begin
     if !hub_cur_kill then
       faults := faults - 1;
     endif;
     hub_cur_kill := false;
-    if hub_cur_sent > 0 then
+    k := hub_cur_sent;
+    if hub_cur_sent > 0 | inside then
       undefine m;
       m.kind := M_FRAME;
       m.bad := false;
       m.seq := hub_ns;
       m.pkt := hub_cur_pkt;
-      m.cells := 0;
-      m.first := false;
+      m.cells := inside ? 1 : 0;
+      m.first := hub_cur_sent = 0;
       m.last := false;
       m.abort := true;
       push(down, m);
       hub_store[hub_ns].pkt := m.pkt;
-      hub_store[hub_ns].cells := 0;
-      hub_store[hub_ns].first := false;
+      hub_store[hub_ns].cells := m.cells;
+      hub_store[hub_ns].first := m.first;
       hub_store[hub_ns].last := false;
       hub_store[hub_ns].abort := true;
       hub_ns := seq_add(hub_ns, 1);
+      k := k + m.cells;
     endif;
-    hub_c := cnt_sub(hub_c, hub_cur_n - hub_cur_sent);
+    hub_c := cnt_sub(hub_c, hub_cur_n - k);
     if requeue then
       hub_next_pkt := hub_cur_pkt;
     else
@@ -866,6 +888,21 @@ begin
   endif;
 end;
 
+-- A good link frame in sequence that finds the receive crossing full is
+-- taken back and handled like a bad one, so it is replayed
+rule "receive crossing refuses link frame"
+  down.count > 0 & ep.state = ST_UP & faults > 0
+  & down.msgs[0].kind = M_FRAME & !down.msgs[0].bad & down.msgs[0].seq = ep_es
+==>
+begin
+  faults := faults - 1;
+  pop(down);
+  if !ep_nak_sent then
+    ep_nak_sent := true;
+    ep_nak_pending := true;
+  endif;
+end;
+
 rule "endpoint application frees a cell"
   ep_app > 0
 ==>
@@ -874,52 +911,46 @@ begin
   ep_free(1);
 end;
 
-rule "endpoint sends ack"
-  ep.state = ST_UP & ep_ack_pending & up.count < CH_DEPTH
+-- The periodic sync, and the sync of the new total that follows every grant
+rule "endpoint sync due"
+  ep.state = ST_UP & !ep_sync_pending
 ==>
-var m: msg_t;
 begin
-  undefine m;
-  m.kind := M_ACK;
-  m.seq := seq_add(ep_es, SEQ_N - 1);
-  push(up, m);
-  ep_ack_pending := false;
+  ep_sync_pending := true;
 end;
 
-rule "endpoint sends nak"
-  ep.state = ST_UP & ep_nak_pending & up.count < CH_DEPTH
+-- One pending block of each kind, taken in the order nak, ack, credit, sync,
+-- except that after an ack a pending credit or sync goes first once
+rule "endpoint sends control block"
+  ep.state = ST_UP & !ep.answer & up.count < CH_DEPTH
+  & (ep_nak_pending | ep_ack_pending | ep_return > 0 | ep_sync_pending)
 ==>
 var m: msg_t;
 begin
   undefine m;
-  m.kind := M_NAK;
-  m.seq := ep_es;
+  if ep_nak_pending then
+    m.kind := M_NAK;
+    m.seq := ep_es;
+    ep_nak_pending := false;
+  elsif ep_ack_pending & !(ep_ack_yield & (ep_return > 0 | ep_sync_pending)) then
+    m.kind := M_ACK;
+    m.seq := seq_add(ep_es, SEQ_N - 1);
+    ep_ack_pending := false;
+    ep_ack_yield := true;
+  elsif ep_return > 0 then
+    m.kind := M_CREDIT;
+    m.value := ep_return;
+    ep_return := 0;
+    ep_ack_yield := false;
+  else
+    -- the sync already counts any return still pending
+    m.kind := M_SYNC;
+    m.value := ep_g;
+    ep_return := 0;
+    ep_sync_pending := false;
+    ep_ack_yield := false;
+  endif;
   push(up, m);
-  ep_nak_pending := false;
-end;
-
-rule "endpoint returns credit"
-  ep.state = ST_UP & ep_return > 0 & up.count < CH_DEPTH
-==>
-var m: msg_t;
-begin
-  undefine m;
-  m.kind := M_CREDIT;
-  m.value := ep_return;
-  push(up, m);
-  ep_return := 0;
-end;
-
-rule "endpoint sends credit-sync"
-  ep.state = ST_UP & up.count < CH_DEPTH
-==>
-var m: msg_t;
-begin
-  undefine m;
-  m.kind := M_SYNC;
-  m.value := ep_g;
-  push(up, m);
-  ep_return := 0;
 end;
 
 -- properties
