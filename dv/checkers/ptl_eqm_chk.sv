@@ -44,7 +44,10 @@ module ptl_eqm_chk
     input qentry_t                                deq_entry,
     input logic     [NUM_QUEUES-1:0]              queue_cut,
     input logic                                   reclaim_fire,
-    input release_t                               reclaim_release
+    input release_t                               reclaim_release,
+    input logic                                   eqm_regs_sweep_busy,
+    input logic                                   sweep_fatal_event,
+    input desc_idx_t                              sweep_desc
 );
 
   default clocking cb @(posedge clk);
@@ -135,6 +138,11 @@ module ptl_eqm_chk
   desc_idx_t shadow_front[NUM_QUEUES];
   int        shadow_size [NUM_QUEUES];
   bit        shadow_lost [ 2**ADDR_W];
+  qentry_t   shadow_entry[ 2**ADDR_W];
+  queue_t    shadow_queue[ 2**ADDR_W];
+  bit        tag_unreadable[2**ADDR_W];
+  int        lost_left;
+  bit        sweep_busy_q;
 
   initial begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -146,7 +154,10 @@ module ptl_eqm_chk
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int q = 0; q < NUM_QUEUES; q++) shadow[q].delete();
-      for (int d = 0; d < 2 ** ADDR_W; d++) shadow_lost[d] = 1'b0;
+      for (int d = 0; d < 2 ** ADDR_W; d++) begin
+        shadow_lost[d]    = 1'b0;
+        tag_unreadable[d] = 1'b0;
+      end
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (queue_cut[q]) begin
@@ -154,9 +165,24 @@ module ptl_eqm_chk
         end
       end
       if (deq_fire && shadow[deq_queue].size() != 0) void'(shadow[deq_queue].pop_front());
-      if (enq_fire) shadow[enq_queue].push_back(enq_head.entry.desc);
-      if (push_fire) shadow[push_queue].push_front(sched_eqm_push_entry.desc);
+      if (enq_fire) begin
+        shadow[enq_queue].push_back(enq_head.entry.desc);
+        shadow_entry[ADDR_W'(enq_head.entry.desc)] = enq_head.entry;
+        shadow_queue[ADDR_W'(enq_head.entry.desc)] = enq_queue;
+        tag_unreadable[ADDR_W'(enq_head.entry.desc)] = 1'b0;
+      end
+      if (push_fire) begin
+        shadow[push_queue].push_front(sched_eqm_push_entry.desc);
+        shadow_entry[ADDR_W'(sched_eqm_push_entry.desc)] = sched_eqm_push_entry;
+        shadow_queue[ADDR_W'(sched_eqm_push_entry.desc)] = push_queue;
+        tag_unreadable[ADDR_W'(sched_eqm_push_entry.desc)] = 1'b0;
+      end
       if (reclaim_fire) shadow_lost[ADDR_W'(reclaim_release.desc)] = 1'b0;
+      if (sweep_fatal_event) tag_unreadable[ADDR_W'(sweep_desc)] = 1'b1;
+    end
+    lost_left = 0;
+    for (int d = 0; d < 2 ** ADDR_W; d++) begin
+      if (shadow_lost[d] && !tag_unreadable[d]) lost_left++;
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       shadow_size[q]  = shadow[q].size();
@@ -178,6 +204,28 @@ module ptl_eqm_chk
   release_only_lost :
   assert property (reclaim_fire |-> shadow_lost[ADDR_W'(reclaim_release.desc)])
   else $error("ptl_eqm_chk: sweep released desc %0d, which no cut lost", reclaim_release.desc);
+
+  // The release carries the lost copy's own cells, port and class, so the
+  // buffer manager drops exactly its references
+  release_matches_copy :
+  assert property (reclaim_fire |->
+                   (reclaim_release.head == shadow_entry[ADDR_W'(reclaim_release.desc)].head) &&
+                   (reclaim_release.cells ==
+                    cells_of(shadow_entry[ADDR_W'(reclaim_release.desc)].len)) &&
+                   ({reclaim_release.eg_port, reclaim_release.tclass} ==
+                    shadow_queue[ADDR_W'(reclaim_release.desc)]) && reclaim_release.flushed)
+  else $error("ptl_eqm_chk: sweep release of desc %0d differs from the copy", reclaim_release.desc);
+
+  // A sweep ends a full pass after the last cut, so by then every lost copy
+  // is released, except one whose own tag could not be read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sweep_busy_q <= 1'b0;
+    else sweep_busy_q <= eqm_regs_sweep_busy;
+  end
+
+  sweep_releases_all :
+  assert property (sweep_busy_q && !eqm_regs_sweep_busy |-> lost_left == 0)
+  else $error("ptl_eqm_chk: sweep ended with %0d lost copies not released", lost_left);
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     count_matches :
