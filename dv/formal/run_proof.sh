@@ -19,7 +19,9 @@ log=$work.log
 
 # The proof kind comes from the file: mode bmc is bounded at its depth
 if grep -Eq '^mode[[:space:]]+bmc' "$here/$sby_file"; then
-  depth=$(awk '$1 == "depth" { print $2 }' "$here/$sby_file")
+  # A depth may be given for one task as "task: depth N"
+  depth=$(awk -v task="${task}:" '$1 == "depth" || ($1 == task && $2 == "depth") { print $NF }' \
+    "$here/$sby_file" | tail -1)
   kind="bounded, depth ${depth}"
 else
   kind="full proof"
