@@ -14,6 +14,7 @@ module ptl_frer_prop
     input logic       frame_valid,
     input logic       frame_stream,
     input logic       frame_tagged,
+    input logic       frame_plain,
     input logic [2:0] frame_seq,
     input logic       commit_ready,
     input logic       done_valid,
@@ -22,14 +23,20 @@ module ptl_frer_prop
 );
 
   // A microsecond is one cycle when timeouts are on, so they come early, and
-  // one frame in flight keeps the deeper proof within its time
+  // one frame in flight keeps the deeper proof within its time. With
+  // QUEUE_RAM the flight queue holds three frames, one more than its output
+  // registers, so the third frame in flight goes through the queue RAM.
 `ifdef RESETS
   localparam int unsigned US_CYCLES = 1;
   localparam int unsigned QUEUE_DEPTH = 1;
+`elsif QUEUE_RAM
+  localparam int unsigned US_CYCLES = 2;
+  localparam int unsigned QUEUE_DEPTH = 3;
 `else
   localparam int unsigned US_CYCLES = 2;
   localparam int unsigned QUEUE_DEPTH = 2;
 `endif
+  localparam int unsigned SENT_SLOTS = (QUEUE_DEPTH > 2) ? QUEUE_DEPTH : 2;
 
   localparam logic [REG_ADDR_W-1:0] WINDOW_CMD = 16'h1080;
   localparam logic [REG_ADDR_W-1:0] WINDOW_DATA0 = 16'h1090;
@@ -46,13 +53,19 @@ module ptl_frer_prop
   frer_count_t  count;
   logic         init_done;
 
-  // A frame of stream 0 or 1 with a 3-bit sequence number, nothing else set
+  // A frame of stream 0 or 1 with a 3-bit sequence number, nothing else set.
+  // FRER keeps one frame of a stream in flight, so with QUEUE_RAM frames
+  // of no stream may come too, and they fill the flight queue.
   always_comb begin
     commit                 = '0;
     commit.meta.rtag_valid = frame_tagged;
     commit.meta.seq_or_tag = 16'(frame_seq);
     side                   = '0;
+`ifdef QUEUE_RAM
+    side.stream_valid      = !frame_plain;
+`else
     side.stream_valid      = 1'b1;
+`endif
     side.stream            = stream_t'(frame_stream);
     side.reason            = DROP_NONE;
   end
@@ -125,7 +138,7 @@ module ptl_frer_prop
     logic [2:0] seq;
   } sent_t;
 
-  sent_t [1:0] sent;
+  sent_t [SENT_SLOTS-1:0] sent;
   logic  [1:0] sent_count;
   logic        send;
   logic        report;
@@ -169,7 +182,7 @@ module ptl_frer_prop
 
   always_ff @(posedge clk) begin
     if (report) begin
-      sent[0] <= sent[1];
+      for (int i = 0; i < SENT_SLOTS - 1; i++) sent[i] <= sent[i+1];
     end
     if (send) begin
       sent[2'(sent_count)-2'(report)] <= send_entry;
@@ -198,6 +211,26 @@ module ptl_frer_prop
   logic passed;
   logic in_order;
 
+`ifdef QUEUE_RAM
+  // The first report entry read back from the queue RAM, and the reports
+  // still ahead of it
+  logic       from_ram;
+  logic [1:0] ram_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      from_ram <= 1'b0;
+      ram_wait <= '0;
+    end else if (!from_ram && dut.u_report_queue.read_pending) begin
+      from_ram <= 1'b1;
+      ram_wait <= dut.u_report_queue.kept;
+    end else if (from_ram && report) begin
+      if (ram_wait == '0) from_ram <= 1'b0;
+      else ram_wait <= ram_wait - 1'b1;
+    end
+  end
+`endif
+
   assign passed   = sent[0].rtag_ok && dut.head.active && dut.head.entry.cfg.recovery;
   assign in_order = dut.head.entry.cfg.in_order;
   assign admitted = report && done_admitted && passed;
@@ -220,7 +253,7 @@ module ptl_frer_prop
 
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
-      assert (sent_count <= 2'd2);
+      assert (32'(sent_count) <= SENT_SLOTS);
       // The head is back from the RAM when its report comes
       if (report) assert (dut.head_valid);
       // At most once
@@ -230,6 +263,11 @@ module ptl_frer_prop
       // Reach: a second admitted frame, and a duplicate turned away
       cover (admitted && any_admitted);
       cover (report && sent[0].marked && any_admitted);
+`ifdef QUEUE_RAM
+      // Reach: a frame admitted after its report entry came back through
+      // the queue RAM
+      cover (admitted && from_ram && (ram_wait == '0));
+`endif
     end
   end
 
