@@ -13,8 +13,11 @@ FORMAL_PROOFS := fifo:ptl_fifo.sby \
                  bufmgr_freelist:ptl_bufmgr_freelist.sby \
                  eqm:ptl_eqm.sby \
                  eqm_push:ptl_eqm_push.sby \
+                 eqm_one_copy:ptl_eqm_faults.sby:one \
+                 eqm_cut:ptl_eqm_faults.sby:cut \
                  frer:ptl_frer.sby \
-                 frer_resets:ptl_frer_resets.sby
+                 frer_resets:ptl_frer_resets.sby \
+                 frer_ram:ptl_frer_ram.sby
 
 .PHONY: formal
 
