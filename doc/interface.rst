@@ -1603,7 +1603,7 @@ Counters are 64 bits wide, count from zero after a core reset, wrap at 2^64 and 
 Protocol model results
 ----------------------
 
-The link retry and credit protocol is checked in Murphi with three models in ``dv/protocol``, which ``make model`` runs in rumur on eight threads. Each run must finish within five minutes, so the message model runs with one fault of any kind. The times below were measured on a heavily loaded machine.
+The link retry, credit and put-back protocols are checked in Murphi with four models in ``dv/protocol``, which ``make model`` runs in rumur on every core of the machine (``MODEL_THREADS`` sets another thread count). Each run must finish within five minutes. The sizes and times below were measured with ``MODEL_THREADS=2`` on a machine with a load average of 35 to 70 on 8 cores, so they are upper bounds for an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -1613,21 +1613,24 @@ The link retry and credit protocol is checked in Murphi with three models in ``d
      - Contents
      - Size and result
    * - ``ptl_link_msg.m``
-     - Message model of the hub transmitter and the endpoint receiver: go-back-N with ack, nak, replay timer, replay limit and replay RAM capacity, poison abort, gate-close abort with requeue, replay RAM errors, credit returns, credit-sync, give-back, init and re-sync with and without kept state, link loss, endpoint reset and a reset of the hub's link domain, which sets its epoch back to the reset value. The channel may lose any control block and corrupt any link frame. A block a state does not expect, an ack or nak out of range, a clamp or an ignored sync is an error.
-     - Sequence space 6, 2 frames outstanding, receive space 2 cells, replay limit 1, 3 packets of 1 or 2 cells, 2 blocks per channel, and any 1 fault (a lost block, a corrupted frame, a premature timer, an abort, a replay RAM error, a link loss or an endpoint reset). 6.7 million states in 140 s, no error. The drain property (every packet delivered once and in order, every credit back) runs with 2 packets: 2.6 million states and its liveness pass in 177 s, no error. The reset of the hub's link domain runs as a third variant with 2 packets and without the drain property: 2.8 million states in 64 s, no error. With 2 faults the 3-packet model also showed no error (92.4 million states in 19 minutes), but that run is over the budget and is not part of ``make model``, and its drain run did not finish.
+     - Message model of the hub transmitter and the endpoint receiver, which stands for either receiver of the link: go-back-N with ack, nak, replay timer, replay limit and replay RAM capacity, poison abort, put-back of the packet in progress (no link frame when its window passed before the start, an empty abort frame between its link frames, or the link frame in progress carrying its cell and ending with ``K_ABORT``) with give-back and requeue, replay RAM errors, a receive crossing that refuses a good link frame in sequence, credit returns, credit-sync, init and re-sync with and without kept state, link loss, endpoint reset and a reset of the hub's link domain, which sets its epoch back to the reset value. The receiver sends its control blocks in the order of the transmitter as built (nak, ack, credit, sync, with a pending credit or sync going ahead of the next ack once an ack has gone), clears its pending blocks while it is not up and sends a sync at once after a kept-state resume. The channel may lose any control block and corrupt any link frame. A block a state does not expect, an ack or nak out of range, a clamp or an ignored sync is an error.
+     - Sequence space 6, 2 frames outstanding, receive space 2 cells, replay limit 1, 3 packets of 1 or 2 cells, 2 blocks per channel, and any 1 fault (a lost block, a corrupted frame, a refused frame, a premature timer, an abort or put-back, a replay RAM error, a link loss or an endpoint reset): 5.4 million states in 42 s, no error. The drain property (every packet delivered once and in order, every credit back) runs with 2 packets: 2.2 million states and its liveness pass in 67 s, no error. The reset of the hub's link domain runs with 2 packets and without the drain property: 2.4 million states in 20 s, no error. Any 2 faults run with 2 packets and without the drain property: 31.3 million states in 280 s at a load average of about 40, and in 461 s at about 55, no error.
+   * - ``ptl_putback.m``
+     - Message model of the put-back between the scheduler and one link's preemptable context. The scheduler dispatches the heads of two class queues against their credit. The link takes the metadata words in order, sends each copy one cell per link frame, and may put the copy in hand back at any time (window passed before the start, gate close between link frames with an empty abort frame, or gate close inside a link frame). It then discards every copy up to the first with the resume flag. A hold may start or end between any two link frames and stops every preemptable link frame except the empty abort, and one copy may end poisoned. Give-backs, ``EVT_DONE`` and ``EVT_PUTBACK`` reach the scheduler in one ordered crossing. The scheduler stops at the first ``EVT_PUTBACK``, waits for every report, pushes the put-back copies to the heads of their queues in dispatch order and sets the resume flag on its next dispatch. The peer reassembles the packets and grants the cells it frees.
+     - 4 packets of 2, 1, 1 and 1 cells in classes 0, 1, 0 and 1, receive spaces of 3 and 2 cells, up to 3 copies dispatched, any number of put-backs and holds and 1 poisoned copy. Checked: every copy ends with one report in dispatch order, a packet is delivered at most once and in order within its class, credit in hand plus the cells the peer holds plus the cells charged to copies not yet sent or given back equal the receive space, and from every state all packets can be delivered with all credit back. 4,132 states in under a second, no error. With the link's discard or the resume flag removed, it fails with a packet overtaken in its class.
    * - ``ptl_credit_pipe.m``
      - The scheduler's credit counters of one endpoint cycle by cycle: check in stage 1, dispatch in stage 2, C written in stage 3, one credit event per cycle from the port (return, sync, give-back), a port queue that sends one cell per cycle and may abort, and an endpoint that frees cells and may lose its blocks.
-     - 2 classes, 4 packets, receive space 2 per class, 2 lost blocks, 1 abort. 382,341 states in about 90 s with the drain property, no error. With the in-flight term removed it fails (case 5 below).
+     - 2 classes, 4 packets, receive space 2 per class, 2 lost blocks, 1 abort. 382,341 states in 125 s with the drain property, no error. With the in-flight term removed it fails (case 5 below).
    * - ``ptl_replay_pipe.m``
      - The transmitter's replay pointers cycle by cycle: ack or nak first, then the timer, then frame selection, then the word on the wire, with the replay RAM read one clock ahead of the wire, the side table, the write pointer and a receiver that acks and naks.
-     - 6 frames of 1 or 2 words, 3 outstanding, 4 RAM slots, 3 faults. 37,035 states, no error.
+     - 6 frames of 1 or 2 words, 3 outstanding, 4 RAM slots, 3 faults. 37,035 states in 1 s, no error.
 
-The models leave out the following. The message model has a single class, because classes have separate counters and the blocks of one class stay in order, and the pipeline model checks two classes side by side. The reverse direction is the same protocol, and the hub's grants from admission are covered by the endpoint's free choice of when it grants. Preemption is modelled only through aborts and requeue, because a cut changes no sequence or credit rule. Control block checks that pass a damaged block are not modelled, since the protocol only counts and ignores their effects. Epochs are 2 bits wide instead of 4, and counts and sequence numbers wrap at the small sizes given above, which exercises wrap at every step. The drain property is not checked together with the hub's link reset, because at 2 packets its liveness pass alone would take hours. Sequences of two faults are checked only outside ``make model``, as said above.
+The models leave out the following. The message model has a single class, because classes have separate counters and the blocks of one class stay in order, and the pipeline model checks two classes side by side. The reverse direction is the same protocol, and the hub's grants from admission are covered by the endpoint's free choice of when it grants. The message model treats every packet as preemptable and keeps one copy in hand, so the discard of later copies after a put-back is checked in the put-back model, which in turn takes the link below it as lossless and in order. Neither model has the express context, whose packets only delay the preemptable ones, or ``EVT_STARTED``. A hold is left out of the message model because it only delays new link frames, which its transmitter may do at any time anyway. Hold and release are applied at any point between link frames, which covers every time tag, and the queue of eight pending changes and the tag arithmetic are not modelled. The receive crossing is modelled by its effect: a frame is published whole at its check or not at all, and one that does not fit is refused. The put-back model has no link loss or reset during a put-back, and the sync that follows every hub grant is taken to carry the newest total when it is sent. Control block checks that pass a damaged block are not modelled, since the protocol only counts and ignores their effects. Epochs are 2 bits wide instead of 4, and counts and sequence numbers wrap at the small sizes given above, which exercises wrap at every step. The drain property is not checked together with the hub's link reset or with two faults, because at 2 packets its liveness pass alone would take hours. Two faults are checked only at 2 packets, which is over the budget at 3.
 
 Directed cases
 ~~~~~~~~~~~~~~
 
-Each rule the models forced is covered by a directed test. The stimulus is given from the endpoint BFM's side.
+Each rule the models forced is covered by a directed test. The stimulus is given from the endpoint BFM's side. The put-back model and the changes of the message model for the put-back, the control block order and the receive crossing found no counterexample, so they added no case.
 
 .. list-table::
    :header-rows: 1
@@ -1700,15 +1703,24 @@ Formal proofs
      - The list holds exactly the free cells (conservation), a cell handed out is free, so no cell is handed out twice or is twice on the list, and no push overflows. Proved in full by k-induction at depth 3, with an invariant over every place a cell can be (list slots, read registers, prefetch).
    * - ``eqm``
      - The queue manager at 4 descriptors, the link RAMs uncorrupted. Copies are enqueued to queues 0 and 1 of port 0 and queue 8 of port 1, and either port may go down. The scheduler asks only for eligible queues, and a descriptor is offered again only after it has left.
-     - A copy leaves (by dequeue or by the port-down flush) only from the queue it was linked into and only once, one watched queue hands its copies out in the order they came, its count equals the copies linked in and not left, and no sweep runs. Bounded at depth 14, which leaves nine cycles of traffic after the tag init, in 90 s.
+     - A copy leaves (by dequeue or by the port-down flush) only from the queue it was linked into and only once, one watched queue hands its copies out in the order they came, its count equals the copies linked in and not left, and no sweep runs. Bounded at depth 14, which leaves nine cycles of traffic after the tag init, in 222 s at a load average of about 60 on 8 cores (90 s on a lighter load before).
    * - ``eqm_push``
      - As for ``eqm``, and the scheduler may also put back any copy it has dequeued and not yet put back, to the queue it left.
-     - The properties of ``eqm``, with a put-back copy at the front of its queue, and a push never meets a refill of its queue, a dequeue, an enqueue or the tag init. Bounded at depth 12, in 140 s. A put-back copy is first dequeued again at step 9.
+     - The properties of ``eqm``, with a put-back copy at the front of its queue, and a push never meets a refill of its queue, a dequeue, an enqueue or the tag init. Bounded at depth 12, in 58 s at a load average of about 60. A put-back copy is first dequeued again at step 9.
+   * - ``eqm_one_copy``
+     - The queue manager at 4 descriptors with queues 0 and 8 wired, the other queues tied off and every port up. The link RAM models of the proof flip two bits of any read of the first or the second copy of a link entry, but never of both copies of one read. SECDED flags two flipped bits as uncorrectable.
+     - The properties of ``eqm``: a refill takes the second copy when the first fails, order and count are kept and nothing is cut. Bounded at depth 14, in 87 s at a load average of about 70 on 8 cores. A dequeue after a refill that took the second copy is first reachable at step 12.
+   * - ``eqm_cut``
+     - As for ``eqm_one_copy``, at 2 descriptors, and a read may have both copies damaged, which cuts the queue.
+     - A copy leaves only from its own queue and at most once, in order, and the counts hold with the copies behind a cut taken out. A copy behind a cut is never dequeued. Every sweep release is such a copy, released once, with its own head cell, cell count, port and class, which is what the buffer manager's reference release needs. Once the sweep has checked its last tag, no copy behind a cut is left unreleased. Bounded at depth 16, in 117 s at a load average of about 70 on 8 cores. The last tag check of a sweep that released a copy is first reachable at step 15, so the check that every lost copy is released runs only in the last step of the bound.
    * - ``frer``
      - The FRER unit at 2 streams, with a flight queue of 2 and a write buffer of 4. Before the first frame the environment may write stream 0's recovery, in-order and history length fields through the window, with the reset timeout and generation off. Frames of stream 0 or 1 carry 3-bit sequence numbers, and admission reports every frame in order and admits none that FRER marked for a drop.
-     - Stream 0 admits each sequence number at most once, and in in-order mode only in increasing order, and the update of every reported frame is back in its output register when the report comes. Bounded at depth 24, in 160 s, against 127 s before the flight queue moved to RAM queues, both run side by side at a load average of 54 on 8 cores. The second admission of stream 0 is first reachable at step 20.
+     - Stream 0 admits each sequence number at most once, and in in-order mode only in increasing order, and the update of every reported frame is back in its output register when the report comes. Bounded at depth 24, in 120 s at a load average of about 60 on 8 cores (160 s in an earlier run at 54). The second admission of stream 0 is first reachable at step 20.
    * - ``frer_resets``
      - As for ``frer``, with a flight queue of 1 and a microsecond of one core cycle. The environment may also set stream 0's reset timeout (0 to 7 µs), and it may write the stream through the window at any time, also between frames.
-     - The properties of ``frer``, counted from the last reset of stream 0's recovery. A frame that found its stream timed out carries the reset itself, and the timeout sweep and a window write reset the stream between frames. Bounded at depth 28, in 62 to 92 s depending on the load. A reset carried by a frame is first reachable at step 20 and one by the sweep at step 24. A frame admitted after a window write with a number that was admitted before it is first reachable at step 26, and after a timeout reset at step 27.
+     - The properties of ``frer``, counted from the last reset of stream 0's recovery. A frame that found its stream timed out carries the reset itself, and the timeout sweep and a window write reset the stream between frames. Bounded at depth 28, in 54 to 92 s depending on the load. A reset carried by a frame is first reachable at step 20 and one by the sweep at step 24. A frame admitted after a window write with a number that was admitted before it is first reachable at step 26, and after a timeout reset at step 27.
+   * - ``frer_ram``
+     - As for ``frer``, with a flight queue of 3. FRER keeps one frame of each stream in flight, so frames of no stream may come as well, and with them three frames fill the queue and the third goes through the queue RAM.
+     - The properties of ``frer``. The send side first reads a frame back from its RAM at step 11 and the report side at step 12, and a frame whose report entry came back from the RAM is first admitted at step 15. Bounded at depth 20, in 50 to 200 s depending on the load (200 s at a load average of about 65 on 8 cores). A second admission of stream 0 whose report entry came from the RAM was not reached within 19 steps, so the at-most-once and order checks see a frame from the RAM only as the first admission.
 
-The buffer manager is proved on its free list only. The frame state pipeline and the free walk, where reference counts and chains live, are checked by the conservation and reference count assertions of the buffer manager's checker in simulation, and are not proved. The queue manager's put-back is proved two steps shallower than the rest of the queue manager. Neither queue manager proof damages a link entry, so the cut and the tag sweep are checked by the checkers in simulation only. The FRER proofs cover the elimination of one stream, with and without recovery resets. The proof with resets runs with a flight queue of one frame to close in time, so the interleaving of a reset with several frames in flight is checked only by the checker in simulation. A flight queue of one or two frames fits in the output registers of ``ptl_frer_queue``, so neither proof reaches its RAM path, which the ``frer`` unit tests check at 8 entries against the order model of the queue checker.
+The buffer manager is proved on its free list only. The frame state pipeline and the free walk, where reference counts and chains live, are checked by the conservation and reference count assertions of the buffer manager's checker in simulation, and are not proved. The queue manager's put-back is proved two steps shallower than the rest of the queue manager. The queue link fault proofs wire two queues of different ports and keep every port up, and the cut proof runs at 2 descriptors, so a cut during a port-down flush, a sweep over more tags and damaged tags are checked by the queue manager's checker in simulation only. That checker also asserts that every sweep release carries the lost copy's head cell, cell count, port and class, and that every lost copy whose tag reads clean is released by the end of the sweep. Damaged tags are not injected in any proof. The FRER proofs cover the elimination of one stream, with and without recovery resets. The proof with resets runs with a flight queue of one frame to close in time, so the interleaving of a reset with several frames in flight is checked only by the checker in simulation. A flight queue of one or two frames fits in the output registers of ``ptl_frer_queue``, so only ``frer_ram`` reaches its RAM path, which the ``frer`` unit tests also check at 8 entries against the order model of the queue checker.
