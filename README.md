@@ -84,7 +84,7 @@ make lint test elab mutants formal
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
 | `make coverage` | every unit and top-level test again in Verilator, gated at 90% of the lines and branches of `rtl/`, with the test plan's cover points reported bin by bin (outside CI, see Known issues) |
 | `make test-long` | the long ring and saturation runs of `dv/top/tests_long.list` (outside CI) |
-| `make model` | the Murphi models of the link retry and credit protocol (outside CI) |
+| `make model` | the Murphi models of the link retry, credit and put-back protocols (outside CI) |
 | `make synth` | synthesis of the whole hub at full size with RAM macros, timed at the slow corner (outside CI) |
 | `make pnr` | layout of each block with its report check and the equivalence of its routed netlist (outside CI) |
 | `make gatesim` | `hub_smoke` with unit netlists in place of their RTL, started from X (outside CI) |
@@ -119,8 +119,8 @@ measured it. The `make test` figures are those of the last full CI run.
 | Equivalence of routed netlists | 19 blocks proved. The queue manager, egress and scheduler give no answer with the x of their reads past the end of an array matched, and are proved only with that x as don't care, a weaker check that is not counted. The credit manager gives no answer either way | every block | `make pnr` |
 | Netlist simulation from X | the whole hub netlist (1,692,625 cells, each unit synthesized once per parameter set) passes `hub_smoke` on seeds 1 and 2 with every control output known after reset, on the tree before the last link, admission and port count changes | the whole hub | `make gatesim` (settings in `tools/README.rst`) |
 | Mutants | 30 of 30 rows killed by their catching tests, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
-| Formal proofs | full proofs of the FIFO, asynchronous FIFO, arbiter, SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12), FRER at most once and in order (depth 24, and depth 28 across recovery resets) and the link crossing FIFO that publishes whole frames (depth 20) | | `make formal` |
-| Protocol models | link messages (6.7 M states), drain (2.6 M), link-domain reset (2.8 M), credit pipeline (382 k) and replay pipeline (37 k) states, no error | each under five minutes | `make model` (not rerun after this release's link changes) |
+| Formal proofs | full proofs of the FIFO, asynchronous FIFO, arbiter, SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12), queue order with one copy of a queue link damaged (depth 14), a queue cut by two damaged copies with every copy behind it released once with its cells by the end of the sweep (depth 16, at 2 descriptors), FRER at most once and in order (depth 24, depth 28 across recovery resets, and depth 20 with frames through the flight queue RAM) and the link crossing FIFO that publishes whole frames (depth 20) | | `make formal` (the queue manager and FRER proofs rerun after their property files changed, the others not rerun) |
+| Protocol models | link messages (5.4 M states), drain (2.2 M), link-domain reset (2.4 M), any two faults at two packets (31.3 M), put-back (4,132), credit pipeline (382 k) and replay pipeline (37 k) states, no error. The two-fault run took 280 s, every other run at most 125 s | each under five minutes | `make model` with `MODEL_THREADS=2` |
 
 Line and branch coverage is measured by `make coverage`, which runs outside
 CI. The last complete run, on a tree from before the last changes of this
@@ -151,7 +151,9 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
 | Stream class mode | The hub takes a copy's express class from the egress link's `PORT_CLASS_MODE`, while one sentence of the specification names the ingress port. The tests set every port the same. |
 | Ingress random start | `ingress_x` failed once while its cases were being reordered. Each case passes alone and the committed order passes. The cause was not found. |
-| Formal | No proof injects queue link faults. At one or two entries the FRER flight queue fits in its output registers, so neither FRER proof reaches its RAM path. The link crossing FIFO is proved to depth 20 only. The asynchronous FIFO and 64-bit SECDED proofs sit near their 120 s limit on a loaded machine. |
-| Protocol model | The models were not rerun after the put-back, timed holds, the control block order and the receive crossing changed the link, and the link message model runs with one fault of any kind. |
+| Formal | The queue link fault proofs wire only queues 0 and 8 and keep every port up, and the cut proof runs at 2 descriptors, so a sweep over more tags, a cut during a port-down flush and damaged tags are checked only by the queue manager's checker in simulation. The last tag check of a sweep is first reached at the last step of the cut proof. The FRER proof with frames through its flight queue RAM reaches no second admission of stream 0 through the RAM within its depth of 20. The link crossing FIFO is proved to depth 20 only. At a load average of 50 to 70 on 8 cores `eqm` took 222 s, `frer_ram` up to 200 s, `frer` 120 s and `eqm_cut` 117 s, so these are near or over 120 s on a loaded machine. The asynchronous FIFO and 64-bit SECDED proofs, not rerun, sat near 120 s before. |
+| Protocol model | The two-fault run of the link message model took 280 s on two threads at a load average of about 40 and 461 s at about 55, so on a loaded machine it can pass its five minutes. Two faults are checked at two packets only, and the drain property with one fault only. The put-back model takes the link below it as lossless and has no link loss or reset during a put-back (see below). No model covers the queue of pending hold changes or their time tags, and the express context is left out. |
+| Put-back across a link loss | Found by reading, not run. After a put-back the link discards copies until one carries the resume flag, and only a reset of the link domain or of the core clears that state. The scheduler ends its put-back episode when the port goes down, releases every copy already read out, including those reported as put back, and clears the resume flag. A copy that the link had put back before the loss is then released by the scheduler and counted by nobody, because the link counts a put-back copy only when it is sent again. After the link is up, its first copies are discarded and put back once more before the traffic resumes. The specification says nothing about a link loss during a put-back. |
+| Replay during a hold | Found by reading, not run. The link starts a replay without looking at the hold, so replayed preemptable link frames can start while a hold is in effect, although the specification allows only the abort link frame then. |
 | Ring test scope | The tool controller model never answers a cut with a remote fault, the ring testbench sends nothing into the host ports, and the CI lines damage about one frame per channel direction before the errors stop. |
 | Cover module | The cover module reaches into the RTL by hierarchical path and copies some encodings, so a renumbered code would misfile bins without an error. |
