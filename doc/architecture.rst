@@ -85,10 +85,10 @@ soon as the first 32 bytes are staged the header goes to ``ptl_parser`` and
 ``ptl_fdb``, and the lookup result waits in the context. The parser also marks
 the frame express or preemptable from its class, and express frames take
 priority at every shared resource from then on. The host port gets only the
-cell write slots that the ten network ports leave. Its context also takes no
-new cell while 32 or fewer free cells are unpromised (``ptl_admit`` raises
-the hold), because the host has no credit and would otherwise fill the cells
-the endpoints were granted.
+cell write slots that the ten network ports leave. Every cell a context takes
+is checked against the unpromised pool at that moment (see Unpromised pool
+below), so frames without credit never use the cells the endpoints were
+granted.
 
 At the frame's end the context enters the commit pipeline with the check
 result, the length and the lookup result. ``ptl_admit`` handles one frame per
@@ -321,7 +321,7 @@ every 2 cycles, at most 16 cells per visit. A hold class may grow to its
 reservation plus alpha times the pool left after the unused reservations,
 less its cells in use, and a drop class to its credit window. For
 descriptors each hold class also gets an equal share of the free descriptors
-less 512, so the promises of all hold classes fit even when every endpoint
+less 1,536, so the promises of all hold classes fit even when every endpoint
 sits on its credit and a class visited late still finds its share. We divide
 by the number of hold classes rounded up to a power of two, which costs at
 most half the share but needs only a shift. Grants and syncs from a link that
@@ -332,6 +332,102 @@ new total in value[31:16], followed by ``EVT_CREDIT_SYNC`` of that total. On
 ``EVT_RESYNC`` every count of that link restarts at zero, and a sync of 0 goes
 out per class once the link is up again. The credit window reads and writes
 the counts directly, so it never shows busy.
+
+Unpromised pool
+---------------
+
+Two counts decide every take from the buffer. ``FREE_CELLS`` is kept by
+``ptl_bufmgr`` and falls in the cycle after a cell leaves the free list. The
+promised cells come from ``ptl_credit_grant``, which sums the credit
+outstanding of the hold classes per link and then over the links in two
+register stages, and adds the grants of the last two cycles on top until the
+sums hold them. A grant therefore shows in the promise from the second cycle
+after its decision. The descriptors use ``FREE_DESC`` and the promised
+descriptors in the same way. Link returns and frees only raise the
+unpromised count, so it can fall only through grants and takes, and we check
+both.
+
+A cell leaves the pool when ``ptl_ingress`` pops it from the free list
+prefetch, at most one per cycle. Each context says with its request whether
+it takes the cell for a credited frame, which is an open frame on an
+endpoint link whose class was a hold class of that link when the frame
+started. In cycle t the ingress computes from the two registered counts
+whether a credited take (at least 2 cells unpromised) and any other take (at
+least 128 + 2) may go ahead, and registers both results. The pick in cycle
+t + 1 uses them. The 2 cover the pop of cycle t, which the counts do not show
+yet, and the pop of t + 1 itself, so every take leaves the pool at or above
+its floor on the counts it was decided on. The free count falls at t + 2.
+
+The grant decision of cycle t sees the counts of cycle t, which hold every
+earlier grant because grants are decided every other cycle. It gives a hold
+class at most the unpromised cells less 128. The takes of cycles t, t + 1 and
+t + 2 are decided on counts without this grant, which is at most three cells,
+so the pool still holds 125 cells after them. The unpromised cells therefore
+never fall below zero, whatever the traffic, and this needs no bound on
+anything outside the buffer manager, the grant unit and the ingress pick.
+
+The margin of 128 is there for liveness, so that credited frames never wait.
+The link reports a frame's cells when the frame passes its check, and the
+frame's words reach the core only after that check. Between that report and
+the takes the credited cells hold no promise, and they may also be taken
+before the report has reached the counts. Both cases are bounded by what one
+link can have between its check and its contexts:
+
+* 12 cells in its port crossing. The crossing holds 64 words, and a 65-byte
+  packet of two cells needs a metadata word and 9 data words, so at most six
+  such packets fit. Smaller or larger packets bring fewer cells per word.
+* 2 cells not yet taken by its two contexts, which take one cell ahead of
+  the data.
+* The report crosses the link's event FIFO and passes one register in
+  ``ptl_credit`` and the two sum stages, well under the 65 core cycles in
+  which a 2.5 Gb/s link delivers one cell, so no further cell arrives in that
+  time.
+
+Eight links give 8 x 14 = 112 cells, and the three takes decided on counts
+without a grant make 115. With takes without credit and grants both stopping
+at 128, credited traffic still finds at least 13 free cells. Packets under 60
+bytes are runts and break this bound, because a packet of one data word is
+reported as a whole cell. A flood of them can make credited frames of the
+same link wait, but it never breaks the promise.
+
+A context without credit whose next cell is refused by the gate cuts its
+frame when it needs that cell, which is when a data word arrives for the last
+slot of its current cell and it holds no next cell. The frame record takes
+the word error ``WERR_NO_SPACE``, and from then on the context discards the
+frame's words as it does past 30 cells. The end of the frame still closes the
+current cell, so the chain ends normally. ``ptl_psfp`` and ``ptl_frer``
+treat the frame like any bad frame, and ``ptl_admit`` counts it as
+``DROP_NO_SPACE``. Credited frames and the host context wait instead. A
+context without credit also needs its head cell before it takes a start
+word, so a context that has given its spare back asks for a head cell again
+while a start word waits.
+
+Descriptors are taken in the copy stage of ``ptl_admit``, one per admitted
+copy. The unpromised descriptors it uses are a cycle old, so it subtracts the
+descriptors popped in the last two cycles, the copies of the frame still in
+the copy stage and 4 more. A copy of a credited frame goes ahead if at least
+one descriptor remains after that, and any other copy if more than 1,088
+remain. The grants keep 1,536 unpromised, which covers the stale counts in
+the same way as for cells. The descriptor margin covers the credited frames
+between the link's check and the copy stage, whose descriptors left the
+promise with their cells:
+
+* 7 frames in each link crossing (a 60-byte packet needs 9 words), 56 in all
+* 2 frame records in each of the 16 link contexts, 32 in all
+* 1 in the ingress commit register
+* 18 in the commit pipeline (8 in the stream filter, 8 in the recovery
+  queue, 1 in admission and 1 whose counts are a cycle old)
+
+These 107 frames have at most 10 copies each, which gives 1,070, and the
+margin is 1,088. The host is held when 1,088 + 200 or fewer descriptors are
+unpromised (see Flow control and admission in the interface specification),
+and 1,288 plus one grant of 160 descriptors stays below the 1,536 that the
+grants keep.
+
+The gate adds two comparisons of registered counts in front of the pick and
+changes nothing in the pick or the free list port, so one cell can still
+leave the free list every cycle and the cell write rate stays at one every
+two cycles.
 
 Time
 ----

@@ -34,13 +34,15 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - High
      - Grants add to promised cell and descriptor counts. Drop classes,
        uplinks and thresholds see only unpromised space. Copies beyond the
-       promise are counted as fan-out overrun. The host takes no new cell
-       while 32 or fewer free cells or 200 or fewer free descriptors are
-       unpromised, and the grants leave 512 free descriptors unpromised.
-       The descriptors of each hold class stay within an equal share, so no
-       class visited late is starved. The cell promise is not kept by
-       construction (see Flow control and admission in the interface
-       specification).
+       promise are counted as fan-out overrun. Every cell is taken from the
+       free list against the unpromised cells at that moment, with a floor
+       of 0 for credited frames and 128 for everything else, and every
+       descriptor likewise at admission with floors of 0 and 1,088. A frame
+       without credit that needs a cell at the margin is cut and counted as
+       ``DROP_NO_SPACE``, and the host waits. The grants leave 128 cells and
+       1,536 descriptors unpromised, and the descriptors of each hold class
+       stay within an equal share, so no class visited late is starved (see
+       Unpromised pool in the interface specification).
      - ``credit`` (hold classes with a nearly full buffer, every hold class
        granted while the descriptors bind, seeds 1 to 30),
        ``hub_saturation_pool`` and ``hub_cell_rate_pool`` (free cells and
@@ -266,3 +268,19 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        ``DROP_FIFO_OVERFLOW``. The MAC counts frames dropped whole in a
        statistics event of that counter.
      - ``xgmac`` (a cut frame ends with the overflow error and is not counted by the MAC, a frame dropped whole is counted once)
+   * - 27
+     - A credited frame's promise ends when its link reports the cells, at
+       the frame's check, but the ingress context takes the cells later. In
+       between the cells show as unpromised, and an uplink frame, a host
+       frame or a drop-class frame can take them, after which the credited
+       frame takes cells promised to another class. Frames in reception,
+       spares and the commit pipeline also took cells and descriptors on
+       counts that did not show them (lowest unpromised count -107 cells in
+       saturation).
+     - High
+     - Every take is checked when it is made, on counts that are at most
+       two pops and one grant old, and its floor covers them. Credited
+       frames may take the pool down to zero, and everything else stops at
+       the margins, which cover the credited cells and frames between a
+       link's check and the buffer (112 cells and 107 frames of 10 copies).
+     - not yet

@@ -729,21 +729,47 @@ Flow control and admission
 Each class of each port is a drop class or a hold class (``hold_classes``). A copy to a drop class is dropped for space (``DROP_NO_SPACE``) when its egress queue uses more cells than its egress reservation plus alpha times the free cells that are not promised. A hold class is never dropped for space at egress. It is held at ingress instead:
 
 * An endpoint link holds a class by credit. The hub grants credit to a hold class of endpoint p only while the cells of (p, class) in use plus the credit outstanding stay below its ingress reservation plus alpha times the unpromised free cells. Every grant promises its cells, and its descriptors at the port's fan-out, to that class, and drop classes and uplinks see only unpromised cells and descriptors. A drop class of an endpoint is granted its credit window (credit window, DATA3) whenever the cells come in, and its frames may be dropped for space.
-  The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. A hold class is granted up to its ingress reservation plus alpha times the pool that is left after the unused reservations of all classes, less the cells it has in use and outstanding. The grants never promise the last 512 free descriptors, so the host, the uplinks and the drop classes find descriptors even when every endpoint holds its credit. A drop class is granted up to its credit window.
-  The descriptors a hold class promises (its credit outstanding times its fan-out) stay within the unpromised descriptors less 512, and within an equal share of the free descriptors less 512, promised or not, divided by the number of hold classes of all endpoint links rounded up to a power of two. For example, with 8,192 free descriptors and 48 hold classes the share is 7,680 / 64 = 120 descriptors, so a class at fan-out 2 holds at most 60 cells of credit. The shares together never exceed the descriptors the grants may promise, so a class visited late in the scan still finds its share of descriptors while earlier classes hold theirs. The ingress reservations of the hold classes are kept in cells but not in descriptors.
+  The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. A hold class is granted up to its ingress reservation plus alpha times the pool that is left after the unused reservations of all classes, less the cells it has in use and outstanding. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so the host, the uplinks and the drop classes find cells and descriptors even when every endpoint holds its credit (see Unpromised pool). A drop class is granted up to its credit window.
+  The descriptors a hold class promises (its credit outstanding times its fan-out) stay within the unpromised descriptors less 1,536, and within an equal share of the free descriptors less 1,536, promised or not, divided by the number of hold classes of all endpoint links rounded up to a power of two. For example, with 8,192 free descriptors and 48 hold classes the share is 6,656 / 64 = 104 descriptors, so a class at fan-out 2 holds at most 52 cells of credit. The shares together never exceed the descriptors the grants may promise, so a class visited late in the scan still finds its share of descriptors while earlier classes hold theirs. The ingress reservations of the hold classes are kept in cells but not in descriptors.
   A window written below the credit outstanding of a drop class takes nothing back. The class is granted again once its outstanding credit is below the new window. One grant of the link decided before the write command may still reach the link after it.
-* The host port holds by lowering ``s_axis_tready``, also inside a frame. The host has no credit, so its frames may use only unpromised cells. Its context takes no new cell while 32 or fewer free cells are unpromised, or while 200 or fewer free descriptors are unpromised, and the host waits until egress has freed more. Without this rule host frames to hold classes of a congested port would fill the cells and descriptors promised to the endpoints, and the host's own copies to hold classes would be dropped as ``DROP_NO_DESC``.
-  Descriptors are taken only when admission hands out the copies, so the descriptor margin must cover every host frame that already has its cells when the hold is raised. Up to 20 such frames can be on their way (two in the host context, eight in the stream filter, eight in the recovery queue, one in admission and one whose counts are still a cycle old), each with at most 10 copies, which gives 200.
-  The descriptors the grants keep back must exceed the host margin plus one grant (160 descriptors at 10 copies), or the host is held for good once every endpoint holds its credit. The 512 descriptors meet this with room to spare. The grants keep no cells back, so the host waits for egress to free cells when the endpoints hold credit for all but 32 of them.
-* The uplinks have no flow control. Their frames are admitted against their ingress reservation and the unpromised pool and dropped for space when both are used up.
+* The host port holds by lowering ``s_axis_tready``, also inside a frame. The host has no credit, so its frames may use only unpromised cells and descriptors. Its context takes a cell only while more than the cell margin (128) stays unpromised, like every other take without credit, and it takes no new cell while 1,288 or fewer free descriptors are unpromised. The host then waits until egress has freed more. A host frame is never cut for space.
+  Descriptors are taken only when admission hands out the copies, so the host's descriptor hold must cover every host frame that already has its cells when the hold is raised, on top of the descriptor margin (1,088) below which no copy without credit is admitted. Up to 20 such frames can be on their way (two in the host context, eight in the stream filter, eight in the recovery queue, one in admission and one whose counts are still a cycle old), each with at most 10 copies, which gives 1,088 + 200 = 1,288.
+  The descriptors the grants keep back must exceed the host hold plus one grant (160 descriptors at 10 copies), or the host is held for good once every endpoint holds its credit. The 1,536 descriptors meet this (1,288 + 160 = 1,448).
+* The uplinks have no flow control. Their frames take cells from the unpromised pool while they are received and are cut and dropped for space when the pool is at its margin. At admission they are checked against their ingress reservation and dropped for space when it is used up.
 
-The promise is not kept by construction for cells. Frames take cells while they are received, before admission sees them, and uplink frames within their ingress reservation and drop-class copies within their egress reservation are admitted whether the free cells are promised or not. The free cells can therefore fall below the promised cells under load, and a credited frame then takes cells that the counts show as promised to another class. Descriptors are taken only by admission, which gives copies without credit only unpromised descriptors.
+The reservations of the uplinks, the host and the drop classes are threshold floors only. They are not set aside from what the grants may promise, and a frame within its reservation is still cut when the unpromised pool is at its margin. Setting them aside would take most of the buffer at the reset values (88 egress pairs of 64 cells and 16 uplink pairs of 128 cells come to 7,680 cells). The unused reservations of the hold classes are kept out of the dynamic share of the grants, as described above, but the grants do not set them aside either.
+
+Unpromised pool
+~~~~~~~~~~~~~~~
+
+The promised cells are the credit outstanding for every hold class of every endpoint link, that is the cells granted by the hub and not yet reported received by the link. The promised descriptors are that credit times the fan-out of each class. The unpromised cells are the free cells less the promised cells, and the unpromised descriptors are the free descriptors less the promised descriptors. From ``init_done`` on, in every core cycle and under any traffic, the free cells are at least the promised cells and the free descriptors at least the promised descriptors.
+
+Cells leave the free list while a frame is received, one ahead of the data: each ingress context holds the cell it fills and, while a frame is open, the one after it. A context also holds a head cell for its next frame while it is idle. Every cell is taken against the unpromised cells at the moment it is taken, as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cell taken for
+     - Taken only while the unpromised cells after the take stay at least
+   * - A frame of a hold class of an endpoint link (a credited frame)
+     - 0
+   * - Anything else: the head cell of an idle context, uplink frames, host frames and frames of the drop classes of an endpoint link
+     - 128 (the cell margin)
+
+A credited frame that finds no cell waits, and its link stops taking words until a cell is free. An uplink frame or a drop-class frame of an endpoint link that needs its next cell while the pool is at the margin is cut. The rest of it is discarded, and the frame is dropped and counted as ``DROP_NO_SPACE`` at its ingress port. It is not checked further, so it never reaches the stream filter or recovery and changes no meter or sequence state. A host frame is held through ``s_axis_tready`` instead. A context without a head cell starts a frame that has no credit only once it has taken its head cell, so such a frame waits in its port crossing meanwhile. An uplink frame that then finds the crossing full is dropped there as ``DROP_FIFO_OVERFLOW``. For example, with 130 cells unpromised and a 1,500-byte uplink frame arriving, the frame takes its cells down to the margin and is cut at its third cell, and the credited frames of the endpoints still find every cell they were granted.
+
+Descriptors are taken at admission, one per admitted copy, in the same way. A copy of a credited frame is admitted while the unpromised descriptors stay at least 0 after it, and any other copy while they stay above 1,088 (the descriptor margin). A copy refused here is dropped as ``DROP_FANOUT`` or ``DROP_NO_DESC`` (see below).
+
+The margins keep room for the credited frames between the link and the buffer. The link reports a frame's cells, and so ends its promise, when the frame passes its check. The frame's cells are taken a little before or after that report reaches the counts, and its descriptors only when admission hands out its copies. So up to 112 credited cells (14 per endpoint link) and up to 107 credited frames of 10 copies each can be on their way without a promise, and the margins of 128 cells and 1,088 descriptors cover them. The derivation is given in the architecture document. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so takes without credit and grants leave the same room.
+
+Only a fault takes a cell or descriptor past these checks. A free list entry that fails its check is lost and raises ``ERR_LINK_ECC``, and it lowers the free cells or descriptors, and so the unpromised ones, by one.
 
 Every threshold is a reservation plus alpha times the unpromised free cells, rounded down, and each (port, class) has its own ingress and egress pair in the thresholds window (see Table windows). Alpha is 2 to the power (e minus 8) for a 4-bit exponent e, so exponent 8 gives alpha 1, exponent 0 gives 1/256 and exponent 15 gives 128. For example, a drop class with egress reservation 16 and exponent 4 may hold 16 + 1,000 / 16 = 78 cells in its queue while 1,000 unpromised cells are free, and a copy that would take it past 78 is dropped. The egress pair of a port applies to its drop classes. The ingress pair applies to the hold classes of an endpoint link, through the grants, and to every class of an uplink. The ingress pairs of the host port and of the drop classes of an endpoint link are kept and read back but have no effect, because the host is held back through ``s_axis_tready`` by the unpromised pool alone, and a drop class of an endpoint gets its credit window. After reset every ingress pair holds reservation 128 with exponent 8, and every egress pair reservation 64 with exponent 8.
 
 A window write replaces the whole entry, and admission and the grant scan read an entry in one cycle, so each decision uses either the old or the new entry and never a mix of the two. Every decision made after the write command's APB access has completed uses the new entry. Changing a threshold while traffic flows loses and leaks no cell: cells already counted stay counted, and only later decisions see the new limit.
 
-Thresholds are checked against counts that include every earlier frame except one committed in the cycle just before, so frames to one queue in consecutive cycles can pass a threshold by one frame. Descriptors are checked after cells, one copy at a time in ascending port order. A copy that finds no descriptor is dropped as ``DROP_NO_DESC``, or as ``DROP_FANOUT`` when it belongs to a credited frame whose promise is used up. A frame with no admitted copy is freed at once.
+Thresholds are checked against counts that include every earlier frame except one committed in the cycle just before, so frames to one queue in consecutive cycles can pass a threshold by one frame. Descriptors are checked after thresholds, one copy at a time in ascending port order. A copy that finds no descriptor is dropped as ``DROP_NO_DESC``, or as ``DROP_FANOUT`` when it belongs to a credited frame whose promise is used up. A frame with no admitted copy is freed at once.
 
 When a port has been down for longer than its hold-off, its queues are flushed, one descriptor per cycle, and each copy is counted as ``DROP_PORT_DOWN`` at that port. A port that comes back before the hold-off keeps its queues.
 
@@ -821,7 +847,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - yes
    * - ``DROP_NO_SPACE``
-     - Ingress (uplink) or egress (drop class) over threshold.
+     - Ingress (uplink) or egress (drop class) over threshold, or frame without credit cut at reception because the unpromised pool was at its margin.
      - ingress for a frame, egress for a copy
      - 
    * - ``DROP_NO_DESC``
@@ -845,7 +871,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - 
 
-A frame that meets several reasons is counted once, under the first of: truncated, FIFO overflow, framing, runt or oversize, CRC, VLAN, no route, filter, gate, SDU, meter, rogue, duplicate, out of order, no space. Framing, length and CRC follow the port's own order (see Receive), so an XGMII error character inside a frame with a bad FCS counts as ``DROP_FRAMING``. A frame cut by a full FIFO is not checked further.
+A frame that meets several reasons is counted once, under the first of: truncated, cut for space at reception, FIFO overflow, framing, runt or oversize, CRC, VLAN, no route, filter, gate, SDU, meter, rogue, duplicate, out of order, no space. Framing, length and CRC follow the port's own order (see Receive), so an XGMII error character inside a frame with a bad FCS counts as ``DROP_FRAMING``. A frame cut by a full FIFO or cut for space is not checked further.
 
 Scheduling and gating
 ---------------------
@@ -1064,6 +1090,10 @@ Where two requests can meet on one address or resource, the outcome is fixed as 
      - The write is refused, with ``WSTATUS.error`` for the window and ``apb_pslverr`` for the registers.
    * - Port configuration change during a frame
      - The frame is handled under the old or the new setting, never a mix. It takes effect at the next frame boundary.
+   * - A grant and cell or descriptor takes in the same cycle or the two after it
+     - The takes are decided on counts that do not yet show the grant. The grant leaves at least 128 cells and 1,536 descriptors unpromised, so every take stands and the promise holds.
+   * - Several contexts that need a cell while the pool is near its margin
+     - One cell leaves the free list per cycle, and each take is checked against the counts after the takes before it. Which context wins is free. A frame without credit that loses is cut only if the pool is at its margin when it needs the cell.
    * - Enqueue and dequeue of the same queue in one cycle
      - The dequeue goes first and the enqueue waits one cycle.
    * - Flush of a down port and a dequeue of the same queue
