@@ -338,14 +338,24 @@ Unpromised pool
 
 Two counts decide every take from the buffer. ``FREE_CELLS`` is kept by
 ``ptl_bufmgr`` and falls in the cycle after a cell leaves the free list. The
-promised cells come from ``ptl_credit_grant``, which sums the credit
-outstanding of the hold classes per link and then over the links in two
-register stages, and adds the grants of the last two cycles on top until the
-sums hold them. A grant therefore shows in the promise from the second cycle
+promised cells come from ``ptl_credit_grant``. Next to the credit
+outstanding of each (link, class), which the grant policy uses, it keeps the
+promised cells and promised descriptors of the pair. A hold-class grant adds
+its cells and its cells times the fan-out, a return takes away its cells and
+its cells times the fan-out of the moment (neither below zero, and the
+descriptors go to zero with the cells), and a restart of the link clears
+them. The unit sums both per link and then over the links in two register
+stages, and adds the grants of the last two cycles on top until the sums
+hold them. A grant therefore shows in the promise from the second cycle
 after its decision. The descriptors use ``FREE_DESC`` and the promised
-descriptors in the same way. Link returns and frees only raise the
-unpromised count, so it can fall only through grants and takes, and we check
-both.
+descriptors in the same way. We keep the promise apart from the outstanding
+credit because the class modes and the fan-out can be written at any time.
+Had the sums read the outstanding credit of the classes that are hold
+classes now, a write of ``hold_classes`` would pull a drop class's window
+into the promise at once, and a write of ``PORT_FANOUT`` would rescale every
+promised descriptor. As it is, link returns, frees and register writes only
+raise the unpromised count, so it can fall only through grants and takes,
+and we check both.
 
 A cell leaves the pool when ``ptl_ingress`` pops it from the free list
 prefetch, at most one per cycle. Each context says with its request whether
@@ -390,24 +400,37 @@ bytes are runts and break this bound, because a packet of one data word is
 reported as a whole cell. A flood of them can make credited frames of the
 same link wait, but it never breaks the promise.
 
-A context without credit whose next cell is refused by the gate cuts its
-frame when it needs that cell, which is when a data word arrives for the last
-slot of its current cell and it holds no next cell. The frame record takes
+A credited frame may start without a head cell, and the context then takes
+its head at the credited floor. A context without credit whose next cell is
+refused by the gate cuts its frame when it needs that cell, which is when a
+data word arrives for the last slot of its current cell and it holds no next
+cell. The frame record takes
 the word error ``WERR_NO_SPACE``, and from then on the context discards the
 frame's words as it does past 30 cells. The end of the frame still closes the
 current cell, so the chain ends normally. ``ptl_psfp`` and ``ptl_frer``
 treat the frame like any bad frame, and ``ptl_admit`` counts it as
 ``DROP_NO_SPACE``. Credited frames and the host context wait instead. A
-context without credit also needs its head cell before it takes a start
-word, so a context that has given its spare back asks for a head cell again
-while a start word waits.
+frame without credit that finds no head cell when its start word arrives
+waits for one while the gate is open, which is a few cycles, and a context
+that has given its spare back asks for a head cell again while a start word
+waits. If the gate is shut, the context takes the start word at once with
+``WERR_NO_SPACE`` and discards the rest of the frame. Such a frame ends
+without any cell: its record is marked as written at its end, it is
+committed with no cells, and admission counts it and sends no reference
+count for it. Waiting instead would block the link's crossing, which both
+contexts of a link share, so a credited frame behind it would wait too, and
+an uplink crossing would overflow.
 
 Descriptors are taken in the copy stage of ``ptl_admit``, one per admitted
 copy. The unpromised descriptors it uses are a cycle old, so it subtracts the
 descriptors popped in the last two cycles, the copies of the frame still in
-the copy stage and 4 more. A copy of a credited frame goes ahead if at least
-one descriptor remains after that, and any other copy if more than 1,088
-remain. The grants keep 1,536 unpromised, which covers the stale counts in
+the copy stage and 4 more. The first copies of a credited frame, up to its
+cells times the fan-out of its class, go ahead if at least one descriptor
+remains after that, and any other copy if more than 1,088 remain. The first
+stage ranks the destinations in port order as before and compares each rank
+with both limits. Copies beyond a credited frame's own promise would
+otherwise take the pool down to zero, and they stay queued for as long as
+egress holds them, so no margin could cover them. The grants keep 1,536 unpromised, which covers the stale counts in
 the same way as for cells. The descriptor margin covers the credited frames
 between the link's check and the copy stage, whose descriptors left the
 promise with their cells:

@@ -283,4 +283,63 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        frames may take the pool down to zero, and everything else stops at
        the margins, which cover the credited cells and frames between a
        link's check and the buffer (112 cells and 107 frames of 10 copies).
-     - not yet
+     - ``hub_saturation_pool`` and its seeds 2 and 3 (the pool check on in every top-level test), ``ingress`` (takes at and below the margin)
+   * - 28
+     - Credited frames with more copies than their promise take
+       descriptors down to zero. Endpoints that keep their returns back and
+       send 60-byte broadcasts at fan-out 2 (2 descriptors promised, 10
+       taken per frame) empty the unpromised descriptors, and a unicast
+       hold-class frame within its own promise is then dropped as
+       ``DROP_FANOUT``.
+     - High
+     - Only the copies within a credited frame's own promise (its cells
+       times its fan-out, in port order) may take the pool down to zero.
+       Its further copies stop at the 1,088-descriptor margin like copies
+       without credit.
+     - ``admit`` (credited broadcasts with the pool under the margin)
+   * - 29
+     - A start word of a frame without credit that waits for a head cell
+       while the pool is at its margin blocks the link's crossing, which
+       both contexts share. A credited frame behind it waits as long as
+       egress frees nothing, and its link may reach the replay limit.
+     - High
+     - Such a frame is dropped whole at its start word as
+       ``DROP_NO_SPACE`` and takes no cell. A credited frame takes its head
+       cell at floor 0.
+     - ``ingress`` (uplink and drop-class frames dropped at their start word while credited frames take the pool below the margin)
+   * - 30
+     - With the pool at its margin, uplink frames wait for head cells until
+       their crossing overflows, so congestion raises
+       ``ERR_FIFO_OVERFLOW`` and counts ``DROP_FIFO_OVERFLOW`` instead of
+       ``DROP_NO_SPACE``.
+     - Medium
+     - The fix of case 29. An uplink frame never waits for a cell.
+     - ``ingress``, ``hub_saturation_pool`` (no error bit set)
+   * - 31
+     - A write of ``PORT_FANOUT`` rescales the promised descriptors at once,
+       because they were the credit outstanding times the fan-out of the
+       moment. Raising every fan-out from 2 to 4 with 4,992 descriptors
+       promised promises 9,984 of 8,192.
+     - Medium
+     - The promised descriptors are kept per (link, class): a grant adds its
+       cells times the fan-out at the grant, a return takes away its cells
+       times the fan-out of the moment, and they go to zero with the
+       promised cells.
+     - ``credit`` (fan-out and class mode written with credit outstanding)
+   * - 32
+     - A write of ``hold_classes`` that makes a drop class a hold class
+       pulls its outstanding credit window into the promise without any
+       check against the pool, so 8 links with 32 cells each take the pool
+       126 cells below zero at once.
+     - Medium
+     - The promised cells are kept per (link, class) as well, raised only
+       by hold-class grants and lowered by returns, whatever the class mode
+       is later.
+     - ``credit`` (fan-out and class mode written with credit outstanding)
+   * - 33
+     - The floor of a take without credit was given as "more than 128" in
+       one place and "at least 128 after the take" in another.
+     - Low
+     - One rule, with both bounds: a take without credit never leaves fewer
+       than 128 unpromised and is always made with 130 or more before it.
+     - ``ingress`` (pool floor checked in every cycle)

@@ -729,10 +729,10 @@ Flow control and admission
 Each class of each port is a drop class or a hold class (``hold_classes``). A copy to a drop class is dropped for space (``DROP_NO_SPACE``) when its egress queue uses more cells than its egress reservation plus alpha times the free cells that are not promised. A hold class is never dropped for space at egress. It is held at ingress instead:
 
 * An endpoint link holds a class by credit. The hub grants credit to a hold class of endpoint p only while the cells of (p, class) in use plus the credit outstanding stay below its ingress reservation plus alpha times the unpromised free cells. Every grant promises its cells, and its descriptors at the port's fan-out, to that class, and drop classes and uplinks see only unpromised cells and descriptors. A drop class of an endpoint is granted its credit window (credit window, DATA3) whenever the cells come in, and its frames may be dropped for space.
-  The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. A hold class is granted up to its ingress reservation plus alpha times the pool that is left after the unused reservations of all classes, less the cells it has in use and outstanding. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so the host, the uplinks and the drop classes find cells and descriptors even when every endpoint holds its credit (see Unpromised pool). A drop class is granted up to its credit window.
-  The descriptors a hold class promises (its credit outstanding times its fan-out) stay within the unpromised descriptors less 1,536, and within an equal share of the free descriptors less 1,536, promised or not, divided by the number of hold classes of all endpoint links rounded up to a power of two. For example, with 8,192 free descriptors and 48 hold classes the share is 6,656 / 64 = 104 descriptors, so a class at fan-out 2 holds at most 52 cells of credit. The shares together never exceed the descriptors the grants may promise, so a class visited late in the scan still finds its share of descriptors while earlier classes hold theirs. The ingress reservations of the hold classes are kept in cells but not in descriptors.
+  The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. A hold class is granted up to its ingress reservation plus alpha times the pool that is left after the unused reservations of all classes, less the cells it has in use and outstanding. The pool here is the unpromised cells less the 128-cell margin. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so the host, the uplinks and the drop classes find cells and descriptors even when every endpoint holds its credit (see Unpromised pool). A drop class is granted up to its credit window.
+  The descriptors a hold class promises (see Unpromised pool) stay within the unpromised descriptors less 1,536, and within an equal share of the free descriptors less 1,536, promised or not, divided by the number of hold classes of all endpoint links rounded up to a power of two. For example, with 8,192 free descriptors and 48 hold classes the share is 6,656 / 64 = 104 descriptors, so a class at fan-out 2 holds at most 52 cells of credit. The shares together never exceed the descriptors the grants may promise, so a class visited late in the scan still finds its share of descriptors while earlier classes hold theirs. The ingress reservations of the hold classes are kept in cells but not in descriptors.
   A window written below the credit outstanding of a drop class takes nothing back. The class is granted again once its outstanding credit is below the new window. One grant of the link decided before the write command may still reach the link after it.
-* The host port holds by lowering ``s_axis_tready``, also inside a frame. The host has no credit, so its frames may use only unpromised cells and descriptors. Its context takes a cell only while more than the cell margin (128) stays unpromised, like every other take without credit, and it takes no new cell while 1,288 or fewer free descriptors are unpromised. The host then waits until egress has freed more. A host frame is never cut for space.
+* The host port holds by lowering ``s_axis_tready``, also inside a frame. The host has no credit, so its frames may use only unpromised cells and descriptors. Its context takes cells under the rule for takes without credit (see Unpromised pool), and it takes no new cell while 1,288 or fewer free descriptors are unpromised. The host then waits until egress has freed more. A host frame is never cut for space.
   Descriptors are taken only when admission hands out the copies, so the host's descriptor hold must cover every host frame that already has its cells when the hold is raised, on top of the descriptor margin (1,088) below which no copy without credit is admitted. Up to 20 such frames can be on their way (two in the host context, eight in the stream filter, eight in the recovery queue, one in admission and one whose counts are still a cycle old), each with at most 10 copies, which gives 1,088 + 200 = 1,288.
   The descriptors the grants keep back must exceed the host hold plus one grant (160 descriptors at 10 copies), or the host is held for good once every endpoint holds its credit. The 1,536 descriptors meet this (1,288 + 160 = 1,448).
 * The uplinks have no flow control. Their frames take cells from the unpromised pool while they are received and are cut and dropped for space when the pool is at its margin. At admission they are checked against their ingress reservation and dropped for space when it is used up.
@@ -742,7 +742,7 @@ The reservations of the uplinks, the host and the drop classes are threshold flo
 Unpromised pool
 ~~~~~~~~~~~~~~~
 
-The promised cells are the credit outstanding for every hold class of every endpoint link, that is the cells granted by the hub and not yet reported received by the link. The promised descriptors are that credit times the fan-out of each class. The unpromised cells are the free cells less the promised cells, and the unpromised descriptors are the free descriptors less the promised descriptors. From ``init_done`` on, in every core cycle and under any traffic, the free cells are at least the promised cells and the free descriptors at least the promised descriptors.
+The promised cells are counted per (link, class). A grant adds its cells when the class is a hold class at the time of the grant, and the link's reports of cells received for that class take them away again, down to zero. The promised descriptors are counted in the same way: a grant adds its cells times the class's fan-out at the time of the grant, a report takes away its cells times the fan-out at the time of the report, and a class whose promised cells reach zero has no promised descriptors left either. A re-sync without state clears both counts of the link. So a write of ``hold_classes`` or ``PORT_FANOUT`` changes later grants and reports only, never a promise already made. For example, a drop class that becomes a hold class brings none of its outstanding credit into the promise, and a class whose fan-out is raised from 2 to 4 keeps its promised descriptors until its credit comes back. The unpromised cells are the free cells less the promised cells, and the unpromised descriptors are the free descriptors less the promised descriptors. From ``init_done`` on, in every core cycle and under any traffic, the free cells are at least the promised cells and the free descriptors at least the promised descriptors.
 
 Cells leave the free list while a frame is received, one ahead of the data: each ingress context holds the cell it fills and, while a frame is open, the one after it. A context also holds a head cell for its next frame while it is idle. Every cell is taken against the unpromised cells at the moment it is taken, as follows.
 
@@ -751,15 +751,20 @@ Cells leave the free list while a frame is received, one ahead of the data: each
    :widths: 60 40
 
    * - Cell taken for
-     - Taken only while the unpromised cells after the take stay at least
-   * - A frame of a hold class of an endpoint link (a credited frame)
+     - Never leaves fewer unpromised than
+     - Always taken when at least this many are unpromised before it
+   * - A frame of a hold class of an endpoint link (a credited frame), including its head cell when the context holds none
      - 0
+     - 2
    * - Anything else: the head cell of an idle context, uplink frames, host frames and frames of the drop classes of an endpoint link
      - 128 (the cell margin)
+     - 130
 
-A credited frame that finds no cell waits, and its link stops taking words until a cell is free. An uplink frame or a drop-class frame of an endpoint link that needs its next cell while the pool is at the margin is cut. The rest of it is discarded, and the frame is dropped and counted as ``DROP_NO_SPACE`` at its ingress port. It is not checked further, so it never reaches the stream filter or recovery and changes no meter or sequence state. A host frame is held through ``s_axis_tready`` instead. A context without a head cell starts a frame that has no credit only once it has taken its head cell, so such a frame waits in its port crossing meanwhile. An uplink frame that then finds the crossing full is dropped there as ``DROP_FIFO_OVERFLOW``. For example, with 130 cells unpromised and a 1,500-byte uplink frame arriving, the frame takes its cells down to the margin and is cut at its third cell, and the credited frames of the endpoints still find every cell they were granted.
+Between the two bounds a take may go either way, because the counts it is decided on can miss the take of the cycle before. A frame is credited when its metadata word names a class that is a hold class of its link at that moment.
 
-Descriptors are taken at admission, one per admitted copy, in the same way. A copy of a credited frame is admitted while the unpromised descriptors stay at least 0 after it, and any other copy while they stay above 1,088 (the descriptor margin). A copy refused here is dropped as ``DROP_FANOUT`` or ``DROP_NO_DESC`` (see below).
+A credited frame that finds no cell waits, and its link stops taking words until a cell is free. An uplink frame or a drop-class frame of an endpoint link that needs a cell the rule refuses is cut. The rest of it is discarded, and the frame is dropped and counted as ``DROP_NO_SPACE`` at its ingress port. It is not checked further, so it never reaches the stream filter or recovery and changes no meter or sequence state. Such a frame that starts on a context without a head cell while its takes are refused is dropped whole in the same way, takes no cell, and is counted once, so it never waits in its port crossing. A host frame is held through ``s_axis_tready`` instead and is never cut. For example, with 140 cells unpromised and one 1,500-byte uplink frame arriving at an idle hub, the frame takes cells until 128 or 129 are left and is then cut, about 11 cells in, and the credited frames of the endpoints still find every cell they were granted.
+
+Descriptors are taken at admission, one per admitted copy, in the same way. The copies of a credited frame up to its own promise, which is its cells times the fan-out of its class, counted in ascending port order, are admitted while the unpromised descriptors stay at least 0 after them. Further copies of a credited frame and every copy without credit are admitted only while more than 1,088 stay unpromised (the descriptor margin). A copy refused here is dropped as ``DROP_FANOUT`` (credited frame) or ``DROP_NO_DESC``. For example, a credited 60-byte broadcast at fan-out 2 has two copies within its promise and eight that must find the pool above 1,088.
 
 The margins keep room for the credited frames between the link and the buffer. The link reports a frame's cells, and so ends its promise, when the frame passes its check. The frame's cells are taken a little before or after that report reaches the counts, and its descriptors only when admission hands out its copies. So up to 112 credited cells (14 per endpoint link) and up to 107 credited frames of 10 copies each can be on their way without a promise, and the margins of 128 cells and 1,088 descriptors cover them. The derivation is given in the architecture document. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so takes without credit and grants leave the same room.
 
