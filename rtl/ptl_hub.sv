@@ -565,6 +565,9 @@ module ptl_hub
   commit_t     ingress_psfp_commit;
   logic        psfp_ingress_commit_ready;
   logic        admit_ingress_host_hold;
+  logic [CELL_W:0] bufmgr_admit_free_cells;
+  logic [CELL_W:0] credit_admit_promised_cells;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] cfg_ingress_hold;
   logic        admit_fdb_learn_valid;
   learn_t      admit_fdb_learn;
   logic        fdb_admit_learn_ready;
@@ -598,8 +601,15 @@ module ptl_hub
       .ingress_admit_commit       (ingress_psfp_commit),
       .admit_ingress_commit_ready (psfp_ingress_commit_ready),
       .bufmgr_ingress_init_done   (core_init_done),
-      .admit_ingress_host_hold    (admit_ingress_host_hold)
+      .admit_ingress_host_hold    (admit_ingress_host_hold),
+      .bufmgr_ingress_free_cells  (bufmgr_admit_free_cells),
+      .credit_ingress_promised_cells(credit_admit_promised_cells),
+      .cfg_ingress_hold           (cfg_ingress_hold)
   );
+
+  for (genvar l = 0; l < NUM_LINKS; l++) begin : g_ingress_hold
+    assign cfg_ingress_hold[l] = regs_port_cfg[l].hold_classes;
+  end
 
   ptl_parser u_parser (
       .clk                     (core_clk),
@@ -639,7 +649,6 @@ module ptl_hub
 
   // Credit state seen by admission and the scheduler
   logic         [NUM_QUEUES-1:0] credit_sched_eligible;
-  logic         [      CELL_W:0] credit_admit_promised_cells;
   logic         [      DESC_W:0] credit_admit_promised_desc;
   logic                          credit_irq_err_valid;
   err_evt_t                      credit_irq_err;
@@ -651,7 +660,6 @@ module ptl_hub
   logic                          bufmgr_admit_desc_valid;
   desc_idx_t                     bufmgr_admit_desc;
   logic                          admit_bufmgr_desc_pop;
-  logic         [      CELL_W:0] bufmgr_admit_free_cells;
   logic         [      DESC_W:0] bufmgr_admit_free_desc;
   logic                          admit_bufmgr_descwr_valid;
   desc_idx_t                     admit_bufmgr_descwr_idx;
@@ -767,6 +775,7 @@ module ptl_hub
       .clk                        (core_clk),
       .rst_n                      (core_rst_sync_n),
       .cfg_admit_port             (regs_port_cfg),
+      .cfg_admit_fanout           (regs_port_fanout[NUM_LINKS-1:0]),
       .events_admit_port_down     (events_port_flush),
       .cfg_admit_eg_threshold     (thresholds_eg),
       .cfg_admit_in_threshold     (thresholds_uplink_in),

@@ -38,7 +38,13 @@ module ptl_ingress_chk
     input logic               commit_load,
     input logic [NUM_CTX-1:0] commit_grant,
     input logic [NUM_CTX-1:0] ctx_commit_req,
-    input logic [NUM_CTX-1:0] ctx_express
+    input logic [NUM_CTX-1:0] ctx_express,
+
+    // Pool gate
+    input logic [NUM_CTX-1:0] alloc_grant,
+    input logic [NUM_CTX-1:0] ctx_alloc_credited,
+    input logic               take_credited_q,
+    input logic               take_open_q
 );
 
   localparam logic [NUM_CTX-1:0] HOST_MASK = NUM_CTX'(1) << HOST_CTX;
@@ -106,10 +112,20 @@ module ptl_ingress_chk
   assert property (hdr_load && ((ctx_hdr_req & ctx_express & NET_MASK) != '0) |->
                    ((hdr_grant & ctx_express & NET_MASK) != '0));
 
+  // Every pop passes the gate of its kind
+  a_pop_credited_gate :
+  assert property (ingress_bufmgr_cell_pop && ((alloc_grant & ctx_alloc_credited) != '0) |->
+                   take_credited_q);
+  a_pop_open_gate :
+  assert property (ingress_bufmgr_cell_pop && ((alloc_grant & ~ctx_alloc_credited) != '0) |->
+                   take_open_q);
+  a_pop_onehot :
+  assert property (ingress_bufmgr_cell_pop |-> $onehot(alloc_grant));
+
   // Commit contents
   a_commit_cells :
   assert property (ingress_admit_commit_valid |->
-                   (ingress_admit_commit.cells != '0) &&
+                   ((ingress_admit_commit.cells != '0) || (ingress_admit_commit.err == WERR_NO_SPACE)) &&
                    (32'(ingress_admit_commit.len) <= 32'(ingress_admit_commit.cells) * CELL_BYTES));
   a_cellwr_last_next :
   assert property (ingress_bufmgr_cellwr_valid && !ingress_bufmgr_cellwr.last |->

@@ -11,14 +11,9 @@ module ptl_pool_chk
     input logic [DESC_W:0] promised_desc
 );
 
-  // The promise is checked in runs given +pool_check and measured in all
-  bit check_on;
-
-  initial check_on = $test$plusargs("pool_check");
-
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || !init_done || !check_on);
+  default disable iff (!rst_n || !init_done);
 
   // Credited cells and descriptors are always there when their frames come
   cells_kept :
@@ -30,12 +25,20 @@ module ptl_pool_chk
   else $error("ptl_pool_chk: %0d free descriptors, %0d promised", free_desc, promised_desc);
 
   // The grants keep back more descriptors than the host margin plus one
-  // grant, or the host could be held for good
+  // grant, or the host could be held for good. The margins cover the
+  // credited cells (14 per link and three takes on stale counts) and frames
+  // (107 of 10 copies) between a link's check and the buffer.
   initial begin
     desc_margin :
     assert (GRANT_DESC_RESERVE > HOST_HOLD_DESC + GRANT_QUANTUM * NUM_NET_PORTS)
     else $error("ptl_pool_chk: grant descriptor reserve %0d within the host margin",
                 GRANT_DESC_RESERVE);
+    cell_margin :
+    assert (POOL_CELL_MARGIN >= 14 * NUM_LINKS + 3)
+    else $error("ptl_pool_chk: cell margin %0d too small", POOL_CELL_MARGIN);
+    desc_floor :
+    assert (POOL_DESC_MARGIN >= 107 * NUM_NET_PORTS)
+    else $error("ptl_pool_chk: descriptor margin %0d too small", POOL_DESC_MARGIN);
   end
 
   // Lowest unpromised counts, reported at the end of the run

@@ -109,7 +109,8 @@ package ptl_pkg;
     WERR_FRAMING   = 3'd2,
     WERR_LENGTH    = 3'd3,
     WERR_TRUNCATED = 3'd4,
-    WERR_OVERFLOW  = 3'd5
+    WERR_OVERFLOW  = 3'd5,
+    WERR_NO_SPACE  = 3'd6
   } word_err_e;
 
   // The first word of every frame (sof) is a metadata word. bytes gives the
@@ -515,18 +516,21 @@ package ptl_pkg;
   };
   localparam threshold_t EG_THRESHOLD_RESET = '{reserve: (CELL_W + 1)'(64), alpha: ALPHA_EXP_ONE};
 
-  // Host hold and the descriptors the endpoint grants never promise. The
-  // host descriptor margin covers the host frames that already have their
-  // cells when the hold is raised: two in the host context and those between
-  // the contexts and admission (eight in the stream filter, eight in the
-  // recovery queue, one in admission and one behind the counts), each with
-  // up to one copy per network port.
+  // Unpromised pool. Takes without credit and the grants stop at the
+  // margins, which cover the credited cells and frames between a link's
+  // check and the buffer: 14 cells per link (12 in its crossing, one ahead
+  // in each context) and 107 frames of up to 10 copies (7 per link crossing,
+  // 2 records in each link context, the commit register and the commit
+  // pipeline). The host descriptor hold adds the host frames that already
+  // have their cells: two in the host context and those between the
+  // contexts and admission, each with up to one copy per network port.
   localparam int unsigned GRANT_QUANTUM = 16;
   localparam int unsigned COMMIT_PIPE_FRAMES = 18;
+  localparam int unsigned POOL_CELL_MARGIN = 128;
+  localparam int unsigned POOL_DESC_MARGIN = 1088;
   localparam int unsigned HOST_FRAMES_IN_FLIGHT = COMMIT_PIPE_FRAMES + 2;
-  localparam int unsigned HOST_HOLD_CELLS = 32;
-  localparam int unsigned HOST_HOLD_DESC = HOST_FRAMES_IN_FLIGHT * NUM_NET_PORTS;
-  localparam int unsigned GRANT_DESC_RESERVE = 512;
+  localparam int unsigned HOST_HOLD_DESC = POOL_DESC_MARGIN + HOST_FRAMES_IN_FLIGHT * NUM_NET_PORTS;
+  localparam int unsigned GRANT_DESC_RESERVE = 1536;
 
   // Statistics indices
   localparam int unsigned STATS_PORT_STRIDE = 64;

@@ -12,14 +12,18 @@ module ptl_admit
 #(
     parameter int unsigned DESC_MARGIN = 4,
     parameter int unsigned OUT_DEPTH   = 2,
-    // Unpromised cells and descriptors below which the host takes no new cell
-    parameter int unsigned HOST_MARGIN      = HOST_HOLD_CELLS,
+    // Unpromised descriptors below which a copy without credit is dropped,
+    // and below which the host takes no new cell
+    parameter int unsigned DESC_FLOOR       = POOL_DESC_MARGIN,
     parameter int unsigned HOST_DESC_MARGIN = HOST_HOLD_DESC
 ) (
     input logic clk,
     input logic rst_n,
 
     input port_cfg_t [NUM_PORTS-1:0] cfg_admit_port,
+
+    // Descriptors promised per credit cell, per class of each endpoint link
+    input logic [NUM_LINKS-1:0][31:0] cfg_admit_fanout,
 
     // Ports whose queues were flushed after the hold-off, until they are up
     input logic [NUM_PORTS-1:0] events_admit_port_down,
@@ -134,16 +138,14 @@ module ptl_admit
     end
   end
 
-  // The host has no credit, so it may only fill the unpromised pool. The
-  // margins cover the cells it takes before the counts show them, and the
-  // descriptors of the host frames already past their last cell, which are
-  // taken only in the copy stage.
+  // The host has no credit. Its cells are checked by the ingress pick, but
+  // its descriptors are taken only in the copy stage, so the hold covers the
+  // host frames already past their last cell.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       admit_ingress_host_hold <= 1'b1;
     end else begin
-      admit_ingress_host_hold <= (free_pool <= use_t'(HOST_MARGIN))
-          || (desc_pool <= (DESC_W + 1)'(HOST_DESC_MARGIN));
+      admit_ingress_host_hold <= desc_pool <= (DESC_W + 1)'(HOST_DESC_MARGIN);
     end
   end
 
@@ -207,6 +209,8 @@ module ptl_admit
 
     if (frame_s1.truncated || (frame_s1.err == WERR_TRUNCATED)) begin
       frame_reason_s1 = DROP_TRUNCATED;
+    end else if (frame_s1.err == WERR_NO_SPACE) begin
+      frame_reason_s1 = DROP_NO_SPACE;
     end else if (frame_s1.err == WERR_CRC) begin
       frame_reason_s1 = DROP_CRC;
     end else if (frame_s1.err == WERR_FRAMING) begin
@@ -237,20 +241,41 @@ module ptl_admit
   logic [   RANK_W-1:0] desc_avail_s1;
   logic [   RANK_W-1:0] rank;
   logic [   DESC_W+1:0] desc_in_flight;
-  logic [   DESC_W+1:0] desc_source;
   logic [   DESC_W+1:0] desc_spare;
+  logic [   DESC_W+1:0] desc_spare_open;
+  logic [   RANK_W-1:0] desc_avail_open_s1;
+  logic [   RANK_W-1:0] promise_s1;
+  logic [          8:0] promise_full_s1;
+  logic [          3:0] fanout_s1;
   logic [   RANK_W-1:0] admitted_s1;
 
   // Copies still to be handed out, and descriptors the counts may not show yet
   logic [NUM_PORTS-1:0] remaining_admit_s2;
   logic [          1:0] desc_popped_recent;
 
+  // Every copy comes out of the unpromised descriptors. The copies of a
+  // credited frame within its own promise may take them down to zero, and
+  // every other copy down to the margin.
   always_comb begin
+    fanout_s1 = '0;
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      if (frame_s1.in_port == port_t'(l)) begin
+        fanout_s1 = cfg_admit_fanout[l][4*class_s1+:4];
+      end
+    end
+    promise_full_s1 = credited_s1 ? (9'(frame_s1.cells) * 9'(fanout_s1)) : '0;
+    promise_s1 = (promise_full_s1 > 9'(DESC_RANK_MAX)) ? RANK_W'(DESC_RANK_MAX) :
+        RANK_W'(promise_full_s1);
+
     desc_in_flight = (DESC_W + 2)'($unsigned($countones(remaining_admit_s2))) + (DESC_W + 2)'(
         desc_popped_recent[0]) + (DESC_W + 2)'(desc_popped_recent[1]) + (DESC_W + 2)'(DESC_MARGIN);
-    desc_source = credited_s1 ? (DESC_W + 2)'(bufmgr_admit_free_desc) : (DESC_W + 2)'(desc_pool);
-    desc_spare = (desc_source > desc_in_flight) ? (desc_source - desc_in_flight) : '0;
+    desc_spare = ((DESC_W + 2)'(desc_pool) > desc_in_flight) ?
+        ((DESC_W + 2)'(desc_pool) - desc_in_flight) : '0;
+    desc_spare_open = (desc_spare > (DESC_W + 2)'(DESC_FLOOR)) ?
+        (desc_spare - (DESC_W + 2)'(DESC_FLOOR)) : '0;
     desc_avail_s1 = (desc_spare > DESC_RANK_MAX) ? RANK_W'(DESC_RANK_MAX) : RANK_W'(desc_spare);
+    desc_avail_open_s1 = (desc_spare_open > DESC_RANK_MAX) ? RANK_W'(DESC_RANK_MAX) :
+        RANK_W'(desc_spare_open);
 
     rank = '0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -263,7 +288,7 @@ module ptl_admit
       if (dest_s1[p] && (frame_reason_s1 == DROP_NONE)) begin
         if (!space_ok_s1[p]) begin
           space_drop_s1[p] = 1'b1;
-        end else if (rank < desc_avail_s1) begin
+        end else if ((rank < desc_avail_open_s1) || ((rank < promise_s1) && (rank < desc_avail_s1))) begin
           admit_s1[p] = 1'b1;
           rank = rank + 1'b1;
         end else begin
@@ -390,7 +415,8 @@ module ptl_admit
     end
   end
 
-  // Reference count
+  // Reference count. A frame dropped at its start word holds no cell and
+  // gets none.
   ref_set_t ref_set;
 
   always_comb begin
@@ -416,7 +442,7 @@ module ptl_admit
   ) u_ref_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (step_fire && first_step_s2),
+      .push     (step_fire && first_step_s2 && (frame_s2.cells != '0)),
       .push_data(ref_set),
       .full     (ref_full),
       .pop      (bufmgr_admit_ref_ready && !ref_empty),

@@ -3,12 +3,13 @@
 // and a scan grants one pair every two cycles, at most a quantum at a time.
 // Hold classes get credit up to their reservation plus a dynamic share of the
 // pool left after the unused reservations, never beyond the unpromised free
-// cells, and drop classes up to a fixed window. The descriptors a hold class
+// cells less their margin, and drop classes up to a fixed window. The descriptors a hold class
 // promises at its fan-out stay within the unpromised descriptors and within
 // an equal part of the free descriptors for every hold class, so a class
 // visited late is never starved by the ones visited before it. Each grant
-// goes to the link as an increment and then a sync of the new total, and the
-// outstanding credit of hold classes is reported to admission as promised.
+// goes to the link as an increment and then a sync of the new total. The
+// cells and descriptors each hold-class grant promised are kept per pair,
+// taken back by the link's returns and reported to admission as promised.
 module ptl_credit_grant
   import ptl_pkg::*;
   import ptl_credit_pkg::*;
@@ -22,7 +23,10 @@ module ptl_credit_grant
     // Descriptors the grants never promise. It must stay above the host hold
     // margin of admission plus one grant, or the host is held for good once
     // the endpoints hold their credit.
-    parameter int unsigned DESC_RESERVE = GRANT_DESC_RESERVE
+    parameter int unsigned DESC_RESERVE = GRANT_DESC_RESERVE,
+    // Cells the grants never promise, the same margin at which takes
+    // without credit stop
+    parameter int unsigned CELL_RESERVE = POOL_CELL_MARGIN
 ) (
     input logic clk,
     input logic rst_n,
@@ -85,20 +89,28 @@ module ptl_credit_grant
     else return 3'd0;
   endfunction
 
+  localparam int unsigned PROMISE_DESC_W = CREDIT_W + 4;
+
+  typedef logic [PROMISE_DESC_W-1:0] promise_desc_t;
+
   // Per-pair state
   credit_t     [  NUM_PAIRS-1:0]            outstanding;
+  credit_t       [NUM_PAIRS-1:0]            promise_cells;
+  promise_desc_t [NUM_PAIRS-1:0]            promise_desc;
   logic        [  NUM_PAIRS-1:0][USE_W-1:0] in_use;
   logic        [  NUM_PAIRS-1:0]            sync_dirty;
 
   // Unpromised pool and the part of it not set aside for reservations
   logic signed [     POOL_W-1:0]            pool;
+  logic signed [     POOL_W-1:0]            grant_pool;
   logic signed [     POOL_W-1:0]            shared_pool;
   logic        [    TOTAL_W-1:0]            reserve_unused_s2;
   logic signed [DESC_POOL_W-1:0]            desc_pool;
   logic        [    SHARE_W-1:0]            desc_share;
 
   assign pool = POOL_W'(free_cells) - POOL_W'(promised_cells);
-  assign shared_pool = pool - POOL_W'(reserve_unused_s2);
+  assign grant_pool = pool - POOL_W'(CELL_RESERVE);
+  assign shared_pool = grant_pool - POOL_W'(reserve_unused_s2);
   assign desc_pool = DESC_POOL_W'(free_desc) - DESC_POOL_W'(promised_desc)
       - DESC_POOL_W'(DESC_RESERVE);
 
@@ -202,8 +214,7 @@ module ptl_credit_grant
   // within the unpromised descriptors. Without these the pairs together
   // promise more descriptors than exist at fan-outs above one, and every
   // copy from an uplink or the host finds none.
-  assign scan_desc_room = (room_t'(desc_share)
-                           - room_t'(outstanding[scan_pair]) * room_t'(scan_fanout))
+  assign scan_desc_room = (room_t'(desc_share) - room_t'(promise_desc[scan_pair]))
                           >>> fanout_shift(
       scan_fanout
   );
@@ -237,7 +248,8 @@ module ptl_credit_grant
   end
 
   // Stage 2: grant decision. A hold class never takes more than the pool of
-  // cells or descriptors, which already counts every earlier grant.
+  // cells or descriptors less its margin, and the pool already counts every
+  // earlier grant.
   link_t                               decide_link;
   class_t                              decide_class;
   room_t                               decide_room;
@@ -252,8 +264,8 @@ module ptl_credit_grant
 
   always_comb begin
     decide_room = room_s1;
-    if (room_hold_s1 && (room_t'(pool) < decide_room)) begin
-      decide_room = room_t'(pool);
+    if (room_hold_s1 && (room_t'(grant_pool) < decide_room)) begin
+      decide_room = room_t'(grant_pool);
     end
     if (room_desc_limit_s1) begin
       if (room_desc_s1 < decide_room) begin
@@ -298,9 +310,12 @@ module ptl_credit_grant
 
   // Pair counts. Only the decided pair's grant count moves, so one adder
   // serves all pairs.
-  credit_t granted_sum;
+  credit_t       granted_sum;
+  promise_desc_t decide_desc;
 
   assign granted_sum = hub_granted[room_pair_s1] + credit_t'(decide_cells);
+  assign decide_desc = PROMISE_DESC_W'(decide_cells) * PROMISE_DESC_W'(
+      cfg_fanout[decide_link][decide_class]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,6 +345,55 @@ module ptl_credit_grant
           // An endpoint that sends more than it was granted leaves nothing
           // outstanding rather than a negative count.
           outstanding[k] <= next[CREDIT_W+1] ? '0 : credit_t'(next);
+        end
+      end
+    end
+  end
+
+  // Promise of each pair. A return takes back its cells at the fan-out of
+  // the moment, and the descriptors go with the last promised cell, so a
+  // fan-out written between grant and return leaves nothing behind.
+  promise_desc_t [NUM_LINKS-1:0] return_desc;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      return_desc[l] = PROMISE_DESC_W'(return_cells[l]) * PROMISE_DESC_W'(
+          cfg_fanout[l][return_class[l]]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      promise_cells <= '0;
+      promise_desc  <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NUM_PAIRS; k++) begin
+        logic signed [CREDIT_W+1:0] cells_next;
+        logic signed [PROMISE_DESC_W+1:0] desc_next;
+        link_t link;
+        logic granted;
+        logic returned;
+
+        link = link_t'(k >> CLASS_W);
+        granted = decide && room_hold_s1 && (room_pair_s1 == pair_t'(k));
+        returned = return_valid[link] && (return_class[link] == class_t'(k));
+        cells_next = (CREDIT_W + 2)'(promise_cells[k]);
+        desc_next = (PROMISE_DESC_W + 2)'(promise_desc[k]);
+        if (granted) begin
+          cells_next = cells_next + (CREDIT_W + 2)'(decide_cells);
+          desc_next  = desc_next + (PROMISE_DESC_W + 2)'(decide_desc);
+        end
+        if (returned) begin
+          cells_next = cells_next - (CREDIT_W + 2)'(return_cells[link]);
+          desc_next  = desc_next - (PROMISE_DESC_W + 2)'(return_desc[link]);
+        end
+
+        if (link_restart[link] || (cells_next <= 0)) begin
+          promise_cells[k] <= '0;
+          promise_desc[k]  <= '0;
+        end else begin
+          promise_cells[k] <= credit_t'(cells_next);
+          promise_desc[k]  <= desc_next[PROMISE_DESC_W+1] ? '0 : PROMISE_DESC_W'(desc_next);
         end
       end
     end
@@ -466,8 +530,8 @@ module ptl_credit_grant
     end
   end
 
-  // Promise: outstanding credit of hold classes, summed per link and then
-  // over links. Recent grants are added on top until the sums include them.
+  // Promise, summed per link and then over links. Recent grants are added on
+  // top until the sums include them.
   logic [NUM_LINKS-1:0][LINK_SUM_W-1:0] link_cells_s1;
   logic [NUM_LINKS-1:0][LINK_SUM_W-1:0] link_desc_s1;
   logic [NUM_LINKS-1:0][LINK_SUM_W-1:0] link_reserve_s1;
@@ -498,10 +562,9 @@ module ptl_credit_grant
             unused = room_t'(cfg_threshold[l*NUM_CLASSES+c].reserve) - room_t'(in_use[l*NUM_CLASSES+c])
                      - room_t'(outstanding[l*NUM_CLASSES+c]);
             if (unused > 0) reserve_sum = reserve_sum + LINK_SUM_W'(unused);
-            cells_sum = cells_sum + LINK_SUM_W'(outstanding[l*NUM_CLASSES+c]);
-            desc_sum = desc_sum + LINK_SUM_W'(outstanding[l*NUM_CLASSES+c]) *
-                LINK_SUM_W'(cfg_fanout[l][c]);
           end
+          cells_sum = cells_sum + LINK_SUM_W'(promise_cells[l*NUM_CLASSES+c]);
+          desc_sum  = desc_sum + LINK_SUM_W'(promise_desc[l*NUM_CLASSES+c]);
         end
         link_cells_s1[l]   <= cells_sum;
         link_desc_s1[l]    <= desc_sum;
@@ -535,8 +598,7 @@ module ptl_credit_grant
       recent_desc  <= {recent_desc[RECENT-2:0], (GRANT_W + 4)'(0)};
       if (decide && room_hold_s1) begin
         recent_cells[0] <= decide_cells;
-        recent_desc[0]  <= (GRANT_W + 4)'(decide_cells) * (GRANT_W + 4)'(
-            cfg_fanout[decide_link][decide_class]);
+        recent_desc[0]  <= (GRANT_W + 4)'(decide_desc);
       end
     end
   end

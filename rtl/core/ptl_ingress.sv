@@ -5,12 +5,15 @@
 // context stages its own cells. Five shared outputs are arbitrated among the
 // contexts: free-cell pops, held-cell returns, cell writes, header requests and
 // commits. Express network contexts win first, other network contexts next and
-// the host context only takes what they leave.
+// the host context only takes what they leave. Every pop is checked against
+// the unpromised cells: credited frames may take them down to zero and
+// everything else down to the cell margin.
 module ptl_ingress
   import ptl_pkg::*;
 #(
     parameter int unsigned IDLE_CYCLES = 320,
-    parameter int unsigned MAX_CELLS   = 30
+    parameter int unsigned MAX_CELLS   = 30,
+    parameter int unsigned CELL_MARGIN = POOL_CELL_MARGIN
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,7 +47,12 @@ module ptl_ingress
     input  logic    admit_ingress_commit_ready,
 
     input logic bufmgr_ingress_init_done,
-    input logic admit_ingress_host_hold
+    input logic admit_ingress_host_hold,
+
+    // Unpromised pool and the classes that hold credit on each link
+    input logic [     CELL_W:0]                  bufmgr_ingress_free_cells,
+    input logic [     CELL_W:0]                  credit_ingress_promised_cells,
+    input logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] cfg_ingress_hold
 );
 
   localparam int unsigned HDR_BYTES = 32;
@@ -63,6 +71,7 @@ module ptl_ingress
   logic     [NUM_CTX-1:0] ctx_word_ready;
   logic     [NUM_CTX-1:0] ctx_port_up;
   logic     [NUM_CTX-1:0] ctx_alloc_req;
+  logic     [NUM_CTX-1:0] ctx_alloc_credited;
   logic     [NUM_CTX-1:0] ctx_alloc_grant;
   logic     [NUM_CTX-1:0] ctx_spare_req;
   logic     [NUM_CTX-1:0] ctx_spare_grant;
@@ -105,9 +114,37 @@ module ptl_ingress
     end
   end
 
+  // Pool gate. The counts do not show the pop of this cycle, and the gate is
+  // used for the pop of the next, so both floors are raised by two.
+  localparam int unsigned POOL_W = CELL_W + 2;
+
+  logic signed [POOL_W-1:0] unpromised;
+  logic                     take_credited_q;
+  logic                     take_open_q;
+
+  assign unpromised = POOL_W'(bufmgr_ingress_free_cells) - POOL_W'(credit_ingress_promised_cells);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_credited_q <= 1'b0;
+      take_open_q     <= 1'b0;
+    end else begin
+      take_credited_q <= unpromised >= POOL_W'(2);
+      take_open_q     <= unpromised >= POOL_W'(CELL_MARGIN + 2);
+    end
+  end
+
   // Contexts
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     localparam port_t PORT = port_of_ctx(c);
+
+    logic [NUM_CLASSES-1:0] ctx_hold;
+
+    if (c < UPLINK_CTX_BASE) begin : g_hold
+      assign ctx_hold = cfg_ingress_hold[PORT];
+    end else begin : g_no_hold
+      assign ctx_hold = '0;
+    end
 
     assign ctx_lookup_valid[c] = fdb_ingress_lookup_valid && (fdb_ingress_lookup.ctx == ctx_t'(c));
 
@@ -123,7 +160,10 @@ module ptl_ingress
         .word_valid      (ctx_word_valid[c]),
         .word            (xing_ingress_word[PORT]),
         .word_ready      (ctx_word_ready[c]),
+        .hold_classes    (ctx_hold),
+        .pool_open       (take_open_q),
         .alloc_req       (ctx_alloc_req[c]),
+        .alloc_credited  (ctx_alloc_credited[c]),
         .alloc_grant     (ctx_alloc_grant[c]),
         .alloc_cell      (bufmgr_ingress_cell),
         .spare_req       (ctx_spare_req[c]),
@@ -153,6 +193,16 @@ module ptl_ingress
   logic [NUM_CTX-1:0] alloc_grant;
   logic               alloc_any;
   logic               alloc_take;
+  logic [NUM_CTX-1:0] alloc_allowed;
+  logic [NUM_CTX-1:0] alloc_req;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      alloc_allowed[c] = ctx_alloc_credited[c] ? take_credited_q : take_open_q;
+    end
+  end
+
+  assign alloc_req = ctx_alloc_req & alloc_allowed;
 
   assign alloc_take = bufmgr_ingress_cell_valid && alloc_any;
   assign ingress_bufmgr_cell_pop = alloc_take;
@@ -163,9 +213,9 @@ module ptl_ingress
   ) u_alloc_pick (
       .clk     (clk),
       .rst_n   (rst_n),
-      .req_high(ctx_alloc_req & ctx_express & NET_MASK),
-      .req_mid (ctx_alloc_req & ~ctx_express & NET_MASK),
-      .req_low (ctx_alloc_req & HOST_MASK & {NUM_CTX{!admit_ingress_host_hold}}),
+      .req_high(alloc_req & ctx_express & NET_MASK),
+      .req_mid (alloc_req & ~ctx_express & NET_MASK),
+      .req_low (alloc_req & HOST_MASK & {NUM_CTX{!admit_ingress_host_hold}}),
       .take    (alloc_take),
       .grant   (alloc_grant),
       .any     (alloc_any)

@@ -5,7 +5,8 @@
 // slot. Two frame records let a frame wait for its lookup, last cell write and
 // commit while the next frame arrives. The context holds the cell it fills next
 // and, while a frame is open, that cell's successor, so every cell leaves with
-// its next pointer.
+// its next pointer. A frame without credit that needs a cell while the pool is
+// closed to it is cut and discarded, except on the host, which waits.
 module ptl_ingress_ctx
   import ptl_pkg::*;
 #(
@@ -18,6 +19,9 @@ module ptl_ingress_ctx
     input logic init_done,
     input logic port_up,
 
+    input logic [NUM_CLASSES-1:0] hold_classes,
+    input logic                   pool_open,
+
     input  logic   word_valid,
     // The express flag was already used to steer the word here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -26,6 +30,7 @@ module ptl_ingress_ctx
     output logic   word_ready,
 
     output logic  alloc_req,
+    output logic  alloc_credited,
     input  logic  alloc_grant,
     input  cell_t alloc_cell,
 
@@ -57,6 +62,8 @@ module ptl_ingress_ctx
 );
 
   localparam bit LINK_EXPRESS = (CTX < UPLINK_CTX_BASE) && (CTX % 2 == 0);
+  localparam bit LINK = (CTX < UPLINK_CTX_BASE);
+  localparam bit HOST = (CTX == HOST_CTX);
   localparam port_t PORT = (CTX < UPLINK_CTX_BASE) ? port_t'(CTX / 2) :
       port_t'(CTX - UPLINK_CTX_BASE + UPLINK_PORT_BASE);
   localparam int unsigned WORD_IDX_W = $unsigned($clog2(WORDS_PER_CELL));
@@ -120,6 +127,7 @@ module ptl_ingress_ctx
   logic rec_wr_sel;
   logic rec_rd_sel;
   logic open_q;
+  logic open_credited;
   logic [GEN_W-1:0] gen_count;
   frame_rec_t tail;
   frame_rec_t tail_next;
@@ -135,7 +143,15 @@ module ptl_ingress_ctx
   len_t word_bytes;
   logic [WORD_BITS-1:0] word_data_kept;
   logic [WORDS_PER_CELL-1:0] words_unfilled;
+  logic at_limit;
+  logic no_space;
+  logic empty_cut;
   logic discard;
+  logic sof_waiting;
+  in_meta_t sof_meta;
+  logic sof_credited;
+  logic need_next;
+  logic cut;
   logic word_has_data;
   logic fill_free;
   logic can_end;
@@ -155,24 +171,42 @@ module ptl_ingress_ctx
 
   assign word_bytes = !word.eof ? len_t'(WORD_BITS / 8) :
       (word.bytes == 3'd0) ? len_t'(WORD_BITS / 8) : len_t'(word.bytes);
-  assign discard = (tail.cells == CELL_LIMIT);
-  assign word_has_data = !discard && !(word.eof && (word.err != WERR_NONE));
+  assign at_limit = (tail.cells == CELL_LIMIT);
+  assign no_space = (tail.err == WERR_NO_SPACE);
+  assign discard = at_limit || no_space;
   assign fill_free = !buf_pending[fill_sel];
-  assign can_end = fill_free && current_valid;
+
+  // A frame cut at its start word holds no cell and ends without one
+  assign empty_cut = no_space && (tail.cells == '0) && (fill_count == '0);
+  assign can_end = empty_cut || (fill_free && current_valid);
   assign can_continue = discard ||
       (fill_free && ((fill_count != LAST_WORD) || (current_valid && spare_valid)));
+
+  // A frame without credit waits for its head cell while the pool is open to
+  // it, and is cut at once otherwise. The host always waits.
+  assign sof_waiting = init_done && port_up && word_valid && word.sof && !open_q;
+  assign sof_meta = in_meta_t'(word.data[$bits(in_meta_t)-1:0]);
+  assign sof_credited = LINK && hold_classes[sof_meta.tclass];
+
+  // Cut when the next cell is needed now and the pool is closed to this frame
+  assign need_next = init_done && port_up && open_q && word_valid && !word.sof && !word.eof
+      && !discard && fill_free && (fill_count == LAST_WORD) && current_valid && !spare_valid;
+  assign cut = need_next && !HOST && !open_credited && !pool_open;
+
+  assign word_has_data = !discard && !cut && !(word.eof && (word.err != WERR_NONE));
 
   always_comb begin
     word_ready = 1'b0;
     if (init_done && port_up) begin
       if (word.sof) begin
-        word_ready = !open_q && !rec_valid[rec_wr_sel];
+        word_ready = !open_q && !rec_valid[rec_wr_sel]
+            && (sof_credited || current_valid || (!HOST && !pool_open));
       end else if (!open_q) begin
         word_ready = 1'b1;
       end else if (word.eof) begin
         word_ready = can_end;
       end else begin
-        word_ready = can_continue;
+        word_ready = can_continue || cut;
       end
     end
   end
@@ -185,7 +219,7 @@ module ptl_ingress_ctx
   assign trunc = init_done && open_q && can_end && (!port_up || (word_valid && word.sof));
   assign end_event = (data_accept && word.eof) || trunc;
   assign write_word = data_accept && word_has_data;
-  assign complete = end_event || (write_word && (fill_count == LAST_WORD));
+  assign complete = (end_event && !empty_cut) || (write_word && (fill_count == LAST_WORD));
   assign new_first = (tail.cells == '0);
 
   always_comb begin
@@ -200,16 +234,20 @@ module ptl_ingress_ctx
   // Record updates
   always_comb begin
     fresh = '0;
-    fresh.meta = in_meta_t'(word.data[$bits(in_meta_t)-1:0]);
+    fresh.meta = sof_meta;
     fresh.gen = gen_count;
     fresh.first_buf = fill_sel;
+    fresh.err = (!sof_credited && !current_valid) ? WERR_NO_SPACE : WERR_NONE;
 
     tail_next = tail;
     if (write_word) begin
       tail_next.len = tail.len + word_bytes;
     end
-    if (data_accept && discard && !(word.eof && (word.err != WERR_NONE))) begin
+    if (data_accept && at_limit && !no_space && !(word.eof && (word.err != WERR_NONE))) begin
       tail_next.truncated = 1'b1;
+    end
+    if (cut) begin
+      tail_next.err = WERR_NO_SPACE;
     end
     if (complete) begin
       tail_next.cells = tail.cells + 1'b1;
@@ -219,9 +257,12 @@ module ptl_ingress_ctx
     end
     if (end_event) begin
       tail_next.ended = 1'b1;
+      if (empty_cut) begin
+        tail_next.last_written = 1'b1;
+      end
       if (trunc) begin
         tail_next.truncated = 1'b1;
-      end else begin
+      end else if (!no_space) begin
         tail_next.err = word.err;
       end
     end
@@ -258,10 +299,12 @@ module ptl_ingress_ctx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= 1'b0;
+      open_credited <= 1'b0;
       rec_wr_sel <= 1'b0;
       gen_count <= '0;
     end else if (sof_accept) begin
       open_q <= 1'b1;
+      open_credited <= sof_credited;
       gen_count <= gen_count + 1'b1;
     end else if (end_event) begin
       open_q <= 1'b0;
@@ -299,7 +342,8 @@ module ptl_ingress_ctx
       logic word_pad;
 
       assign word_load = write_word && (fill_sel == BUF_SEL) && (fill_count == WORD_SEL);
-      assign word_pad  = end_event && (fill_sel == BUF_SEL) && words_unfilled[w] && !word_load;
+      assign word_pad  = end_event && !empty_cut && (fill_sel == BUF_SEL) && words_unfilled[w]
+          && !word_load;
 
       always_ff @(posedge clk) begin
         if (word_load || word_pad) begin
@@ -323,7 +367,7 @@ module ptl_ingress_ctx
     if (complete && !new_first) begin
       buf_hdr_ok_next[fill_sel] = 1'b1;
     end
-    if (hdr_grant) begin
+    if (hdr_grant && !(head_rec.ended && (head_rec.cells == '0))) begin
       buf_hdr_ok_next[head_rec.first_buf] = 1'b1;
     end
   end
@@ -453,8 +497,12 @@ module ptl_ingress_ctx
   // Requests
   assign express = LINK_EXPRESS || (lkp_valid && lkp_parse.express);
 
+  // A frame cut for space takes no further cell. A frame cut at its start
+  // ends without one, so a cell taken for it would stay held.
   assign alloc_req = init_done &&
-      ((!current_valid && (open_q || !parked)) || (current_valid && !spare_valid && open_q));
+      ((!current_valid && (open_q ? !no_space : (!parked || sof_waiting)))
+       || (current_valid && !spare_valid && open_q && !no_space));
+  assign alloc_credited = LINK && open_q && open_credited;
 
   assign spare_req = init_done && !open_q && current_valid && !parked && (idle_count == IDLE_LAST);
   assign spare_cell = current_cell;

@@ -14,6 +14,7 @@ module tb;
 
   // DUT connections
   port_cfg_t    [   NUM_PORTS-1:0] port_cfg;
+  logic         [NUM_LINKS-1:0][31:0] fanout;
   logic         [   NUM_PORTS-1:0] port_down;
   logic                            commit_valid;
   commit_t                         commit;
@@ -57,6 +58,7 @@ module tb;
       .clk                        (clk),
       .rst_n                      (rst_n),
       .cfg_admit_port             (port_cfg),
+      .cfg_admit_fanout           (fanout),
       .events_admit_port_down     (port_down),
       .cfg_admit_eg_threshold     (eg_threshold),
       .cfg_admit_in_threshold     (in_threshold),
@@ -122,6 +124,7 @@ module tb;
   int unsigned frames = 0;
   int unsigned copies = 0;
   int unsigned drops = 0;
+  int unsigned fanout_drops = 0;
   int unsigned down_copies = 0;
   longint unsigned cycle = 0;
 
@@ -155,6 +158,8 @@ module tb;
     int unsigned free_pool = (free_cells > promised_cells) ? free_cells - promised_cells : 0;
     int unsigned desc_pool = (free_desc > promised_desc) ? free_desc - promised_desc : 0;
     int unsigned desc_avail;
+    int unsigned desc_avail_open;
+    int unsigned promise = 0;
     int unsigned admitted = 0;
     ref_set_t r;
     drop_evt_t d;
@@ -163,6 +168,7 @@ module tb;
       if (p == c.in_port || !port_cfg[p].enable || port_down[p]) dest[p] = 1'b0;
     end
     if (c.truncated) reason = DROP_TRUNCATED;
+    else if (c.err == WERR_NO_SPACE) reason = DROP_NO_SPACE;
     else if (c.err == WERR_CRC) reason = DROP_CRC;
     else if (c.err == WERR_FRAMING) reason = DROP_FRAMING;
     else if (c.err == WERR_LENGTH) reason = (c.len < 60) ? DROP_RUNT : DROP_OVERSIZE;
@@ -179,9 +185,12 @@ module tb;
 
     model_in_use[queue_of(c.in_port, cls)] += c.cells;
 
-    // Descriptors left after a margin of four and the copies in flight
-    desc_avail = credited ? free_desc : desc_pool;
-    desc_avail = (desc_avail > 4) ? desc_avail - 4 : 0;
+    // Unpromised descriptors left after a margin of four. A credited frame
+    // may take them down to zero for the copies within its own promise, and
+    // every other copy stops at the descriptor margin.
+    desc_avail = (desc_pool > 4) ? desc_pool - 4 : 0;
+    desc_avail_open = (desc_avail > POOL_DESC_MARGIN) ? desc_avail - POOL_DESC_MARGIN : 0;
+    if (credited) promise = c.cells * fanout[c.in_port][4*cls+:4];
 
     d.stream_valid = sd.stream_valid;
     d.stream = sd.stream;
@@ -202,7 +211,7 @@ module tb;
             d.reason = DROP_NO_SPACE;
             d.port   = port_t'(p);
             expect_drop.push_back(d);
-          end else if (admitted < desc_avail) begin
+          end else if (admitted < desc_avail_open || (admitted < promise && admitted < desc_avail)) begin
             automatic enq_t  e;
             automatic desc_t ds;
             admitted++;
@@ -362,6 +371,7 @@ module tb;
           end
         end
         drops++;
+        if (drop.reason == DROP_FANOUT) fanout_drops++;
       end
 
       if (release_valid && release_ready) begin
@@ -400,9 +410,10 @@ module tb;
         1: c.err = WERR_FRAMING;
         2: begin
           c.err = WERR_LENGTH;
-          len   = $urandom_range(1) ? $urandom_range(1, 59) : $urandom_range(1519, 2000);
+          len   = $urandom_range(1) ? $urandom_range(1, 59) : $urandom_range(1519, 1920);
         end
         3: c.truncated = 1'b1;
+        4: c.err = WERR_NO_SPACE;
         default: ;
       endcase
     end
@@ -566,6 +577,9 @@ module tb;
       port_cfg[p].enable = 1'b1;
       port_cfg[p].hold_classes = (p < NUM_LINKS) ? 8'hF0 : 8'h00;
     end
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) fanout[l][4*c+:4] = 4'((l + c) % 4);
+    end
     port_cfg[5].enable = 1'b0;
     eg_threshold = {NUM_QUEUES{EG_THRESHOLD_RESET}};
     in_threshold = {UPLINK_PAIRS{IN_THRESHOLD_RESET}};
@@ -706,11 +720,31 @@ module tb;
       gap = 0;
     end
 
-    // Host hold on either unpromised pool, with the counts two cycles late
+    // Descriptors just above the margin: credited frames still get the
+    // copies of their own promise, and their further copies stop at the
+    // margin like copies without credit
     begin
-      automatic int unsigned spare_cells[4] = '{33, 32, 33, 33};
-      automatic int unsigned spare_desc[4] = '{201, 201, 200, 0};
-      automatic logic expect_hold[4] = '{1'b0, 1'b1, 1'b1, 1'b1};
+      automatic int unsigned start = fanout_drops;
+      free_desc = (DESC_W + 1)'(POOL_DESC_MARGIN + 4);
+      gap = 16;
+      commit_percent = 100;
+      sink_percent = 70;
+      run(3000);
+      drain();
+      $display("descriptor margin: %0d fan-out drops", fanout_drops - start);
+      if (fanout_drops - start == 0) fail("no copy beyond a promise dropped at the margin");
+      free_desc = (DESC_W + 1)'(NUM_DESC);
+      gap = 0;
+    end
+
+    // Host hold on the unpromised descriptors, with the counts two cycles
+    // late. The ingress gate holds the host on cells.
+    begin
+      automatic int unsigned spare_cells[4] = '{33, 0, 33, 33};
+      automatic int unsigned spare_desc[4] = '{
+          HOST_HOLD_DESC + 1, HOST_HOLD_DESC + 1, HOST_HOLD_DESC, 0
+      };
+      automatic logic expect_hold[4] = '{1'b0, 1'b0, 1'b1, 1'b1};
       commit_percent = 0;
       free_cells = (CELL_W + 1)'(NUM_CELLS);
       free_desc  = (DESC_W + 1)'(NUM_DESC);

@@ -12,10 +12,11 @@ module tb;
   localparam int WINDOW_RESET = 32;
   localparam int FREE_TOTAL = 1500;
   // Fewer descriptors than the cells at the default fan-out, so that the
-  // descriptors bind the grants before the cells do
-  localparam int FREE_DESC = 1200;
+  // descriptors bind the grants before the cells do (688 above the reserve)
+  localparam int FREE_DESC = GRANT_DESC_RESERVE + 688;
   localparam int DESC_SLACK = 16 * 15;
   localparam int DESC_RESERVE = GRANT_DESC_RESERVE;
+  localparam int QUANTUM_CELLS = GRANT_QUANTUM;
   localparam int RESERVE = 20;
   localparam int ALPHA_EXP = 6;
   localparam int SHARE_MAX = (FREE_TOTAL << ALPHA_EXP) >> 8;
@@ -179,6 +180,9 @@ module tb;
   int                   transit_total;
   int                   transit_peak;
   int                   other_use;
+  // Pairs whose class mode or fan-out changed while they held credit, so
+  // their promise no longer follows from the credit outstanding
+  bit                   promise_unknown        [NP];
   int                   grant_events;
   int                   syncs_seen     [NP];
   // Copies dispatched to each link context and the restart marker they give
@@ -487,6 +491,10 @@ module tb;
       l   = k / NC;
       c   = k % NC;
       out = s16(h_tb[k] - r_deliv[k]);
+      if (out <= 0) promise_unknown[k] = 0;
+      if (promise_unknown[k]) begin
+        continue;
+      end
       if (port_cfg[l].hold_classes[c]) begin
         hold_sum += out;
         desc_sum += out * int'(fanout[l][4*c+:4]);
@@ -512,7 +520,7 @@ module tb;
            FREE_DESC,
            DESC_RESERVE
            ));
-    if (hold_sum + in_buffer + other_use > FREE_TOTAL + transit_peak)
+    if (hold_sum + in_buffer + other_use > FREE_TOTAL - int'(POOL_CELL_MARGIN) + transit_peak)
       fail($sformatf(
            "%0d cells promised with %0d in use of %0d", hold_sum, in_buffer + other_use, FREE_TOTAL
            ));
@@ -927,9 +935,59 @@ module tb;
       seen_err[l]   = 0;
     end
     transit_peak = 0;
+    for (int k = 0; k < NP; k++) promise_unknown[k] = 0;
     run(cycles);
     @(negedge clk);
     rst_n = 1'b1;
+  endtask
+
+  // Class modes and fan-outs written while every pair holds credit: the
+  // promise moves only by the grants of the next cycles, not by the drop
+  // classes' windows or by the new fan-out
+  task automatic promise_on_writes();
+    int drop_out;
+    int cells_before;
+    int desc_before;
+    do_reset(3);
+    other_use = 0;
+    for (int l = 0; l < NL; l++) port_cfg[l].hold_classes = 8'h0F;
+    configure_spaces();
+    start_links('1);
+    traffic = 1;
+    hub_traffic = 1;
+    run(2500);
+    traffic = 0;
+    run(400);
+    drop_out = 0;
+    for (int k = 0; k < NP; k++) begin
+      if (!port_cfg[k/NC].hold_classes[k%NC]) drop_out += s16(h_tb[k] - r_deliv[k]);
+    end
+    if (drop_out < 200) fail($sformatf("only %0d cells outstanding on drop classes", drop_out));
+    @(negedge clk);
+    cells_before = int'(promised_cells);
+    desc_before = int'(promised_desc);
+    for (int k = 0; k < NP; k++) promise_unknown[k] = s16(h_tb[k] - r_deliv[k]) > 0;
+    for (int l = 0; l < NL; l++) begin
+      port_cfg[l].hold_classes = '1;
+      fanout[l] = {8{4'd15}};
+    end
+    for (int i = 0; i < 8; i++) begin
+      @(negedge clk);
+      if (int'(promised_cells) > cells_before + 4 * QUANTUM_CELLS)
+        fail($sformatf("promise went from %0d to %0d cells on a class mode write", cells_before,
+                       promised_cells));
+      if (int'(promised_desc) > desc_before + 4 * QUANTUM_CELLS * 15)
+        fail($sformatf("promise went from %0d to %0d descriptors on a fan-out write",
+                       desc_before, promised_desc));
+    end
+    $display("class mode and fan-out writes with %0d drop-class cells outstanding: promise %0d to %0d cells, %0d to %0d descriptors",
+             drop_out, cells_before, promised_cells, desc_before, promised_desc);
+    for (int l = 0; l < NL; l++) begin
+      fanout[l] = {8{4'(FANOUT_DEFAULT)}};
+      fanout[l][4*l+:4] = 4'(l + 1);
+    end
+    drain_and_check(0);
+    for (int l = 0; l < NL; l++) port_cfg[l].hold_classes = hold_random[l];
   endtask
 
   // Directed rules on one pair of link 0
@@ -1115,7 +1173,7 @@ module tb;
     for (int l = 0; l < NL; l++) port_cfg[l].hold_classes = '0;
     port_cfg[1].hold_classes = 8'h01;
     set_class_alpha(0, 0);
-    other_use  = FREE_TOTAL - 400;
+    other_use  = FREE_TOTAL - 400 - POOL_CELL_MARGIN;
     link_up[1] = 1'b1;
     quiet_hub  = 1;
     run(400);
@@ -1142,14 +1200,15 @@ module tb;
     if (in_use_tb[k] != 0 || s16(h_tb[k] - r_deliv[k]) != out)
       fail($sformatf(
            "pair %0d has %0d after the frees, expected %0d", k, s16(h_tb[k] - r_deliv[k]), out));
-    // Two hold pairs on 100 free cells with alpha one. The first takes its
-    // reservation and a share of what the second's reservation leaves, so
+    // Two hold pairs on 100 free cells above the margin with alpha one. The
+    // first takes its reservation and a share of what the second's
+    // reservation leaves, so
     // 20 + (100 - 20 - x) >= x stops it near 50 (a grant that fills the room
     // lowers the share after it, so the last one can pass 50 by a few cells).
     // The second still finds its reservation when its link comes up.
     port_cfg[2].hold_classes = 8'h01;
     set_class_alpha(0, 8);
-    other_use = FREE_TOTAL - 100;
+    other_use = FREE_TOTAL - 100 - POOL_CELL_MARGIN;
     link_q[1].push_back('{kind: EVT_RESYNC, express: 1'b0, tclass: '0, code: '0, value: '0});
     run(600);
     out = s16(h_tb[k] - r_deliv[k]);
@@ -1173,7 +1232,7 @@ module tb;
     set_class_alpha(0, 0);
     thresholds[pair_of(1, 0)].reserve = (CELL_W + 1)'(36);
     thresholds[pair_of(2, 0)].reserve = (CELL_W + 1)'(8);
-    other_use = FREE_TOTAL - 400;
+    other_use = FREE_TOTAL - 400 - POOL_CELL_MARGIN;
     link_q[1].push_back('{kind: EVT_RESYNC, express: 1'b0, tclass: '0, code: '0, value: '0});
     link_q[2].push_back('{kind: EVT_RESYNC, express: 1'b0, tclass: '0, code: '0, value: '0});
     run(20);
@@ -1473,9 +1532,9 @@ module tb;
     drain_and_check(1);
 
     // A nearly full buffer with hold classes only: grants stop at the
-    // unpromised free cells
+    // unpromised free cells less the margin
     do_reset(3);
-    other_use = FREE_TOTAL - 60;
+    other_use = FREE_TOTAL - 60 - POOL_CELL_MARGIN;
     for (int l = 0; l < NL; l++) port_cfg[l].hold_classes = '1;
     configure_spaces();
     start_links('1);
@@ -1483,6 +1542,8 @@ module tb;
     hub_traffic = 1;
     run(2500);
     drain_and_check(0);
+
+    promise_on_writes();
 
     $display("%0d dequeues, %0d aborts, %0d core give-backs, %0d lost grants, %0d hub grants",
              n_deq, n_abort, n_core_back, n_lost, grant_events);

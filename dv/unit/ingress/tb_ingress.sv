@@ -44,6 +44,9 @@ module tb;
   logic admit_ingress_commit_ready;
   logic bufmgr_ingress_init_done;
   logic admit_ingress_host_hold;
+  logic [CELL_W:0] free_cells;
+  logic [CELL_W:0] promised_cells;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] hold;
 
   ptl_ingress #(
       .IDLE_CYCLES(IDLE_TICK),
@@ -73,7 +76,10 @@ module tb;
       .ingress_admit_commit       (ingress_admit_commit),
       .admit_ingress_commit_ready (admit_ingress_commit_ready),
       .bufmgr_ingress_init_done   (bufmgr_ingress_init_done),
-      .admit_ingress_host_hold    (admit_ingress_host_hold)
+      .admit_ingress_host_hold    (admit_ingress_host_hold),
+      .bufmgr_ingress_free_cells  (free_cells),
+      .credit_ingress_promised_cells(promised_cells),
+      .cfg_ingress_hold           (hold)
   );
 
 `ifdef PTL_TB_FULL_LOOKUP
@@ -183,6 +189,12 @@ module tb;
   longint frames_committed[NUM_PORTS];
   int unsigned truncated_commits;
   int unsigned error_commits;
+  int unsigned no_space_commits;
+  int unsigned start_cuts;
+  int pool_floor;
+  int pool_lowest;
+  logic keep_committed;
+  cell_t kept_q[$];
 
   // Lookup model
   hdr_req_t lookup_pipe[$];
@@ -447,6 +459,32 @@ module tb;
     end
     frame = expect_q[ctx].pop_front();
     frames_committed[port_of(ctx)]++;
+    // A frame cut for space keeps the words up to the last slot of its last
+    // cell, and only frames without credit off the host are cut
+    if (commit.err == WERR_NO_SPACE) begin
+      no_space_commits++;
+      if (port_of(ctx) == HOST_PORT ||
+          (ctx < UPLINK_CTX_BASE && hold[port_of(ctx)][frame.meta.tclass])) begin
+        $error("ctx %0d frame of class %0d cut for space", ctx, frame.meta.tclass);
+        errors++;
+      end
+      if ((commit.cells == '0) ? (commit.len != '0) :
+          (int'(commit.len) != 64 * (int'(commit.cells) - 1) + 56 ||
+           int'(commit.len) >= frame.data.size())) begin
+        $error("ctx %0d cut frame of %0d bytes with %0d cells, %0d sent", ctx, commit.len,
+               commit.cells, frame.data.size());
+        errors++;
+      end else begin
+        if (commit.cells == '0) begin
+          frame.data.delete();
+          start_cuts++;
+        end else begin
+          frame.data = frame.data[0:int'(commit.len)-1];
+        end
+        frame.cells = int'(commit.cells);
+        frame.err = WERR_NO_SPACE;
+      end
+    end
     if (commit.truncated) truncated_commits++;
     if (commit.err != WERR_NONE) error_commits++;
     if (commit.in_port != port_t'(port_of(ctx))) begin
@@ -492,8 +530,12 @@ module tb;
           break;
         end
       end
-      cell_state[cell_index] = CELL_FREE;
-      free_q.push_back(cell_index);
+      if (keep_committed) begin
+        kept_q.push_back(cell_index);
+      end else begin
+        cell_state[cell_index] = CELL_FREE;
+        free_q.push_back(cell_index);
+      end
       cell_index = cell_mem[cell_index].next;
     end
     if (watch_express && ctx < UPLINK_CTX_BASE && ctx % 2 == 0) begin
@@ -523,6 +565,16 @@ module tb;
         end
         xing_ingress_valid[p] <= xing_ingress_port_up[p] && (port_fifo[p].size() > 0);
         xing_ingress_word[p]  <= (port_fifo[p].size() > 0) ? port_fifo[p][0] : '0;
+      end
+
+      // Unpromised pool seen by the unit, one cycle behind the pops
+      if (int'(free_cells) - int'(promised_cells) < pool_lowest) begin
+        pool_lowest = int'(free_cells) - int'(promised_cells);
+      end
+      if (int'(free_cells) - int'(promised_cells) < pool_floor) begin
+        $error("%0d cells unpromised, floor %0d", int'(free_cells) - int'(promised_cells),
+               pool_floor);
+        errors++;
       end
 
       // Free cells
@@ -609,6 +661,8 @@ module tb;
         check_commit(ingress_admit_commit);
       end
       admit_ingress_commit_ready <= $urandom_range(99) >= commit_stall_pct;
+
+      free_cells <= (CELL_W + 1)'(free_q.size());
     end
   end
 
@@ -641,6 +695,14 @@ module tb;
     end
     if (waited >= limit) begin
       $error("traffic did not drain");
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (port_fifo[p].size() > 0 || src_q[p][0].size() > 0 || src_q[p][1].size() > 0)
+          $display("port %0d: %0d words waiting", p, port_fifo[p].size());
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (expect_q[c].size() > 0 || open_valid[c])
+          $display("ctx %0d: %0d frames expected, open %0d", c, expect_q[c].size(), open_valid[c]);
+      end
       errors++;
     end
   endtask
@@ -881,6 +943,81 @@ module tb;
     drain(200000);
   endtask
 
+  // Unpromised pool. First only frames without credit run into the margin
+  // and are cut, then credited frames of link 1 class 2 take the pool below
+  // the margin while the host waits and the uplinks are cut or wait.
+  task automatic test_pool();
+    int unsigned start_cut;
+    longint host_before;
+    cellwr_stall_pct = 10;
+    commit_stall_pct = 10;
+    hdr_stall_pct = 10;
+    sources_hold = 1'b1;
+    drain(200000);
+
+    start_cut = no_space_commits;
+    @(negedge clk);
+    promised_cells = (CELL_W + 1)'(int'(free_cells) - int'(POOL_CELL_MARGIN) - 6);
+    pool_lowest = NUM_CELLS;
+    wait_cycles(2);
+    pool_floor = POOL_CELL_MARGIN;
+    for (int n = 0; n < 3; n++) begin
+      make_frame(8, 1'b0, 1500, 1'b0, 1);
+      make_frame(9, 1'b0, 1400, 1'b0, 2);
+      make_frame(1, 1'b0, 1500, 1'b0, 3);
+    end
+    drain(200000);
+    $display("pool: %0d frames cut at the margin, lowest unpromised %0d", no_space_commits - start_cut,
+             pool_lowest);
+    if (no_space_commits == start_cut) begin
+      $error("no frame was cut at the margin");
+      errors++;
+    end
+
+    @(negedge clk);
+    pool_floor = -NUM_CELLS;
+    hold[1][2] = 1'b1;
+    promised_cells = (CELL_W + 1)'(int'(free_cells) - 40);
+    pool_lowest = NUM_CELLS;
+    wait_cycles(2);
+    pool_floor = 0;
+    host_before = frames_committed[HOST_PORT];
+    start_cut = no_space_commits;
+    keep_committed = 1'b1;
+    for (int n = 0; n < 2; n++) begin
+      make_frame(1, 1'b0, 1000, 1'b0, 2);
+      make_frame(8, 1'b0, 700, 1'b0, 1);
+      make_frame(1, 1'b0, 300, 1'b0, 3);
+    end
+    make_frame(HOST_PORT, 1'b0, 900, 1'b0, 0);
+    wait_cycles(20000);
+    if (frames_committed[HOST_PORT] != host_before) begin
+      $error("host frame committed below the margin");
+      errors++;
+    end
+    @(negedge clk);
+    promised_cells = '0;
+    keep_committed = 1'b0;
+    while (kept_q.size() > 0) begin
+      cell_state[kept_q[0]] = CELL_FREE;
+      free_q.push_back(kept_q.pop_front());
+    end
+    drain(200000);
+    $display("pool: %0d frames cut below the margin, %0d of them at their start, lowest unpromised %0d",
+             no_space_commits - start_cut, start_cuts, pool_lowest);
+    if (start_cuts == 0) begin
+      $error("no frame was dropped at its start word");
+      errors++;
+    end
+    if (pool_lowest >= int'(POOL_CELL_MARGIN)) begin
+      $error("credited frames never took the pool below the margin");
+      errors++;
+    end
+    pool_floor = -NUM_CELLS;
+    hold = '0;
+    sources_hold = 1'b0;
+  endtask
+
   task automatic check_all_free();
     // Idle contexts give their cells back after two idle ticks
     wait_cycles(IDLE_TICK + 40);
@@ -906,6 +1043,14 @@ module tb;
     held_cells = 0;
     truncated_commits = 0;
     error_commits = 0;
+    no_space_commits = 0;
+    start_cuts = 0;
+    pool_floor = -NUM_CELLS;
+    pool_lowest = NUM_CELLS;
+    free_cells = '0;
+    promised_cells = '0;
+    hold = '0;
+    keep_committed = 1'b0;
     for (int c = 0; c < NUM_CELLS; c++) begin
       cell_state[c] = CELL_FREE;
       free_q.push_back(cell_t'(c));
@@ -960,6 +1105,7 @@ module tb;
     if (test_name == "all" || test_name == "oversize") test_oversize();
     if (test_name == "all" || test_name == "reset") test_reset();
     if (test_name == "all" || test_name == "host_hold") test_host_hold();
+    if (test_name == "all" || test_name == "pool") test_pool();
     if (test_name == "lookup_all") begin
       test_short_tail();
       test_random();
@@ -970,6 +1116,7 @@ module tb;
       test_oversize();
       test_reset();
       test_host_hold();
+      test_pool();
     end
     check_all_free();
 
