@@ -10,8 +10,8 @@ module ptl_admit
   import ptl_pkg::*;
   import ptl_stream_pkg::*;
 #(
-    parameter int unsigned DESC_MARGIN = 4,
-    parameter int unsigned OUT_DEPTH   = 2,
+    parameter int unsigned DESC_MARGIN      = 4,
+    parameter int unsigned OUT_DEPTH        = 2,
     // Unpromised descriptors below which a copy without credit is dropped,
     // and below which the host takes no new cell
     parameter int unsigned DESC_FLOOR       = POOL_DESC_MARGIN,

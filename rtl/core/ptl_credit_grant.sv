@@ -94,19 +94,19 @@ module ptl_credit_grant
   typedef logic [PROMISE_DESC_W-1:0] promise_desc_t;
 
   // Per-pair state
-  credit_t     [  NUM_PAIRS-1:0]            outstanding;
-  credit_t       [NUM_PAIRS-1:0]            promise_cells;
-  promise_desc_t [NUM_PAIRS-1:0]            promise_desc;
-  logic        [  NUM_PAIRS-1:0][USE_W-1:0] in_use;
-  logic        [  NUM_PAIRS-1:0]            sync_dirty;
+  credit_t       [  NUM_PAIRS-1:0]            outstanding;
+  credit_t       [  NUM_PAIRS-1:0]            promise_cells;
+  promise_desc_t [  NUM_PAIRS-1:0]            promise_desc;
+  logic          [  NUM_PAIRS-1:0][USE_W-1:0] in_use;
+  logic          [  NUM_PAIRS-1:0]            sync_dirty;
 
   // Unpromised pool and the part of it not set aside for reservations
-  logic signed [     POOL_W-1:0]            pool;
-  logic signed [     POOL_W-1:0]            grant_pool;
-  logic signed [     POOL_W-1:0]            shared_pool;
-  logic        [    TOTAL_W-1:0]            reserve_unused_s2;
-  logic signed [DESC_POOL_W-1:0]            desc_pool;
-  logic        [    SHARE_W-1:0]            desc_share;
+  logic signed   [     POOL_W-1:0]            pool;
+  logic signed   [     POOL_W-1:0]            grant_pool;
+  logic signed   [     POOL_W-1:0]            shared_pool;
+  logic          [    TOTAL_W-1:0]            reserve_unused_s2;
+  logic signed   [DESC_POOL_W-1:0]            desc_pool;
+  logic          [    SHARE_W-1:0]            desc_share;
 
   assign pool = POOL_W'(free_cells) - POOL_W'(promised_cells);
   assign grant_pool = pool - POOL_W'(CELL_RESERVE);
@@ -121,7 +121,7 @@ module ptl_credit_grant
   localparam int unsigned HOLD_COUNT_W = PAIR_W + 1;
   localparam int unsigned HOLD_SHIFT_W = $clog2(PAIR_W + 1);
 
-  logic signed [DESC_POOL_W-1:0] desc_grantable;
+  logic signed [ DESC_POOL_W-1:0] desc_grantable;
   logic        [HOLD_COUNT_W-1:0] hold_count;
   logic        [HOLD_SHIFT_W-1:0] hold_shift;
 
@@ -214,8 +214,7 @@ module ptl_credit_grant
   // within the unpromised descriptors. Without these the pairs together
   // promise more descriptors than exist at fan-outs above one, and every
   // copy from an uplink or the host finds none.
-  assign scan_desc_room = (room_t'(desc_share) - room_t'(promise_desc[scan_pair]))
-                          >>> fanout_shift(
+  assign scan_desc_room = (room_t'(desc_share) - room_t'(promise_desc[scan_pair])) >>> fanout_shift(
       scan_fanout
   );
 
