@@ -752,7 +752,7 @@ Cells leave the free list while a frame is received, one ahead of the data: each
 
    * - Cell taken for
      - Never leaves fewer unpromised than
-     - Always taken when at least this many are unpromised before it
+     - Allowed whenever at least this many are unpromised before it
    * - A frame of a hold class of an endpoint link (a credited frame), including its head cell when the context holds none
      - 0
      - 2
@@ -760,7 +760,7 @@ Cells leave the free list while a frame is received, one ahead of the data: each
      - 128 (the cell margin)
      - 130
 
-Between the two bounds a take may go either way, because the counts it is decided on can miss the take of the cycle before. A frame is credited when its metadata word names a class that is a hold class of its link at that moment.
+Between the two bounds a take may go either way, because the counts it is decided on can miss the take of the cycle before. One cell leaves the free list per cycle, so an allowed take can still wait a few cycles for its turn. A frame is credited when its metadata word names a class that is a hold class of its link at that moment.
 
 A credited frame that finds no cell waits, and its link stops taking words until a cell is free. An uplink frame or a drop-class frame of an endpoint link that needs a cell the rule refuses is cut. The rest of it is discarded, and the frame is dropped and counted as ``DROP_NO_SPACE`` at its ingress port. It is not checked further, so it never reaches the stream filter or recovery and changes no meter or sequence state. Such a frame that starts on a context without a head cell while its takes are refused is dropped whole in the same way, takes no cell, and is counted once, so it never waits in its port crossing. A host frame is held through ``s_axis_tready`` instead and is never cut. For example, with 140 cells unpromised and one 1,500-byte uplink frame arriving at an idle hub, the frame takes cells until 128 or 129 are left and is then cut, about 11 cells in, and the credited frames of the endpoints still find every cell they were granted.
 
