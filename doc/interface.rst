@@ -742,13 +742,13 @@ The reservations of the uplinks, the host and the drop classes are threshold flo
 Unpromised pool
 ~~~~~~~~~~~~~~~
 
-The promised cells are counted per (link, class). A grant adds its cells when the class is a hold class at the time of the grant, and the link's reports of cells received for that class take them away again, down to zero. The promised descriptors are counted in the same way: a grant adds its cells times the class's fan-out at the time of the grant, a report takes away its cells times the fan-out at the time of the report, and a class whose promised cells reach zero has no promised descriptors left either. A re-sync without state clears both counts of the link. So a write of ``hold_classes`` or ``PORT_FANOUT`` changes later grants and reports only, never a promise already made. For example, a drop class that becomes a hold class brings none of its outstanding credit into the promise, and a class whose fan-out is raised from 2 to 4 keeps its promised descriptors until its credit comes back. The unpromised cells are the free cells less the promised cells, and the unpromised descriptors are the free descriptors less the promised descriptors. From ``init_done`` on, in every core cycle and under any traffic, the free cells are at least the promised cells and the free descriptors at least the promised descriptors.
+The promised cells are counted per (link, class). A grant adds its cells when the class is a hold class at the time of the grant, and the link's reports of cells received for that class take them away again, down to zero. The promised descriptors are counted in the same way: a grant adds its cells times the class's fan-out at the time of the grant, a report takes away its cells times the fan-out at the time of the report, and a class whose promised cells reach zero has no promised descriptors left either. A re-sync without state clears both counts of the link. So a write of ``hold_classes`` or ``PORT_FANOUT`` changes later grants and reports only, never a promise already made. For example, a drop class that becomes a hold class brings none of its outstanding credit into the promise, and a class whose fan-out is raised from 2 to 4 keeps the descriptors it promised at 2 and gives them back as its credit comes back. The unpromised cells are the free cells less the promised cells, and the unpromised descriptors are the free descriptors less the promised descriptors. From ``init_done`` on, in every core cycle and under any traffic, the free cells are at least the promised cells and the free descriptors at least the promised descriptors.
 
 Cells leave the free list while a frame is received, one ahead of the data: each ingress context holds the cell it fills and, while a frame is open, the one after it. A context also holds a head cell for its next frame while it is idle. Every cell is taken against the unpromised cells at the moment it is taken, as follows.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 50 25 25
 
    * - Cell taken for
      - Never leaves fewer unpromised than
@@ -764,7 +764,7 @@ Between the two bounds a take may go either way, because the counts it is decide
 
 A credited frame that finds no cell waits, and its link stops taking words until a cell is free. An uplink frame or a drop-class frame of an endpoint link that needs a cell the rule refuses is cut. The rest of it is discarded, and the frame is dropped and counted as ``DROP_NO_SPACE`` at its ingress port. It is not checked further, so it never reaches the stream filter or recovery and changes no meter or sequence state. Such a frame that starts on a context without a head cell while its takes are refused is dropped whole in the same way, takes no cell, and is counted once, so it never waits in its port crossing. A host frame is held through ``s_axis_tready`` instead and is never cut. For example, with 140 cells unpromised and one 1,500-byte uplink frame arriving at an idle hub, the frame takes cells until 128 or 129 are left and is then cut, about 11 cells in, and the credited frames of the endpoints still find every cell they were granted.
 
-Descriptors are taken at admission, one per admitted copy, in the same way. The copies of a credited frame up to its own promise, which is its cells times the fan-out of its class, counted in ascending port order, are admitted while the unpromised descriptors stay at least 0 after them. Further copies of a credited frame and every copy without credit are admitted only while more than 1,088 stay unpromised (the descriptor margin). A copy refused here is dropped as ``DROP_FANOUT`` (credited frame) or ``DROP_NO_DESC``. For example, a credited 60-byte broadcast at fan-out 2 has two copies within its promise and eight that must find the pool above 1,088.
+Descriptors are taken at admission, one per admitted copy, in the same way. The copies of a credited frame up to its own promise, which is its cells times the fan-out of its class, counted in ascending port order, are admitted while the unpromised descriptors stay at least 0 after them. Further copies of a credited frame and every copy without credit are admitted only while more than 1,088 stay unpromised (the descriptor margin). Admission decides on counts a cycle old and keeps 4 descriptors more in hand, so a copy may be refused with up to 4 descriptors above these floors. A copy refused here is dropped as ``DROP_FANOUT`` (credited frame) or ``DROP_NO_DESC``. For example, a credited 60-byte broadcast at fan-out 2 has two copies within its promise and eight that must find the pool above 1,088.
 
 The margins keep room for the credited frames between the link and the buffer. The link reports a frame's cells, and so ends its promise, when the frame passes its check. The frame's cells are taken a little before or after that report reaches the counts, and its descriptors only when admission hands out its copies. So up to 112 credited cells (14 per endpoint link) and up to 107 credited frames of 10 copies each can be on their way without a promise, and the margins of 128 cells and 1,088 descriptors cover them. The derivation is given in the architecture document. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so takes without credit and grants leave the same room.
 

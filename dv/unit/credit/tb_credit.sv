@@ -1170,6 +1170,13 @@ module tb;
     int k;
     int out;
     k = pair_of(1, 0);
+    // Every link restarts first. The promise of a class stays until its
+    // credit comes back, whatever its mode is later, so the credit left from
+    // the directed rules would count here.
+    for (int l = 0; l < NL; l++) begin
+      link_q[l].push_back('{kind: EVT_RESYNC, express: 1'b0, tclass: '0, code: '0, value: '0});
+    end
+    run(40);
     for (int l = 0; l < NL; l++) port_cfg[l].hold_classes = '0;
     port_cfg[1].hold_classes = 8'h01;
     set_class_alpha(0, 0);
