@@ -283,7 +283,7 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        frames may take the pool down to zero, and everything else stops at
        the margins, which cover the credited cells and frames between a
        link's check and the buffer (112 cells and 107 frames of 10 copies).
-     - ``hub_saturation_pool`` and its seeds 2 and 3 (the pool check on in every top-level test), ``hub_pool_burst``, ``hub_pool_grant_pop``, ``hub_pool_thresh_live`` and ``hub_pool_reset_core`` (the pool at its floor while every port starts a frame, grants meet takes, thresholds change and the core is reset), ``ingress`` (takes at and below the margin)
+     - ``hub_saturation_pool`` and its seeds 2 to 4 (the pool check on in every top-level test), ``hub_pool_burst``, ``hub_pool_grant_pop``, ``hub_pool_thresh_live`` and ``hub_pool_reset_core`` (the pool at its floor while every port starts a frame, grants meet takes, thresholds change and the core is reset), ``ingress`` (takes at and below the margin)
    * - 28
      - Credited frames with more copies than their promise take
        descriptors down to zero. Endpoints that keep their returns back and

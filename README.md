@@ -62,8 +62,8 @@ equivalence and netlist results. The register header for software is
 
 This is not release 1.0 yet. Every feature of the first release is built and
 tested at the top level and every target of the requirements has a measured
-figure, but two saturation tests fail (a drain that does not finish and the
-pool promise check), line and branch coverage is not yet in CI, four block
+figure, but the drain of one saturation seed does not finish (in two tests),
+line and branch coverage is not yet in CI, four block
 proofs are not closed and the hub has not been laid out whole (see Known
 issues).
 
@@ -108,6 +108,7 @@ measured it. The `make test` figures are those of the last full CI run.
 | Back-to-back 64-byte frames into the host port | 9 host clocks a frame | line rate of a 10 Gb/s port (10.5 clocks) | `make test` (`hub_line_rate`) |
 | Shaped class of 64-byte frames on an uplink | 2.504 Gb/s for an idle slope of 2.500 Gb/s, within idle slope times time plus hiCredit in every window | 802.1Qav | `make test` (`hub_cbs`) |
 | Saturation, 1 ms of traffic on three seeds: each port's share of what its gates allow | every port at least 100.00% on all three seeds, no hold-class frame lost. `hub_saturation_2` then fails its drain (see Known issues) | at least 99%, no hold-class frame lost | `make test` (`hub_saturation`, `_2`, `_3`) |
+| Credit promise, saturation with the pool check in every cycle: lowest unpromised cells and descriptors | 106 cells and 3,016 descriptors (seed 22), 115 and 2,999 (seed 38), 117 and 3,065 (seed 39), 118 and 3,026 (seed 40), never below zero. Single runs of these tests on this tree, not a full CI run. Seed 38 then fails its drain (see Known issues) | free cells at least the promised cells and free descriptors at least the promised descriptors in every cycle | `make test` (`hub_saturation_pool`, `_2`, `_3`, `_4`) |
 | Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 108 to 110 windows each, later frames 0 to 12.8 ns after the end of the frame before, counted in port clocks | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`) |
 | Timestamps against their timestamp points | receive -2.8 to 4.5 ns, transmit -2.0 to 5.0 ns | within 6.4 ns | `make test` (`hub_txts`) |
 | Preemption hold at its time tag | the preemptable stream stops at most 146.9 ns after the tag, the express frame starts 0 to 6.2 ns after its window opens | 224 ns plus one link clock, 12.8 ns | `make test` (`hub_hold_timing`) |
@@ -136,14 +137,15 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Item | Reason |
 |---|---|
 | `hub_saturation_2` | After the fix of the admission stall below, the drain at the end of this run fails: 2 ms after traffic stops, 28 class 0 copies to endpoint link 5 are still queued in the hub while the link is idle with credit in hand. The same run from a scratch copy of the testbench with a 20 ms drain window passed, every copy delivered and nothing lost, so the copies do leave, but the queue sits idle for a long time while its link has credit. The cause (a gate, a shaper or the scheduler) was not found. The test's 2 ms drain window is left as it is. |
-| `hub_saturation_pool` | The same saturation run with the credit promise checked in every cycle. The free cells fall below the cells promised to the endpoints (lowest -107 on seed 22, -109 and -64 on the other seeds), because frames still being received, uplink frames within their reservation and drop-class copies within their egress reservation take cells without regard to the promise. The descriptors keep their promise (lowest 2,249 unpromised). No hold-class frame was lost in these runs. The promise is not kept by construction. |
+| `hub_saturation_pool_2` | The saturation run of `hub_saturation_2` (seed 38). Its pool check held in every cycle (lowest 115 cells and 2,999 descriptors unpromised), and the run then fails the same drain as `hub_saturation_2`: 37 class 0 copies to endpoint link 5 are still queued 2 ms after traffic stops while the link has credit in hand. |
+| Pool margins | The cell margin covers packets of at least 60 bytes. A flood of runt packets on one link, each reported as a whole cell, can make the credited frames of that link wait for cells, but it never breaks the promise. An uncorrectable free list entry lowers the free cells, and so the unpromised cells, by one without a take. The ring testbench (`hub_recovery*`) binds no checkers, so its runs do not check the promise. |
 | `hub_late_express` | Express copies on link 0 whose class 7 window is 276 ns long, for a 60-byte packet that projects to 256 ns. The specification now gives the fit check's margin (a frame is always eligible when its gate is open 48 ns longer than its projected time plus the guard band), so these copies wait for a window that never fits and are neither sent nor counted, while the test expects each to be sent or counted late. A frame that fits no window of its class blocks its queue. |
 | `credit`, `credit_x`, `hub_reset_core`, `hub_recovery` | Listed because they failed in the Verilator run of `make coverage`. Their causes were fixed since (an unfair descriptor share that starved hold classes late in the scan, grants and syncs of a link that is down taken after a core reset, and ring bit errors drawn from the shared random sequence), and all pass in the simulator, but no coverage run on the current tree has confirmed them. |
 | Admission stall, fixed | Admission made a frame's first enqueue wait for its reference count but flagged the first destination step instead of the first admitted copy, so a drift in a 3-bit counter could stop every ingress port for good after a few milliseconds of saturation. This overflowed uplink crossings and took endpoint links down through their replay limit. Fixed and tested by `hub_admit_first_dropped`. The long saturation run (`make test-long`, `hub_saturation_long`) was not rerun to its end on the fixed tree, and no run has yet reached 10,000 frames on every port, because the endpoint links receive only 100 to 200 frames per millisecond under saturation. |
 | Coverage outside CI | The coverage build is now about ten times faster (one C++ function per test, one process for the APB master), but a full run on a loaded machine still took 92 minutes, and at the current build settings it needs an estimated 25 to 30 minutes on this 8-core machine and about 80 minutes on a 2-core one. In that run three tests failed only in Verilator: `hub_putback_windows` (class 0 sent 98.96% of what its windows allow), `hub_saturation_2` (order errors and stuck copies, likely the admission stall fixed since) and `hub_port_down_lookup` (6 routeless drops for 8 frames). None was analysed. The rest of CI (lint, test, elab, mutants, formal) took 22 minutes in a clean clone on this machine. |
 | Cover points | 57 of 95 bins were hit in the last coverage run, on a tree without the new error, drop, gate, shaper, preemption and recovery-window tests, which were written for most of the 38 missed bins and checked in the simulator through the visible counters. The uplink FIFO overflow bins and `ERR_LEAK` cannot be reached from the ports. `DROP_LATE` on a link waits on `hub_late_express`. The FRER reset by frame cannot be told from a reset by the sweep at the ports. |
 | Equivalence | The queue manager, egress and scheduler read past the end of arrays that are not 2^n deep (4, 22 and 2 places), and their proofs give no answer while that x must match. Arrays of 2^n entries or a default on those reads would let them close. The credit manager's proof gives no answer. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
-| Layout | The hub has not been laid out whole. The link crossing, the FRER unit, the buffer manager, the queue manager, admission and the gate unit changed after their layouts and proofs, which were not rerun. Hold slack at the fast corner is 7.4 ps on the scheduler and 8.8 ps on the queue manager. |
+| Layout | The hub has not been laid out whole. The link crossing, the FRER unit, the buffer manager, the queue manager, admission, the ingress, the credit manager and the gate unit changed after their layouts and proofs, which were not rerun. Hold slack at the fast corner is 7.4 ps on the scheduler and 8.8 ps on the queue manager. |
 | Netlist simulation | Only `hub_smoke` runs on the whole hub netlist, and that netlist keeps one copy of each unit per parameter set. The netlist of the default `make synth` was not simulated. `frer_psfp_commit_ready` is unknown from 3.46 us in the netlist run, which looks harmless but was not proved. |
 | State in flops | The FRER flight queue is behind the RAM wrapper as two circular queues, but at eight entries both stay under 4,096 bits and are built in flops, which costs 1,835 more registers than before. |
 | Gate window margin | The start window is carried in 8 ns units, and the fit check asks for the projected time plus 32 ns, so up to 48 ns of a window can go unused. |
