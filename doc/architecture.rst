@@ -400,26 +400,26 @@ bytes are runts and break this bound, because a packet of one data word is
 reported as a whole cell. A flood of them can make credited frames of the
 same link wait, but it never breaks the promise.
 
-A credited frame may start without a head cell, and the context then takes
-its head at the credited floor. A context without credit whose next cell is
+A credited frame may start without a head cell, and the context then takes its
+head at the credited floor. A context without credit whose next cell is
 refused by the gate cuts its frame when it needs that cell, which is when a
 data word arrives for the last slot of its current cell and it holds no next
-cell. The frame record takes
-the word error ``WERR_NO_SPACE``, and from then on the context discards the
-frame's words as it does past 30 cells. The end of the frame still closes the
-current cell, so the chain ends normally. ``ptl_psfp`` and ``ptl_frer``
-treat the frame like any bad frame, and ``ptl_admit`` counts it as
-``DROP_NO_SPACE``. Credited frames and the host context wait instead. A
-frame without credit that finds no head cell when its start word arrives
-waits for one while the gate is open, which is a few cycles, and a context
-that has given its spare back asks for a head cell again while a start word
-waits. If the gate is shut, the context takes the start word at once with
-``WERR_NO_SPACE`` and discards the rest of the frame. Such a frame ends
-without any cell: its record is marked as written at its end, it is
-committed with no cells, and admission counts it and sends no reference
-count for it. Waiting instead would block the link's crossing, which both
-contexts of a link share, so a credited frame behind it would wait too, and
-an uplink crossing would overflow.
+cell. The frame record takes the word error ``WERR_NO_SPACE``, and from then
+on the context discards the frame's words as it does past 30 cells. The end of
+the frame still closes the current cell, so the chain ends normally.
+``ptl_psfp`` and ``ptl_frer`` treat the frame like any bad frame, and
+``ptl_admit`` counts it as ``DROP_NO_SPACE``. Credited frames and the host
+context wait instead. A frame without credit that finds no head cell when its
+start word arrives waits for one while the gate is open, which is a few
+cycles, and a context that has given its spare back asks for a head cell again
+while a start word waits. If the gate is shut, the context takes the start
+word at once with ``WERR_NO_SPACE`` and discards the rest of the frame. Such a
+frame ends without any cell: its record is marked as written at its end, it is
+committed with no cells, and admission counts it and sends no reference count
+for it. Waiting instead would block the link's crossing, which both contexts
+of a link share, so a credited frame behind it would wait too, and an uplink
+crossing would overflow. A cut frame asks for no further cell, since one taken
+for a frame that ends without a cell would stay held.
 
 Descriptors are taken in the copy stage of ``ptl_admit``, one per admitted
 copy. The unpromised descriptors it uses are a cycle old, so it subtracts the
@@ -428,12 +428,12 @@ the copy stage and 4 more. The first copies of a credited frame, up to its
 cells times the fan-out of its class, go ahead if at least one descriptor
 remains after that, and any other copy if more than 1,088 remain. The first
 stage ranks the destinations in port order as before and compares each rank
-with both limits. Copies beyond a credited frame's own promise would
-otherwise take the pool down to zero, and they stay queued for as long as
-egress holds them, so no margin could cover them. The grants keep 1,536 unpromised, which covers the stale counts in
-the same way as for cells. The descriptor margin covers the credited frames
-between the link's check and the copy stage, whose descriptors left the
-promise with their cells:
+with both limits. Copies beyond a credited frame's own promise would otherwise
+take the pool down to zero, and they stay queued for as long as egress holds
+them, so no margin could cover them. The grants keep 1,536 unpromised, which
+covers the stale counts in the same way as for cells. The descriptor margin
+covers the credited frames between the link's check and the copy stage, whose
+descriptors left the promise with their cells:
 
 * 7 frames in each link crossing (a 60-byte packet needs 9 words), 56 in all
 * 2 frame records in each of the 16 link contexts, 32 in all
