@@ -34,13 +34,15 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - High
      - Grants add to promised cell and descriptor counts. Drop classes,
        uplinks and thresholds see only unpromised space. Copies beyond the
-       promise are counted as fan-out overrun. The host takes no new cell
-       while 32 or fewer free cells or 200 or fewer free descriptors are
-       unpromised, and the grants leave 512 free descriptors unpromised.
-       The descriptors of each hold class stay within an equal share, so no
-       class visited late is starved. The cell promise is not kept by
-       construction (see Flow control and admission in the interface
-       specification).
+       promise are counted as fan-out overrun. Every cell is taken from the
+       free list against the unpromised cells at that moment, with a floor
+       of 0 for credited frames and 128 for everything else, and every
+       descriptor likewise at admission with floors of 0 and 1,088. A frame
+       without credit that needs a cell at the margin is cut and counted as
+       ``DROP_NO_SPACE``, and the host waits. The grants leave 128 cells and
+       1,536 descriptors unpromised, and the descriptors of each hold class
+       stay within an equal share, so no class visited late is starved (see
+       Unpromised pool in the interface specification).
      - ``credit`` (hold classes with a nearly full buffer, every hold class
        granted while the descriptors bind, seeds 1 to 30),
        ``hub_saturation_pool`` and ``hub_cell_rate_pool`` (free cells and
@@ -298,3 +300,78 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        a list that opens it is swapped in or the guard band is lowered.
      - ``hub_gate_never_open``, ``hub_gate_swaps`` (20 us guard band),
        ``gate`` (class 3 of link 2 kept, then sent)
+   * - 30
+     - A credited frame's promise ends when its link reports the cells, at
+       the frame's check, but the ingress context takes the cells later. In
+       between the cells show as unpromised, and an uplink frame, a host
+       frame or a drop-class frame can take them, after which the credited
+       frame takes cells promised to another class. Frames in reception,
+       spares and the commit pipeline also took cells and descriptors on
+       counts that did not show them (lowest unpromised count -107 cells in
+       saturation).
+     - High
+     - Every take is checked when it is made, on counts that are at most
+       two pops and one grant old, and its floor covers them. Credited
+       frames may take the pool down to zero, and everything else stops at
+       the margins, which cover the credited cells and frames between a
+       link's check and the buffer (112 cells and 107 frames of 10 copies).
+     - ``hub_saturation_pool`` and its seeds 2 to 4 (the pool check on in every top-level test), ``hub_pool_burst``, ``hub_pool_grant_pop``, ``hub_pool_thresh_live`` and ``hub_pool_reset_core`` (the pool at its floor while every port starts a frame, grants meet takes, thresholds change and the core is reset), ``ingress`` (takes at and below the margin)
+   * - 31
+     - Credited frames with more copies than their promise take
+       descriptors down to zero. Endpoints that keep their returns back and
+       send 60-byte broadcasts at fan-out 2 (2 descriptors promised, 10
+       taken per frame) empty the unpromised descriptors, and a unicast
+       hold-class frame within its own promise is then dropped as
+       ``DROP_FANOUT``.
+     - High
+     - Only the copies within a credited frame's own promise (its cells
+       times its fan-out, in port order) may take the pool down to zero.
+       Its further copies stop at the 1,088-descriptor margin like copies
+       without credit.
+     - ``admit`` (credited broadcasts with the pool under the margin)
+   * - 32
+     - A start word of a frame without credit that waits for a head cell
+       while the pool is at its margin blocks the link's crossing, which
+       both contexts share. A credited frame behind it waits as long as
+       egress frees nothing, and its link may reach the replay limit.
+     - High
+     - Such a frame is dropped whole at its start word as
+       ``DROP_NO_SPACE`` and takes no cell. A credited frame takes its head
+       cell at floor 0.
+     - ``ingress`` (uplink and drop-class frames dropped at their start word while credited frames take the pool below the margin)
+   * - 33
+     - With the pool at its margin, uplink frames wait for head cells until
+       their crossing overflows, so congestion raises
+       ``ERR_FIFO_OVERFLOW`` and counts ``DROP_FIFO_OVERFLOW`` instead of
+       ``DROP_NO_SPACE``.
+     - Medium
+     - The fix of case 32. An uplink frame never waits for a cell.
+     - ``ingress``, ``hub_saturation_pool`` (no error bit set)
+   * - 34
+     - A write of ``PORT_FANOUT`` rescales the promised descriptors at once,
+       because they were the credit outstanding times the fan-out of the
+       moment. Raising every fan-out from 2 to 4 with 4,992 descriptors
+       promised promises 9,984 of 8,192.
+     - Medium
+     - The promised descriptors are kept per (link, class): a grant adds its
+       cells times the fan-out at the grant, a return takes away its cells
+       times the fan-out of the moment, and they go to zero with the
+       promised cells.
+     - ``credit`` (fan-out and class mode written with credit outstanding)
+   * - 35
+     - A write of ``hold_classes`` that makes a drop class a hold class
+       pulls its outstanding credit window into the promise without any
+       check against the pool, so 8 links with 32 cells each take the pool
+       126 cells below zero at once.
+     - Medium
+     - The promised cells are kept per (link, class) as well, raised only
+       by hold-class grants and lowered by returns, whatever the class mode
+       is later.
+     - ``credit`` (fan-out and class mode written with credit outstanding)
+   * - 36
+     - The floor of a take without credit was given as "more than 128" in
+       one place and "at least 128 after the take" in another.
+     - Low
+     - One rule, with both bounds: a take without credit never leaves fewer
+       than 128 unpromised and is always made with 130 or more before it.
+     - ``ingress`` (pool floor checked in every cycle)
