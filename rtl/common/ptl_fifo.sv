@@ -18,6 +18,7 @@ module ptl_fifo #(
 
   localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
+  localparam int unsigned SPAN = 2 ** PTR_W;
 
   logic [WIDTH-1:0] mem         [DEPTH];
   logic [PTR_W-1:0] wr_ptr;
@@ -60,8 +61,20 @@ module ptl_fifo #(
     end
   end
 
+  // Read through a copy padded to 2^n entries with zeros, so that the read
+  // pointer has no value past the end even where DEPTH is not a power of two
+  logic [WIDTH-1:0] mem_padded[SPAN];
+
+  for (genvar i = 0; i < SPAN; i++) begin : g_padded
+    if (i < DEPTH) begin : g_entry
+      assign mem_padded[i] = mem[i];
+    end else begin : g_zero
+      assign mem_padded[i] = '0;
+    end
+  end
+
   assign full     = (count == FULL_COUNT);
   assign empty    = (count == '0);
-  assign pop_data = mem[rd_ptr];
+  assign pop_data = mem_padded[rd_ptr];
 
 endmodule

@@ -78,6 +78,7 @@ module ptl_egress
   localparam int unsigned RELEASE_COUNT_W = $clog2(RELEASE_DEPTH + 1);
   // Reads already granted that can still end a copy
   localparam int unsigned RELEASE_SLACK = 4;
+  localparam int unsigned CTX_SPAN = 2 ** CTX_W;
 
   function automatic port_t port_of_ctx(input int unsigned c);
     if (c < UPLINK_CTX_BASE) begin
@@ -132,8 +133,12 @@ module ptl_egress
   cell_t                     cell_next;
   logic                      cell_fatal;
 
-  // Dispatch routing
-  assign egress_sched_dispatch_ready = dispatch_room[sched_egress_dispatch.ctx];
+  // Dispatch routing. The room flags are padded with zeros to every value of
+  // ctx_t, so a context number past the last one reads as no room.
+  logic [CTX_SPAN-1:0] dispatch_room_padded;
+
+  assign dispatch_room_padded = CTX_SPAN'(dispatch_room);
+  assign egress_sched_dispatch_ready = dispatch_room_padded[sched_egress_dispatch.ctx];
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -427,6 +432,11 @@ module ptl_egress
     end
   end
 
+  // Request index of the context that a descriptor response names
+  desc_idx_t [CTX_SPAN-1:0] desc_request_idx_padded;
+
+  assign desc_request_idx_padded = $bits(desc_request_idx_padded)'(desc_request_idx);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egress_stats_drop_valid   <= 1'b0;
@@ -454,7 +464,7 @@ module ptl_egress
     if (bufmgr_egress_desc_valid && bufmgr_egress_desc_fatal) begin
       egress_irq_desc_err.kind  <= ERR_DESC_ECC;
       egress_irq_desc_err.port  <= port_of_ctx(32'(bufmgr_egress_desc_tag));
-      egress_irq_desc_err.index <= 16'(desc_request_idx[bufmgr_egress_desc_tag]);
+      egress_irq_desc_err.index <= 16'(desc_request_idx_padded[bufmgr_egress_desc_tag]);
     end
   end
 

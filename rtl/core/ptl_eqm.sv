@@ -66,6 +66,7 @@ module ptl_eqm
   localparam int unsigned LINK_CODE_W = LINK_W + LINK_HAM_W + 1;
   localparam int unsigned FLUSH_DEPTH = 2;
   localparam int unsigned ENQ_DEPTH = 2;
+  localparam int unsigned QUEUE_SPAN = 2 ** QUEUE_W;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -89,6 +90,19 @@ module ptl_eqm
       queue_hold[q] = queue_busy[q] || queue_epoch_full[q];
     end
   end
+
+  // Queue state as read by a queue number. Every copy is padded with zeros
+  // to the 128 values of queue_t, so a number past the last queue reads as
+  // an empty, idle queue rather than past the end of the array.
+  count_t    [QUEUE_SPAN-1:0] queue_count_padded;
+  qentry_t   [QUEUE_SPAN-1:0] queue_head_padded;
+  desc_idx_t [QUEUE_SPAN-1:0] queue_tail_padded;
+  logic      [QUEUE_SPAN-1:0] queue_busy_padded;
+
+  assign queue_count_padded = $bits(queue_count_padded)'(queue_count);
+  assign queue_head_padded  = $bits(queue_head_padded)'(queue_head);
+  assign queue_tail_padded  = $bits(queue_tail_padded)'(queue_tail);
+  assign queue_busy_padded  = QUEUE_SPAN'(queue_busy);
 
   // Enqueue input buffer
   logic enq_fifo_full;
@@ -127,6 +141,8 @@ module ptl_eqm
   // number from the scheduler only selects
   logic [NUM_QUEUES-1:0] queue_ready;
   logic [NUM_QUEUES-1:0] queue_single;
+  logic [QUEUE_SPAN-1:0] queue_ready_padded;
+  logic [QUEUE_SPAN-1:0] queue_single_padded;
 
   always_comb begin
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
@@ -135,14 +151,18 @@ module ptl_eqm
     end
   end
 
+  assign queue_ready_padded  = QUEUE_SPAN'(queue_ready);
+  assign queue_single_padded = QUEUE_SPAN'(queue_single);
+
   assign sched_queue = sched_eqm_deq_queue;
-  assign eqm_sched_deq_ready = queue_ready[sched_queue];
+  assign eqm_sched_deq_ready = queue_ready_padded[sched_queue];
   assign sched_fire = sched_eqm_deq_valid && eqm_sched_deq_ready;
 
   // Flush pick, two cycles ahead of the flush itself. The arbiter sees the
   // requests of the cycle before, and the flush checks them again when it
   // fires, so a stale pick only costs a cycle.
   logic   [NUM_QUEUES-1:0] flush_request;
+  logic   [QUEUE_SPAN-1:0] flush_request_padded;
   logic   [NUM_QUEUES-1:0] flush_request_q;
   logic   [NUM_QUEUES-1:0] flush_grant;
   logic                    flush_pick_valid;
@@ -157,6 +177,8 @@ module ptl_eqm
       flush_request[q] = queue_down[q] && (queue_count[q] != '0) && !queue_hold[q];
     end
   end
+
+  assign flush_request_padded = QUEUE_SPAN'(flush_request);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,13 +229,13 @@ module ptl_eqm
   logic   push_needs_ram;
 
   assign push_queue = sched_eqm_push_queue;
-  assign push_needs_ram = (queue_count[push_queue] != '0);
-  assign eqm_sched_push_ready = !init_active_q && !queue_busy[push_queue] && !sched_fire;
+  assign push_needs_ram = (queue_count_padded[push_queue] != '0);
+  assign eqm_sched_push_ready = !init_active_q && !queue_busy_padded[push_queue] && !sched_fire;
   assign push_fire = sched_eqm_push_valid && eqm_sched_push_ready;
 
   // The scheduler never targets a down port, so it wins over the flush
   assign flush_fire = flush_pick_valid && !sched_fire && !push_fire && !flush_fifo_full
-                      && flush_request[flush_pick_queue];
+                      && flush_request_padded[flush_pick_queue];
 
   // One dequeue a cycle
   logic    deq_fire;
@@ -225,12 +247,13 @@ module ptl_eqm
   qentry_t sched_entry;
   qentry_t flush_entry;
 
-  assign sched_entry   = queue_head[sched_queue];
-  assign flush_entry   = queue_head[flush_pick_queue];
+  assign sched_entry   = queue_head_padded[sched_queue];
+  assign flush_entry   = queue_head_padded[flush_pick_queue];
   assign deq_fire      = sched_fire || flush_fire;
   assign deq_queue     = sched_fire ? sched_queue : flush_pick_queue;
   assign deq_entry     = sched_fire ? sched_entry : flush_entry;
-  assign deq_needs_ram = sched_fire ? !queue_single[sched_queue] : !queue_single[flush_pick_queue];
+  assign deq_needs_ram = sched_fire ? !queue_single_padded[sched_queue]
+                                    : !queue_single_padded[flush_pick_queue];
 
   // Enqueue when it does not collide with the dequeue, and while a slot is
   // left for a tag clear
@@ -239,7 +262,7 @@ module ptl_eqm
   logic   enq_fire;
 
   assign enq_queue = enq_head.qid;
-  assign enq_needs_ram = (queue_count[enq_queue] != '0);
+  assign enq_needs_ram = (queue_count_padded[enq_queue] != '0);
   assign enq_fire = !enq_fifo_empty && !push_fire && !init_active_q && !clear_full
                     && !(deq_fire && (deq_queue == enq_queue))
                     && !(deq_fire && deq_needs_ram && enq_needs_ram);
@@ -334,12 +357,12 @@ module ptl_eqm
       ram_cmd_queue_s1 <= deq_queue;
     end else if (enq_fire && enq_needs_ram) begin
       ram_cmd_write_s1 <= 1'b1;
-      ram_cmd_addr_s1  <= ADDR_W'(queue_tail[enq_queue]);
+      ram_cmd_addr_s1  <= ADDR_W'(queue_tail_padded[enq_queue]);
       ram_cmd_entry_s1 <= enq_head.entry;
     end else if (push_fire && push_needs_ram) begin
       ram_cmd_write_s1 <= 1'b1;
       ram_cmd_addr_s1  <= ADDR_W'(sched_eqm_push_entry.desc);
-      ram_cmd_entry_s1 <= queue_head[push_queue];
+      ram_cmd_entry_s1 <= queue_head_padded[push_queue];
     end
   end
 

@@ -45,6 +45,7 @@ module ptl_eqm_tag
   localparam int unsigned ADDR_W = $clog2(DESC_DEPTH);
   localparam int unsigned EPOCH_W = 3;
   localparam int unsigned CLEAR_SLOTS = 4;
+  localparam int unsigned QUEUE_SPAN = 2 ** QUEUE_W;
 
   typedef logic [EPOCH_W-1:0] epoch_t;
 
@@ -100,6 +101,15 @@ module ptl_eqm_tag
       end
     end
   end
+
+  // Epoch and cut as read by a queue number, padded with zeros to every
+  // value of queue_t. A tag word read back from the RAM can hold any queue
+  // number, so the read must stay defined past the last queue.
+  epoch_t [QUEUE_SPAN-1:0] queue_epoch_padded;
+  logic   [QUEUE_SPAN-1:0] cut_padded;
+
+  assign queue_epoch_padded = $bits(queue_epoch_padded)'(queue_epoch);
+  assign cut_padded         = QUEUE_SPAN'(cut);
 
   // Old epochs per queue that may still sit in tags the sweep has not read.
   // The sweep ends a full pass after the last cut, so none is left once it
@@ -213,7 +223,7 @@ module ptl_eqm_tag
         tag_write_addr        = set_addr;
         tag_write_data.queued = 1'b1;
         tag_write_data.qid    = set_queue;
-        tag_write_data.epoch  = queue_epoch[set_queue] + epoch_t'(cut[set_queue]);
+        tag_write_data.epoch  = queue_epoch_padded[set_queue] + epoch_t'(cut_padded[set_queue]);
         tag_write_data.head   = set_entry.head;
         tag_write_data.len    = set_entry.len;
       end else begin
@@ -288,7 +298,7 @@ module ptl_eqm_tag
 
   assign sweep_check = (sweep_stage_q == SWEEP_CHECK) && !check_hold;
   assign sweep_stale = !sweep_fatal && !sweep_dirty_q && sweep_tag.queued &&
-      (sweep_tag.epoch != queue_epoch[sweep_tag.qid]);
+      (sweep_tag.epoch != queue_epoch_padded[sweep_tag.qid]);
   assign reclaim_fire = sweep_check && sweep_stale && release_ready;
   assign sweep_next = sweep_check && (!sweep_stale || reclaim_fire);
 
