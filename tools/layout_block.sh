@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # One block through gatesyn, the OpenROAD flow on laypnr, the report check and
-# eqcheck of the routed netlist against the RTL.
-#   [PNR_TOP=MODULE] tools/layout_block.sh all|eqcheck BLOCK OUT_DIR [NAME=VALUE ..]
+# eqcheck of the routed netlist against the RTL. The step synth stops after
+# gatesyn and proves its netlist instead, which takes minutes, not a layout.
+#   [PNR_TOP=MODULE] tools/layout_block.sh all|eqcheck|synth BLOCK OUT_DIR [NAME=VALUE ..]
 set -euo pipefail
 
 step=$1
@@ -41,14 +42,21 @@ for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
   lib_flags+=(--lib "$lib")
 done
 
-if [ "$step" = all ]; then
+case $step in
+  all | eqcheck | synth) ;;
+  *) echo "FAIL $block: unknown step $step"; exit 1 ;;
+esac
+
+if [ "$step" != eqcheck ]; then
   # Synthesis at the layout size
   echo "[$block] synthesis"
   NUM_CORES=$threads gatesyn "$root/tools/synth.tcl" "$top" "$root/rtl/ptl_hub.f" \
     "$root/syn/ptl_hub.sdc" "$out/synth" "${params[@]}" > "$out/synth.log" 2>&1 ||
     { tail -20 "$out/synth.log"; exit 1; }
   grep -h "^cells\|^registers\|^worst slack" "$out/synth/results.txt" | sed "s/^/[$block]   /"
+fi
 
+if [ "$step" = all ]; then
   # Place and route, with the router and timer of laypnr in place of openroad
   echo "[$block] layout, log in $out/flow.log"
   rm -rf "$out/results" "$out/logs" "$out/reports" "$out/objects"
@@ -63,23 +71,40 @@ if [ "$step" = all ]; then
   python3 "$root/syn/check_layout.py" "$block" "$reports" "$results"
 fi
 
-# Equivalence of the routed netlist. The inputs lie one folder below the
-# working folder, as eqcheck wants.
-echo "[$block] equivalence"
-eq=$out/eq
+# Equivalence of the routed netlist, or of the gatesyn netlist for the step
+# synth. The inputs lie one folder below the working folder, as eqcheck wants.
+if [ "$step" = synth ]; then
+  echo "[$block] equivalence of the synthesized netlist"
+  eq=$out/eq_synth
+  netlist=$out/synth/$top.v
+else
+  echo "[$block] equivalence"
+  eq=$out/eq
+  netlist=$results/6_final.v
+fi
 rm -rf "$eq"
 mkdir -p "$eq/in"
-test -s "$results/6_final.v" || { echo "FAIL $block: no routed netlist"; exit 1; }
-cp "$results/6_final.v" "$eq/in/routed.v"
+test -s "$netlist" || { echo "FAIL $block: no netlist at $netlist"; exit 1; }
+cp "$netlist" "$eq/in/routed.v"
 cp -r "$out/synth/stages" "$eq/in/stages"
 gatesyn ref --top "$top" "${lib_flags[@]}" \
   -D PTL_PDK_MACROS "${params[@]}" -F "$root/rtl/ptl_hub.f" -o "$eq/in/ref.v" \
   --findings "$eq/in/findings.txt" > "$eq/ref.log" 2>&1 ||
   { tail -20 "$eq/ref.log"; echo "FAIL $block: reference"; exit 1; }
 
-# Clocks from the layout's own report, resets by name
-clocks=$(sed -n '/^== clock ports/,/^== /{/^== /d;p}' "$reports/6_signoff.rpt")
-test -n "$clocks" || { echo "FAIL $block: no clock ports in the sign-off report"; exit 1; }
+# Clocks from the layout's own report, resets by name. Without a layout the
+# clocks are the scalar inputs that the SDC can clock (clk, core_clk, port_clk,
+# apb_clk, host_clk), and a block with a clock bus must go through layout.
+if [ "$step" = synth ]; then
+  grep -qE "^\s*input\s+\[[^]]*\]\s*(link|xgmii)_clk\b" "$eq/in/routed.v" &&
+    { echo "FAIL $block: clock bus, prove it after layout"; exit 1; }
+  clocks=$(grep -oE "^\s*input\s+(clk|core_clk|port_clk|apb_clk|host_clk)\b" "$eq/in/routed.v" |
+    awk '{print $NF}' | sort -u)
+  test -n "$clocks" || { echo "FAIL $block: no clock input in the netlist"; exit 1; }
+else
+  clocks=$(sed -n '/^== clock ports/,/^== /{/^== /d;p}' "$reports/6_signoff.rpt")
+  test -n "$clocks" || { echo "FAIL $block: no clock ports in the sign-off report"; exit 1; }
+fi
 resets=$(grep -oE "^\s*input\s+(\[[^]]*\]\s*)?[a-z_]*rst_n\b" "$eq/in/routed.v" | awk '{print $NF}' | sort -u)
 quote() { sed "s/.*/'&'/" | paste -sd, -; }
 

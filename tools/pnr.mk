@@ -3,6 +3,7 @@
 #   make pnr                     every block of PNR_BLOCKS
 #   make pnr PNR_BLOCKS=fdb      one block
 #   make eqcheck                 equivalence only, on layouts already built
+#   make eqcheck-synth           gatesyn and eqcheck of its netlist, no layout
 
 include syn/blocks.mk
 
@@ -15,7 +16,7 @@ pnr_space   := $(pnr_empty) $(pnr_empty)
 # fdb:ptl_fdb:SETS=128+VLANS=512
 PNR_SPECS    = $(foreach block,$(PNR_BLOCKS),$(block):$(or $(PTL_TOP_ptl_$(block)),ptl_$(block)):$(subst $(pnr_space),+,$(strip $(PTL_SIZE_ptl_$(block)))))
 
-.PHONY: pnr eqcheck
+.PHONY: pnr eqcheck eqcheck-synth
 
 # Every block runs even if one fails, and the target fails at the end
 define pnr_run
@@ -38,3 +39,6 @@ pnr: tool-check
 
 eqcheck: tool-check
 	$(call pnr_run,eqcheck)
+
+eqcheck-synth: tool-check
+	$(call pnr_run,synth)
