@@ -421,6 +421,16 @@ as late. A poisoned copy counts only as ``DROP_POISON``, which the egress
 reader reports. The host port counts a copy at its ``tlast`` transfer unless
 the bad-frame flag is set.
 
+A core reset empties the host crossings, so the core never learns of a host
+frame that the reset cut. The host port counts those itself. Its input side
+marks a frame open from its first beat until its last word enters the
+crossing, and a frame still open when the core goes down is a truncated drop.
+Its output side counts a copy as a port-down drop when the core goes down
+after the copy's metadata word was taken and before its ``tlast`` beat. Both
+go through the same ``ptl_link_stats`` as the sent counts, which hold them in
+the host clock domain until the core is up and ``init_done`` has cleared the
+statistics.
+
 Unit interfaces
 ---------------
 

@@ -266,3 +266,16 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        ``DROP_FIFO_OVERFLOW``. The MAC counts frames dropped whole in a
        statistics event of that counter.
      - ``xgmac`` (a cut frame ends with the overflow error and is not counted by the MAC, a frame dropped whole is counted once)
+   * - 27
+     - A core reset in the middle of a host frame loses that frame without a
+       count in either direction. The crossings are emptied, so the core
+       never sees the frame end, and the host port counted only its sent
+       copies.
+     - Low
+     - The host port counts a frame from the host that was still open when
+       the core went down as ``DROP_TRUNCATED``, and a copy to the host that
+       it had begun as ``DROP_PORT_DOWN``. Both counts wait in the host
+       clock domain until the core is up again.
+     - ``host`` (core down in mid-frame both ways, one count of each),
+       ``hub_reset_core_host_cut`` (both counters read 1 and the sent
+       counter 0 after the reset)

@@ -209,8 +209,8 @@ Each reset affects only its own domain, and the rest of the hub keeps running. N
      - During the reset
      - After it ends
    * - ``core_rst_n``
-     - Every port sends idles (links ``K_IDLE``, uplinks idle columns) and drops what it receives without counting it. ``s_axis_tready`` and ``m_axis_tvalid`` are low. Links go down. APB reads return zero with ``apb_pslverr``, except ``STATUS``. Registers take their reset values.
-     - The init sweep takes at most 8,400 core cycles and writes every state RAM, fills the free lists, clears learned FDB entries, sets every VLAN to all ports and every stream to in-order mode. ``STATUS.init_done`` then rises and the first APB access after it completes normally. Ports come up only after ``init_done``, links re-sync without state, and a frame is accepted only if it starts after its port came up. Statistics read zero.
+     - Every port sends idles (links ``K_IDLE``, uplinks idle columns) and drops what it receives without counting it. A host frame cut by the reset in either direction is the exception, and it is counted once the core is up again (see Host port). ``s_axis_tready`` and ``m_axis_tvalid`` are low. Links go down. APB reads return zero with ``apb_pslverr``, except ``STATUS``. Registers take their reset values.
+     - The init sweep takes at most 8,400 core cycles and writes every state RAM, fills the free lists, clears learned FDB entries, sets every VLAN to all ports and every stream to in-order mode. ``STATUS.init_done`` then rises and the first APB access after it completes normally. Ports come up only after ``init_done``, links re-sync without state, and a frame is accepted only if it starts after its port came up. Statistics read zero, apart from the counts of host frames cut by the reset.
    * - ``link_rst_n[i]``
      - ``link_tx_data`` is ``K_IDLE`` in both bytes with ``link_tx_k`` 11. Received words are ignored. The core sees the port down. Frames being received from it are dropped as truncated, and copies being sent to it are dropped as port-down. Its queues are flushed after its hold-off.
      - The link initializes without state in epoch 1 (see Init and re-sync). Its first words are idles and then a control block start. Credit toward it is zero until the endpoint grants it.
@@ -641,6 +641,21 @@ The host port carries frames without FCS on two 64-bit AXI4-Stream interfaces. `
 
 A copy to the host is counted as sent when its ``tlast`` beat is transferred without the bad-frame flag, with the bytes of its beats. A poisoned copy is counted only as ``DROP_POISON``, by the core. Host copies have no start window, so none is ever late.
 
+A core reset cuts the host frames that are in flight, and the host port counts each of them once:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Frame at the moment the core goes down
+     - Counted at the host port as
+   * - Frame from the host whose first beat was taken and whose last word had not yet entered the ingress crossing
+     - ``DROP_TRUNCATED``
+   * - Copy to the host whose metadata word was taken from the egress crossing and whose ``tlast`` beat had not yet been presented
+     - ``DROP_PORT_DOWN``
+
+The rest of a cut frame from the host is taken and discarded once the core is up again. A cut copy to the host that had started on ``m_axis`` is ended at once with a one-byte ``tlast`` beat that carries the bad-frame flag. The host port keeps both counts while the core is down and sends them after ``init_done``, when the statistics have been cleared, so they are the first counts of the host port after the reset. For example, a core reset in the middle of a 1,500-byte frame from the host and of a 1,000-byte copy to the host leaves counters 64 × 10 + 32 + ``DROP_TRUNCATED`` and 64 × 10 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
+
 The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space (see Flow control and admission). The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
 
 .. list-table::
@@ -777,7 +792,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - 
    * - ``DROP_TRUNCATED``
-     - Frame cut because its port went down or was reset, link packet left open by a new first link frame or by a re-sync without state, or frame longer than 30 cells (1,920 bytes) as stored.
+     - Frame cut because its port went down or was reset, host frame cut by a core reset, link packet left open by a new first link frame or by a re-sync without state, or frame longer than 30 cells (1,920 bytes) as stored.
      - ingress
      - 
    * - ``DROP_NO_ROUTE``
@@ -833,7 +848,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - egress
      - 
    * - ``DROP_PORT_DOWN``
-     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, or link copy whose last link frame was unacknowledged at a re-sync without state.
+     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, copy to the host cut by a core reset, or link copy whose last link frame was unacknowledged at a re-sync without state.
      - egress
      - 
    * - ``DROP_POISON``
