@@ -290,6 +290,81 @@ task automatic test_reset(input reset_kind_e kind, input int index);
   end
 endtask
 
+// Core reset with a host frame in flight each way. The copy to the host is
+// stalled a few beats in and released during the reset, so the port closes
+// it with a flagged beat. Once the core is back, the host port must have
+// counted the frame from the host as truncated and the copy as a port-down
+// drop, and nothing as sent.
+task automatic test_reset_core_host_cut();
+  tb_frame         to_host;
+  tb_frame         from_host;
+  longint unsigned truncated;
+  longint unsigned port_down;
+  longint unsigned sent;
+  realtime         start;
+
+  drop_counts_exact = 0;
+  check_tx_stats = 0;
+  allowed_errors = 32'(1 << ERR_PORT_DOWN);
+  learn_stations();
+
+  // Copy to the host, held once its tag is through, so that the cut copy
+  // can still be told apart
+  to_host = make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, 0), 1000, 3'd0);
+  void'(send(to_host));
+  start = $realtime;
+  while ((u_axis_sink.in_frame == 0 || u_axis_sink.collected.size() < 40) &&
+         $realtime - start < 50_000)
+    @(posedge host_clk);
+  host_sink_hold = 1'b1;
+  if (u_axis_sink.in_frame == 0) tb_error("host cut: the copy to the host never started");
+
+  // Frame from the host, a few beats in
+  from_host = make_frame(HOST_PORT, station_mac(UPLINK_PORT_BASE, 0), 1500, 3'd0);
+  void'(send(from_host));
+  start = $realtime;
+  while ((u_axis_source.current != from_host || u_axis_source.beat < 8) &&
+         $realtime - start < 50_000)
+    @(posedge host_clk);
+  if (u_axis_source.current != from_host || u_axis_source.beat < 8)
+    tb_error("host cut: the frame from the host never started");
+
+  fork
+    reset_one(RESET_CORE, 0);
+    begin
+      #150;
+      host_sink_hold = 1'b0;
+    end
+  join
+
+  stat_read(stat_index(HOST_PORT, STAT_DROP_BASE + DROP_TRUNCATED), truncated);
+  stat_read(stat_index(HOST_PORT, STAT_DROP_BASE + DROP_PORT_DOWN), port_down);
+  stat_read(stat_index(HOST_PORT, STAT_TX_FRAMES), sent);
+  $display("host cut: %0d truncated, %0d port-down, %0d sent after the core reset", truncated,
+           port_down, sent);
+  if (truncated != 1)
+    tb_error($sformatf("host cut: %0d frames from the host counted as truncated, expected 1",
+                       truncated));
+  if (port_down != 1)
+    tb_error($sformatf("host cut: %0d copies to the host counted as port-down, expected 1",
+                       port_down));
+  if (sent != 0) tb_error($sformatf("host cut: %0d copies to the host counted as sent", sent));
+
+  // The host port carries traffic both ways again
+  drain();
+  board.make_all_optional();
+  for (int p = 0; p < NUM_PORTS; p++) port_disturbed[p] = 0;
+  traffic_stop = 0;
+  learn_stations();
+  for (int n = 0; n < 4; n++) begin
+    void'(send(make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, n), rand_range(60, 1518),
+                          3'd0)));
+    void'(send(make_frame(HOST_PORT, station_mac(UPLINK_PORT_BASE, n), rand_range(60, 1518),
+                          3'd0)));
+  end
+  drain();
+endtask
+
 // Express latency on idle endpoint ports, single copy and eighth copy of
 // an eight-way fan-out, and behind a preemptable frame
 task automatic check_probe(input int unsigned id, input int unsigned copies, input real limit_ns,
@@ -1702,6 +1777,9 @@ task automatic run_test(input string name);
     join
     "reset_core": fork
       test_reset(RESET_CORE, 0);
+    join
+    "reset_core_host_cut": fork
+      test_reset_core_host_cut();
     join
     "latency_express": fork
       test_latency_express();

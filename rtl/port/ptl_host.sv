@@ -52,6 +52,8 @@ module ptl_host
     input port_cfg_t xing_port_cfg
 );
 
+  logic in_frame_cut;
+
   ptl_host_in u_in (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -65,7 +67,8 @@ module ptl_host
       .port_xing_in_word (port_xing_in_word),
       .xing_port_in_ready(xing_port_in_ready),
       .port_ctime        (xing_port_ctime),
-      .core_up           (xing_port_core_up)
+      .core_up           (xing_port_core_up),
+      .frame_cut         (in_frame_cut)
   );
 
   ptl_host_out u_out (
@@ -83,6 +86,7 @@ module ptl_host
       .port_time          (xing_port_time),
       .port_ctime         (xing_port_ctime),
       .core_up            (xing_port_core_up),
+      .in_frame_cut       (in_frame_cut),
       .port_xing_evt_valid(port_xing_evt_valid),
       .port_xing_evt      (port_xing_evt),
       .xing_port_evt_ready(xing_port_evt_ready)

@@ -18,7 +18,8 @@ module ptl_host_in
     output xword_t                       port_xing_in_word,
     input  logic                         xing_port_in_ready,
     input  ctime_t                       port_ctime,
-    input  logic                         core_up
+    input  logic                         core_up,
+    output logic                         frame_cut
 );
 
   localparam int unsigned COUNT_W = LEN_W + 1;
@@ -182,6 +183,25 @@ module ptl_host_in
       end
     end
   end
+
+  // A frame is open from its first beat until its last word enters the
+  // crossing. One still open when the core goes down is cut, and is counted
+  // here because the core never sees its end.
+  logic frame_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open <= 1'b0;
+    end else if (!core_up) begin
+      frame_open <= 1'b0;
+    end else if (first_take) begin
+      frame_open <= 1'b1;
+    end else if (port_xing_in_valid && xing_port_in_ready && port_xing_in_word.eof) begin
+      frame_open <= 1'b0;
+    end
+  end
+
+  assign frame_cut = frame_open && !core_up;
 
   always_ff @(posedge clk) begin
     if (beat_take && (state != IN_DISCARD)) begin

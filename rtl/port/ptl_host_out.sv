@@ -23,6 +23,7 @@ module ptl_host_out
     /* verilator lint_on UNUSEDSIGNAL */
     input  ctime_t                           port_ctime,
     input  logic                             core_up,
+    input  logic                             in_frame_cut,
     output logic                             port_xing_evt_valid,
     output port_evt_t                        port_xing_evt,
     input  logic                             xing_port_evt_ready
@@ -30,7 +31,12 @@ module ptl_host_out
 
   localparam int unsigned ERR_BIT = HOST_TUSER_OUT_W - 3;
   localparam int unsigned COUNT_W = 16;
-  localparam logic [1:0][7:0] COPY_STAT_CODE = {8'(STATS_TX_BYTES), 8'(STATS_TX_FRAMES)};
+  localparam logic [3:0][7:0] COPY_STAT_CODE = {
+    8'(STATS_DROP_BASE + DROP_TRUNCATED),
+    8'(STATS_DROP_BASE + DROP_PORT_DOWN),
+    8'(STATS_TX_BYTES),
+    8'(STATS_TX_FRAMES)
+  };
 
   logic                        out_advance;
   logic                        meta_take;
@@ -170,9 +176,12 @@ module ptl_host_out
     if (beat_take) out_copy_bytes <= copy_bytes_total;
   end
 
-  // Copy counts at the tlast transfer, none for a flagged frame
+  // Copy counts at the tlast transfer, none for a flagged frame. A copy cut
+  // by the core going down counts once, at the flagged beat that closes it,
+  // or at once if none of its beats was taken yet.
   logic                         copy_counted;
-  logic      [1:0][COUNT_W-1:0] copy_add;
+  logic                         copy_cut;
+  logic      [3:0][COUNT_W-1:0] copy_add;
   logic                         stat_valid;
   port_evt_t                    stat_evt;
   logic                         stat_take;
@@ -180,9 +189,12 @@ module ptl_host_out
   assign copy_counted = m_axis_tvalid && m_axis_tready && m_axis_tlast && !m_axis_tuser[ERR_BIT];
   assign copy_add[0]  = COUNT_W'(copy_counted);
   assign copy_add[1]  = copy_counted ? out_copy_bytes : '0;
+  assign copy_cut     = close_frame || (!core_up && first_pending && !in_frame);
+  assign copy_add[2]  = COUNT_W'(copy_cut);
+  assign copy_add[3]  = COUNT_W'(in_frame_cut);
 
   ptl_link_stats #(
-      .NUM_LANES(2),
+      .NUM_LANES(4),
       .COUNT_W  (COUNT_W),
       .LANE_CODE(COPY_STAT_CODE)
   ) u_copy_stats (

@@ -132,6 +132,8 @@ module tb;
   port_evt_t events               [$];
   longint    copy_frames;
   longint    copy_bytes;
+  longint    copy_cut;
+  longint    frame_cut;
   bit        ts_enable = 1'b1;
 
   // Hub to host: words at the egress crossing, then expected at the AXI slave
@@ -389,6 +391,8 @@ module tb;
   function automatic void count_copy(input port_evt_t evt);
     if (evt.code == 8'(STATS_TX_FRAMES)) copy_frames += longint'(evt.value);
     else if (evt.code == 8'(STATS_TX_BYTES)) copy_bytes += longint'(evt.value);
+    else if (evt.code == 8'(STATS_DROP_BASE + DROP_PORT_DOWN)) copy_cut += longint'(evt.value);
+    else if (evt.code == 8'(STATS_DROP_BASE + DROP_TRUNCATED)) frame_cut += longint'(evt.value);
     else `TB_ERROR(("host port counted %0d in counter %0d", evt.value, evt.code));
   endfunction
 
@@ -416,6 +420,10 @@ module tb;
     end
     copy_frames = 0;
     copy_bytes  = 0;
+    if (copy_cut != 0 || frame_cut != 0) begin
+      `TB_ERROR(("%s: %0d copies and %0d frames counted as cut by the core", phase, copy_cut,
+                 frame_cut));
+    end
     while (m_expected.size() != 0) begin
       expected = m_expected.pop_front();
       if (m_received.size() == 0) begin
@@ -482,6 +490,8 @@ module tb;
     events.delete();
     copy_frames = 0;
     copy_bytes = 0;
+    copy_cut = 0;
+    frame_cut = 0;
     rst_n = 1'b1;
   endtask
 
@@ -495,6 +505,8 @@ module tb;
     xing_port_evt_ready  = 1'b1;
     xing_port_evt_valid  = 1'b0;
     xing_port_evt        = '0;
+    copy_cut             = 0;
+    frame_cut            = 0;
     xing_port_cfg        = '0;
     s_beat               = 0;
     s_valid_percent      = 100;
@@ -584,6 +596,13 @@ module tb;
     hub_send(200, 1'b0, -5);
     wait_idle();
     check_in("core down");
+    // Each direction counts its cut frame once the core is back
+    if (copy_cut != 1 || frame_cut != 1) begin
+      `TB_ERROR(("core down: %0d port-down copies and %0d truncated frames, expected 1 and 1",
+                 copy_cut, frame_cut));
+    end
+    copy_cut  = 0;
+    frame_cut = 0;
     // The closed host frame holds its first beats and one flagged beat
     if (m_received.size() != 0) begin
       frame_c closed;
