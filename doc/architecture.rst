@@ -411,15 +411,16 @@ example, a nak outside the window is a nak received and a protocol error in
 the same clock, and both lanes count it.
 
 The uplinks and the host port count their copies in the same way, with
-``ptl_link_stats`` lanes for frames, bytes and (uplinks only) late drops. An
-uplink pads short frames and inserts R-tags on the way to its encoder, so the
-stored length and the poison flag of each copy are taken as its words leave
-the crossing and wait in a small FIFO until the encoder ends the copy. A copy
-that went out whole counts as sent with that length. One that the encoder
-discards, because its window passed or a fault came while it waited, counts
-as late. A poisoned copy counts only as ``DROP_POISON``, which the egress
-reader reports. The host port counts a copy at its ``tlast`` transfer unless
-the bad-frame flag is set.
+``ptl_link_stats`` lanes for frames, bytes and drops. An uplink pads short
+frames and inserts R-tags on the way to its encoder, so the stored length and
+the poison flag of each copy are taken as its words leave the crossing and
+wait in a small FIFO until the encoder ends the copy. A copy that went out
+whole counts as sent with that length. One that the encoder discards because
+its window passed counts as late, and one it discards because a fault came
+while it waited counts as a port-down drop, since the fault takes the port
+down. A poisoned copy counts only as ``DROP_POISON``, which the egress reader
+reports. The host port counts a copy at its ``tlast`` transfer unless the
+bad-frame flag is set.
 
 A core reset empties the host crossings, so the core never learns of a host
 frame that the reset cut. The host port counts those itself. Its input side

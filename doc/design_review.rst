@@ -279,3 +279,15 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - ``host`` (core down in mid-frame both ways, one count of each),
        ``hub_reset_core_host_cut`` (both counters read 1 and the sent
        counter 0 after the reset)
+   * - 28
+     - An uplink copy that waits to start when a fault is received is
+       discarded and counted as ``DROP_LATE``, although it missed no window
+       and the fault has taken its port down.
+     - Low
+     - Such a copy counts as ``DROP_PORT_DOWN``, like every other copy lost
+       with its port. A copy discarded for its window alone stays
+       ``DROP_LATE``.
+     - ``xgmac`` (two copies pushed into a remote fault, one gated, both
+       counted as port-down and none as late), ``hub_late_uplink`` (gated
+       copies waiting at a fault on uplink 9 add up with the sent ones only
+       as port-down drops)

@@ -625,9 +625,9 @@ Transmit
 
 A frame starts in lane 0 or lane 4, whichever comes first after the gap. The transmitter keeps a deficit idle count, so every gap, counted from the terminate character to the next start, is 9 to 15 bytes and the average is exactly 12 bytes at full load. A frame shorter than 60 bytes is padded with zeros to 60 bytes before the R-tag is inserted. A poisoned copy is sent whole with its FCS inverted. If the egress data runs dry inside a frame (never expected), the frame is ended with an error character and a terminate, and ``ERR_FIFO_OVERFLOW`` is raised.
 
-A gated copy carries a start window. The frame starts on the first clock inside the window at which the gap allows it. A frame that cannot start before the window closes is discarded unsent and counted as ``DROP_LATE`` at the port. So is a copy that is waiting to start when a fault is received, gated or not, because no frame may start while the fault lasts.
+A gated copy carries a start window. The frame starts on the first clock inside the window at which the gap allows it. A frame that cannot start before the window closes is discarded unsent and counted as ``DROP_LATE`` at the port. A copy that is waiting to start when a fault is received, gated or not, is discarded unsent too, because no frame may start while the fault lasts. The fault takes the port down, so that copy is counted as ``DROP_PORT_DOWN`` at the port, even when its window had also passed.
 
-The uplink counts its own copies, each exactly once, when the copy leaves the transmitter. A copy whose last byte went out is counted as sent (64p + 2 and + 3, with its bytes as stored, so neither padding, R-tag nor FCS is counted). A discarded copy is counted as ``DROP_LATE``. A poisoned copy is counted only as ``DROP_POISON``, by the core, and one ended by an underrun only by its ``ERR_FIFO_OVERFLOW``. The counts reach the core as ``EVT_STAT`` events in the same way as the link's (see Copy counts).
+The uplink counts its own copies, each exactly once, when the copy leaves the transmitter. A copy whose last byte went out is counted as sent (64p + 2 and + 3, with its bytes as stored, so neither padding, R-tag nor FCS is counted). A copy discarded for its window is counted as ``DROP_LATE``, and one discarded for a fault as ``DROP_PORT_DOWN``. A poisoned copy is counted only as ``DROP_POISON``, by the core, and one ended by an underrun only by its ``ERR_FIFO_OVERFLOW``. The counts reach the core as ``EVT_STAT`` events in the same way as the link's (see Copy counts).
 
 Fault signalling
 ~~~~~~~~~~~~~~~~
@@ -828,7 +828,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - yes
    * - ``DROP_LATE``
-     - Copy that could not start in its window, or uplink copy waiting to start when a fault came (uplink or express link copy).
+     - Copy that could not start in its window (uplink or express link copy).
      - egress
      - 
    * - ``DROP_OUT_OF_ORDER``
@@ -848,7 +848,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - egress
      - 
    * - ``DROP_PORT_DOWN``
-     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, copy to the host cut by a core reset, or link copy whose last link frame was unacknowledged at a re-sync without state.
+     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, uplink copy waiting to start when a fault came, copy to the host cut by a core reset, or link copy whose last link frame was unacknowledged at a re-sync without state.
      - egress
      - 
    * - ``DROP_POISON``
