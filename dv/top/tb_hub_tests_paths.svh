@@ -525,12 +525,15 @@ task automatic test_late_uplink();
   int unsigned           intervals [] = '{FAULT_CYCLE_NS - FAULT_WINDOW_NS, FAULT_WINDOW_NS};
   longint unsigned       late_before;
   longint unsigned       late_after;
+  longint unsigned       down_before;
+  longint unsigned       down_after;
   tb_frame               gated     [$];
   int unsigned           delivered;
 
   allowed_errors |= 32'(1 << ERR_PORT_DOWN);
   learn_stations();
   drop_count(OUT, DROP_LATE, late_before);
+  drop_count(OUT, DROP_PORT_DOWN, down_before);
   gate_load(OUT, gates, intervals, FAULT_CYCLE_NS, 0, 0);
   gate_arm(OUT, ptp_now() + 20_000);
   wait_swap(OUT);
@@ -550,6 +553,7 @@ task automatic test_late_uplink();
   #5000;
 
   drop_count(OUT, DROP_LATE, late_after);
+  drop_count(OUT, DROP_PORT_DOWN, down_after);
   delivered = 0;
   foreach (gated[i]) begin
     real phase;
@@ -561,11 +565,14 @@ task automatic test_late_uplink();
       tb_error($sformatf("uplink 9: class 7 frame %0d starts %0.1f ns into the cycle, gate opens at %0d",
                          gated[i].id, phase, FAULT_CYCLE_NS - FAULT_WINDOW_NS));
   end
-  $display("late uplink: %0d of %0d gated frames sent, %0d counted late", delivered, gated.size(),
-           late_after - late_before);
-  if (late_after == late_before) tb_error("uplink 9: no gated frame was dropped as late");
-  if (longint'(delivered) + (late_after - late_before) != longint'(gated.size()))
-    tb_error("uplink 9: gated frames sent and dropped late do not add up");
+  // A copy that waits for its window when the fault comes is dropped with the
+  // port, not as late
+  $display("late uplink: %0d of %0d gated frames sent, %0d counted late, %0d port-down", delivered,
+           gated.size(), late_after - late_before, down_after - down_before);
+  if (down_after == down_before) tb_error("uplink 9: no gated frame was dropped for the fault");
+  if (longint'(delivered) + (late_after - late_before) + (down_after - down_before) !=
+      longint'(gated.size()))
+    tb_error("uplink 9: gated frames sent and dropped do not add up");
   reg_write(gcl_reg(OUT, GCL_CTRL), 0);
 endtask
 

@@ -54,8 +54,11 @@ module ptl_xgmac
   localparam int unsigned COPY_LEN_DEPTH = 8;
   localparam int unsigned COPY_LEN_COUNT_W = $clog2(COPY_LEN_DEPTH + 1);
   localparam int unsigned COUNT_W = 16;
-  localparam logic [2:0][7:0] COPY_STAT_CODE = {
-    8'(STATS_DROP_BASE + DROP_LATE), 8'(STATS_TX_BYTES), 8'(STATS_TX_FRAMES)
+  localparam logic [3:0][7:0] COPY_STAT_CODE = {
+    8'(STATS_DROP_BASE + DROP_PORT_DOWN),
+    8'(STATS_DROP_BASE + DROP_LATE),
+    8'(STATS_TX_BYTES),
+    8'(STATS_TX_FRAMES)
   };
   localparam logic [7:0] STAT_FIFO_DROP = 8'(STATS_DROP_BASE + DROP_FIFO_OVERFLOW);
 
@@ -146,6 +149,7 @@ module ptl_xgmac
   logic                     copy_end;
   logic                     copy_sent;
   logic                     copy_late;
+  logic                     copy_down;
 
   ptl_xgmac_tx_frame u_tx_frame (
       .clk               (clk),
@@ -201,7 +205,8 @@ module ptl_xgmac
       .evt_underrun (tx_underrun),
       .copy_end     (copy_end),
       .copy_sent    (copy_sent),
-      .copy_late    (copy_late)
+      .copy_late    (copy_late),
+      .copy_down    (copy_down)
   );
 
   // Stored length and poison of each copy, taken as it leaves the crossing,
@@ -251,9 +256,9 @@ module ptl_xgmac
       .count    (copy_len_count)
   );
 
-  // Copy counts, one lane each for frames, bytes and late drops
+  // Copy counts, one lane each for frames, bytes, late and port-down drops
   logic                         copy_counted;
-  logic      [2:0][COUNT_W-1:0] copy_add;
+  logic      [3:0][COUNT_W-1:0] copy_add;
   logic                         stat_valid;
   port_evt_t                    stat_evt;
   logic                         stat_take;
@@ -262,9 +267,10 @@ module ptl_xgmac
   assign copy_add[0]  = COUNT_W'(copy_counted);
   assign copy_add[1]  = copy_counted ? copy_len_head.bytes : '0;
   assign copy_add[2]  = COUNT_W'(copy_late);
+  assign copy_add[3]  = COUNT_W'(copy_down);
 
   ptl_link_stats #(
-      .NUM_LANES(3),
+      .NUM_LANES(4),
       .COUNT_W  (COUNT_W),
       .LANE_CODE(COPY_STAT_CODE)
   ) u_copy_stats (

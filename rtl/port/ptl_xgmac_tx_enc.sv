@@ -29,7 +29,8 @@ module ptl_xgmac_tx_enc
     output logic                     evt_underrun,
     output logic                     copy_end,
     output logic                     copy_sent,
-    output logic                     copy_late
+    output logic                     copy_late,
+    output logic                     copy_down
 );
 
   localparam logic [1:0] FAULT_NONE = 2'd0;
@@ -284,6 +285,9 @@ module ptl_xgmac_tx_enc
   // metadata.
   assign copy_end     = in_valid && in_ready && in_last;
   assign copy_sent    = copy_end && (state == ENC_SEND);
-  assign copy_late    = discard;
+  // A fault takes the port down, so its discards count as port-down drops
+  // even where the window has also passed
+  assign copy_late    = discard && (link_fault == FAULT_NONE);
+  assign copy_down    = discard && (link_fault != FAULT_NONE);
 
 endmodule

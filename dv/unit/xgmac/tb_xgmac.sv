@@ -23,6 +23,7 @@ module tb;
     bit                  poison;
     bit                  line_error;
     bit                  dropped;
+    bit                  fault_drop;
     int                  stored_len;
     int                  start_lane;
     int                  ipg;
@@ -313,6 +314,7 @@ module tb;
     frame.data    = line_bytes;
     frame.poison  = poison;
     frame.dropped = !expect_sent;
+    frame.fault_drop = !expect_sent && tx_fault;
     frame.stored_len = stored.size();
     tx_expected.push_back(frame);
   endfunction
@@ -329,6 +331,10 @@ module tb;
   longint    copy_frames;
   longint    copy_bytes;
   longint    copy_late;
+  longint    copy_down;
+  // Set while copies are pushed into a received fault, which drops them as
+  // port-down rather than late
+  bit        tx_fault;
   int        in_ready_low_cycles;
   int        in_ready_low_at_word;
   int        in_ready_low_length = 4;
@@ -566,11 +572,13 @@ module tb;
   endtask
 
   // Copies counted by the port: sent once with their stored bytes, poisoned
-  // and underrun copies not at all, discarded ones as late
+  // and underrun copies not at all, discarded ones as late or, in a fault, as
+  // port-down
   function automatic void count_copy(input port_evt_t evt);
     if (evt.code == 8'(STATS_TX_FRAMES)) copy_frames += longint'(evt.value);
     else if (evt.code == 8'(STATS_TX_BYTES)) copy_bytes += longint'(evt.value);
     else if (evt.code == 8'(STATS_DROP_BASE + DROP_LATE)) copy_late += longint'(evt.value);
+    else if (evt.code == 8'(STATS_DROP_BASE + DROP_PORT_DOWN)) copy_down += longint'(evt.value);
     else `TB_ERROR(("uplink counted %0d in counter %0d", evt.value, evt.code));
   endfunction
 
@@ -581,27 +589,34 @@ module tb;
     longint good_frames;
     longint good_bytes;
     longint late;
+    longint down;
     index = 0;
 
     wait_cycles(40);
     good_frames = 0;
     good_bytes = 0;
     late = 0;
+    down = 0;
     foreach (tx_expected[i]) begin
-      if (tx_expected[i].dropped) begin
+      if (tx_expected[i].fault_drop) begin
+        down++;
+      end else if (tx_expected[i].dropped) begin
         late++;
       end else if (!tx_expected[i].poison && !tx_expected[i].line_error) begin
         good_frames++;
         good_bytes += tx_expected[i].stored_len;
       end
     end
-    if (copy_frames != good_frames || copy_bytes != good_bytes || copy_late != late) begin
-      `TB_ERROR(("%s: counted %0d frames, %0d bytes and %0d late, expected %0d, %0d and %0d",
-                 phase, copy_frames, copy_bytes, copy_late, good_frames, good_bytes, late));
+    if (copy_frames != good_frames || copy_bytes != good_bytes || copy_late != late ||
+        copy_down != down) begin
+      `TB_ERROR(("%s: frames, bytes, late, port-down counted %0d %0d %0d %0d, expected %0d %0d %0d %0d",
+                 phase, copy_frames, copy_bytes, copy_late, copy_down, good_frames, good_bytes,
+                 late, down));
     end
     copy_frames = 0;
     copy_bytes = 0;
     copy_late = 0;
+    copy_down = 0;
     while (tx_expected.size() != 0) begin
       expected = tx_expected.pop_front();
       if (expected.dropped) continue;
@@ -1157,8 +1172,10 @@ module tb;
     meta          = plain_meta();
     meta.gated    = 1'b1;
     meta.win_span = '1;
+    tx_fault = 1'b1;
     tx_push(bytes, meta, 1'b0, 1'b0);
     tx_push(bytes, plain_meta(), 1'b0, 1'b0);
+    tx_fault = 1'b0;
     remote_fault_words = 0;
     wait_rx_idle();
     check_tx("remote fault");
