@@ -403,8 +403,12 @@ the peer got them. The replay store walks behind AS one link frame a clock,
 adds up each context's payload bytes and counts a copy as sent when its
 ``K_END_LAST`` frame is freed by an ack or by a kept-state resume. Copies
 lost with the link, and copies whose last frame is still unacknowledged at a
-re-sync without state, are counted as port-down drops. The core counts no
-link copy itself. Every count of the link goes through ``ptl_link_stats``,
+re-sync without state, are counted as port-down drops. A context whose walk
+meets an abort marks its packet broken until the next first link frame, and
+the packet's last frame then counts nothing. An abort inside a packet only
+comes from a stored frame replaced after an uncorrectable replay RAM word,
+and whether the endpoint still got that copy whole is unknown to the link.
+The core counts no link copy itself. Every count of the link goes through ``ptl_link_stats``,
 which keeps one lane per counter and adds to a lane while its event waits, so
 two counts that land in the same or in consecutive clocks both arrive. For
 example, a nak outside the window is a nak received and a protocol error in

@@ -291,3 +291,16 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        counted as port-down and none as late), ``hub_late_uplink`` (gated
        copies waiting at a fault on uplink 9 add up with the sent ones only
        as port-down drops)
+   * - 29
+     - A copy whose middle link frame is replaced by an abort after an
+       uncorrectable replay RAM word is counted as sent, with the bytes of
+       its later frames only, once its last frame is acknowledged, although
+       the endpoint dropped the packet at the abort. The specification counts
+       such a copy as nothing.
+     - Low
+     - The walker of the replay store marks a packet broken at an abort and
+       counts no sent copy at its last frame. The copy stays uncounted,
+       because the endpoint may hold the original frame and the link cannot
+       tell, and ``ERR_REPLAY_ECC`` reports it.
+     - ``link_ram_double`` (copies counted as sent never exceed the packets
+       the peer delivered)
