@@ -338,33 +338,50 @@ module ptl_link_replay
   logic [      1:0]       walk_term;
   logic [      8:0]       walk_frame_bytes;
   logic [1:0][LEN_W-1:0] walk_bytes;
+  logic [           1:0] walk_broken;
+  logic                   walk_lost;
 
   assign walk_valid       = walk_seq != as_seq;
   assign walk_ctx         = !side[slot(walk_seq)].express;
   assign walk_term        = side[slot(walk_seq)].term;
   assign walk_frame_bytes = side[slot(walk_seq)].bytes;
 
+  // A packet with an abort before its last link frame was broken at the
+  // receiver. That only happens when a stored frame was replaced by an abort
+  // after an uncorrectable word, and such a copy is counted as nothing, not
+  // as sent.
+  assign walk_lost = walk_broken[walk_ctx] && !side[slot(walk_seq)].first;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_seq   <= '0;
-      walk_bytes <= '0;
-      sent_valid <= 1'b0;
-      sent_bytes <= '0;
+      walk_seq    <= '0;
+      walk_bytes  <= '0;
+      walk_broken <= '0;
+      sent_valid  <= 1'b0;
+      sent_bytes  <= '0;
     end else if (restart) begin
-      walk_seq   <= '0;
-      walk_bytes <= '0;
-      sent_valid <= 1'b0;
+      walk_seq    <= '0;
+      walk_bytes  <= '0;
+      walk_broken <= '0;
+      sent_valid  <= 1'b0;
     end else begin
-      sent_valid <= walk_valid && (walk_term == TERM_LAST);
+      sent_valid <= walk_valid && (walk_term == TERM_LAST) && !walk_lost;
       if (walk_valid) begin
         walk_seq <= walk_seq + 1'b1;
         case (walk_term)
           TERM_LAST: begin
-            walk_bytes[walk_ctx] <= '0;
-            sent_bytes           <= walk_bytes[walk_ctx] + LEN_W'(walk_frame_bytes);
+            walk_bytes[walk_ctx]  <= '0;
+            walk_broken[walk_ctx] <= 1'b0;
+            sent_bytes            <= walk_bytes[walk_ctx] + LEN_W'(walk_frame_bytes);
           end
-          TERM_MORE: walk_bytes[walk_ctx] <= walk_bytes[walk_ctx] + LEN_W'(walk_frame_bytes);
-          default:   walk_bytes[walk_ctx] <= '0;
+          TERM_MORE: begin
+            walk_bytes[walk_ctx]  <= walk_bytes[walk_ctx] + LEN_W'(walk_frame_bytes);
+            walk_broken[walk_ctx] <= walk_lost;
+          end
+          default: begin
+            walk_bytes[walk_ctx]  <= '0;
+            walk_broken[walk_ctx] <= 1'b1;
+          end
         endcase
       end
     end

@@ -900,6 +900,7 @@ module tb;
   int unsigned limit_errors  [2];
   int unsigned restarts      [2];
   int unsigned corrected     [2];
+  int unsigned tx_counted    [2];
   int unsigned hold_events   [2];
   longint      hold_tag_ns   [2];
   int unsigned misses        [2];
@@ -1051,7 +1052,10 @@ module tb;
               if (traffic_on) restarts[l]++;
               marker_delay[l] = 4 + $urandom % 20;
             end
-            EVT_STAT: if (evt_out[l].code == 8'd15) corrected[l] += evt_out[l].value;
+            EVT_STAT: begin
+              if (evt_out[l].code == 8'd15) corrected[l] += evt_out[l].value;
+              if (evt_out[l].code == 8'(STATS_TX_FRAMES)) tx_counted[l] += evt_out[l].value;
+            end
             EVT_LINK_STATE: begin
               link_is_up[l] = evt_out[l].value[0];
               if (evt_out[l].value[0]) link_up_events[l]++;
@@ -1354,6 +1358,13 @@ module tb;
                "dir %0d kind %0d delivered %0d of %0d", d, k, good_count[d][k], expect_good[d][k]));
         end
       end
+      // A copy counted as sent must have reached the peer. With resets or
+      // link drops a delivered packet can still be lost in the peer's sink.
+      $display("link %0d: %0d copies counted as sent, %0d delivered", d, tx_counted[d],
+               good_count[d][0] + good_count[d][1]);
+      if (resets == 0 && link_drops == 0 && tx_counted[d] > good_count[d][0] + good_count[d][1])
+        fail($sformatf("link %0d counted %0d copies as sent, but only %0d were delivered", d,
+                       tx_counted[d], good_count[d][0] + good_count[d][1]));
       $display("link %0d: %0d link frames, %0d blocks, %0d cuts, %0d bit flips", d, wire_frames[d],
                wire_blocks[d], wire_cuts[d], flips[d]);
       $display("link %0d: %0d empty abort frames", d, wire_closes[d]);
