@@ -2,7 +2,12 @@
 # One block through gatesyn, the OpenROAD flow on laypnr, the report check and
 # eqcheck of the routed netlist against the RTL. The step synth stops after
 # gatesyn and proves its netlist instead, which takes minutes, not a layout.
-#   [PNR_TOP=MODULE] tools/layout_block.sh all|eqcheck|synth BLOCK OUT_DIR [NAME=VALUE ..]
+#   [PNR_TOP=MODULE] [PNR_BLACKBOX='MODULE ..'] tools/layout_block.sh all|eqcheck|synth BLOCK OUT_DIR
+#     [NAME=VALUE ..]
+# PNR_BLACKBOX leaves the named modules black boxes in synthesis and in the
+# reference, for a block proved in parts. A box with parameters is then named
+# by their values (box__hash), since eqcheck takes no parameters on an
+# instance.
 set -euo pipefail
 
 step=$1
@@ -27,6 +32,16 @@ params=()
 for size in "${sizes[@]}"; do
   params+=(-G "$size")
 done
+boxes=()
+ref_boxes=()
+for box in ${PNR_BLACKBOX:-}; do
+  boxes+=(-blackbox "$box")
+  ref_boxes+=(--blackbox "$box")
+done
+if [ ${#boxes[@]} -gt 0 ]; then
+  boxes+=(-boxes_by_parameters yes)
+  ref_boxes+=(--boxes-by-parameters)
+fi
 
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 cell_libs=(
@@ -51,7 +66,7 @@ if [ "$step" != eqcheck ]; then
   # Synthesis at the layout size
   echo "[$block] synthesis"
   NUM_CORES=$threads gatesyn "$root/tools/synth.tcl" "$top" "$root/rtl/ptl_hub.f" \
-    "$root/syn/ptl_hub.sdc" "$out/synth" "${params[@]}" > "$out/synth.log" 2>&1 ||
+    "$root/syn/ptl_hub.sdc" "$out/synth" "${params[@]}" "${boxes[@]}" > "$out/synth.log" 2>&1 ||
     { tail -20 "$out/synth.log"; exit 1; }
   grep -h "^cells\|^registers\|^worst slack" "$out/synth/results.txt" | sed "s/^/[$block]   /"
 fi
@@ -88,7 +103,7 @@ test -s "$netlist" || { echo "FAIL $block: no netlist at $netlist"; exit 1; }
 cp "$netlist" "$eq/in/routed.v"
 cp -r "$out/synth/stages" "$eq/in/stages"
 gatesyn ref --top "$top" "${lib_flags[@]}" \
-  -D PTL_PDK_MACROS "${params[@]}" -F "$root/rtl/ptl_hub.f" -o "$eq/in/ref.v" \
+  -D PTL_PDK_MACROS "${params[@]}" "${ref_boxes[@]}" -F "$root/rtl/ptl_hub.f" -o "$eq/in/ref.v" \
   --findings "$eq/in/findings.txt" > "$eq/ref.log" 2>&1 ||
   { tail -20 "$eq/ref.log"; echo "FAIL $block: reference"; exit 1; }
 

@@ -4,6 +4,9 @@
 #   make pnr PNR_BLOCKS=fdb      one block
 #   make eqcheck                 equivalence only, on layouts already built
 #   make eqcheck-synth           gatesyn and eqcheck of its netlist, no layout
+#   make eqcheck-split PNR_BLOCKS=credit
+#                                the block's sub-units of syn/blocks.mk proved
+#                                alone, the rest with them as black boxes
 
 include syn/blocks.mk
 
@@ -16,7 +19,7 @@ pnr_space   := $(pnr_empty) $(pnr_empty)
 # fdb:ptl_fdb:SETS=128+VLANS=512
 PNR_SPECS    = $(foreach block,$(PNR_BLOCKS),$(block):$(or $(PTL_TOP_ptl_$(block)),ptl_$(block)):$(subst $(pnr_space),+,$(strip $(PTL_SIZE_ptl_$(block)))))
 
-.PHONY: pnr eqcheck eqcheck-synth
+.PHONY: pnr eqcheck eqcheck-synth eqcheck-split
 
 # Every block runs even if one fails, and the target fails at the end
 define pnr_run
@@ -42,3 +45,18 @@ eqcheck: tool-check
 
 eqcheck-synth: tool-check
 	$(call pnr_run,synth)
+
+# Blocks of PNR_BLOCKS with sub-units in PTL_SPLIT_ptl_<block>, as
+# credit:ptl_credit_grant+ptl_credit_tx. Their sizes are not applied.
+SPLIT_SPECS = $(foreach block,$(PNR_BLOCKS),$(if $(PTL_SPLIT_ptl_$(block)),$(block):$(subst $(pnr_space),+,$(strip $(PTL_SPLIT_ptl_$(block))))))
+
+eqcheck-split: tool-check
+	@test -n "$(SPLIT_SPECS)" || { echo "eqcheck-split: no block of PNR_BLOCKS has sub-units"; exit 1; }
+	@mkdir -p $(PNR_DIR); failed=0; \
+	for spec in $(SPLIT_SPECS); do \
+	  block=$${spec%%:*}; units=$$(echo $${spec#*:} | tr + ' '); \
+	  PNR_THREADS=$(PNR_THREADS) tools/prove_split.sh ptl_$$block $(PNR_DIR)/$$block.split $$units \
+	    > $(PNR_DIR)/$$block.split.txt 2>&1 || failed=1; \
+	  cat $(PNR_DIR)/$$block.split.txt; \
+	done; \
+	test $$failed -eq 0

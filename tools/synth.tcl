@@ -1,6 +1,6 @@
 # Synthesis of one design at the ASAP7 slow corner with the PDK macros
 #   gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [-G NAME=VALUE ..] [-keep MODULE ..]
-#     [-keep_ports MODULE ..] [-stages yes|no]
+#     [-keep_ports MODULE ..] [-blackbox MODULE ..] [-boxes_by_parameters yes] [-stages yes|no]
 
 lassign $argv top file_list sdc out_dir
 set parameters [lrange $argv 4 end]
@@ -84,6 +84,10 @@ foreach {flag value} $parameters {
     lappend kept $value
   } elseif {$flag eq "-keep_ports"} {
     lappend kept_ports $value
+  } elseif {$flag eq "-blackbox"} {
+    lappend options -blackbox $value
+  } elseif {$flag eq "-boxes_by_parameters"} {
+    lappend options -boxes_by_parameters
   } elseif {$flag eq "-stages"} {
     set stages $value
   } else {
