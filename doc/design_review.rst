@@ -304,3 +304,15 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        tell, and ``ERR_REPLAY_ECC`` reports it.
      - ``link_ram_double`` (copies counted as sent never exceed the packets
        the peer delivered)
+   * - 30
+     - The queue manager and egress read arrays of 88 queues, 19 contexts
+       and three FIFO entries by indexes wide enough to pass their ends.
+       Simulation gives x there and synthesis any value, so the proofs of
+       their netlists give no answer while that x must match.
+     - Low
+     - Each such read goes through a copy of its array padded with zeros to
+       every value of the index. No read falls outside its array, and
+       behaviour in range is unchanged.
+     - ``eqm``, ``egress``, ``fifo``, the top-level tests of the queue path,
+       and the synthesis-only equivalence target (both blocks proved with x
+       matched)

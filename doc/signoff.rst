@@ -573,8 +573,9 @@ Slack is the worst over all path groups.
      - no answer with x matched,
        proved by hand with x as don't care
 
-The queue manager and egress rows come from a later run, on the current
-RTL, than the other rows. No layout failed its report check, and no path had to be
+The queue manager and egress rows come from a later run than the other
+rows, on the RTL before their reads past the end of an array were removed
+(see Reads past the end of an array). No layout failed its report check, and no path had to be
 fixed in the RTL.
 
 The proofs of ``ptl_credit`` and ``ptl_sched`` ran out of their 30-minute
@@ -643,13 +644,13 @@ repeats it on layouts already built. The results are in the layout table above.
 Reads past the end of an array
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A few reads in the RTL can pass the end of an array that is not 2^n deep.
-For example, the queue manager picks a queue's ready flag by a 7-bit queue
-number from the scheduler, and only 88 queues exist. Simulation gives x for
-queue 88 and above, while synthesis may build any value there. The proof of
-``make pnr`` matches such an x, so it must show that no such read is ever
-reached. For these two blocks it did not get there within its budget, so
-both count as not proved. We also ran them by hand with x as don't care,
+In the RTL of the layouts above, a few reads could pass the end of an array
+that is not 2^n deep. For example, the queue manager picked a queue's ready
+flag by a 7-bit queue number from the scheduler, and only 88 queues exist.
+Simulation gives x for queue 88 and above, while synthesis may build any
+value there. The proof of ``make pnr`` matches such an x, so it must show
+that no such read is ever reached. For these two blocks it did not get there
+within its budget, so both count as not proved. We also ran them by hand with x as don't care,
 which lets the netlist take any value in place of the x. That is a weaker
 check, and it is not counted as a pass. Each proof covers the whole block at its layout size, not
 split into sub-modules and not reduced below the sizes of the layout table.
@@ -679,9 +680,97 @@ shared machine under load, the reference included.
      - proved in 1.4 minutes
 
 A read like these that a test reaches would show as x in the RTL
-simulations. Arrays of 2^n entries, or a default on these reads, could let
-both blocks be proved with x matched. The other 18 blocks were proved with x
-matched.
+simulations. The other 18 blocks were proved with x matched.
+
+In the current RTL every one of these reads goes through a copy of its array
+padded with zeros to every value of the index (128 queues, 32 contexts and
+four FIFO entries), so a number past the end reads as an empty queue, a
+context without room or a zero word. The reference of the queue manager then
+has no x at all. That of egress keeps one, the default of a few data
+multiplexers (the output word of each reader and the release of a copy) that
+no case selects. Their registers load only when one of the cases is
+selected, so that x is never reached. Both blocks were synthesized alone at
+their layout sizes and their netlists proved with x matched by the
+synthesis-only equivalence target of the tools notes, one after the other on
+2 threads while other jobs were running. The 3.6 minutes of the whole run
+include both syntheses and references. The routed netlists were not rebuilt
+on this RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - x sources in the reference
+     - Compare points
+     - Result with x matched
+     - Proof time
+   * - ``ptl_eqm``, ``DESC_DEPTH=1024``
+     - 0
+     - 3,635
+     - proved
+     - 110 s (137 s of processor time, 1.6 GB)
+   * - ``ptl_egress``, ``FREE_W=6``, ``EARLY_WORDS=6``
+     - 1
+     - 1,596
+     - proved
+     - 51 s (63 s of processor time, 2.0 GB)
+
+Credit manager in parts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole credit manager gave no answer within 30 minutes, so we prove it in
+parts with the split equivalence target of the tools notes. Each of its three
+sub-units (``ptl_credit_grant``, ``ptl_credit_tx`` and ``ptl_credit_window``)
+is synthesized alone and proved against its own RTL. Then ``ptl_credit`` is
+synthesized with the three as black boxes and proved against its RTL with
+the same boxes, so its own logic and every pin of the boxes are compared.
+Together these prove a netlist of the credit manager built from the four
+parts. That netlist is not the one ``make pnr`` lays out, whose synthesis
+optimizes across the sub-unit boundaries, and it was not laid out. Every
+part was proved with x matched, at full size. The credit window is
+instantiated with its default parameters, which are the ones its own proof
+used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - x sources in the reference
+     - Compare points
+     - Result with x matched
+     - Proof time
+   * - ``ptl_credit`` with the three sub-units as boxes
+     - 1,830
+     - 0
+     - 8,471 (7,870 of them box pins)
+     - proved
+     - 6 s
+   * - ``ptl_credit_window``
+     - 8,736
+     - 0
+     - 1,954
+     - proved
+     - 11 s
+   * - ``ptl_credit_tx``
+     - 33,843
+     - 0
+     - 2,152
+     - proved
+     - 209 s (276 s of processor time, 1.5 GB)
+   * - ``ptl_credit_grant``
+     - 53,941
+     - 1
+     - 1,444
+     - proved
+     - 92 s (101 s of processor time, 1.7 GB)
+
+The figures come from one run of the split target on 2 threads, which took
+6.3 minutes in all with the four syntheses, while the machine's load average
+was near 60. The one x source that
+the reference of ``ptl_credit_grant`` names was matched like any other. The
+products and sums of its promise tree did not hold the proof up
+once the unit stood alone, so no RTL change was needed.
 
 Gate-level simulation
 ---------------------
@@ -793,7 +882,12 @@ Not run
   times the scheduler, the largest block laid out in one run, and its RAM
   depths are package constants, so it cannot be reduced as a whole.
 * The routed netlist of ``ptl_credit`` is not proved equal to its RTL. Its
-  proof gave no answer in 30 minutes, with x matched or as don't care.
+  proof gave no answer in 30 minutes, with x matched or as don't care. A
+  netlist built from its four parts is proved instead (see Credit manager in
+  parts).
+* The routed netlists of ``ptl_eqm`` and ``ptl_egress`` were not rebuilt on
+  the RTL without reads past the end of an array. Only their synthesized
+  netlists are proved on it.
 * The proof of ``ptl_sched`` passed only in the run by hand described above,
   with x as don't care and a budget of 60 minutes. Within the 30 minutes of
   ``make pnr`` it gives no answer.
