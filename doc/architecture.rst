@@ -554,23 +554,38 @@ the peer got them. The replay store walks behind AS one link frame a clock,
 adds up each context's payload bytes and counts a copy as sent when its
 ``K_END_LAST`` frame is freed by an ack or by a kept-state resume. Copies
 lost with the link, and copies whose last frame is still unacknowledged at a
-re-sync without state, are counted as port-down drops. The core counts no
-link copy itself. Every count of the link goes through ``ptl_link_stats``,
+re-sync without state, are counted as port-down drops. A context whose walk
+meets an abort marks its packet broken until the next first link frame, and
+the packet's last frame then counts nothing. An abort inside a packet only
+comes from a stored frame replaced after an uncorrectable replay RAM word,
+and whether the endpoint still got that copy whole is unknown to the link.
+The core counts no link copy itself. Every count of the link goes through ``ptl_link_stats``,
 which keeps one lane per counter and adds to a lane while its event waits, so
 two counts that land in the same or in consecutive clocks both arrive. For
 example, a nak outside the window is a nak received and a protocol error in
 the same clock, and both lanes count it.
 
 The uplinks and the host port count their copies in the same way, with
-``ptl_link_stats`` lanes for frames, bytes and (uplinks only) late drops. An
-uplink pads short frames and inserts R-tags on the way to its encoder, so the
-stored length and the poison flag of each copy are taken as its words leave
-the crossing and wait in a small FIFO until the encoder ends the copy. A copy
-that went out whole counts as sent with that length. One that the encoder
-discards, because its window passed or a fault came while it waited, counts
-as late. A poisoned copy counts only as ``DROP_POISON``, which the egress
-reader reports. The host port counts a copy at its ``tlast`` transfer unless
-the bad-frame flag is set.
+``ptl_link_stats`` lanes for frames, bytes and drops. An uplink pads short
+frames and inserts R-tags on the way to its encoder, so the stored length and
+the poison flag of each copy are taken as its words leave the crossing and
+wait in a small FIFO until the encoder ends the copy. A copy that went out
+whole counts as sent with that length. One that the encoder discards because
+its window passed counts as late, and one it discards because a fault came
+while it waited counts as a port-down drop, since the fault takes the port
+down. A poisoned copy counts only as ``DROP_POISON``, which the egress reader
+reports. The host port counts a copy at its ``tlast`` transfer unless the
+bad-frame flag is set.
+
+A core reset empties the host crossings, so the core never learns of a host
+frame that the reset cut. The host port counts those itself. Its input side
+marks a frame open from its first beat until its last word enters the
+crossing, and a frame still open when the core goes down is a truncated drop.
+Its output side counts a copy as a port-down drop when the core goes down
+after the copy's metadata word was taken and before its ``tlast`` beat. Both
+go through the same ``ptl_link_stats`` as the sent counts, which hold them in
+the host clock domain until the core is up and ``init_done`` has cleared the
+statistics.
 
 Unit interfaces
 ---------------

@@ -375,3 +375,53 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - One rule, with both bounds: a take without credit never leaves fewer
        than 128 unpromised and is always made with 130 or more before it.
      - ``ingress`` (pool floor checked in every cycle)
+   * - 37
+     - A core reset in the middle of a host frame loses that frame without a
+       count in either direction. The crossings are emptied, so the core
+       never sees the frame end, and the host port counted only its sent
+       copies.
+     - Low
+     - The host port counts a frame from the host that was still open when
+       the core went down as ``DROP_TRUNCATED``, and a copy to the host that
+       it had begun as ``DROP_PORT_DOWN``. Both counts wait in the host
+       clock domain until the core is up again.
+     - ``host`` (core down in mid-frame both ways, one count of each),
+       ``hub_reset_core_host_cut`` (both counters read 1 and the sent
+       counter 0 after the reset)
+   * - 38
+     - An uplink copy that waits to start when a fault is received is
+       discarded and counted as ``DROP_LATE``, although it missed no window
+       and the fault has taken its port down.
+     - Low
+     - Such a copy counts as ``DROP_PORT_DOWN``, like every other copy lost
+       with its port. A copy discarded for its window alone stays
+       ``DROP_LATE``.
+     - ``xgmac`` (two copies pushed into a remote fault, one gated, both
+       counted as port-down and none as late), ``hub_late_uplink`` (gated
+       copies waiting at a fault on uplink 9 add up with the sent ones only
+       as port-down drops)
+   * - 39
+     - A copy whose middle link frame is replaced by an abort after an
+       uncorrectable replay RAM word is counted as sent, with the bytes of
+       its later frames only, once its last frame is acknowledged, although
+       the endpoint dropped the packet at the abort. The specification counts
+       such a copy as nothing.
+     - Low
+     - The walker of the replay store marks a packet broken at an abort and
+       counts no sent copy at its last frame. The copy stays uncounted,
+       because the endpoint may hold the original frame and the link cannot
+       tell, and ``ERR_REPLAY_ECC`` reports it.
+     - ``link_ram_double`` (copies counted as sent never exceed the packets
+       the peer delivered)
+   * - 40
+     - The queue manager and egress read arrays of 88 queues, 19 contexts
+       and three FIFO entries by indexes wide enough to pass their ends.
+       Simulation gives x there and synthesis any value, so the proofs of
+       their netlists give no answer while that x must match.
+     - Low
+     - Each such read goes through a copy of its array padded with zeros to
+       every value of the index. No read falls outside its array, and
+       behaviour in range is unchanged.
+     - ``eqm``, ``egress``, ``fifo``, the top-level tests of the queue path,
+       and the synthesis-only equivalence target (both blocks proved with x
+       matched)

@@ -209,8 +209,8 @@ Each reset affects only its own domain, and the rest of the hub keeps running. N
      - During the reset
      - After it ends
    * - ``core_rst_n``
-     - Every port sends idles (links ``K_IDLE``, uplinks idle columns) and drops what it receives without counting it. ``s_axis_tready`` and ``m_axis_tvalid`` are low. Links go down. APB reads return zero with ``apb_pslverr``, except ``STATUS``. Registers take their reset values.
-     - The init sweep takes at most 8,400 core cycles and writes every state RAM, fills the free lists, clears learned FDB entries, sets every VLAN to all ports and every stream to in-order mode. ``STATUS.init_done`` then rises and the first APB access after it completes normally. Ports come up only after ``init_done``, links re-sync without state, and a frame is accepted only if it starts after its port came up. Statistics read zero.
+     - Every port sends idles (links ``K_IDLE``, uplinks idle columns) and drops what it receives without counting it. A host frame cut by the reset in either direction is the exception, and it is counted once the core is up again (see Host port). ``s_axis_tready`` and ``m_axis_tvalid`` are low. Links go down. APB reads return zero with ``apb_pslverr``, except ``STATUS``. Registers take their reset values.
+     - The init sweep takes at most 8,400 core cycles and writes every state RAM, fills the free lists, clears learned FDB entries, sets every VLAN to all ports and every stream to in-order mode. ``STATUS.init_done`` then rises and the first APB access after it completes normally. Ports come up only after ``init_done``, links re-sync without state, and a frame is accepted only if it starts after its port came up. Statistics read zero, apart from the counts of host frames cut by the reset.
    * - ``link_rst_n[i]``
      - ``link_tx_data`` is ``K_IDLE`` in both bytes with ``link_tx_k`` 11. Received words are ignored. The core sees the port down. Frames being received from it are dropped as truncated, and copies being sent to it are dropped as port-down. Its queues are flushed after its hold-off.
      - The link initializes without state in epoch 1 (see Init and re-sync). Its first words are idles and then a control block start. Credit toward it is zero until the endpoint grants it.
@@ -493,9 +493,11 @@ The link, and not the core, counts the copies of both its contexts, because only
    * - Put back, or discarded after a put-back
      - Nothing. It is counted when it is sent again.
    * - A link frame of it replaced by an abort after an uncorrectable replay RAM word
-     - Nothing. ``ERR_REPLAY_ECC`` reports it.
+     - Nothing, neither sent nor a drop. ``ERR_REPLAY_ECC`` reports it.
 
 A copy cut by the loss of the link is lost even if the link resumes with kept state, because the cut ends its packet at the peer. Its link frames that were sent before the loss are replayed and acknowledged as usual, and they count toward nothing. A copy whose last link frame was cut in its CRC or terminator has sent all its payload and is recorded whole (see Init and re-sync), so it is counted as sent once that frame is acknowledged, or as ``DROP_PORT_DOWN`` at a re-sync without state. For example, a 600-byte copy goes as link frames of 256, 256 and 88 bytes. If the link goes down while the second frame is on the wire, the copy is one port-down drop, whatever the re-sync decides. If it goes down after the third frame's terminator and before its ack, the copy is counted as sent after a kept-state resume and as one port-down drop after a re-sync without state.
+
+A copy with a replaced link frame is not counted because the link cannot know its fate. If the endpoint had accepted the original frame before the replay, it discards the substitute as a duplicate and can still receive the copy whole. If it had not, the abort drops the packet there. So the copy is counted neither as sent, even when its later link frames are acknowledged, nor as a drop, and ``ERR_REPLAY_ECC`` is its only report. A re-sync without state while a later link frame of the copy, its last, is still unacknowledged counts it as ``DROP_PORT_DOWN`` as in the table.
 
 A sent copy is counted when its last ack arrives, which is a few microseconds after its last byte left. The counts reach the core as ``EVT_STAT`` events, one per kind of count. Counts of one kind that arrive while the previous event of that kind still waits for the crossing are added to it, so no count is lost however close together they come.
 
@@ -625,9 +627,9 @@ Transmit
 
 A frame starts in lane 0 or lane 4, whichever comes first after the gap. The transmitter keeps a deficit idle count, so every gap, counted from the terminate character to the next start, is 9 to 15 bytes and the average is exactly 12 bytes at full load. A frame shorter than 60 bytes is padded with zeros to 60 bytes before the R-tag is inserted. A poisoned copy is sent whole with its FCS inverted. If the egress data runs dry inside a frame (never expected), the frame is ended with an error character and a terminate, and ``ERR_FIFO_OVERFLOW`` is raised.
 
-A gated copy carries a start window. The frame starts on the first clock inside the window at which the gap allows it. A frame that cannot start before the window closes is discarded unsent and counted as ``DROP_LATE`` at the port. So is a copy that is waiting to start when a fault is received, gated or not, because no frame may start while the fault lasts.
+A gated copy carries a start window. The frame starts on the first clock inside the window at which the gap allows it. A frame that cannot start before the window closes is discarded unsent and counted as ``DROP_LATE`` at the port. A copy that is waiting to start when a fault is received, gated or not, is discarded unsent too, because no frame may start while the fault lasts. The fault takes the port down, so that copy is counted as ``DROP_PORT_DOWN`` at the port, even when its window had also passed.
 
-The uplink counts its own copies, each exactly once, when the copy leaves the transmitter. A copy whose last byte went out is counted as sent (64p + 2 and + 3, with its bytes as stored, so neither padding, R-tag nor FCS is counted). A discarded copy is counted as ``DROP_LATE``. A poisoned copy is counted only as ``DROP_POISON``, by the core, and one ended by an underrun only by its ``ERR_FIFO_OVERFLOW``. The counts reach the core as ``EVT_STAT`` events in the same way as the link's (see Copy counts).
+The uplink counts its own copies, each exactly once, when the copy leaves the transmitter. A copy whose last byte went out is counted as sent (64p + 2 and + 3, with its bytes as stored, so neither padding, R-tag nor FCS is counted). A copy discarded for its window is counted as ``DROP_LATE``, and one discarded for a fault as ``DROP_PORT_DOWN``. A poisoned copy is counted only as ``DROP_POISON``, by the core, and one ended by an underrun only by its ``ERR_FIFO_OVERFLOW``. The counts reach the core as ``EVT_STAT`` events in the same way as the link's (see Copy counts).
 
 Fault signalling
 ~~~~~~~~~~~~~~~~
@@ -640,6 +642,21 @@ Host port
 The host port carries frames without FCS on two 64-bit AXI4-Stream interfaces. ``tkeep`` must be contiguous from byte 0, all ones on every beat but the last, and not zero. A beat that breaks this rule ends its frame with a framing drop. Host frames of 1 to 1,518 bytes are taken, and a longer frame is cut at 1,518 bytes and dropped as oversize. A host frame shorter than 60 bytes is forwarded as it is, and an uplink pads it.
 
 A copy to the host is counted as sent when its ``tlast`` beat is transferred without the bad-frame flag, with the bytes of its beats. A poisoned copy is counted only as ``DROP_POISON``, by the core. Host copies have no start window, so none is ever late.
+
+A core reset cuts the host frames that are in flight, and the host port counts each of them once:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Frame at the moment the core goes down
+     - Counted at the host port as
+   * - Frame from the host whose first beat was taken and whose last word had not yet entered the ingress crossing
+     - ``DROP_TRUNCATED``
+   * - Copy to the host whose metadata word was taken from the egress crossing and whose ``tlast`` beat had not yet been presented
+     - ``DROP_PORT_DOWN``
+
+The rest of a cut frame from the host is taken and discarded once the core is up again. A cut copy to the host that had started on ``m_axis`` is ended at once with a one-byte ``tlast`` beat that carries the bad-frame flag. The host port keeps both counts while the core is down and sends them after ``init_done``, when the statistics have been cleared, so they are the first counts of the host port after the reset. For example, a core reset in the middle of a 1,500-byte frame from the host and of a 1,000-byte copy to the host leaves counters 64 × 10 + 32 + ``DROP_TRUNCATED`` and 64 × 10 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
 
 The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space (see Flow control and admission). The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
 
@@ -808,7 +825,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - 
    * - ``DROP_TRUNCATED``
-     - Frame cut because its port went down or was reset, link packet left open by a new first link frame or by a re-sync without state, or frame longer than 30 cells (1,920 bytes) as stored.
+     - Frame cut because its port went down or was reset, host frame cut by a core reset, link packet left open by a new first link frame or by a re-sync without state, or frame longer than 30 cells (1,920 bytes) as stored.
      - ingress
      - 
    * - ``DROP_NO_ROUTE``
@@ -844,7 +861,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - yes
    * - ``DROP_LATE``
-     - Copy that could not start in its window, or uplink copy waiting to start when a fault came (uplink or express link copy), or head copy longer than every open interval of its class (see Frames that fit no interval).
+     - Copy that could not start in its window (uplink or express link copy), or head copy longer than every open interval of its class (see Frames that fit no interval).
      - egress
      - 
    * - ``DROP_OUT_OF_ORDER``
@@ -864,7 +881,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - egress
      - 
    * - ``DROP_PORT_DOWN``
-     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, or link copy whose last link frame was unacknowledged at a re-sync without state.
+     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, uplink copy waiting to start when a fault came, copy to the host cut by a core reset, or link copy whose last link frame was unacknowledged at a re-sync without state.
      - egress
      - 
    * - ``DROP_POISON``
@@ -999,7 +1016,7 @@ Put-back
 
 Every copy dispatched to a link's preemptable context ends with exactly one report from the link, ``EVT_DONE`` when it was sent or lost with the link (``code`` 1) or ``EVT_PUTBACK`` when it was put back, in dispatch order. A put-back report has ``express`` 0, the copy's class in ``tclass``, ``code`` 0 and the port's local time in ``value``. A copy that started before it was put back has already reported ``EVT_STARTED``, and a copy put back before it started reports neither ``EVT_STARTED`` nor ``EVT_MISS``.
 
-The scheduler keeps each copy of these contexts, with its queue and buffer reference, until its report arrives. A copy reported done is released then, so its cells stay in use while the link may still need them. The core counts no copy of an endpoint link as sent, neither at its dispatch nor at its report. The link counts every copy of both contexts itself, as sent or as a drop (see Copy counts under the endpoint link protocol), so a copy put back and sent again counts once. When a link puts a copy back, it also discards every later copy already dispatched to that context and reports each as put back. The scheduler stops dispatching to the context at the first ``EVT_PUTBACK`` and waits until every copy it dispatched there has been reported and read out by the egress reader. It then puts the reported copies back at the heads of their queues, in their original order and ahead of everything queued there, and resumes. The first copy dispatched to the context after that carries the resume flag (bit ``META_RESUME_BIT`` of ``seq_or_tag`` in the metadata word), and the link discards the words of that context until it sees the flag. For example, copies A (class 3), B (class 5) and C (class 3) are dispatched in that order and the link puts A back while sending it. Queue 3 then starts with A and C and queue 5 with B, and whichever is dispatched first carries the resume flag. The context's projection starts again from the present time, and the express context and the other ports are not held meanwhile.
+The scheduler keeps each copy of these contexts, with its queue and buffer reference, until its report arrives. A copy reported done is released then, so its cells stay in use while the link may still need them. The core counts no copy of an endpoint link as sent, neither at its dispatch nor at its report. The link counts every copy of both contexts itself, as sent or as a drop (see Copy counts under the endpoint link protocol), so a copy put back and sent again counts once. A copy with a link frame replaced after an uncorrectable replay RAM word is the one exception, which is reported by its error only. When a link puts a copy back, it also discards every later copy already dispatched to that context and reports each as put back. The scheduler stops dispatching to the context at the first ``EVT_PUTBACK`` and waits until every copy it dispatched there has been reported and read out by the egress reader. It then puts the reported copies back at the heads of their queues, in their original order and ahead of everything queued there, and resumes. The first copy dispatched to the context after that carries the resume flag (bit ``META_RESUME_BIT`` of ``seq_or_tag`` in the metadata word), and the link discards the words of that context until it sees the flag. For example, copies A (class 3), B (class 5) and C (class 3) are dispatched in that order and the link puts A back while sending it. Queue 3 then starts with A and C and queue 5 with B, and whichever is dispatched first carries the resume flag. The context's projection starts again from the present time, and the express context and the other ports are not held meanwhile.
 
 The credit of a copy is consumed when it is dispatched. The link gives back the credit of the cells it did not send, and the copy consumes its credit again when it is dispatched again.
 
