@@ -358,15 +358,23 @@ module ptl_sched
   end
 
   // Serve stage: one context a cycle, express contexts first
-  logic   [NUM_CTX-1:0] serve_request;
-  logic   [NUM_CTX-1:0] serve_express;
-  logic   [NUM_CTX-1:0] serve_masked;
-  logic   [NUM_CTX-1:0] serve_grant;
-  ctx_t                 serve_ctx;
-  class_t               serve_class;
-  queue_t               serve_queue;
-  logic                 serve_any;
-  logic                 serve_room;
+  logic     [NUM_CTX-1:0] serve_request;
+  logic     [NUM_CTX-1:0] serve_express;
+  logic     [NUM_CTX-1:0] serve_masked;
+  logic     [NUM_CTX-1:0] serve_grant;
+  ctx_t                   serve_ctx;
+  class_t                 serve_class;
+  queue_t                 serve_queue;
+  logic                   serve_any;
+  logic                   serve_room;
+  logic                   serve_ready;
+  len_t                   serve_len;
+  backlog_t               serve_backlog;
+  logic                   serve_class_express;
+  logic                   serve_gated;
+  rel_t                   serve_open;
+  rel_t                   serve_latest;
+  logic                   serve_no_close;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -390,15 +398,71 @@ module ptl_sched
       .grant  (serve_grant)
   );
 
+  // Head of the class each context picked. Every array is read at a
+  // constant index here, so no read lands past the end of an array that is
+  // not 2^n deep.
+  logic [NUM_CTX-1:0] head_ready;
+  len_t [NUM_CTX-1:0] head_len;
+  logic [NUM_CTX-1:0] head_express;
+  logic [NUM_CTX-1:0] head_gated;
+  rel_t [NUM_CTX-1:0] head_open;
+  rel_t [NUM_CTX-1:0] head_latest;
+  logic [NUM_CTX-1:0] head_no_close;
+
   always_comb begin
-    serve_ctx   = '0;
-    serve_class = '0;
-    serve_queue = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      head_ready[c]    = 1'b0;
+      head_len[c]      = '0;
+      head_express[c]  = 1'b0;
+      head_gated[c]    = 1'b0;
+      head_open[c]     = '0;
+      head_latest[c]   = '0;
+      head_no_close[c] = 1'b1;
+      if (port_of_ctx(c) < port_t'(NUM_NET_PORTS)) begin
+        head_gated[c] = gate_gated[port_of_ctx(c)];
+      end
+      for (int unsigned k = 0; k < NUM_CLASSES; k++) begin
+        if (pick_class_s1[c] == class_t'(k)) begin
+          automatic int unsigned q = port_of_ctx(c) * NUM_CLASSES + k;
+
+          head_ready[c]   = eqm_sched_nonempty[q] && !eqm_sched_busy[q] && queue_eligible[q];
+          head_len[c]     = eqm_sched_head_len[q];
+          head_express[c] = cfg_sched_port[port_of_ctx(c)].express_classes[k];
+          if (q < NET_QUEUES) begin
+            head_open[c]     = gate_open[q];
+            head_latest[c]   = gate_latest[q];
+            head_no_close[c] = gate_no_close[q];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    serve_ctx           = '0;
+    serve_class         = '0;
+    serve_queue         = '0;
+    serve_ready         = 1'b0;
+    serve_len           = '0;
+    serve_backlog       = '0;
+    serve_class_express = 1'b0;
+    serve_gated         = 1'b0;
+    serve_open          = '0;
+    serve_latest        = '0;
+    serve_no_close      = 1'b1;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       if (serve_grant[c]) begin
-        serve_ctx   = ctx_t'(c);
-        serve_class = pick_class_s1[c];
-        serve_queue = queue_of(port_of_ctx(c), pick_class_s1[c]);
+        serve_ctx           = ctx_t'(c);
+        serve_class         = pick_class_s1[c];
+        serve_queue         = queue_of(port_of_ctx(c), pick_class_s1[c]);
+        serve_ready         = head_ready[c];
+        serve_len           = head_len[c];
+        serve_backlog       = ctx_backlog[c];
+        serve_class_express = head_express[c];
+        serve_gated         = head_gated[c];
+        serve_open          = head_open[c];
+        serve_latest        = head_latest[c];
+        serve_no_close      = head_no_close[c];
       end
     end
   end
@@ -419,9 +483,7 @@ module ptl_sched
                       && link_hold[serve_ctx[LINK_IDX_W:1]];
   assign serve_any = (serve_grant != '0) && serve_room;
   // A put-back push takes the cycle, or a busy scheduler would starve it
-  assign sched_eqm_deq_valid = serve_any && eqm_sched_nonempty[serve_queue]
-                               && !eqm_sched_busy[serve_queue] && queue_eligible[serve_queue]
-                               && !serve_held && !sched_eqm_push_valid;
+  assign sched_eqm_deq_valid = serve_any && serve_ready && !serve_held && !sched_eqm_push_valid;
   assign sched_eqm_deq_queue = serve_queue;
   assign deq_fire = sched_eqm_deq_valid && eqm_sched_deq_ready;
 
@@ -450,24 +512,18 @@ module ptl_sched
     if (deq_fire) begin
       ctx_s2      <= serve_ctx;
       class_s2    <= serve_class;
-      len_s2      <= eqm_sched_head_len[serve_queue];
-      backlog_s2  <= ctx_backlog[serve_ctx];
+      len_s2      <= serve_len;
+      backlog_s2  <= serve_backlog;
       sec_s2      <= timebase_sched_time.sec[0];
       ns_s2       <= timebase_sched_time.ns;
-      gated_s2    <= 1'b0;
-      open_s2     <= '0;
-      latest_s2   <= '0;
-      no_close_s2 <= 1'b1;
-      if (serve_queue < queue_t'(NET_QUEUES)) begin
-        gated_s2    <= gate_gated[serve_queue[QUEUE_W-1:CLASS_W]];
-        open_s2     <= gate_open[serve_queue];
-        latest_s2   <= gate_latest[serve_queue];
-        no_close_s2 <= gate_no_close[serve_queue];
-      end
+      gated_s2    <= serve_gated;
+      open_s2     <= serve_open;
+      latest_s2   <= serve_latest;
+      no_close_s2 <= serve_no_close;
       if (kind_of_ctx(serve_ctx) == KIND_LINK) begin
         express_s2 <= !serve_ctx[0];
       end else begin
-        express_s2 <= cfg_sched_port[port_of_ctx(32'(serve_ctx))].express_classes[serve_class];
+        express_s2 <= serve_class_express;
       end
     end
   end
