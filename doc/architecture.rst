@@ -383,10 +383,13 @@ closes, reports it with ``EVT_PUTBACK`` and discards later copies up to the
 resume flag. The scheduler keeps every preemptable link copy it has
 dispatched until the link reports it done or put back (``ptl_sched_putback``),
 pushes put-back copies to the heads of their queues in their old order, and
-sets the resume flag on the next copy it dispatches to that context. Each
-push also hands the copy's wire bits back to its shaper, two cycles later in
-the charge slot the push took from the dequeue, so a copy sent again is
-charged once.
+sets the resume flag on the next copy it dispatches to that context. The
+link reports with each put-back the words its aborted attempt put on the
+wire, and the store keeps them with the copy's record. Each push hands the
+copy's projected wire bits back to its shaper less 16 bits for each of those
+words, two cycles later in the charge slot the push took from the dequeue.
+So an aborted attempt costs its shaper what it really used of the wire, and
+the copy sent again pays its full charge once more.
 
 Statistics
 ----------

@@ -461,9 +461,11 @@ The link reports the end of every copy of its preemptable context to the core as
      - 0
      - copy's class
      - 0
-     - local time
+     - wire words of the attempt
 
 The ``code`` of ``EVT_DONE`` is 1 for a copy lost with the link, which is a copy in progress when the link went down, one whose metadata word was taken while it was down, or one dispatched before a re-sync without state and taken after it, and 0 for every other copy. The core releases the copy on either code, and the count of the copy is left to the link (see Copy counts).
+
+The ``value`` of ``EVT_PUTBACK`` counts the words that the copy's own link frames took on the wire in the attempt that ended with the put-back. Each link frame counts from its start word to the word of its terminator, 1 + ceil((P + 9) / 2) words for P payload bytes, and the abort link frame counts too, with P = 0 if it is the empty one. Control blocks and replays are not counted. A copy that never started, and a copy discarded after a put-back, report 0. For example, a copy sent as link frames of 256 and 256 bytes and then aborted in its third link frame after 192 bytes reports 134 + 134 + 102 = 370 words.
 
 Every copy whose metadata word reaches the preemptable context ends with exactly one ``EVT_DONE`` or ``EVT_PUTBACK``, and these come in dispatch order. ``EVT_MISS`` is never sent for the preemptable context. A copy that started and is then put back has already sent ``EVT_STARTED``, and its ``EVT_PUTBACK`` takes the place of ``EVT_DONE``. A copy put back before it started sends ``EVT_PUTBACK`` only. The events of one copy come in the order ``EVT_STARTED``, ``EVT_CREDIT_GIVEBACK`` (if any), then ``EVT_DONE`` or ``EVT_PUTBACK``, and the end event of a copy comes before the ``EVT_STARTED`` of the next. Express copies send ``EVT_STARTED`` and ``EVT_MISS`` as before and no end event.
 
@@ -927,13 +929,13 @@ A preemptable packet is dispatched only if all of it, at its projected time, fit
 Put-back
 ~~~~~~~~
 
-Every copy dispatched to a link's preemptable context ends with exactly one report from the link, ``EVT_DONE`` when it was sent or lost with the link (``code`` 1) or ``EVT_PUTBACK`` when it was put back, in dispatch order. A put-back report has ``express`` 0, the copy's class in ``tclass``, ``code`` 0 and the port's local time in ``value``. A copy that started before it was put back has already reported ``EVT_STARTED``, and a copy put back before it started reports neither ``EVT_STARTED`` nor ``EVT_MISS``.
+Every copy dispatched to a link's preemptable context ends with exactly one report from the link, ``EVT_DONE`` when it was sent or lost with the link (``code`` 1) or ``EVT_PUTBACK`` when it was put back, in dispatch order. A put-back report has ``express`` 0, the copy's class in ``tclass``, ``code`` 0 and the wire words of the aborted attempt in ``value``. A copy that started before it was put back has already reported ``EVT_STARTED``, and a copy put back before it started reports neither ``EVT_STARTED`` nor ``EVT_MISS``.
 
 The scheduler keeps each copy of these contexts, with its queue and buffer reference, until its report arrives. A copy reported done is released then, so its cells stay in use while the link may still need them. The core counts no copy of an endpoint link as sent, neither at its dispatch nor at its report. The link counts every copy of both contexts itself, as sent or as a drop (see Copy counts under the endpoint link protocol), so a copy put back and sent again counts once. When a link puts a copy back, it also discards every later copy already dispatched to that context and reports each as put back. The scheduler stops dispatching to the context at the first ``EVT_PUTBACK`` and waits until every copy it dispatched there has been reported and read out by the egress reader. It then puts the reported copies back at the heads of their queues, in their original order and ahead of everything queued there, and resumes. The first copy dispatched to the context after that carries the resume flag (bit ``META_RESUME_BIT`` of ``seq_or_tag`` in the metadata word), and the link discards the words of that context until it sees the flag. For example, copies A (class 3), B (class 5) and C (class 3) are dispatched in that order and the link puts A back while sending it. Queue 3 then starts with A and C and queue 5 with B, and whichever is dispatched first carries the resume flag. The context's projection starts again from the present time, and the express context and the other ports are not held meanwhile.
 
 The credit of a copy is consumed when it is dispatched. The link gives back the credit of the cells it did not send, and the copy consumes its credit again when it is dispatched again.
 
-A shaped class is charged at every dispatch, and a put-back copy gets its whole charge back when the scheduler pushes it back to the head of its queue. The give-back raises the shaper's credit by what the dispatch took, but not above hiCredit. The copy is therefore charged once, at the dispatch that sends it whole, and the bytes of an attempt that was aborted or discarded are not charged. For example, a 1,500-byte copy of a shaped class that is aborted after 700 bytes at its gate close and sent whole in the next window costs its shaper the projected time of one 1,500-byte copy.
+A shaped class is charged at every dispatch. An aborted attempt has used the wire, so, as 802.1Qav charges any transmission, it is charged for the time its link frames were on the wire, which is 6.4 ns for each word that the link reports in ``EVT_PUTBACK``. When the scheduler pushes a put-back copy back to the head of its queue, the shaper gets back what the dispatch took less the charge for those words, and nothing if the words would cost more than the dispatch took. The give-back raises the credit, but not above hiCredit. A copy put back before it started, or discarded after a put-back, gets its whole charge back. The dispatch that sends a copy whole is charged as usual, so the copy costs its shaper its projected time once plus the wire time of every attempt that was aborted. For example, a 1,500-byte copy (810 words projected) that is aborted in its third link frame after 704 bytes, as in the example under Put-back of the endpoint link protocol, reports 370 words. Its push gives back 810 minus 370, which is 440 words, and the copy sent whole in the next window costs its shaper 1,180 words (7,552 ns) in all.
 
 On a link's metadata word ``seq_or_tag`` holds the resume flag and, in bits 7 to 0, the transmit timestamp tag, and never an R-tag sequence number. The scheduler keeps at most 16 copies per preemptable context and dispatches no more to it while it holds 16. When a link's port crossing is reset, the copies that were read out to it and not yet reported are released without a report, because the reset ends them unsent, and so is every copy that the egress reader drops while the port is down.
 
@@ -949,7 +951,7 @@ The link keeps up to eight changes that are not yet due. A change that repeats t
 Credit-based shaper
 ~~~~~~~~~~~~~~~~~~~
 
-Each network port has two shapers, each on one class. The shaper follows 802.1Qav on the projected timeline. Credit, in bits, grows at the idle slope while the class has a frame waiting or credit below zero, and a frame is charged at dispatch by its projected time multiplied by the send slope (idle slope minus port rate). Credit is limited to hiCredit and loCredit, and it is set to zero when the queue empties with credit above zero. A class is eligible only when its credit is zero or more. The gate of a shaped class freezes its credit while closed. A put-back copy gets its charge back (see Put-back under Scheduling and gating), so put-backs do not lower the rate a shaped class is allowed. Over any time in which a shaped class is backlogged and its port has spare time, the wire bits it sends, each frame counted at its projected time, are at least the idle slope times the part of that time in which its gate is open and no hold is in effect, less hiCredit minus loCredit, and less one frame of the class.
+Each network port has two shapers, each on one class. The shaper follows 802.1Qav on the projected timeline. Credit, in bits, grows at the idle slope while the class has a frame waiting or credit below zero, and a frame is charged at dispatch by its projected time multiplied by the send slope (idle slope minus port rate). Credit is limited to hiCredit and loCredit, and it is set to zero when the queue empties with credit above zero. A class is eligible only when its credit is zero or more. The gate of a shaped class freezes its credit while closed. An aborted attempt of a put-back copy is charged for its time on the wire and the rest of its charge is given back (see Put-back under Scheduling and gating). In what follows, the wire bits of a shaped class count every frame sent whole at its projected time and every aborted attempt at its reported words, both at the port rate. Over any time in which a shaped class is backlogged and its port has spare time, its wire bits are at least the idle slope times the part of that time in which its gate is open and no hold is in effect, less hiCredit minus loCredit, and less one frame of the class. Over any time, its wire bits are at most the idle slope times the part of that time in which its gate is open, plus hiCredit minus loCredit, plus one frame of the class.
 
 Buffer and memory errors
 ------------------------
