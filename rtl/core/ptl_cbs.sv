@@ -4,7 +4,8 @@
 // is at or after that time, and a dispatch moves the time on by the frame's
 // wire bits over the idle slope. Idle accrual during the frame and the
 // transmission itself together give the send slope of 802.1Qav. A put-back
-// copy gets its charge back, which moves the time back by the same amount.
+// copy gets back its charge less the wire bits of its aborted attempt, which
+// moves the time back by that amount.
 module ptl_cbs
   import ptl_pkg::*;
   import ptl_gate_pkg::*;

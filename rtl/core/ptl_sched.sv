@@ -130,6 +130,7 @@ module ptl_sched
   // is taken from the backlog at the dequeue less four periods.
   localparam logic [BACKLOG_W:0] CHARGE_DRAIN = (BACKLOG_W + 1)'(4 * CORE_PERIOD_UNITS);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned PUTBACK_WORDS_W = 10;
 
   typedef enum logic [1:0] {
     KIND_LINK   = 2'd0,
@@ -184,6 +185,9 @@ module ptl_sched
   logic [NUM_LINKS-1:0] putback_resume;
   logic [NUM_LINKS-1:0] putback_restored;
   logic [  NUM_CTX-1:0] track_flush;
+
+  // Wire words of the aborted attempt of a pushed copy
+  logic [PUTBACK_WORDS_W-1:0] push_words;
 
   // Start records of copies put back before they started are dropped
   always_comb begin
@@ -693,11 +697,15 @@ module ptl_sched
     end
   end
 
-  // Shaper give-back of a copy pushed back to its queue head. A push takes
-  // the cycle from the dequeue, so the give-back never meets a charge.
-  logic   refund_valid_s2;
-  queue_t refund_queue_s2;
-  len_t   refund_len_s2;
+  // Shaper give-back of a copy pushed back to its queue head, less the wire
+  // words of its aborted attempt. A push takes the cycle from the dequeue, so
+  // the give-back never meets a charge.
+  logic                         refund_valid_s2;
+  queue_t                       refund_queue_s2;
+  len_t                         refund_len_s2;
+  logic   [PUTBACK_WORDS_W-1:0] refund_words_s2;
+  logic   [         UNIT_W-1:0] refund_charged;
+  logic   [         UNIT_W-1:0] refund_spent;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -713,12 +721,17 @@ module ptl_sched
     if (sched_eqm_push_valid) begin
       refund_queue_s2 <= sched_eqm_push_queue;
       refund_len_s2   <= sched_eqm_push_entry.len;
+      refund_words_s2 <= push_words;
     end
     if (refund_valid_s2) begin
       refund_queue_s3 <= refund_queue_s2;
-      refund_bits_s3  <= 16'(link_words_of(refund_len_s2)) << 4;
+      refund_bits_s3  <= (refund_charged > refund_spent) ?
+          16'(refund_charged - refund_spent) << 4 : '0;
     end
   end
+
+  assign refund_charged = link_words_of(refund_len_s2);
+  assign refund_spent   = UNIT_W'(refund_words_s2);
 
   // Room is checked against the count before each dequeue
   /* verilator lint_off UNUSEDSIGNAL */
@@ -758,7 +771,8 @@ module ptl_sched
     end
 
     ptl_sched_putback #(
-        .DEPTH(PUTBACK_DEPTH)
+        .DEPTH  (PUTBACK_DEPTH),
+        .WORDS_W(PUTBACK_WORDS_W)
     ) u_putback (
         .clk              (clk),
         .rst_n            (rst_n),
@@ -781,6 +795,7 @@ module ptl_sched
         .push_valid       (sched_eqm_push_valid),
         .push_queue       (sched_eqm_push_queue),
         .push_entry       (sched_eqm_push_entry),
+        .push_words       (push_words),
         .push_ready       (eqm_sched_push_ready)
     );
   end else begin : g_no_putback
@@ -801,6 +816,7 @@ module ptl_sched
     assign sched_eqm_push_valid = 1'b0;
     assign sched_eqm_push_queue = '0;
     assign sched_eqm_push_entry = '0;
+    assign push_words = '0;
   end
 
   // Stage 4: backlog charge

@@ -6,7 +6,8 @@
 module ptl_sched_putback
   import ptl_pkg::*;
 #(
-    parameter int unsigned DEPTH = 16
+    parameter int unsigned DEPTH   = 16,
+    parameter int unsigned WORDS_W = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,10 +38,11 @@ module ptl_sched_putback
     output release_t release_copy,
     input  logic     release_ready,
 
-    output logic    push_valid,
-    output queue_t  push_queue,
-    output qentry_t push_entry,
-    input  logic    push_ready
+    output logic                  push_valid,
+    output queue_t                push_queue,
+    output qentry_t               push_entry,
+    output logic    [WORDS_W-1:0] push_words,
+    input  logic                  push_ready
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH) + 1;
@@ -63,35 +65,38 @@ module ptl_sched_putback
 
   // Pointers per link, oldest first: release (rd), lost up to (lost), put
   // back from (pb), reported up to (rep), fetched up to (fet), written (wr)
-  record_t [NUM_LINKS-1:0][DEPTH-1:0] store;
-  logic    [NUM_LINKS-1:0][DEPTH-1:0] dropped;
-  ptr_t    [NUM_LINKS-1:0]            rd;
-  ptr_t    [NUM_LINKS-1:0]            lost;
-  ptr_t    [NUM_LINKS-1:0]            pb;
-  ptr_t    [NUM_LINKS-1:0]            rep;
-  ptr_t    [NUM_LINKS-1:0]            fet;
-  ptr_t    [NUM_LINKS-1:0]            wr;
-  logic    [NUM_LINKS-1:0]            putting_back;
-  logic    [NUM_LINKS-1:0]            down_q;
+  record_t [NUM_LINKS-1:0][DEPTH-1:0]              store;
+  logic    [NUM_LINKS-1:0][DEPTH-1:0]              dropped;
+  ptr_t    [NUM_LINKS-1:0]                         rd;
+  ptr_t    [NUM_LINKS-1:0]                         lost;
+  ptr_t    [NUM_LINKS-1:0]                         pb;
+  ptr_t    [NUM_LINKS-1:0]                         rep;
+  ptr_t    [NUM_LINKS-1:0]                         fet;
+  ptr_t    [NUM_LINKS-1:0]                         wr;
+  logic    [NUM_LINKS-1:0]                         putting_back;
+  logic    [NUM_LINKS-1:0]                         down_q;
 
   // Offsets from the release pointer
-  ptr_t    [NUM_LINKS-1:0]            count;
-  ptr_t    [NUM_LINKS-1:0]            lost_off;
-  ptr_t    [NUM_LINKS-1:0]            pb_off;
-  ptr_t    [NUM_LINKS-1:0]            rep_off;
-  ptr_t    [NUM_LINKS-1:0]            fet_off;
+  ptr_t    [NUM_LINKS-1:0]                         count;
+  ptr_t    [NUM_LINKS-1:0]                         lost_off;
+  ptr_t    [NUM_LINKS-1:0]                         pb_off;
+  ptr_t    [NUM_LINKS-1:0]                         rep_off;
+  ptr_t    [NUM_LINKS-1:0]                         fet_off;
 
-  logic    [NUM_LINKS-1:0]            report_done;
-  logic    [NUM_LINKS-1:0]            report_putback;
-  logic    [NUM_LINKS-1:0]            down_edge;
-  logic    [NUM_LINKS-1:0]            release_request;
-  logic    [NUM_LINKS-1:0]            release_grant;
-  logic    [NUM_LINKS-1:0]            restore_request;
-  logic    [NUM_LINKS-1:0]            restore_grant;
-  logic    [NUM_LINKS-1:0]            push_busy;
-  logic                               release_load;
-  logic                               push_load;
-  logic    [   LINK_W-1:0]            push_link;
+  logic    [NUM_LINKS-1:0]                         report_done;
+  logic    [NUM_LINKS-1:0]                         report_putback;
+  logic    [NUM_LINKS-1:0]                         down_edge;
+  logic    [NUM_LINKS-1:0]                         release_request;
+  logic    [NUM_LINKS-1:0]                         release_grant;
+  logic    [NUM_LINKS-1:0]                         restore_request;
+  logic    [NUM_LINKS-1:0]                         restore_grant;
+  logic    [NUM_LINKS-1:0]                         push_busy;
+  logic                                            release_load;
+  logic                                            push_load;
+  logic    [   LINK_W-1:0]                         push_link;
+
+  // Wire words of each copy's aborted attempt, from its put-back report
+  logic    [NUM_LINKS-1:0][DEPTH-1:0][WORDS_W-1:0] attempt_words;
 
   always_comb begin
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
@@ -185,13 +190,16 @@ module ptl_sched_putback
     end
   end
 
-  record_t restore_record;
+  record_t               restore_record;
+  logic    [WORDS_W-1:0] restore_words;
 
   always_comb begin
     restore_record = '0;
+    restore_words  = '0;
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
       if (restore_grant[l]) begin
         restore_record = store[l][slot(wr[l]-1'b1)];
+        restore_words  = attempt_words[l][slot(wr[l]-1'b1)];
       end
     end
   end
@@ -212,6 +220,7 @@ module ptl_sched_putback
     if (restore_grant != '0) begin
       push_queue <= restore_record.qid;
       push_entry <= restore_record.entry;
+      push_words <= restore_words;
     end
   end
 
@@ -288,6 +297,17 @@ module ptl_sched_putback
       if (record_valid && (record_link == LINK_W'(l))) begin
         store[l][slot(wr[l])].qid   <= record_queue;
         store[l][slot(wr[l])].entry <= record_entry;
+      end
+    end
+  end
+
+  // A count too wide for the record cannot come from a packet of at most
+  // 1,518 bytes, so it is kept at the largest value.
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      if (report_putback[l]) begin
+        attempt_words[l][slot(rep[l])] <= ((report_evt[l].value >> WORDS_W) != '0) ? '1 :
+            WORDS_W'(report_evt[l].value);
       end
     end
   end

@@ -485,6 +485,7 @@ module ptl_link
   logic                         end_valid;
   logic                         end_putback;
   logic                         end_lost;
+  logic   [15:0]                end_words;
   logic   [1:0]                 lost_valid;
   class_t                       end_class;
   logic                         end_hold;
@@ -562,6 +563,7 @@ module ptl_link
       .end_valid         (end_valid),
       .end_putback       (end_putback),
       .end_lost          (end_lost),
+      .end_words         (end_words),
       .lost_valid        (lost_valid),
       .end_class         (end_class),
       .cut_event         (cut_event),
@@ -665,7 +667,7 @@ module ptl_link
     source_evt[10].kind     = end_putback ? EVT_PUTBACK : EVT_DONE;
     source_evt[10].code     = end_lost ? DONE_LOST : DONE_SENT;
     source_evt[10].tclass   = end_class;
-    source_evt[10].value    = xing_port_local_ctime;
+    source_evt[10].value    = end_putback ? 32'(end_words) : xing_port_local_ctime;
 
     source_valid[11] = limit_resync || resume_outside || ecc_fatal;
     source_evt[11].kind = EVT_ERROR;

@@ -84,6 +84,7 @@ module ptl_link_tx
     output logic                         end_valid,
     output logic                         end_putback,
     output logic                         end_lost,
+    output logic   [15:0]                end_words,
     output logic   [1:0]                 lost_valid,
     output class_t                       end_class,
     output logic                         cut_event,
@@ -193,6 +194,7 @@ module ptl_link_tx
   logic   [1:0]                  ctx_end_valid;
   logic   [1:0]                  ctx_end_putback;
   logic   [1:0]                  ctx_end_lost;
+  logic   [1:0][15:0]            ctx_end_words;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar c = 0; c < 2; c++) begin : g_ctx
@@ -242,6 +244,7 @@ module ptl_link_tx
         .end_valid       (ctx_end_valid[c]),
         .end_putback     (ctx_end_putback[c]),
         .end_lost        (ctx_end_lost[c]),
+        .end_words       (ctx_end_words[c]),
         .lost_valid      (lost_valid[c])
     );
     assign giveback_class[c] = ctx_class[c];
@@ -252,6 +255,7 @@ module ptl_link_tx
   assign end_valid   = ctx_end_valid[1];
   assign end_putback = ctx_end_putback[1];
   assign end_lost    = ctx_end_lost[1];
+  assign end_words   = ctx_end_words[1];
   assign end_class   = ctx_class[1];
 
   // Control block requests

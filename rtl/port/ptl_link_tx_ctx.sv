@@ -61,6 +61,7 @@ module ptl_link_tx_ctx
     output logic                  end_valid,
     output logic                  end_putback,
     output logic                  end_lost,
+    output logic [          15:0] end_words,
     output logic                  lost_valid
 );
 
@@ -74,6 +75,10 @@ module ptl_link_tx_ctx
   localparam int unsigned UNITS_PER_BYTE = 16;
   localparam int unsigned UNITS_PER_FRAME = 320;
   localparam int unsigned UNIT_W = NS_W + 4;
+  // Header, CRC and terminator bytes of a link frame, plus one to round up
+  localparam logic [15:0] FRAME_TAIL_BYTES = 16'd10;
+  // Start word, header, CRC and terminator of an empty abort link frame
+  localparam logic [15:0] KILL_WORDS = 16'd6;
 
   typedef logic [NS_W:0] linear_t;
 
@@ -307,6 +312,28 @@ module ptl_link_tx_ctx
 
   // Copies lost with the link are counted by both contexts
   assign lost_valid  = !mute && (normal_end || (discard_end && !putback_copy)) && lost_copy;
+
+  // Wire words of the present attempt. The empty abort link frame of a
+  // packet abandoned between link frames is counted when it is decided,
+  // because the put-back report may leave before that frame does.
+  logic [15:0] attempt_words;
+  logic [15:0] frame_words;
+
+  assign frame_words = 16'd1 + ((16'(frame_bytes) + FRAME_TAIL_BYTES) >> 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attempt_words <= '0;
+    end else if (pop_meta) begin
+      attempt_words <= '0;
+    end else if (active && frame_end) begin
+      attempt_words <= attempt_words + frame_words;
+    end else if (late_abandon && (frag != '0)) begin
+      attempt_words <= attempt_words + KILL_WORDS;
+    end
+  end
+
+  assign end_words = attempt_words;
 
   // Give-back of cells that never went out
   logic [LEN_W-1:0] total_final;
