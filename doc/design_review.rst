@@ -266,3 +266,14 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        ``DROP_FIFO_OVERFLOW``. The MAC counts frames dropped whole in a
        statistics event of that counter.
      - ``xgmac`` (a cut frame ends with the overflow error and is not counted by the MAC, a frame dropped whole is counted once)
+   * - 27
+     - A put-back copy of a shaped class gets its whole dispatch charge back,
+       so the part of it that went out before the abort at its gate close is
+       never charged. With a hold in every gate cycle, class 2 of link 2 put
+       719.6 kbit on the wire, whole frames and aborted attempts together,
+       where the idle slope allows 673.8 kbit.
+     - Medium
+     - The link reports in ``EVT_PUTBACK`` the words of the copy's link
+       frames in the aborted attempt, and the push gives the shaper back the
+       dispatch charge less those words.
+     - ``hub_cbs_abort_charge`` (the traffic of ``hub_cbs_putback``, with the wire bits of whole frames and aborted attempts within the idle slope times the open time plus hiCredit minus loCredit and one frame)

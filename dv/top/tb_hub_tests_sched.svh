@@ -224,33 +224,33 @@ endtask
 
 // Shaped class 2 on link 2, backlogged with 1500-byte host frames. A 3 us
 // hold each cycle catches the frame in progress, which cannot end before its
-// gate closes at the hold's release, so it is put back. The class must still
-// send its idle slope times the time its gate is open and no hold is in
-// effect, less hiCredit minus loCredit and one frame.
-task automatic test_cbs_putback();
-  localparam int LINK = 2;
-  localparam int unsigned CYCLE_NS = 20_000;
-  localparam int unsigned HOLD_AT_NS = 7_500;
+// gate closes at the hold's release, so it is put back.
+localparam int CBS_PB_LINK = 2;
+localparam int unsigned CBS_PB_CYCLE_NS = 20_000;
+localparam int unsigned CBS_PB_HOLD_AT_NS = 7_500;
+localparam int unsigned CBS_PB_RELEASE_AT_NS = 10_500;
+localparam int unsigned CBS_PB_REOPEN_AT_NS = 11_000;
+localparam int unsigned CBS_PB_IDLE_SLOPE_KBPS = 1_000_000;
+localparam int CBS_PB_HI_CREDIT = 26_000;
+localparam int CBS_PB_LO_CREDIT = -13_000;
+localparam int CBS_PB_LENGTH = 1500;
+
+task automatic cbs_putback_traffic(output tb_frame shaped[$]);
+  localparam int LINK = CBS_PB_LINK;
+  localparam int unsigned CYCLE_NS = CBS_PB_CYCLE_NS;
+  localparam int unsigned HOLD_AT_NS = CBS_PB_HOLD_AT_NS;
   localparam int unsigned WINDOW_AT_NS = 8_500;
-  localparam int unsigned RELEASE_AT_NS = 10_500;
-  localparam int unsigned REOPEN_AT_NS = 11_000;
+  localparam int unsigned RELEASE_AT_NS = CBS_PB_RELEASE_AT_NS;
+  localparam int unsigned REOPEN_AT_NS = CBS_PB_REOPEN_AT_NS;
   localparam int unsigned CYCLES = 24;
-  localparam int unsigned IDLE_SLOPE_KBPS = 1_000_000;
-  localparam int HI_CREDIT = 26_000;
-  localparam int LO_CREDIT = -13_000;
-  localparam int LENGTH = 1500;
+  localparam int unsigned IDLE_SLOPE_KBPS = CBS_PB_IDLE_SLOPE_KBPS;
+  localparam int HI_CREDIT = CBS_PB_HI_CREDIT;
+  localparam int LO_CREDIT = CBS_PB_LO_CREDIT;
+  localparam int LENGTH = CBS_PB_LENGTH;
   logic        [31:0] data;
   logic        [31:0] now_ns;
   int                 bank;
   real                first_cycle;
-  int unsigned        aborts;
-  tb_frame            shaped   [$];
-  realtime            starts   [$];
-  real                slope;
-  real                sent_bits;
-  real                open_ns;
-  real                frame_bits;
-  real                bound;
 
   for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h04);
   learn_stations();
@@ -314,6 +314,29 @@ task automatic test_cbs_putback();
   join
   drain();
   g_link[LINK].u_bfm.frame_log_on = 0;
+endtask
+
+// The class must still send its idle slope times the time its gate is open
+// and no hold is in effect, less hiCredit minus loCredit and one frame.
+task automatic test_cbs_putback();
+  localparam int LINK = CBS_PB_LINK;
+  localparam int unsigned CYCLE_NS = CBS_PB_CYCLE_NS;
+  localparam int unsigned HOLD_AT_NS = CBS_PB_HOLD_AT_NS;
+  localparam int unsigned REOPEN_AT_NS = CBS_PB_REOPEN_AT_NS;
+  localparam int unsigned IDLE_SLOPE_KBPS = CBS_PB_IDLE_SLOPE_KBPS;
+  localparam int HI_CREDIT = CBS_PB_HI_CREDIT;
+  localparam int LO_CREDIT = CBS_PB_LO_CREDIT;
+  localparam int LENGTH = CBS_PB_LENGTH;
+  int unsigned        aborts;
+  tb_frame            shaped   [$];
+  realtime            starts   [$];
+  real                slope;
+  real                sent_bits;
+  real                open_ns;
+  real                frame_bits;
+  real                bound;
+
+  cbs_putback_traffic(shaped);
 
   aborts = 0;
   foreach (g_link[LINK].u_bfm.frame_log[i]) begin
@@ -349,6 +372,86 @@ task automatic test_cbs_putback();
   if (sent_bits < bound)
     tb_error($sformatf("cbs putback: %0.1f kbit sent, below the bound of %0.1f kbit",
                        sent_bits / 1000.0, bound / 1000.0));
+endtask
+
+
+// The same traffic. Every aborted attempt is charged for the words of its
+// link frames, so from the first attempt of the class to its last, the
+// frames sent whole at their projected time and the aborted attempts at 16
+// bits a word must stay within the idle slope times the time the gate is
+// open, plus hiCredit minus loCredit and one frame.
+task automatic test_cbs_abort_charge();
+  localparam int LINK = CBS_PB_LINK;
+  localparam int unsigned CYCLE_NS = CBS_PB_CYCLE_NS;
+  localparam int unsigned RELEASE_AT_NS = CBS_PB_RELEASE_AT_NS;
+  localparam int unsigned REOPEN_AT_NS = CBS_PB_REOPEN_AT_NS;
+  localparam int HI_CREDIT = CBS_PB_HI_CREDIT;
+  localparam int LO_CREDIT = CBS_PB_LO_CREDIT;
+  tb_frame     shaped        [$];
+  realtime     attempt_start [$];
+  real         attempt_bits  [$];
+  bit          attempt_whole [$];
+  realtime     first_start;
+  int unsigned words;
+  int unsigned aborts;
+  real         slope;
+  real         frame_bits;
+  real         whole_bits;
+  real         aborted_bits;
+  real         open_ns;
+  real         bound;
+
+  cbs_putback_traffic(shaped);
+
+  // Attempts of class 2 as the link sent them, each from its first link frame
+  words = 0;
+  frame_bits = 2.5 * projected_ns(LINK, CBS_PB_LENGTH);
+  foreach (g_link[LINK].u_bfm.frame_log[i]) begin
+    link_hdr_t    hdr;
+    byte unsigned term;
+    hdr  = g_link[LINK].u_bfm.frame_log[i].hdr;
+    term = g_link[LINK].u_bfm.frame_log[i].term;
+    if (hdr.express || hdr.tclass != 3'd2) continue;
+    if (hdr.first) first_start = g_link[LINK].u_bfm.frame_log[i].t_start;
+    words += 1 + (g_link[LINK].u_bfm.frame_log[i].bytes + 10) / 2;
+    if (term == K_END_LAST || term == K_ABORT) begin
+      attempt_start.push_back(first_start);
+      attempt_whole.push_back(term == K_END_LAST);
+      attempt_bits.push_back(term == K_END_LAST ? frame_bits : 16.0 * real'(words));
+      words = 0;
+    end
+  end
+  if (attempt_start.size() < 2) begin
+    tb_error("cbs abort charge: fewer than two attempts of the shaped class");
+    return;
+  end
+
+  slope = real'(CBS_PB_IDLE_SLOPE_KBPS) / 1e6;
+  whole_bits = 0.0;
+  aborted_bits = 0.0;
+  aborts = 0;
+  for (int k = 0; k + 1 < attempt_start.size(); k++) begin
+    if (attempt_start[k] >= attempt_start[$]) continue;
+    if (attempt_whole[k]) begin
+      whole_bits += attempt_bits[k];
+    end else begin
+      aborted_bits += attempt_bits[k];
+      aborts++;
+    end
+  end
+  open_ns = 0.0;
+  for (realtime at = attempt_start[0]; at < attempt_start[$]; at += 10.0) begin
+    real phase;
+    phase = ptp_at(at) - CYCLE_NS * $floor(ptp_at(at) / CYCLE_NS);
+    if (phase < RELEASE_AT_NS || phase >= REOPEN_AT_NS) open_ns += 10.0;
+  end
+  bound = slope * open_ns + real'(HI_CREDIT - LO_CREDIT) + frame_bits;
+  $display("cbs abort charge: %0.1f kbit whole and %0.1f kbit in %0d aborted attempts over %0.1f us open, bound %0.1f kbit",
+           whole_bits / 1000.0, aborted_bits / 1000.0, aborts, open_ns / 1000.0, bound / 1000.0);
+  if (aborts < 4) tb_error($sformatf("cbs abort charge: only %0d attempts aborted", aborts));
+  if (whole_bits + aborted_bits > bound)
+    tb_error($sformatf("cbs abort charge: %0.1f kbit on the wire, above the bound of %0.1f kbit",
+                       (whole_bits + aborted_bits) / 1000.0, bound / 1000.0));
 endtask
 
 // Gate list of two entries on one port, class gates closed and then open,
@@ -502,6 +605,7 @@ task automatic run_sched_test(input string name, output bit found);
     "putback_hold": test_putback_hold();
     "putback_open": test_putback_open();
     "cbs_putback": test_cbs_putback();
+    "cbs_abort_charge": test_cbs_abort_charge();
     "uplink_late_counts": test_uplink_late_counts();
     "gate_fit_margin": test_gate_fit_margin();
     "poison_copy_counts": test_poison_copy_counts();
