@@ -391,6 +391,30 @@ words, two cycles later in the charge slot the push took from the dequeue.
 So an aborted attempt costs its shaper what it really used of the wire, and
 the copy sent again pays its full charge once more.
 
+Two progress bounds are checked by assertions in simulation. The first is
+that a context is served. Take a context that is open (port up, reader room,
+projection under the fetch lead, no dispatch skip, link hold or put-back
+stop) and has an eligible queue (not empty, not busy, and the gate fit, the
+shaper and the endpoint credit all allow its head copy). It dispatches within
+128 core cycles, counting only cycles in which the dispatch buffer has room
+and no put-back push takes the cycle. Express contexts go first, but each is
+skipped for 10 cycles after a dispatch and closes once its projection reaches
+the 400 ns fetch lead, which two 60-byte copies (256 ns each) already do. So
+the eight express contexts take about 24 of those cycles at most, and the
+round robin serves each of the other ten contexts at most once before ours.
+
+The second is that a link reports its copies. A copy read out to a
+preemptable link context is reported within 131,072 core cycles (410 us) of
+its read-out or of the report before it, not counting cycles in which the
+link is held, unless the link goes down. The copy may wait for its window
+(at most the 8 us horizon and the 400 ns fetch lead) and takes 5.8 us at
+most itself, cut at every 64-byte boundary. It may also wait behind eight
+replays (the default ``replay_limit``) of a 6 us timeout and 13.1 us of
+replay RAM each, 153 us in all, after which the link re-syncs. We double the
+sum for express frames that take up to half of the link, and round up to a
+power of two. Without this check a lost ``EVT_DONE`` would show only as a
+context that stops for good once its store holds 16 copies.
+
 Statistics
 ----------
 

@@ -277,3 +277,14 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        frames in the aborted attempt, and the push gives the shaper back the
        dispatch charge less those words.
      - ``hub_cbs_abort_charge`` (the traffic of ``hub_cbs_putback``, with the wire bits of whole frames and aborted attempts within the idle slope times the open time plus hiCredit minus loCredit and one frame)
+   * - 28
+     - The drain of ``hub_saturation_2`` ends with 28 class 0 copies still
+       queued to endpoint link 5 after 2 ms. Whether a unit holds the queue
+       (a missing ``EVT_DONE`` would stop the context for good once 16 copies
+       wait) or the link is still busy could not be told from the ports.
+     - Medium
+     - None in the scheduler or the link. Link 5 was busy for the whole
+       drain and sent 2.07 ms of projected wire time, so the backlog that
+       admission let build up is longer than the window. Two progress bounds
+       are now asserted, so a stalled context or a lost report fails at once.
+     - ``ctx_served`` and ``copy_reported`` in the scheduler's checker, in every test; ``hub_saturation_2`` still fails its drain (known issue)

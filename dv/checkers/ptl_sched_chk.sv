@@ -1,7 +1,9 @@
 // Checker for ptl_sched
 module ptl_sched_chk
   import ptl_pkg::*;
-(
+#(
+    parameter bit PUTBACK = 1'b1
+) (
     input logic                            clk,
     input logic                            rst_n,
     input logic                            sched_eqm_deq_valid,
@@ -22,8 +24,24 @@ module ptl_sched_chk
     input logic                            dispatch_valid_s3,
     input ctx_t                            ctx_s3,
     input logic      [ NUM_LINKS-1:0]      putback_stop,
-    input logic                            refund_valid_s3
+    input logic                            refund_valid_s3,
+    input logic      [   NUM_CTX-1:0]      pick_valid,
+    input logic                            serve_room,
+    input logic                            sched_eqm_push_valid,
+    input logic      [ NUM_LINKS-1:0]      link_hold,
+    input logic      [   NUM_CTX-1:0]      port_sched_evt_valid,
+    input port_evt_t [   NUM_CTX-1:0]      port_sched_evt,
+    input logic      [ NUM_LINKS-1:0]      core_sched_port_down,
+    input logic      [ NUM_LINKS-1:0]      egress_sched_fetch_valid,
+    input logic      [ NUM_LINKS-1:0]      egress_sched_fetch_dropped
 );
+
+  // Bounds of the scheduling and gating section of the architecture
+  localparam int unsigned SERVE_WAIT_CYCLES = 128;
+  localparam int unsigned REPORT_WAIT_CYCLES = 131_072;
+  // Read-out copies of one link that can wait for a report, with room for
+  // the put-back store and the reader
+  localparam int unsigned PUTBACK_DEPTH_MAX = 32;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -86,6 +104,77 @@ module ptl_sched_chk
   assert property (refund_valid_s3 |-> !dispatch_valid_s3)
   else $error("ptl_sched_chk: shaper give-back met a dispatch charge");
 
+  // A context with an eligible queue is served within the bound. Cycles
+  // without output room or taken by a put-back push are not counted.
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_serve
+    logic [$clog2(SERVE_WAIT_CYCLES+1)-1:0] wait_cycles;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_cycles <= '0;
+      end else if (!pick_valid[c] || (deq_fire && (serve_ctx == ctx_t'(c)))) begin
+        wait_cycles <= '0;
+      end else if (serve_room && !sched_eqm_push_valid && (wait_cycles < SERVE_WAIT_CYCLES)) begin
+        wait_cycles <= wait_cycles + 1'b1;
+      end
+    end
+
+    ctx_served :
+    assert property (wait_cycles < SERVE_WAIT_CYCLES)
+    else
+      $error(
+          "ptl_sched_chk: context %0d eligible and open for %0d cycles without a dispatch",
+          c,
+          SERVE_WAIT_CYCLES
+      );
+  end
+
+  // A copy read out to a preemptable link context is reported within the
+  // bound, not counting the time the link is held. Copies the reader dropped
+  // get no report, and a link that goes down reports nothing it had.
+  if (PUTBACK) begin : g_report
+    for (genvar l = 0; l < NUM_LINKS; l++) begin : g_link
+      logic                                    reported;
+      logic                                    read_out;
+      logic [ $clog2(2*PUTBACK_DEPTH_MAX)-1:0] unreported;
+      logic [$clog2(REPORT_WAIT_CYCLES+1)-1:0] wait_cycles;
+
+      assign reported = port_sched_evt_valid[2*l+1] && !core_sched_port_down[l]
+                        && (port_sched_evt[2*l+1].kind inside {EVT_DONE, EVT_PUTBACK});
+      assign read_out = egress_sched_fetch_valid[l] && !egress_sched_fetch_dropped[l];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          unreported  <= '0;
+          wait_cycles <= '0;
+        end else if (core_sched_port_down[l]) begin
+          unreported  <= '0;
+          wait_cycles <= '0;
+        end else begin
+          if (read_out && !reported) begin
+            unreported <= unreported + 1'b1;
+          end else if (!read_out && reported && (unreported != '0)) begin
+            unreported <= unreported - 1'b1;
+          end
+          if (reported || (unreported == '0)) begin
+            wait_cycles <= '0;
+          end else if (!link_hold[l] && (wait_cycles < REPORT_WAIT_CYCLES)) begin
+            wait_cycles <= wait_cycles + 1'b1;
+          end
+        end
+      end
+
+      copy_reported :
+      assert property (wait_cycles < REPORT_WAIT_CYCLES)
+      else
+        $error(
+            "ptl_sched_chk: link %0d copy read out and not reported for %0d cycles",
+            l,
+            REPORT_WAIT_CYCLES
+        );
+    end
+  end
+
 endmodule
 
-bind ptl_sched ptl_sched_chk sched_chk (.*);
+bind ptl_sched ptl_sched_chk #(.PUTBACK(PUTBACK)) sched_chk (.*);
