@@ -55,6 +55,8 @@ module ptl_cbs
   localparam logic [FRAC_BITS+19:0] DIVIDEND = (FRAC_BITS + 20)'(64'd1_000_000 << FRAC_BITS);
   localparam int unsigned DIVIDEND_W = FRAC_BITS + 20;
   localparam int unsigned STEP_W = 6;
+  // The dividend padded with zeros to every value of the step counter
+  localparam logic [2**STEP_W-1:0] DIVIDEND_BITS = (2 ** STEP_W)'(DIVIDEND);
   // Credit limits in ns of idle slope are held to 2^24 ns
   localparam int unsigned LIMIT_W = 24;
   localparam logic [LIMIT_W-1:0] LIMIT_MAX = '1;
@@ -104,7 +106,7 @@ module ptl_cbs
 
   assign index_ok = (cmd_index[15:1] < 15'(NUM_NET_PORTS)) && (SHAPERS_PER_PORT == 2);
   assign index = cmd_index[INDEX_W-1:0];
-  assign trial = {derive_remainder, DIVIDEND[derive_step]} - {2'b0, derive_idle};
+  assign trial = {derive_remainder, DIVIDEND_BITS[derive_step]} - {2'b0, derive_idle};
 
   // Quotient rounded up, and all ones for an idle slope of zero
   always_comb begin
@@ -196,7 +198,7 @@ module ptl_cbs
       DERIVE_DIVIDE: begin
         derive_quotient <= {derive_quotient[DIVIDEND_W-2:0], !trial[33]};
         if (trial[33]) begin
-          derive_remainder <= {derive_remainder[31:0], DIVIDEND[derive_step]};
+          derive_remainder <= {derive_remainder[31:0], DIVIDEND_BITS[derive_step]};
         end else begin
           derive_remainder <= trial[32:0];
         end
@@ -240,6 +242,10 @@ module ptl_cbs
   ltime_t                   charge_start_s1;
   ltime_t                   charge_end_s1;
   logic   [    SCALE_W-1:0] charge_scale_s1;
+  logic   [NUM_SHAPERS-1:0] charge_match_s1;
+  logic   [    LIMIT_W-1:0] charge_hi_s1;
+  logic   [    LIMIT_W-1:0] charge_lo_s1;
+  ltime_t                   charge_zero_s1;
   logic                     charge_valid_s2;
   logic   [    INDEX_W-1:0] charge_index_s2;
   ltime_t                   charge_start_s2;
@@ -279,6 +285,7 @@ module ptl_cbs
   always_ff @(posedge clk) begin
     if (sched_cbs_charge_valid) begin
       charge_bits_s1 <= sched_cbs_charge.wire_bits;
+      charge_match_s1 <= charge_match;
       charge_start_s1 <= now_lin + ltime_t'(sched_cbs_charge.start_ns) - ltime_t'(3);
       charge_end_s1   <= now_lin + ltime_t'(sched_cbs_charge.start_ns)
                          + ltime_t'(sched_cbs_charge.wire_ns);
@@ -293,10 +300,10 @@ module ptl_cbs
     // ns of credit at most
     if (charge_valid_s1) begin
       charge_index_s2 <= charge_index_s1;
-      charge_start_s2 <= charge_start_s1 - ltime_t'(hi_ns[charge_index_s1]);
-      charge_end_s2   <= charge_end_s1 + ltime_t'(lo_ns[charge_index_s1]);
+      charge_start_s2 <= charge_start_s1 - ltime_t'(charge_hi_s1);
+      charge_end_s2   <= charge_end_s1 + ltime_t'(charge_lo_s1);
       charge_cost_s2  <= ltime_t'(((SCALE_W + 16)'(charge_scale_s1) * charge_bits_s1) >> FRAC_BITS);
-      charge_zero_s2  <= zero_at[charge_index_s1];
+      charge_zero_s2  <= charge_zero_s1;
     end
     if (charge_valid_s2) begin
       charge_index_s3 <= charge_index_s2;
@@ -313,6 +320,21 @@ module ptl_cbs
     end
   end
 
+
+  // Limits and zero time of the charged shaper, picked by its match bit as
+  // the index has room for more shapers than there are
+  always_comb begin
+    charge_hi_s1   = '0;
+    charge_lo_s1   = '0;
+    charge_zero_s1 = '0;
+    for (int unsigned s = 0; s < NUM_SHAPERS; s++) begin
+      if (charge_match_s1[s]) begin
+        charge_hi_s1   = hi_ns[s];
+        charge_lo_s1   = lo_ns[s];
+        charge_zero_s1 = zero_at[s];
+      end
+    end
+  end
 
   // Give-back: stage 1 finds the shaper, stage 2 turns the bits into ns
   logic [NUM_SHAPERS-1:0] refund_match;

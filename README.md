@@ -142,7 +142,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Admission stall, fixed | Admission made a frame's first enqueue wait for its reference count but flagged the first destination step instead of the first admitted copy, so a drift in a 3-bit counter could stop every ingress port for good after a few milliseconds of saturation. This overflowed uplink crossings and took endpoint links down through their replay limit. Fixed and tested by `hub_admit_first_dropped`. The long saturation run (`make test-long`, `hub_saturation_long`) was not rerun to its end on the fixed tree, and no run has yet reached 10,000 frames on every port, because the endpoint links receive only 100 to 200 frames per millisecond under saturation. |
 | Coverage outside CI | The coverage build is now about ten times faster (one C++ function per test, one process for the APB master), but a full run on a loaded machine still took 92 minutes, and at the current build settings it needs an estimated 25 to 30 minutes on this 8-core machine and about 80 minutes on a 2-core one. In that run three tests failed only in Verilator: `hub_putback_windows` (class 0 sent 98.96% of what its windows allow), `hub_saturation_2` (order errors and stuck copies, likely the admission stall fixed since) and `hub_port_down_lookup` (6 routeless drops for 8 frames). None was analysed. The rest of CI (lint, test, elab, mutants, formal) took 22 minutes in a clean clone on this machine. |
 | Cover points | 57 of 95 bins were hit in the last coverage run, on a tree without the new error, drop, gate, shaper, preemption and recovery-window tests, which were written for most of the 38 missed bins and checked in the simulator through the visible counters. The uplink FIFO overflow bins and `ERR_LEAK` cannot be reached from the ports. `DROP_LATE` on a link waits on `hub_late_express`. The FRER reset by frame cannot be told from a reset by the sweep at the ports. |
-| Equivalence | The queue manager, egress and scheduler read past the end of arrays that are not 2^n deep (4, 22 and 2 places), and their proofs give no answer while that x must match. Arrays of 2^n entries or a default on those reads would let them close. The credit manager's proof gives no answer. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
+| Equivalence | The queue manager and egress read past the end of arrays that are not 2^n deep (4 and 22 places), and their proofs give no answer while that x must match. The two reads of the scheduler and five of its shaper are now in range by construction, but the scheduler block still holds five such reads in its gate unit, and its proof was not rerun. Arrays of 2^n entries or a default on those reads would let them close. The credit manager's proof gives no answer. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
 | Layout | The hub has not been laid out whole. The link crossing, the FRER unit, the buffer manager, the queue manager, admission and the gate unit changed after their layouts and proofs, which were not rerun. Hold slack at the fast corner is 7.4 ps on the scheduler and 8.8 ps on the queue manager. |
 | Netlist simulation | Only `hub_smoke` runs on the whole hub netlist, and that netlist keeps one copy of each unit per parameter set. The netlist of the default `make synth` was not simulated. `frer_psfp_commit_ready` is unknown from 3.46 us in the netlist run, which looks harmless but was not proved. |
 | State in flops | The FRER flight queue is behind the RAM wrapper as two circular queues, but at eight entries both stay under 4,096 bits and are built in flops, which costs 1,835 more registers than before. |
