@@ -107,6 +107,7 @@ measured it. The `make test` figures are those of the last full CI run.
 | Back-to-back 64-byte frames out of each uplink, and out of the host port | 100.0% of line rate | at least 99% | `make test` (`hub_line_rate`) |
 | Back-to-back 64-byte frames into the host port | 9 host clocks a frame | line rate of a 10 Gb/s port (10.5 clocks) | `make test` (`hub_line_rate`) |
 | Shaped class of 64-byte frames on an uplink | 2.504 Gb/s for an idle slope of 2.500 Gb/s, within idle slope times time plus hiCredit in every window | 802.1Qav | `make test` (`hub_cbs`) |
+| Shaped class of 1,500-byte frames on a link with a hold in every gate cycle, aborted attempts charged | 676.2 kbit on the wire (622.1 kbit whole, 54.1 kbit in 8 aborted attempts) where idle slope times open time plus hiCredit minus loCredit and one frame allows 728.1 kbit | 802.1Qav | `make test` (`hub_cbs_abort_charge`) |
 | Saturation, 1 ms of traffic on three seeds: each port's share of what its gates allow | every port at least 100.00% on all three seeds, no hold-class frame lost. `hub_saturation_2` then fails its drain (see Known issues) | at least 99%, no hold-class frame lost | `make test` (`hub_saturation`, `_2`, `_3`) |
 | Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 108 to 110 windows each, later frames 0 to 12.8 ns after the end of the frame before, counted in port clocks | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`) |
 | Timestamps against their timestamp points | receive -2.8 to 4.5 ns, transmit -2.0 to 5.0 ns | within 6.4 ns | `make test` (`hub_txts`) |
@@ -147,7 +148,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Netlist simulation | Only `hub_smoke` runs on the whole hub netlist, and that netlist keeps one copy of each unit per parameter set. The netlist of the default `make synth` was not simulated. `frer_psfp_commit_ready` is unknown from 3.46 us in the netlist run, which looks harmless but was not proved. |
 | State in flops | The FRER flight queue is behind the RAM wrapper as two circular queues, but at eight entries both stay under 4,096 bits and are built in flops, which costs 1,835 more registers than before. |
 | Gate window margin | The start window is carried in 8 ns units, and the fit check asks for the projected time plus 32 ns, so up to 48 ns of a window can go unused. |
-| Port counts | A copy spoiled by an uncorrectable replay RAM word is reported only by its error. A host frame cut when the core goes down is not counted. A waiting uplink copy discarded for a received fault counts as `DROP_LATE`. The aborted attempt of a put-back copy uses the wire but is not charged to its shaper. |
+| Port counts | A copy spoiled by an uncorrectable replay RAM word is reported only by its error. A host frame cut when the core goes down is not counted. A waiting uplink copy discarded for a received fault counts as `DROP_LATE`. |
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
 | Stream class mode | The hub takes a copy's express class from the egress link's `PORT_CLASS_MODE`, while one sentence of the specification names the ingress port. The tests set every port the same. |
 | Ingress random start | `ingress_x` failed once while its cases were being reordered. Each case passes alone and the committed order passes. The cause was not found. |
