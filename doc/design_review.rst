@@ -208,6 +208,8 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - Medium
      - The push of a put-back copy to its queue head gives its shaper the
        whole charge back, capped at hiCredit, so the copy is charged once.
+       Since case 27 the words of its aborted attempt are kept off that
+       give-back.
      - ``hub_cbs_putback`` (a shaped class of 1500-byte frames put back by a hold in most cycles still sends its idle slope over its open time, less hiCredit minus loCredit and one frame)
    * - 22
      - Uplink and host copies are counted as sent at dispatch. A gated uplink
