@@ -36,7 +36,7 @@ module ptl_sched_chk
     input logic      [ NUM_LINKS-1:0]      egress_sched_fetch_dropped
 );
 
-  // Bounds of the scheduling and gating section of the architecture
+  // Progress bounds in core cycles
   localparam int unsigned SERVE_WAIT_CYCLES = 128;
   localparam int unsigned REPORT_WAIT_CYCLES = 131_072;
   // Read-out copies of one link that can wait for a report, with room for
@@ -131,7 +131,7 @@ module ptl_sched_chk
 
   // A copy read out to a preemptable link context is reported within the
   // bound, not counting the time the link is held. Copies the reader dropped
-  // get no report, and a link that goes down reports nothing it had.
+  // get no report, and a reset of the link's crossing ends its copies unreported.
   if (PUTBACK) begin : g_report
     for (genvar l = 0; l < NUM_LINKS; l++) begin : g_link
       logic                                    reported;
