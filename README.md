@@ -136,7 +136,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 
 | Item | Reason |
 |---|---|
-| `hub_saturation_2`, `hub_saturation_6`, `hub_saturation_10` | The drain at the end of these runs fails. On seed 38 (`hub_saturation_2`), 2 ms after traffic stops, 28 class 0 copies to endpoint link 5 are still queued. They are not stuck. A trace of link 5's preemptable context from the end of traffic showed 771 copies dispatched back to back from 1.10 ms to 3.17 ms, 2,071.5 us of projected wire time in 2,068.7 us, with no gap between two dispatches longer than one 1,518-byte copy and class 0 served last by strict priority. The last copy was reported done at 3.17 ms. So when traffic stopped, admission had let about 2.07 ms of this one link's projected wire time queue up, which is more than the window. The assertions of the scheduler's service and report bounds held in this run. Passing needs a limit on what one port may hold queued, which belongs to admission. Seeds 42 and 46 (`hub_saturation_6` and `_10` of `dv/top/tests_long.list`) show the same symptom, with 80 class 0 copies to link 4 and 27 to link 3 still queued and no assertion failed, but they were not traced. The other five new seeds pass and every port of all seven sent at least 100.00% of what it was allowed. The test's 2 ms drain window is left as it is. |
+| `hub_saturation_2`, `hub_saturation_6`, `hub_saturation_10` | The drain at the end of these runs fails. On seed 38 (`hub_saturation_2`), 2 ms after traffic stops, 28 class 0 copies to endpoint link 5 are still queued. They are not stuck. A trace of link 5's preemptable context from the end of traffic showed 771 copies dispatched back to back from 1.10 ms to 3.17 ms, 2,071.5 us of projected wire time in 2,068.7 us, with no gap between two dispatches longer than one 1,518-byte copy and class 0 served last by strict priority. The last copy was reported done at 3.17 ms. So when traffic stopped, admission had let about 2.07 ms of this one link's projected wire time queue up, which is more than the window. The assertions of the scheduler's service and report bounds held in this run. Passing needs a limit on what one port may hold queued, which belongs to admission. Seeds 42 and 46 (`hub_saturation_6` and `_10` of `dv/top/tests_long.list`) show the same symptom, with 80 class 0 copies to link 4 and 27 to link 3 still queued and no assertion failed, exactly as on the tree before the put-back charge and the new assertions, but they were not traced. The other five new seeds pass and every port of all seven sent at least 100.00% of what it was allowed. The test's 2 ms drain window is left as it is. |
 | `hub_saturation_pool` | The same saturation run with the credit promise checked in every cycle. The free cells fall below the cells promised to the endpoints (lowest -107 on seed 22, -109 and -64 on the other seeds), because frames still being received, uplink frames within their reservation and drop-class copies within their egress reservation take cells without regard to the promise. The descriptors keep their promise (lowest 2,249 unpromised). No hold-class frame was lost in these runs. The promise is not kept by construction. |
 | `hub_late_express` | Express copies on link 0 whose class 7 window is 276 ns long, for a 60-byte packet that projects to 256 ns. The specification now gives the fit check's margin (a frame is always eligible when its gate is open 48 ns longer than its projected time plus the guard band), so these copies wait for a window that never fits and are neither sent nor counted, while the test expects each to be sent or counted late. A frame that fits no window of its class blocks its queue. |
 | `credit`, `credit_x`, `hub_reset_core`, `hub_recovery` | Listed because they failed in the Verilator run of `make coverage`. Their causes were fixed since (an unfair descriptor share that starved hold classes late in the scan, grants and syncs of a link that is down taken after a core reset, and ring bit errors drawn from the shared random sequence), and all pass in the simulator, but no coverage run on the current tree has confirmed them. |
