@@ -534,10 +534,37 @@ closes, reports it with ``EVT_PUTBACK`` and discards later copies up to the
 resume flag. The scheduler keeps every preemptable link copy it has
 dispatched until the link reports it done or put back (``ptl_sched_putback``),
 pushes put-back copies to the heads of their queues in their old order, and
-sets the resume flag on the next copy it dispatches to that context. Each
-push also hands the copy's wire bits back to its shaper, two cycles later in
-the charge slot the push took from the dequeue, so a copy sent again is
-charged once.
+sets the resume flag on the next copy it dispatches to that context. The
+link reports with each put-back the words its aborted attempt put on the
+wire, and the store keeps them with the copy's record. Each push hands the
+copy's projected wire bits back to its shaper less 16 bits for each of those
+words, two cycles later in the charge slot the push took from the dequeue.
+So an aborted attempt costs its shaper what it really used of the wire, and
+the copy sent again pays its full charge once more.
+
+Two progress bounds are checked by assertions in simulation. The first is
+that a context is served. Take a context that is open (port up, reader room,
+projection under the fetch lead, no dispatch skip, link hold or put-back
+stop) and has an eligible queue (not empty, not busy, and the gate fit, the
+shaper and the endpoint credit all allow its head copy). It dispatches within
+128 core cycles, counting only cycles in which the dispatch buffer has room
+and no put-back push takes the cycle. Express contexts go first, but each is
+skipped for 10 cycles after a dispatch and closes once its projection reaches
+the 400 ns fetch lead, which two 60-byte copies (256 ns each) already do. So
+the eight express contexts take about 24 of those cycles at most, and the
+round robin serves each of the other ten contexts at most once before ours.
+
+The second is that a link reports its copies. A copy read out to a
+preemptable link context is reported within 131,072 core cycles (410 us) of
+its read-out or of the report before it, not counting cycles in which the
+link is held, unless the link goes down. The copy may wait for its window
+(at most the 8 us horizon and the 400 ns fetch lead) and takes 5.8 us at
+most itself, cut at every 64-byte boundary. It may also wait behind eight
+replays (the default ``replay_limit``) of a 6 us timeout and 13.1 us of
+replay RAM each, 153 us in all, after which the link re-syncs. We double the
+sum for express frames that take up to half of the link, and round up to a
+power of two. Without this check a lost ``EVT_DONE`` would show only as a
+context that stops for good once its store holds 16 copies.
 
 Statistics
 ----------

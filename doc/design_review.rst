@@ -210,6 +210,8 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - Medium
      - The push of a put-back copy to its queue head gives its shaper the
        whole charge back, capped at hiCredit, so the copy is charged once.
+       Since case 27 the words of its aborted attempt are kept off that
+       give-back.
      - ``hub_cbs_putback`` (a shaped class of 1500-byte frames put back by a hold in most cycles still sends its idle slope over its open time, less hiCredit minus loCredit and one frame)
    * - 22
      - Uplink and host copies are counted as sent at dispatch. A gated uplink
@@ -425,3 +427,25 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - ``eqm``, ``egress``, ``fifo``, the top-level tests of the queue path,
        and the synthesis-only equivalence target (both blocks proved with x
        matched)
+   * - 41
+     - A put-back copy of a shaped class gets its whole dispatch charge back,
+       so the part of it that went out before the abort at its gate close is
+       never charged. With a hold in every gate cycle, class 2 of link 2 put
+       719.6 kbit on the wire, whole frames and aborted attempts together,
+       where the idle slope allows 673.8 kbit.
+     - Medium
+     - The link reports in ``EVT_PUTBACK`` the words of the copy's link
+       frames in the aborted attempt, and the push gives the shaper back the
+       dispatch charge less those words.
+     - ``hub_cbs_abort_charge`` (the traffic of ``hub_cbs_putback``, with the wire bits of whole frames and aborted attempts within the idle slope times the open time plus hiCredit minus loCredit and one frame)
+   * - 42
+     - The drain of ``hub_saturation_2`` ends with 28 class 0 copies still
+       queued to endpoint link 5 after 2 ms. Whether a unit holds the queue
+       (a missing ``EVT_DONE`` would stop the context for good once 16 copies
+       wait) or the link is still busy could not be told from the ports.
+     - Medium
+     - None in the scheduler or the link. Link 5 was busy for the whole
+       drain and sent 2.07 ms of projected wire time, so the backlog that
+       admission let build up is longer than the window. Two progress bounds
+       are now asserted, so a stalled context or a lost report fails at once.
+     - ``ctx_served`` and ``copy_reported`` in the scheduler's checker, in every test; ``hub_saturation_2`` still fails its drain (known issue)

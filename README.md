@@ -110,6 +110,7 @@ measured it. The `make test` figures are those of the last full CI run.
 | Back-to-back 64-byte frames out of each uplink, and out of the host port | 100.0% of line rate | at least 99% | `make test` (`hub_line_rate`) |
 | Back-to-back 64-byte frames into the host port | 9 host clocks a frame | line rate of a 10 Gb/s port (10.5 clocks) | `make test` (`hub_line_rate`) |
 | Shaped class of 64-byte frames on an uplink | 2.504 Gb/s for an idle slope of 2.500 Gb/s, within idle slope times time plus hiCredit in every window | 802.1Qav | `make test` (`hub_cbs`) |
+| Shaped class of 1,500-byte frames on a link with a hold in every gate cycle, aborted attempts charged | 676.2 kbit on the wire (622.1 kbit whole, 54.1 kbit in 8 aborted attempts) where idle slope times open time plus hiCredit minus loCredit and one frame allows 728.1 kbit | 802.1Qav | `make test` (`hub_cbs_abort_charge`) |
 | Saturation, 1 ms of traffic on three seeds: each port's share of what its gates allow | every port at least 100.00% on all three seeds, no hold-class frame lost. `hub_saturation_2` then fails its drain (see Known issues) | at least 99%, no hold-class frame lost | `make test` (`hub_saturation`, `_2`, `_3`) |
 | Credit promise, saturation with the pool check in every cycle: lowest unpromised cells and descriptors | 106 cells and 3,016 descriptors (seed 22), 115 and 2,999 (seed 38), 117 and 3,065 (seed 39), 118 and 3,026 (seed 40), never below zero. Single runs of these tests on this tree, not a full CI run. Seed 38 then fails its drain (see Known issues) | free cells at least the promised cells and free descriptors at least the promised descriptors in every cycle | `make test` (`hub_saturation_pool`, `_2`, `_3`, `_4`) |
 | Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 108 to 110 windows each, later frames 0 to 12.8 ns after the end of the frame before, counted in port clocks | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`) |
@@ -141,7 +142,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 
 | Item | Reason |
 |---|---|
-| `hub_saturation_2` | After the fix of the admission stall below, the drain at the end of this run fails: 2 ms after traffic stops, 28 class 0 copies to endpoint link 5 are still queued in the hub while the link is idle with credit in hand. The same run from a scratch copy of the testbench with a 20 ms drain window passed, every copy delivered and nothing lost, so the copies do leave, but the queue sits idle for a long time while its link has credit. The cause (a gate, a shaper or the scheduler) was not found. The test's 2 ms drain window is left as it is. |
+| `hub_saturation_2`, `hub_saturation_6`, `hub_saturation_10` | The drain at the end of these runs fails. On seed 38 (`hub_saturation_2`), 2 ms after traffic stops, 28 class 0 copies to endpoint link 5 are still queued. They are not stuck. A trace of link 5's preemptable context from the end of traffic showed 771 copies dispatched back to back from 1.10 ms to 3.17 ms, 2,071.5 us of projected wire time in 2,068.7 us, with no gap between two dispatches longer than one 1,518-byte copy and class 0 served last by strict priority. The last copy was reported done at 3.17 ms. So when traffic stopped, admission had let about 2.07 ms of this one link's projected wire time queue up, which is more than the window. The assertions of the scheduler's service and report bounds held in this run. Passing needs a limit on what one port may hold queued, which belongs to admission. Seeds 42 and 46 (`hub_saturation_6` and `_10` of `dv/top/tests_long.list`) show the same symptom, with 80 class 0 copies to link 4 and 27 to link 3 still queued and no assertion failed, exactly as on the tree before the put-back charge and the new assertions, but they were not traced. The other five new seeds pass and every port of all seven sent at least 100.00% of what it was allowed. The test's 2 ms drain window is left as it is. |
 | `hub_saturation_pool_2` | The saturation run of `hub_saturation_2` (seed 38). Its pool check held in every cycle (lowest 115 cells and 2,999 descriptors unpromised), and the run then fails the same drain as `hub_saturation_2`: 37 class 0 copies to endpoint link 5 are still queued 2 ms after traffic stops while the link has credit in hand. |
 | Pool margins | The cell margin covers packets of at least 60 bytes. A flood of runt packets on one link, each reported as a whole cell, can make the credited frames of that link wait for cells, but it never breaks the promise. An uncorrectable free list entry lowers the free cells, and so the unpromised cells, by one without a take. The ring testbench (`hub_recovery*`) binds no checkers, so its runs do not check the promise. |
 | `credit`, `credit_x`, `hub_reset_core`, `hub_recovery` | Listed because they failed in the Verilator run of `make coverage`. Their causes were fixed since (an unfair descriptor share that starved hold classes late in the scan, grants and syncs of a link that is down taken after a core reset, and ring bit errors drawn from the shared random sequence), and all pass in the simulator, but no coverage run on the current tree has confirmed them. |
