@@ -587,6 +587,14 @@ go through the same ``ptl_link_stats`` as the sent counts, which hold them in
 the host clock domain until the core is up and ``init_done`` has cleared the
 statistics.
 
+The flagged beat that closes a cut copy can only be loaded once the beat
+already on ``m_axis`` has gone, and the host may hold that beat past the end
+of the init sweep. So the output side keeps a cut flag from the moment the
+core goes down until the flagged beat is loaded, and while it is set it takes
+no word from the egress crossing, even with the core up again. The port-down
+count is made when the flagged beat is loaded, which is once whatever the
+host does with ``m_axis_tready``.
+
 Unit interfaces
 ---------------
 
