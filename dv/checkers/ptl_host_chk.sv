@@ -52,6 +52,25 @@ module ptl_host_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid && !m_first |-> m_axis_tuser[HOST_TUSER_OUT_W-4:0] == '0);
 
+  // A copy open on m_axis when the core goes down ends with the flagged
+  // one-byte beat, however long tready is held low
+  logic m_cut;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_cut <= 1'b0;
+    end else if (m_axis_tvalid && m_axis_tready && m_axis_tlast) begin
+      m_cut <= 1'b0;
+    end else if (!xing_port_core_up && (m_axis_tvalid ? !m_axis_tlast : !m_first)) begin
+      m_cut <= 1'b1;
+    end
+  end
+
+  a_m_cut_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && m_axis_tlast && m_cut |->
+      m_axis_tuser[HOST_TUSER_OUT_W-3] && m_axis_tkeep == 8'h01);
+
   // Ingress words hold until taken, unless the core went down
   a_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -43,6 +43,8 @@ module ptl_host_out
   logic                        beat_take;
   logic                        first_pending;
   logic                        in_frame;
+  logic                        cut_pending;
+  logic                        close_due;
   logic                        close_frame;
   /* verilator lint_off UNUSEDSIGNAL */
   // Reserved bits of the metadata word
@@ -54,10 +56,15 @@ module ptl_host_out
 
   assign out_advance = !m_axis_tvalid || m_axis_tready;
   assign meta = host_eg_meta_t'(xing_port_eg_word.data);
-  assign meta_take = core_up && xing_port_eg_valid && xing_port_eg_word.sof;
-  assign beat_take = core_up && xing_port_eg_valid && !xing_port_eg_word.sof && out_advance;
+  // A copy cut by the core going down stays owed its flagged close until
+  // the beat already on m_axis is taken, which the host may hold off past
+  // the end of the init sweep. No word of a later copy is taken before it.
+  assign close_due = in_frame && (!core_up || cut_pending);
+  assign close_frame = close_due && out_advance;
+  assign meta_take = core_up && !close_due && xing_port_eg_valid && xing_port_eg_word.sof;
+  assign beat_take = core_up && !close_due && xing_port_eg_valid && !xing_port_eg_word.sof &&
+                     out_advance;
   assign port_xing_eg_ready = meta_take || beat_take;
-  assign close_frame = !core_up && in_frame && out_advance;
 
   // Seconds of the stamp: now plus the signed difference of the low two bits
   assign sec_delta = meta.ts[NS_W+:2] - port_time.sec[1:0];
@@ -85,6 +92,7 @@ module ptl_host_out
       first_pending <= 1'b0;
       first_ts_req  <= 1'b0;
       in_frame      <= 1'b0;
+      cut_pending   <= 1'b0;
       m_axis_tvalid <= 1'b0;
     end else begin
       if (meta_take) begin
@@ -97,6 +105,11 @@ module ptl_host_out
         in_frame <= !xing_port_eg_word.eof;
       end else if (close_frame) begin
         in_frame <= 1'b0;
+      end
+      if (close_frame) begin
+        cut_pending <= 1'b0;
+      end else if (close_due) begin
+        cut_pending <= 1'b1;
       end
       if (out_advance) begin
         m_axis_tvalid <= beat_take || close_frame;
@@ -143,7 +156,7 @@ module ptl_host_out
       m_axis_tlast <= xing_port_eg_word.eof;
       m_axis_tuser <= beat_tuser;
     end else if (close_frame) begin
-      // Core went down mid-frame: end it with a flagged one-byte beat
+      // Cut copy ends with a flagged one-byte beat
       m_axis_tdata          <= '0;
       m_axis_tkeep          <= 8'h01;
       m_axis_tlast          <= 1'b1;
@@ -177,8 +190,8 @@ module ptl_host_out
   end
 
   // Copy counts at the tlast transfer, none for a flagged frame. A copy cut
-  // by the core going down counts once, at the flagged beat that closes it,
-  // or at once if none of its beats was taken yet.
+  // by the core going down counts once, when the flagged beat that closes it
+  // is loaded, or at once if none of its beats was taken yet.
   logic                         copy_counted;
   logic                         copy_cut;
   logic      [3:0][COUNT_W-1:0] copy_add;

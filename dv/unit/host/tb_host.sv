@@ -619,6 +619,47 @@ module tb;
     end
     check_m("core down");
 
+    // Core down and up again while the host holds tready low mid-copy
+    $display("%0t phase: %s", $time, "core down with m_axis held");
+    m_ready_percent = 100;
+    ts_enable = 1'b0;
+    hub_send(1000, 1'b0, -5);
+    ts_enable = 1'b1;
+    while (!m_in_frame) wait_cycles(1);
+    wait_cycles(3);
+    m_ready_percent = 0;
+    wait_cycles(4);
+    #2;
+    xing_port_core_up = 1'b0;
+    eg_queue.delete();
+    m_expected[0].bad = 1'b1;
+    m_expected[0].data.delete();
+    wait_cycles(20);
+    xing_port_core_up = 1'b1;
+    hub_send(200, 1'b0, -5);
+    wait_cycles(40);
+    m_ready_percent = 50;
+    wait_idle();
+    if (copy_cut != 1 || frame_cut != 0) begin
+      `TB_ERROR(("core held: %0d port-down copies and %0d truncated frames, expected 1 and 0",
+                 copy_cut, frame_cut));
+    end
+    copy_cut = 0;
+    if (m_received.size() != 0) begin
+      frame_c closed;
+      closed = m_received[0];
+      if (!closed.bad || closed.data.size() == 0 || closed.data.size() >= 1000) begin
+        `TB_ERROR(
+            ("core held: host frame not closed with a bad beat (%0d bytes, bad %0b)",
+                   closed.data.size(), closed.bad));
+      end
+      void'(m_received.pop_front());
+      void'(m_expected.pop_front());
+    end else begin
+      `TB_ERROR(("core held: no closed host frame"));
+    end
+    check_m("core held");
+
     // Reset in mid-frame, traffic offered in the first clock after it
     $display("%0t phase: %s", $time, "reset mid-frame");
     host_send(1500, 1'b0);
