@@ -365,6 +365,123 @@ task automatic test_reset_core_host_cut();
   drain();
 endtask
 
+// Core reset while the host holds m_axis_tready low from the middle of a copy
+// until after the init sweep, with the next copy to the host queued behind it.
+// On release the held beat goes first, then the flagged close, then the next
+// copy from its own first beat.
+task automatic test_reset_core_host_held();
+  tb_frame         to_host;
+  tb_frame         next_copy;
+  host_tuser_out_t user;
+  longint unsigned truncated;
+  longint unsigned port_down;
+  longint unsigned sent;
+  realtime         start;
+  logic    [  7:0] beat_keep  [$];
+  logic            beat_last  [$];
+  logic    [HOST_TUSER_OUT_W-1:0] beat_user[$];
+  int              lasts;
+  int              close_beat;
+
+  drop_counts_exact = 0;
+  check_tx_stats = 0;
+  allowed_errors = 32'(1 << ERR_PORT_DOWN);
+  learn_stations();
+
+  // Stall the copy to the host in mid-frame
+  to_host = make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, 0), 1000, 3'd0);
+  void'(send(to_host));
+  start = $realtime;
+  while ((u_axis_sink.in_frame == 0 || u_axis_sink.collected.size() < 40) &&
+         $realtime - start < 50_000)
+    @(posedge host_clk);
+  host_sink_hold = 1'b1;
+  if (u_axis_sink.in_frame == 0) tb_error("host held: the copy to the host never started");
+
+  // Core reset and init sweep with tready low throughout
+  reset_one(RESET_CORE, 0);
+  @(negedge host_clk);
+  if (m_axis_tvalid !== 1'b1 || m_axis_tlast !== 1'b0)
+    tb_error($sformatf("host held: tvalid %b tlast %b after the reset, expected the held beat",
+                       m_axis_tvalid, m_axis_tlast));
+
+  // Next copy, queued behind the cut one before tready rises
+  board.make_all_optional();
+  for (int p = 0; p < NUM_PORTS; p++) port_disturbed[p] = 0;
+  traffic_stop = 0;
+  fdb_insert(station_mac(HOST_PORT, 1), 12'd1, port_mask_t'(1) << HOST_PORT, 0);
+  next_copy = make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, 1), 300, 3'd0);
+  void'(send(next_copy));
+  #5000;
+
+  // Release, and record every beat up to the end of the next copy
+  host_sink_hold = 1'b0;
+  lasts = 0;
+  start = $realtime;
+  while (lasts < 2 && $realtime - start < 20_000) begin
+    @(negedge host_clk);
+    if (m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1) begin
+      beat_keep.push_back(m_axis_tkeep);
+      beat_last.push_back(m_axis_tlast);
+      beat_user.push_back(m_axis_tuser);
+      if (m_axis_tlast) lasts++;
+    end
+  end
+
+  // Held beat, flagged close, then a fresh frame
+  close_beat = -1;
+  foreach (beat_last[i]) begin
+    if (beat_last[i]) begin
+      close_beat = i;
+      break;
+    end
+  end
+  if (close_beat < 0) begin
+    tb_error("host held: no tlast beat after tready rose");
+  end else begin
+    user = host_tuser_out_t'(beat_user[close_beat]);
+    if (close_beat != 1)
+      tb_error($sformatf("host held: first tlast at beat %0d after release, expected beat 1",
+                         close_beat));
+    if (!user.rsvd[0] || beat_keep[close_beat] != 8'h01)
+      tb_error($sformatf("host held: cut copy closed with tkeep %b and flag %b",
+                         beat_keep[close_beat], user.rsvd[0]));
+    if (close_beat + 1 >= beat_user.size()) begin
+      tb_error("host held: the next copy never started");
+    end else begin
+      user = host_tuser_out_t'(beat_user[close_beat+1]);
+      if (user.in_port != port_t'(UPLINK_PORT_BASE))
+        tb_error($sformatf("host held: next copy starts with in_port %0d, expected %0d",
+                           user.in_port, UPLINK_PORT_BASE));
+    end
+  end
+  if (lasts < 2) tb_error($sformatf("host held: %0d tlast beats after release, expected 2", lasts));
+  drain();
+
+  // One port-down drop and one sent copy, nothing truncated
+  #2000;
+  stat_read(stat_index(HOST_PORT, STAT_DROP_BASE + DROP_TRUNCATED), truncated);
+  stat_read(stat_index(HOST_PORT, STAT_DROP_BASE + DROP_PORT_DOWN), port_down);
+  stat_read(stat_index(HOST_PORT, STAT_TX_FRAMES), sent);
+  $display("host held: %0d truncated, %0d port-down, %0d sent after the core reset", truncated,
+           port_down, sent);
+  if (truncated != 0)
+    tb_error($sformatf("host held: %0d frames counted as truncated, expected 0", truncated));
+  if (port_down != 1)
+    tb_error($sformatf("host held: %0d copies counted as port-down, expected 1", port_down));
+  if (sent != 1) tb_error($sformatf("host held: %0d copies counted as sent, expected 1", sent));
+
+  // Traffic both ways again
+  learn_stations();
+  for (int n = 0; n < 4; n++) begin
+    void'(send(make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, n), rand_range(60, 1518),
+                          3'd0)));
+    void'(send(make_frame(HOST_PORT, station_mac(UPLINK_PORT_BASE, n), rand_range(60, 1518),
+                          3'd0)));
+  end
+  drain();
+endtask
+
 // Express latency on idle endpoint ports, single copy and eighth copy of
 // an eight-way fan-out, and behind a preemptable frame
 task automatic check_probe(input int unsigned id, input int unsigned copies, input real limit_ns,
@@ -1782,6 +1899,9 @@ task automatic run_test(input string name);
     join
     "reset_core_host_cut": fork
       test_reset_core_host_cut();
+    join
+    "reset_core_host_held": fork
+      test_reset_core_host_held();
     join
     "latency_express": fork
       test_latency_express();
