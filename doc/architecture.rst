@@ -595,6 +595,19 @@ no word from the egress crossing, even with the core up again. The port-down
 count is made when the flagged beat is loaded, which is once whatever the
 host does with ``m_axis_tready``.
 
+An uplink counts its cut frames in the same way, with its port-down lane
+and one more lane of its ``ptl_link_stats`` for truncated frames. On the receive side the push stage reports a frame
+as cut when the core goes down while the frame is accepted and its end word
+(or the error word it still owes) has not entered the crossing. On the
+transmit side the emptied crossing never delivers the end word of a copy
+that was open, and the encoder would then drain the next copy as the rest
+of the cut one after an underrun. So the MAC feeds an empty poisoned end
+word into the frame builder for an open copy as soon as the core is down,
+and marks that copy as cut in its length FIFO. The encoder also discards
+every copy that waits to start while the core is down, as it does at a
+fault. A cut copy then counts as a port-down drop either at that discard or
+when its end word leaves the encoder, and the copy behind it starts clean.
+
 Unit interfaces
 ---------------
 
