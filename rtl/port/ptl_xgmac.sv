@@ -54,7 +54,8 @@ module ptl_xgmac
   localparam int unsigned COPY_LEN_DEPTH = 8;
   localparam int unsigned COPY_LEN_COUNT_W = $clog2(COPY_LEN_DEPTH + 1);
   localparam int unsigned COUNT_W = 16;
-  localparam logic [3:0][7:0] COPY_STAT_CODE = {
+  localparam logic [4:0][7:0] COPY_STAT_CODE = {
+    8'(STATS_DROP_BASE + DROP_TRUNCATED),
     8'(STATS_DROP_BASE + DROP_PORT_DOWN),
     8'(STATS_DROP_BASE + DROP_LATE),
     8'(STATS_TX_BYTES),
@@ -72,6 +73,7 @@ module ptl_xgmac
   xword_t        tag_word;
   logic          rx_overflow;
   logic          rx_discard;
+  logic          rx_cut;
 
   ptl_xgmac_rx u_rx (
       .clk               (clk),
@@ -110,7 +112,8 @@ module ptl_xgmac
       .fifo_word (port_xing_in_word),
       .fifo_ready(xing_port_in_ready),
       .overflow  (rx_overflow),
-      .discard   (rx_discard)
+      .discard   (rx_discard),
+      .cut       (rx_cut)
   );
 
   // Link fault
@@ -125,6 +128,9 @@ module ptl_xgmac
   );
 
   // Transmit path
+  logic                     frame_in_valid;
+  xword_t                   frame_in_word;
+  logic                     frame_in_ready;
   logic                     frame_valid;
   xword_t                   frame_word;
   logic                     frame_ready;
@@ -151,13 +157,41 @@ module ptl_xgmac
   logic                     copy_late;
   logic                     copy_down;
 
+  // A copy cut by the core going down never gets its end word from the
+  // emptied crossing, so we close it here with an empty poisoned end word.
+  // Without it the encoder would drain the next copy as the rest of this one.
+  logic   eg_open;
+  logic   eg_cut;
+  xword_t cut_word;
+
+  assign eg_cut = eg_open && !xing_port_core_up;
+
+  always_comb begin
+    cut_word       = '0;
+    cut_word.eof   = 1'b1;
+    cut_word.bytes = 3'd1;
+    cut_word.err   = WERR_TRUNCATED;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eg_open <= 1'b0;
+    end else if (frame_in_valid && frame_in_ready) begin
+      eg_open <= !frame_in_word.eof;
+    end
+  end
+
+  assign frame_in_valid     = eg_cut || xing_port_eg_valid;
+  assign frame_in_word      = eg_cut ? cut_word : xing_port_eg_word;
+  assign port_xing_eg_ready = frame_in_ready && !eg_cut;
+
   ptl_xgmac_tx_frame u_tx_frame (
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg_rtag_ethertype(global_cfg.rtag_ethertype),
-      .in_valid          (xing_port_eg_valid),
-      .in_word           (xing_port_eg_word),
-      .in_ready          (port_xing_eg_ready),
+      .in_valid          (frame_in_valid),
+      .in_word           (frame_in_word),
+      .in_ready          (frame_in_ready),
       .out_valid         (frame_valid),
       .out_word          (frame_word),
       .out_ready         (frame_ready)
@@ -196,6 +230,7 @@ module ptl_xgmac
       .in_ready     (fcs_ready),
       .local_ctime  (xing_port_local_ctime),
       .link_fault   (link_fault),
+      .core_up      (xing_port_core_up),
       .xgmii_txd    (xgmii_txd),
       .xgmii_txc    (xgmii_txc),
       .frame_meta   (tx_meta),
@@ -212,6 +247,7 @@ module ptl_xgmac
   // Stored length and poison of each copy, taken as it leaves the crossing,
   // since padding and the R-tag change the length on the way to the encoder
   typedef struct packed {
+    logic        cut;
     logic        poisoned;
     logic [15:0] bytes;
   } copy_len_t;
@@ -227,17 +263,18 @@ module ptl_xgmac
   logic      [COPY_LEN_COUNT_W-1:0] copy_len_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign copy_take = xing_port_eg_valid && port_xing_eg_ready && !xing_port_eg_word.sof;
-  assign copy_bytes_word = (xing_port_eg_word.eof && (xing_port_eg_word.bytes != 3'd0))
-                           ? 16'(xing_port_eg_word.bytes) : 16'd8;
+  assign copy_take = frame_in_valid && frame_in_ready && !frame_in_word.sof;
+  assign copy_bytes_word = (frame_in_word.eof && (frame_in_word.bytes != 3'd0))
+                           ? 16'(frame_in_word.bytes) : 16'd8;
   assign copy_len_in.bytes = copy_bytes_run + copy_bytes_word;
-  assign copy_len_in.poisoned = xing_port_eg_word.err != WERR_NONE;
+  assign copy_len_in.poisoned = frame_in_word.err != WERR_NONE;
+  assign copy_len_in.cut = eg_cut;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_bytes_run <= '0;
     end else if (copy_take) begin
-      copy_bytes_run <= xing_port_eg_word.eof ? '0 : copy_len_in.bytes;
+      copy_bytes_run <= frame_in_word.eof ? '0 : copy_len_in.bytes;
     end
   end
 
@@ -247,7 +284,7 @@ module ptl_xgmac
   ) u_copy_len (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (copy_take && xing_port_eg_word.eof),
+      .push     (copy_take && frame_in_word.eof),
       .push_data(copy_len_in),
       .full     (copy_len_full),
       .pop      (copy_end),
@@ -256,9 +293,27 @@ module ptl_xgmac
       .count    (copy_len_count)
   );
 
-  // Copy counts, one lane each for frames, bytes, late and port-down drops
+  // A cut copy that the encoder did not discard first counts as port-down
+  // when its end word leaves the encoder
+  logic copy_discarded;
+  logic copy_cut_down;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_discarded <= 1'b0;
+    end else if (copy_end) begin
+      copy_discarded <= 1'b0;
+    end else if (copy_late || copy_down) begin
+      copy_discarded <= 1'b1;
+    end
+  end
+
+  assign copy_cut_down = copy_end && copy_len_head.cut && !copy_discarded;
+
+  // Copy counts, one lane each for frames, bytes, late and port-down drops,
+  // and received frames cut by the core going down
   logic                         copy_counted;
-  logic      [3:0][COUNT_W-1:0] copy_add;
+  logic      [4:0][COUNT_W-1:0] copy_add;
   logic                         stat_valid;
   port_evt_t                    stat_evt;
   logic                         stat_take;
@@ -267,10 +322,11 @@ module ptl_xgmac
   assign copy_add[0]  = COUNT_W'(copy_counted);
   assign copy_add[1]  = copy_counted ? copy_len_head.bytes : '0;
   assign copy_add[2]  = COUNT_W'(copy_late);
-  assign copy_add[3]  = COUNT_W'(copy_down);
+  assign copy_add[3]  = COUNT_W'(copy_down || copy_cut_down);
+  assign copy_add[4]  = COUNT_W'(rx_cut);
 
   ptl_link_stats #(
-      .NUM_LANES(4),
+      .NUM_LANES(5),
       .COUNT_W  (COUNT_W),
       .LANE_CODE(COPY_STAT_CODE)
   ) u_copy_stats (

@@ -2,7 +2,8 @@
 // word that finds the output slot still full is lost, and the frame is then
 // closed with an empty overflow word as soon as the slot frees. A frame whose
 // metadata word is lost is dropped whole and reported on discard, and nothing
-// is pushed while the core is down.
+// is pushed while the core is down. A frame whose end word had not entered
+// the crossing when the core went down is reported as cut.
 module ptl_xgmac_rx_push
   import ptl_pkg::*;
 (
@@ -15,7 +16,8 @@ module ptl_xgmac_rx_push
     output xword_t fifo_word,
     input  logic   fifo_ready,
     output logic   overflow,
-    output logic   discard
+    output logic   discard,
+    output logic   cut
 );
 
   typedef enum logic [1:0] {
@@ -36,6 +38,10 @@ module ptl_xgmac_rx_push
   xword_t      trunc_word;
 
   assign slot_free = !fifo_valid || fifo_ready;
+
+  // Open until its end word is in the crossing, owed error word included
+  assign cut = !core_up && ((state == PUSH_ACCEPT) || trunc_pending ||
+                            (fifo_valid && fifo_word.eof));
 
   always_comb begin
     trunc_word     = '0;

@@ -20,6 +20,7 @@ module ptl_xgmac_tx_enc
     output logic                     in_ready,
     input  ctime_t                   local_ctime,
     input  logic     [          1:0] link_fault,
+    input  logic                     core_up,
     output logic     [WORD_BITS-1:0] xgmii_txd,
     output logic     [          7:0] xgmii_txc,
     output eg_meta_t                 frame_meta,
@@ -125,7 +126,8 @@ module ptl_xgmac_tx_enc
   assign meta_take = !pending && in_meta_valid;
   assign stray_take = (state == ENC_IDLE) && !pending && !in_meta_valid && in_valid;
   assign discard    = (state == ENC_IDLE) && pending &&
-                      ((link_fault != FAULT_NONE) || (meta.gated && window_valid && window_closed_q));
+                      ((link_fault != FAULT_NONE) || !core_up ||
+                       (meta.gated && window_valid && window_closed_q));
   assign window_ok = !meta.gated || (window_valid && window_inside_q);
   assign data_ok = in_valid && (in_next_valid || in_last);
   assign ipg_needed = IPG_MIN + 5'(deficit);
@@ -285,9 +287,9 @@ module ptl_xgmac_tx_enc
   // metadata.
   assign copy_end     = in_valid && in_ready && in_last;
   assign copy_sent    = copy_end && (state == ENC_SEND);
-  // A fault takes the port down, so its discards count as port-down drops
-  // even where the window has also passed
-  assign copy_late    = discard && (link_fault == FAULT_NONE);
-  assign copy_down    = discard && (link_fault != FAULT_NONE);
+  // A fault or the core going down takes the port down, so those discards
+  // count as port-down drops even where the window has also passed
+  assign copy_late    = discard && (link_fault == FAULT_NONE) && core_up;
+  assign copy_down    = discard && ((link_fault != FAULT_NONE) || !core_up);
 
 endmodule

@@ -332,6 +332,7 @@ module tb;
   longint    copy_bytes;
   longint    copy_late;
   longint    copy_down;
+  longint    frames_cut;
   // Set while copies are pushed into a received fault, which drops them as
   // port-down rather than late
   bit        tx_fault;
@@ -579,6 +580,7 @@ module tb;
     else if (evt.code == 8'(STATS_TX_BYTES)) copy_bytes += longint'(evt.value);
     else if (evt.code == 8'(STATS_DROP_BASE + DROP_LATE)) copy_late += longint'(evt.value);
     else if (evt.code == 8'(STATS_DROP_BASE + DROP_PORT_DOWN)) copy_down += longint'(evt.value);
+    else if (evt.code == 8'(STATS_DROP_BASE + DROP_TRUNCATED)) frames_cut += longint'(evt.value);
     else `TB_ERROR(("uplink counted %0d in counter %0d", evt.value, evt.code));
   endfunction
 
@@ -1224,6 +1226,56 @@ module tb;
     rx_word_end();
     wait_rx_idle();
     check_rx("reset then a frame at once");
+
+    // Core down in mid-frame both ways, then a frame each way
+    $display("%0t phase: %s", $time, "Core down in mid-frame both ways");
+    frames_cut = 0;
+    copy_down  = 0;
+    make_frame(bytes, 1000, 1'b0, 1'b0, 16'h0, 16'h0);
+    tx_push(bytes, plain_meta(), 1'b0, 1'b1);
+    void'(tx_expected.pop_back());
+    rx_good(1500, 1'b0, 1'b0, 1'b0, 12);
+    rx_word_end();
+    void'(rx_expected.pop_back());
+    wait_cycles(60);
+    if (!mon_in_frame || !rx_in_frame) begin
+      `TB_ERROR(("core down: frames not in progress (transmit %0b, receive %0b)", mon_in_frame,
+                 rx_in_frame));
+    end
+    #2;
+    xing_port_core_up = 1'b0;
+    eg_queue.delete();
+    rx_in_frame = 1'b0;
+    wait_rx_idle();
+    events.delete();
+    xing_port_core_up = 1'b1;
+    make_frame(bytes, 300, 1'b0, 1'b0, 16'h0, 16'h0);
+    tx_push(bytes, plain_meta(), 1'b0, 1'b1);
+    rx_good(300, 1'b0, 1'b0, 1'b0, 12);
+    rx_word_end();
+    wait_rx_idle();
+    wait_tx_idle();
+    if (frames_cut != 1 || copy_down != 1) begin
+      `TB_ERROR(("core down: %0d truncated frames and %0d port-down copies, expected 1 and 1",
+                 frames_cut, copy_down));
+    end
+    copy_down = 0;
+    // The cut copy ends on the line with /E/ or a bad FCS
+    if (tx_received.size() == 0) begin
+      `TB_ERROR(("core down: the cut copy never ended on the line"));
+    end else begin
+      frame = tx_received.pop_front();
+      if (!frame.line_error) begin
+        stored = frame.data;
+        repeat (4) void'(stored.pop_back());
+        append_fcs(stored, 1'b0);
+        if (same_bytes(stored, frame.data)) `TB_ERROR(("core down: cut copy ended with a good FCS"));
+      end
+    end
+    check_rx("core down");
+    check_tx("core down");
+    if (count_events(EVT_ERROR) != 0) `TB_ERROR(("core down: error event for a cut frame"));
+    events.delete();
 
     if (error_count == 0) begin
       $display("PASS tb_xgmac");
