@@ -482,6 +482,89 @@ task automatic test_reset_core_host_held();
   drain();
 endtask
 
+// Start character in lane 0 or 4 of one XGMII column
+function automatic bit xgmii_start(input logic [63:0] data, input logic [7:0] ctrl);
+  return (ctrl[0] === 1'b1 && data[7:0] == 8'hFB) || (ctrl[4] === 1'b1 && data[39:32] == 8'hFB);
+endfunction
+
+// Core reset while uplink 9 is in the middle of a frame each way. The copy
+// being sent must count as a port-down drop and the frame being received as
+// truncated, both at port 9, and the next frames each way must pass whole.
+task automatic test_reset_core_uplink_cut();
+  localparam int UPLINK = 1;
+  int              port;
+  tb_frame         to_uplink;
+  tb_frame         from_uplink;
+  longint unsigned truncated;
+  longint unsigned port_down;
+  longint unsigned sent;
+  realtime         start;
+  bit              started;
+
+  port = UPLINK_PORT_BASE + UPLINK;
+  drop_counts_exact = 0;
+  check_tx_stats = 0;
+  allowed_errors = 32'(1 << ERR_PORT_DOWN);
+  learn_stations();
+
+  // Copy out of uplink 9 on the wire
+  to_uplink = make_frame(UPLINK_PORT_BASE, station_mac(port, 0), 1500, 3'd0);
+  void'(send(to_uplink));
+  started = 0;
+  start = $realtime;
+  while (!started && $realtime - start < 50_000) begin
+    @(negedge xgmii_clk[UPLINK]);
+    started = xgmii_start(xgmii_txd[UPLINK], xgmii_txc[UPLINK]);
+  end
+  if (!started) tb_error("uplink cut: the copy to uplink 9 never started");
+
+  // Frame into uplink 9, a few hundred nanoseconds in
+  from_uplink = make_frame(port, station_mac(UPLINK_PORT_BASE, 0), 1518, 3'd0);
+  void'(send(from_uplink));
+  started = 0;
+  start = $realtime;
+  while (!started && $realtime - start < 5_000) begin
+    @(negedge xgmii_clk[UPLINK]);
+    started = xgmii_start(xgmii_rxd[UPLINK], xgmii_rxc[UPLINK]);
+  end
+  if (!started) tb_error("uplink cut: the frame into uplink 9 never started");
+  #300;
+  if (g_xgmii[UPLINK].u_bfm.lane_byte.size() == 0)
+    tb_error("uplink cut: the frame into uplink 9 ended before the reset");
+  if (xgmii_txc[UPLINK] == 8'hFF)
+    tb_error("uplink cut: the copy to uplink 9 ended before the reset");
+
+  reset_one(RESET_CORE, 0);
+
+  stat_read(stat_index(port, STAT_DROP_BASE + DROP_TRUNCATED), truncated);
+  stat_read(stat_index(port, STAT_DROP_BASE + DROP_PORT_DOWN), port_down);
+  stat_read(stat_index(port, STAT_TX_FRAMES), sent);
+  $display("uplink cut: %0d truncated, %0d port-down, %0d sent at port %0d after the core reset",
+           truncated, port_down, sent, port);
+  if (truncated != 1)
+    tb_error($sformatf("uplink cut: %0d frames counted as truncated, expected 1", truncated));
+  if (port_down != 1)
+    tb_error($sformatf("uplink cut: %0d copies counted as port-down, expected 1", port_down));
+  if (sent != 0) tb_error($sformatf("uplink cut: %0d copies counted as sent", sent));
+
+  // Next frames each way pass whole, the first copy out of uplink 9 included
+  drain();
+  board.make_all_optional();
+  for (int p = 0; p < NUM_PORTS; p++) port_disturbed[p] = 0;
+  traffic_stop = 0;
+  fdb_insert(station_mac(port, 1), 12'd1, port_mask_t'(1) << port, 0);
+  fdb_insert(station_mac(UPLINK_PORT_BASE, 1), 12'd1, port_mask_t'(1) << UPLINK_PORT_BASE, 0);
+  for (int n = 0; n < 4; n++) begin
+    void'(send(make_frame(UPLINK_PORT_BASE, station_mac(port, 1), rand_range(60, 1518), 3'd0)));
+    void'(send(make_frame(port, station_mac(UPLINK_PORT_BASE, 1), rand_range(60, 1518), 3'd0)));
+  end
+  drain();
+  #2000;
+  stat_read(stat_index(port, STAT_TX_FRAMES), sent);
+  if (sent != 4)
+    tb_error($sformatf("uplink cut: %0d copies counted as sent after the reset, expected 4", sent));
+endtask
+
 // Express latency on idle endpoint ports, single copy and eighth copy of
 // an eight-way fan-out, and behind a preemptable frame
 task automatic check_probe(input int unsigned id, input int unsigned copies, input real limit_ns,
@@ -1902,6 +1985,9 @@ task automatic run_test(input string name);
     join
     "reset_core_host_held": fork
       test_reset_core_host_held();
+    join
+    "reset_core_uplink_cut": fork
+      test_reset_core_uplink_cut();
     join
     "latency_express": fork
       test_latency_express();
