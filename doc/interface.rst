@@ -210,7 +210,7 @@ Each reset affects only its own domain, and the rest of the hub keeps running. N
      - After it ends
    * - ``core_rst_n``
      - Every port sends idles (links ``K_IDLE``, uplinks idle columns) and drops what it receives without counting it. A host or uplink frame cut by the reset in either direction is the exception, and it is counted once the core is up again (see Core reset on an uplink and Host port). ``s_axis_tready`` is low. ``m_axis_tvalid`` is low apart from a beat that was already presented and the flagged beat that closes a cut copy to the host. Links go down. APB reads return zero with ``apb_pslverr``, except ``STATUS``. Registers take their reset values.
-     - The init sweep takes at most 8,400 core cycles and writes every state RAM, fills the free lists, clears learned FDB entries, sets every VLAN to all ports and every stream to in-order mode. ``STATUS.init_done`` then rises and the first APB access after it completes normally. Ports come up only after ``init_done``, links re-sync without state, and a frame is accepted only if it starts after its port came up. Statistics read zero, apart from the counts of host and uplink frames cut by the reset.
+     - The init sweep takes at most 8,400 core cycles and writes every state RAM, fills the free lists, clears learned FDB entries, sets every VLAN to all ports and every stream to in-order mode. ``STATUS.init_done`` then rises and the first APB access after it completes normally. Ports come up only after ``init_done``, links re-sync without state, and a frame is accepted only if it starts after its port came up. Statistics read zero, apart from the counts that the host port and the uplinks make for frames that were in flight at the reset (see Core reset on an uplink and Host port).
    * - ``link_rst_n[i]``
      - ``link_tx_data`` is ``K_IDLE`` in both bytes with ``link_tx_k`` 11. Received words are ignored. The core sees the port down. Frames being received from it are dropped as truncated, and copies being sent to it are dropped as port-down. Its queues are flushed after its hold-off.
      - The link initializes without state in epoch 1 (see Init and re-sync). Its first words are idles and then a control block start. Credit toward it is zero until the endpoint grants it.
@@ -647,7 +647,7 @@ A core reset cuts the uplink frames that are in flight, and the uplink counts ea
    * - Copy whose metadata word was taken from the egress crossing and whose last word had not been taken
      - ``DROP_PORT_DOWN``
 
-The rest of a cut received frame is discarded. A cut copy that had started on the wire is ended at once, with an error character and a terminate if its data runs dry first, or otherwise with an inverted FCS, so the peer drops it either way. A copy that has not started is discarded unsent, and so is every copy that waits to start while the core is down, which counts as ``DROP_PORT_DOWN`` as at a fault. A gated copy that had already been discarded for its window keeps its ``DROP_LATE``. No ``ERR_FIFO_OVERFLOW`` is raised for a cut copy, and the first copy after the reset is sent whole. The uplink keeps these counts while the core is down and sends them after ``init_done``, so they are the first counts of the uplink after the reset. For example, a core reset in the middle of a 1,518-byte frame received on uplink 9 and of a 1,500-byte copy being sent on it leaves counters 64 × 9 + 32 + ``DROP_TRUNCATED`` and 64 × 9 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
+The rest of a cut received frame is discarded. A cut copy that had started on the wire ends within a few clocks, with an error character and a terminate if its data runs dry first and otherwise with an inverted FCS, so the peer drops it either way. Every copy that waits to start while the core is down is discarded unsent and counts as ``DROP_PORT_DOWN``, as at a fault, whether it was cut or whole. A gated copy that had already been discarded for its window keeps its ``DROP_LATE``, and a copy that had started on the wire with all its words past the crossing goes out whole and counts as sent. No ``ERR_FIFO_OVERFLOW`` is raised for a cut copy, and the first copy after the reset is sent whole. The uplink keeps these counts while the core is down and sends them after ``init_done``, so they are the first counts of the uplink after the reset. For example, a core reset in the middle of a 1,518-byte frame received on uplink 9 and of a 1,500-byte copy being sent on it leaves counters 64 × 9 + 32 + ``DROP_TRUNCATED`` and 64 × 9 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
 
 Fault signalling
 ~~~~~~~~~~~~~~~~
@@ -674,7 +674,7 @@ A core reset cuts the host frames that are in flight, and the host port counts e
    * - Copy to the host whose metadata word was taken from the egress crossing and whose ``tlast`` beat had not yet been presented
      - ``DROP_PORT_DOWN``
 
-The rest of a cut frame from the host is taken and discarded once the core is up again. A cut copy to the host that had started on ``m_axis`` is ended with a one-byte ``tlast`` beat that carries the bad-frame flag. That beat is presented in the clock after the beat already on ``m_axis`` is transferred, or at once if no beat is waiting. This holds however long the host keeps ``m_axis_tready`` low, also when the core is up again before then, and no beat of a later copy is presented before the flagged beat. The host port keeps both counts while the core is down and sends them after ``init_done``, when the statistics have been cleared, so they are the first counts of the host port after the reset. A copy whose flagged beat is presented only after ``init_done`` is counted then, once and still as ``DROP_PORT_DOWN``. For example, a core reset in the middle of a 1,500-byte frame from the host and of a 1,000-byte copy to the host leaves counters 64 × 10 + 32 + ``DROP_TRUNCATED`` and 64 × 10 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
+The rest of a cut frame from the host is taken and discarded once the core is up again. A cut copy to the host that had started on ``m_axis`` is ended with a one-byte ``tlast`` beat that carries the bad-frame flag. That beat is presented in the clock after the beat already on ``m_axis`` is transferred, or at once if no beat is waiting. This holds however long the host keeps ``m_axis_tready`` low, also when the core is up again before then, and no beat of a later copy is presented before the flagged beat. A copy whose ``tlast`` beat had been presented counts as sent when that beat is transferred. The host port keeps these counts while the core is down and sends them after ``init_done``, when the statistics have been cleared, so they are the first counts of the host port after the reset. A copy whose flagged beat is presented only after ``init_done`` is counted then, once and still as ``DROP_PORT_DOWN``. For example, a core reset in the middle of a 1,500-byte frame from the host and of a 1,000-byte copy to the host leaves counters 64 × 10 + 32 + ``DROP_TRUNCATED`` and 64 × 10 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
 
 Suppose instead that the host holds ``m_axis_tready`` low from the fifth beat of a copy until after ``init_done``, and a new copy to the host is queued meanwhile. When ``m_axis_tready`` rises, the fifth beat is transferred, then the flagged one-byte ``tlast`` beat, and then the new copy from its first beat with its own ``tuser``. The cut copy adds 1 to ``DROP_PORT_DOWN`` and the new copy 1 to the frames sent.
 
