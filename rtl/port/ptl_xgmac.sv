@@ -54,7 +54,11 @@ module ptl_xgmac
   localparam int unsigned COPY_LEN_DEPTH = 8;
   localparam int unsigned COPY_LEN_COUNT_W = $clog2(COPY_LEN_DEPTH + 1);
   localparam int unsigned COUNT_W = 16;
-  localparam logic [4:0][7:0] COPY_STAT_CODE = {
+  // Padded to eight lanes, so that every lane index read is in range
+  localparam logic [7:0][7:0] COPY_STAT_CODE = {
+    8'd0,
+    8'd0,
+    8'd0,
     8'(STATS_DROP_BASE + DROP_TRUNCATED),
     8'(STATS_DROP_BASE + DROP_PORT_DOWN),
     8'(STATS_DROP_BASE + DROP_LATE),
@@ -313,7 +317,7 @@ module ptl_xgmac
   // Copy counts, one lane each for frames, bytes, late and port-down drops,
   // and received frames cut by the core going down
   logic                         copy_counted;
-  logic      [4:0][COUNT_W-1:0] copy_add;
+  logic      [7:0][COUNT_W-1:0] copy_add;
   logic                         stat_valid;
   port_evt_t                    stat_evt;
   logic                         stat_take;
@@ -324,9 +328,10 @@ module ptl_xgmac
   assign copy_add[2]  = COUNT_W'(copy_late);
   assign copy_add[3]  = COUNT_W'(copy_down || copy_cut_down);
   assign copy_add[4]  = COUNT_W'(rx_cut);
+  assign copy_add[7:5] = '0;
 
   ptl_link_stats #(
-      .NUM_LANES(5),
+      .NUM_LANES(8),
       .COUNT_W  (COUNT_W),
       .LANE_CODE(COPY_STAT_CODE)
   ) u_copy_stats (
