@@ -425,3 +425,32 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - ``eqm``, ``egress``, ``fifo``, the top-level tests of the queue path,
        and the synthesis-only equivalence target (both blocks proved with x
        matched)
+   * - 41
+     - A host that holds ``m_axis_tready`` low from the middle of a copy
+       through a core reset and its init sweep gets the next copy appended
+       to the cut one, because the host port closed a cut copy only while
+       the core was down. The cut copy is also never counted.
+     - Medium
+     - The host port keeps a cut copy owed its flagged one-byte ``tlast``
+       beat until the beat on ``m_axis`` has been taken, and takes no word
+       of a later copy meanwhile. The port-down count is made with the
+       flagged beat, so it comes once whenever the beat goes out. The host
+       checker asserts the flagged close.
+     - ``host`` (core down and up again with ``m_axis_tready`` held low),
+       ``hub_reset_core_host_held`` (held beat, flagged close and a fresh
+       next copy in that order, one port-down drop and one sent copy)
+   * - 42
+     - A core reset in the middle of an uplink frame loses it without a
+       count in either direction. On the transmit side the encoder then
+       drains the first copy after the reset as the rest of the cut one, so
+       that copy is lost uncounted as well.
+     - Medium
+     - The uplink counts a received frame still open at the crossing when
+       the core goes down as ``DROP_TRUNCATED``. An open copy gets an empty
+       poisoned end word from the MAC itself and counts as
+       ``DROP_PORT_DOWN``, and copies that wait to start while the core is
+       down are discarded as at a fault.
+     - ``xgmac`` (core down in mid-frame both ways, one count of each and
+       the next frame each way whole), ``hub_reset_core_uplink_cut`` (both
+       counters of uplink 9 read 1 after the reset and the next four
+       copies out of it arrive in order)

@@ -155,7 +155,6 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Gate window margin | The start window is carried in 8 ns units, and the fit check asks for the projected time plus 32 ns, so up to 48 ns of a window can go unused. |
 | Late drops and swaps | A copy that fits no window of its class is dropped as `DROP_LATE` only while no swap is armed, so a swap armed far ahead keeps such a copy, and the copies behind it in its queue, waiting until two cycles of the new list have been read after the swap. A class that never opens, or whose longest interval cannot hold the guard band alone, keeps its copies queued until the list or the guard band changes. Both are specified behaviour (see the interface specification, Frames that fit no interval). |
 | Port counts | A link copy with a link frame replaced after an uncorrectable replay RAM word is counted neither as sent nor as a drop, and its error is its only report, because the endpoint may hold the original frame and the link cannot tell whether the copy arrived. The aborted attempt of a put-back copy uses the wire but is not charged to its shaper. |
-| Host port across a core reset | A copy to the host that has begun is closed with a flagged beat only while the core is down. If the host holds `m_axis_tready` low for the whole core reset and init sweep, the copy is neither closed nor counted, and the first copy after the reset continues its frame. Found by reading the RTL, not by a test. |
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
 | Ingress random start | `ingress_x` failed once while its cases were being reordered. Each case passes alone and the committed order passes. The cause was not found. |
 | Formal | The queue link fault proofs wire only queues 0 and 8 and keep every port up, and the cut proof runs at 2 descriptors, so a sweep over more tags, a cut during a port-down flush and damaged tags are checked only by the queue manager's checker in simulation. The last tag check of a sweep is first reached at the last step of the cut proof. The FRER proof with frames through its flight queue RAM reaches no second admission of stream 0 through the RAM within its depth of 20. The link crossing FIFO is proved to depth 20 only. At a load average of 50 to 70 on 8 cores `eqm` took 222 s, `frer_ram` up to 200 s, `frer` 120 s and `eqm_cut` 117 s, so these are near or over 120 s on a loaded machine. The asynchronous FIFO and 64-bit SECDED proofs, not rerun, sat near 120 s before. |
