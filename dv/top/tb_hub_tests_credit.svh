@@ -424,6 +424,10 @@ task automatic test_port_down_lookup();
   for (int n = 0; n < FRAMES; n++)
     void'(send(make_frame(sender, station_mac(link, n % 4), rand_range(60, 1518), 3'd1)));
   board.make_egress_optional(link);
+
+  // Eight long frames from an endpoint take up to 39 us on its link, so we
+  // wait for the sender to finish before giving the lookup its 20 us
+  while (!tx_idle(sender)) #1000;
   #20_000;
   stat_read(stat_index(sender, STAT_DROP_BASE + DROP_NO_ROUTE), route_after);
   stat_read(stat_index(link, STAT_DROP_BASE + DROP_PORT_DOWN), down_after);
