@@ -202,6 +202,19 @@ package ptl_pkg;
     logic [31:0] value;
   } port_evt_t;
 
+  // Value of EVT_LINK_STATE from an endpoint link
+  typedef struct packed {
+    logic [27:0] rsvd;
+    logic        kept;
+    logic [1:0]  state;
+    logic        up;
+  } link_state_value_t;
+
+  // Code of EVT_LINK_STATE from an uplink, the fault it receives
+  localparam logic [1:0] FAULT_NONE = 2'd0;
+  localparam logic [1:0] FAULT_LOCAL = 2'd1;
+  localparam logic [1:0] FAULT_REMOTE = 2'd2;
+
   // Stream identification and forwarding
   typedef struct packed {
     mac_t        da;
@@ -534,7 +547,22 @@ package ptl_pkg;
   localparam int unsigned STATS_RX_BYTES = 1;
   localparam int unsigned STATS_TX_FRAMES = 2;
   localparam int unsigned STATS_TX_BYTES = 3;
+  localparam int unsigned STATS_CRC_ERRORS = 4;
+  localparam int unsigned STATS_FRAMING_ERRORS = 5;
+  localparam int unsigned STATS_SEQUENCE_ERRORS = 6;
+  localparam int unsigned STATS_BLOCK_ERRORS = 7;
+  localparam int unsigned STATS_NAKS_SENT = 8;
+  localparam int unsigned STATS_NAKS_RECEIVED = 9;
+  localparam int unsigned STATS_TIMER_REPLAYS = 10;
+  localparam int unsigned STATS_RESENT = 11;
+  localparam int unsigned STATS_LINK_UPS = 12;
+  localparam int unsigned STATS_RESYNC_DROPPED = 13;
+  localparam int unsigned STATS_PROTOCOL_ERRORS = 14;
+  localparam int unsigned STATS_REPLAY_CORRECTED = 15;
   localparam int unsigned STATS_CREDIT_CLAMPS = 16;
+  localparam int unsigned STATS_WINDOW_MISSES = 17;
+  localparam int unsigned STATS_GATE_ABORTS = 18;
+  localparam int unsigned STATS_CUTS = 19;
   localparam int unsigned STATS_DROP_BASE = 32;
   localparam int unsigned STATS_GLOBAL_BASE = 'h2C0;
   localparam int unsigned STATS_QLINK_CORRECTED = STATS_GLOBAL_BASE + 4;

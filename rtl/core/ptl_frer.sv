@@ -63,16 +63,6 @@ module ptl_frer
     {4{32'h0}}, 32'hFFFF_FFFF, 32'h0, 32'h0000_FFFF, 32'hFFFF_03FF
   };
 
-  typedef enum logic [2:0] {
-    RESULT_PASS_FIRST,
-    RESULT_PASS_NEW,
-    RESULT_PASS_LATE,
-    RESULT_ROGUE,
-    RESULT_DUPLICATE,
-    RESULT_OUT_OF_ORDER,
-    RESULT_NONE
-  } result_e;
-
   typedef struct packed {
     commit_t                  commit;
     stream_side_t             side;
@@ -468,7 +458,7 @@ module ptl_frer
   end
 
   // Stage 2 decision
-  result_e                       result_s2;
+  frer_result_e                  result_s2;
   logic                          recover_s2;
   logic                          first_s2;
   logic signed   [      SEQ_W:0] distance_s2;

@@ -20,6 +20,17 @@ package ptl_stream_pkg;
   typedef logic [METER_W-1:0] meter_t;
   typedef logic [SEQ_W-1:0] seq_t;
 
+  // Outcome of the recovery window for one frame
+  typedef enum logic [2:0] {
+    RESULT_PASS_FIRST,
+    RESULT_PASS_NEW,
+    RESULT_PASS_LATE,
+    RESULT_ROGUE,
+    RESULT_DUPLICATE,
+    RESULT_OUT_OF_ORDER,
+    RESULT_NONE
+  } frer_result_e;
+
   // Travels beside commit_t from the stream filter to admission. A frame
   // with early_drop set is dropped at admission for a reason that comes
   // before the stream checks, and the stream units leave it alone. With

@@ -54,25 +54,25 @@ module ptl_link
   localparam logic [1:0] LINK_UP = 2'd2;
 
   // Statistics codes, the counter offsets of the port
-  localparam logic [7:0] STAT_CRC = 8'd4;
-  localparam logic [7:0] STAT_FRAMING = 8'd5;
-  localparam logic [7:0] STAT_SEQUENCE = 8'd6;
-  localparam logic [7:0] STAT_BLOCK = 8'd7;
-  localparam logic [7:0] STAT_NAK_SENT = 8'd8;
-  localparam logic [7:0] STAT_NAK_RECEIVED = 8'd9;
-  localparam logic [7:0] STAT_TIMER_REPLAY = 8'd10;
-  localparam logic [7:0] STAT_RESENT = 8'd11;
-  localparam logic [7:0] STAT_LINK_UP = 8'd12;
-  localparam logic [7:0] STAT_DROPPED = 8'd13;
-  localparam logic [7:0] STAT_PROTOCOL = 8'd14;
-  localparam logic [7:0] STAT_CORRECTED = 8'd15;
-  localparam logic [7:0] STAT_MISS = 8'd17;
-  localparam logic [7:0] STAT_GATE_ABORT = 8'd18;
-  localparam logic [7:0] STAT_CUT = 8'd19;
+  localparam logic [7:0] STAT_CRC = 8'(STATS_CRC_ERRORS);
+  localparam logic [7:0] STAT_FRAMING = 8'(STATS_FRAMING_ERRORS);
+  localparam logic [7:0] STAT_SEQUENCE = 8'(STATS_SEQUENCE_ERRORS);
+  localparam logic [7:0] STAT_BLOCK = 8'(STATS_BLOCK_ERRORS);
+  localparam logic [7:0] STAT_NAK_SENT = 8'(STATS_NAKS_SENT);
+  localparam logic [7:0] STAT_NAK_RECEIVED = 8'(STATS_NAKS_RECEIVED);
+  localparam logic [7:0] STAT_TIMER_REPLAY = 8'(STATS_TIMER_REPLAYS);
+  localparam logic [7:0] STAT_RESENT = 8'(STATS_RESENT);
+  localparam logic [7:0] STAT_LINK_UP = 8'(STATS_LINK_UPS);
+  localparam logic [7:0] STAT_DROPPED = 8'(STATS_RESYNC_DROPPED);
+  localparam logic [7:0] STAT_PROTOCOL = 8'(STATS_PROTOCOL_ERRORS);
+  localparam logic [7:0] STAT_CORRECTED = 8'(STATS_REPLAY_CORRECTED);
+  localparam logic [7:0] STAT_MISS = 8'(STATS_WINDOW_MISSES);
+  localparam logic [7:0] STAT_GATE_ABORT = 8'(STATS_GATE_ABORTS);
+  localparam logic [7:0] STAT_CUT = 8'(STATS_CUTS);
   localparam logic [7:0] STAT_PORT_DOWN = 8'(STATS_DROP_BASE + DROP_PORT_DOWN);
   localparam logic [7:0] STAT_LATE = 8'(STATS_DROP_BASE + DROP_LATE);
-  localparam logic [7:0] STAT_TX_FRAMES = 8'd2;
-  localparam logic [7:0] STAT_TX_BYTES = 8'd3;
+  localparam logic [7:0] STAT_TX_FRAMES = 8'(STATS_TX_FRAMES);
+  localparam logic [7:0] STAT_TX_BYTES = 8'(STATS_TX_BYTES);
 
   // Statistics lanes, in the order they go out
   localparam int unsigned LANE_CRC = 0;
@@ -615,7 +615,8 @@ module ptl_link
 
     source_valid[1]     = link_state != link_state_q;
     source_evt[1].kind  = EVT_LINK_STATE;
-    source_evt[1].value = {28'd0, kept_at_up, link_state, link_state == LINK_UP};
+    source_evt[1].value = link_state_value_t'{
+        rsvd: '0, kept: kept_at_up, state: link_state, up: link_state == LINK_UP};
 
     for (int c = 0; c < 2; c++) begin
       source_valid[2+c]       = giveback_valid[c];

@@ -45,10 +45,9 @@ module ptl_xgmac
     input global_cfg_t global_cfg
 );
 
-  localparam logic [1:0] FAULT_NONE = 2'd0;
   // Start decision to the PHY's edge for the first byte after the SFD
   localparam int unsigned TSTAMP_DELAY = 3;
-  localparam logic [7:0] STAT_CRC = 8'd4;
+  localparam logic [7:0] STAT_CRC = 8'(STATS_CRC_ERRORS);
   // The pad stage holds off the crossing while it makes up words, so far
   // fewer than eight copies can sit between the crossing and the encoder
   localparam int unsigned COPY_LEN_DEPTH = 8;

@@ -9,9 +9,6 @@ module ptl_xgmac_fault
     output logic [          1:0] link_fault
 );
 
-  localparam logic [1:0] FAULT_NONE = 2'd0;
-  localparam logic [1:0] FAULT_LOCAL = 2'd1;
-  localparam logic [1:0] FAULT_REMOTE = 2'd2;
   localparam logic [7:0] XGMII_SEQUENCE = 8'h9C;
   localparam logic [23:0] LOCAL_FAULT_CODE = 24'h01_0000;
   localparam logic [23:0] REMOTE_FAULT_CODE = 24'h02_0000;

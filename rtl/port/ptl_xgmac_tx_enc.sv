@@ -32,8 +32,6 @@ module ptl_xgmac_tx_enc
     output logic                     copy_late
 );
 
-  localparam logic [1:0] FAULT_NONE = 2'd0;
-  localparam logic [1:0] FAULT_LOCAL = 2'd1;
   localparam logic [WORD_BITS-1:0] IDLE_DATA = {8{8'h07}};
   localparam logic [WORD_BITS-1:0] PREAMBLE_DATA = 64'hD555_5555_5555_55FB;
   localparam logic [WORD_BITS-1:0] REMOTE_FAULT_DATA = 64'h0200_009C_0200_009C;
