@@ -27,6 +27,13 @@ module ptl_hub_cover
 
     input logic     [NUM_ERR_SRC-1:0] err_valid,
     input err_evt_t [NUM_ERR_SRC-1:0] err_evt,
+    input logic                       bufmgr_err_valid,
+    input logic                       eqm_err_valid,
+    input logic                       egress_cell_err_valid,
+    input logic                       egress_desc_err_valid,
+    input logic                       events_err_valid,
+    input logic                       sched_err_valid,
+    input logic                       credit_err_valid,
     input logic                       first_valid,
     input logic                       first_clear,
     input logic                       any_event,
@@ -51,32 +58,11 @@ module ptl_hub_cover
     input logic [NUM_LINKS-1:0][LINK_FRAG_W-1:0] cut_frag,
 
     input logic                    frer_recover,
-    input logic        [      2:0] frer_result,
+    input frer_result_e            frer_result,
     input logic signed [SEQ_W:0]   frer_distance,
     input logic signed [SEQ_W:0]   frer_limit,
     input logic                    frer_reset
 );
-
-  // Statistics codes of the link, the counter offsets of the port
-  localparam int unsigned STAT_CRC = 4;
-  localparam int unsigned STAT_FRAMING = 5;
-  localparam int unsigned STAT_SEQUENCE = 6;
-  localparam int unsigned STAT_BLOCK = 7;
-  localparam int unsigned STAT_NAK_SENT = 8;
-  localparam int unsigned STAT_NAK_RECEIVED = 9;
-  localparam int unsigned STAT_TIMER_REPLAY = 10;
-  localparam int unsigned STAT_RESENT = 11;
-  localparam int unsigned STAT_LINK_UP = 12;
-  localparam int unsigned STAT_PROTOCOL = 14;
-  localparam int unsigned STAT_CORRECTED = 15;
-
-  // Recovery results of the FRER unit, in its own encoding
-  localparam int unsigned RESULT_PASS_FIRST = 0;
-  localparam int unsigned RESULT_PASS_NEW = 1;
-  localparam int unsigned RESULT_PASS_LATE = 2;
-  localparam int unsigned RESULT_ROGUE = 3;
-  localparam int unsigned RESULT_DUPLICATE = 4;
-  localparam int unsigned RESULT_OUT_OF_ORDER = 5;
 
   // Points of the sampled covergroups
   typedef enum int unsigned {
@@ -128,6 +114,16 @@ module ptl_hub_cover
   } frer_e;
 
   typedef enum int unsigned {
+    SOURCE_BUFMGR,
+    SOURCE_EQM,
+    SOURCE_EGRESS_CELL,
+    SOURCE_EGRESS_DESC,
+    SOURCE_PORT_EVENTS,
+    SOURCE_SCHED,
+    SOURCE_CREDIT
+  } source_e;
+
+  typedef enum int unsigned {
     FIRST_CAPTURED,
     FIRST_AFTER_CLEAR,
     FIRST_HELD,
@@ -153,6 +149,9 @@ module ptl_hub_cover
       bins replay_ram_uncorrectable = {LINK_REPLAY_ECC};
       bins uplink_local_fault = {UPLINK_LOCAL_FAULT};
       bins uplink_remote_fault = {UPLINK_REMOTE_FAULT};
+      // Not reachable from the ports. An uplink's crossing drains faster
+      // than the line fills it while the core runs, and the MAC pushes
+      // nothing while the core is down.
       bins uplink_fifo_overflow = {UPLINK_OVERFLOW};
     }
   endgroup
@@ -192,6 +191,8 @@ module ptl_hub_cover
       bins fanout = {DROP_FANOUT};
       bins port_down = {DROP_PORT_DOWN};
       bins poison = {DROP_POISON};
+      // Not reachable from the ports, as for the uplink overflow above. A
+      // link frame that finds its crossing full gets a nak and is replayed.
       bins fifo_overflow = {DROP_FIFO_OVERFLOW};
     }
   endgroup
@@ -235,20 +236,23 @@ module ptl_hub_cover
       bins rogue_behind = {FRER_ROGUE_BEHIND};
       bins window_front_edge = {FRER_WINDOW_FRONT};
       bins window_back_edge = {FRER_WINDOW_BACK};
+      // Both resets count alike at the ports, so a test cannot aim at one.
+      // A frame carries the reset only when it comes after the timeout and
+      // before the sweep has revisited its stream.
       bins reset_timeout_on_frame = {FRER_RESET_BY_FRAME};
       bins reset_timeout_by_sweep = {FRER_RESET_BY_SWEEP};
     }
   endgroup
 
-  covergroup cg_error_sources with function sample (int unsigned source);
+  covergroup cg_error_sources with function sample (source_e source);
     cp_source: coverpoint source {
-      bins bufmgr = {0};
-      bins eqm = {1};
-      bins egress_cell = {2};
-      bins egress_desc = {3};
-      bins port_events = {4};
-      bins sched = {5};
-      bins credit = {6};
+      bins bufmgr = {SOURCE_BUFMGR};
+      bins eqm = {SOURCE_EQM};
+      bins egress_cell = {SOURCE_EGRESS_CELL};
+      bins egress_desc = {SOURCE_EGRESS_DESC};
+      bins port_events = {SOURCE_PORT_EVENTS};
+      bins sched = {SOURCE_SCHED};
+      bins credit = {SOURCE_CREDIT};
     }
   endgroup
 
@@ -262,7 +266,12 @@ module ptl_hub_cover
       bins desc_ecc = {ERR_DESC_ECC};
       bins link_ecc = {ERR_LINK_ECC};
       bins frame_ecc = {ERR_FRAME_ECC};
+      // Not reachable from the ports. Only a fault in the logic or in the
+      // owner and frame state RAMs leaves a cell allocated to a dead frame.
       bins leak = {ERR_LEAK};
+      // Not reachable from the ports, as for the uplink overflow. The other
+      // cause, an uplink transmitter running dry inside a frame, is not
+      // expected either.
       bins fifo_overflow = {ERR_FIFO_OVERFLOW};
       bins port_down = {ERR_PORT_DOWN};
       bins gcl_swap = {ERR_GCL_SWAP};
@@ -313,20 +322,21 @@ module ptl_hub_cover
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       if (xing_core_evt_valid[p] && core_xing_evt_ready[p]) begin
         automatic port_evt_t evt = xing_core_evt[p];
+        automatic link_state_value_t state = link_state_value_t'(xing_core_evt[p].value);
         if (p < NUM_LINKS) begin
           if (evt.kind == EVT_STAT) begin
             case (int'(evt.code))
-              STAT_CRC: link_errors.sample(LINK_CRC);
-              STAT_FRAMING: link_errors.sample(LINK_FRAMING);
-              STAT_SEQUENCE: link_errors.sample(LINK_SEQUENCE);
-              STAT_BLOCK: link_errors.sample(LINK_BLOCK);
-              STAT_PROTOCOL: link_errors.sample(LINK_PROTOCOL);
-              STAT_CORRECTED: link_errors.sample(LINK_REPLAY_CORRECTED);
-              STAT_NAK_SENT: replay.sample(REPLAY_NAK_SENT);
-              STAT_NAK_RECEIVED: replay.sample(REPLAY_NAK_RECEIVED);
-              STAT_TIMER_REPLAY: replay.sample(REPLAY_TIMER);
-              STAT_RESENT: replay.sample(REPLAY_RESENT);
-              STAT_LINK_UP: replay.sample(RESYNC_LINK_UP);
+              STATS_CRC_ERRORS: link_errors.sample(LINK_CRC);
+              STATS_FRAMING_ERRORS: link_errors.sample(LINK_FRAMING);
+              STATS_SEQUENCE_ERRORS: link_errors.sample(LINK_SEQUENCE);
+              STATS_BLOCK_ERRORS: link_errors.sample(LINK_BLOCK);
+              STATS_PROTOCOL_ERRORS: link_errors.sample(LINK_PROTOCOL);
+              STATS_REPLAY_CORRECTED: link_errors.sample(LINK_REPLAY_CORRECTED);
+              STATS_NAKS_SENT: replay.sample(REPLAY_NAK_SENT);
+              STATS_NAKS_RECEIVED: replay.sample(REPLAY_NAK_RECEIVED);
+              STATS_TIMER_REPLAYS: replay.sample(REPLAY_TIMER);
+              STATS_RESENT: replay.sample(REPLAY_RESENT);
+              STATS_LINK_UPS: replay.sample(RESYNC_LINK_UP);
               default: ;
             endcase
           end
@@ -334,11 +344,12 @@ module ptl_hub_cover
             link_errors.sample(LINK_REPLAY_ECC);
           if (evt.kind == EVT_ERROR && evt.code == 8'(ERR_REPLAY_LIMIT)) replay.sample(REPLAY_LIMIT);
           if (evt.kind == EVT_RESYNC) replay.sample(RESYNC_WITHOUT_STATE);
-          if (evt.kind == EVT_LINK_STATE && evt.value[0] && evt.value[3])
-            replay.sample(RESYNC_KEPT_STATE);
+          if (evt.kind == EVT_LINK_STATE && state.up && state.kept) replay.sample(RESYNC_KEPT_STATE);
         end else if (p < NUM_NET_PORTS) begin
-          if (evt.kind == EVT_LINK_STATE && evt.code == 8'd1) link_errors.sample(UPLINK_LOCAL_FAULT);
-          if (evt.kind == EVT_LINK_STATE && evt.code == 8'd2) link_errors.sample(UPLINK_REMOTE_FAULT);
+          if (evt.kind == EVT_LINK_STATE && evt.code == 8'(FAULT_LOCAL))
+            link_errors.sample(UPLINK_LOCAL_FAULT);
+          if (evt.kind == EVT_LINK_STATE && evt.code == 8'(FAULT_REMOTE))
+            link_errors.sample(UPLINK_REMOTE_FAULT);
           if (evt.kind == EVT_ERROR && evt.code == 8'(ERR_FIFO_OVERFLOW))
             link_errors.sample(UPLINK_OVERFLOW);
         end
@@ -355,11 +366,15 @@ module ptl_hub_cover
 
   // Error sources and first-error capture
   always @(posedge core_clk) begin
+    if (bufmgr_err_valid) error_sources.sample(SOURCE_BUFMGR);
+    if (eqm_err_valid) error_sources.sample(SOURCE_EQM);
+    if (egress_cell_err_valid) error_sources.sample(SOURCE_EGRESS_CELL);
+    if (egress_desc_err_valid) error_sources.sample(SOURCE_EGRESS_DESC);
+    if (events_err_valid) error_sources.sample(SOURCE_PORT_EVENTS);
+    if (sched_err_valid) error_sources.sample(SOURCE_SCHED);
+    if (credit_err_valid) error_sources.sample(SOURCE_CREDIT);
     for (int unsigned s = 0; s < NUM_ERR_SRC; s++) begin
-      if (err_valid[s]) begin
-        error_sources.sample(s);
-        error_kinds.sample(err_evt[s].kind);
-      end
+      if (err_valid[s]) error_kinds.sample(err_evt[s].kind);
     end
     if (any_event) begin
       if (!first_valid) first_error.sample(FIRST_CAPTURED);
@@ -409,7 +424,7 @@ module ptl_hub_cover
   // Recovery window
   always @(posedge core_clk) begin
     if (frer_recover) begin
-      case (int'(frer_result))
+      case (frer_result)
         RESULT_PASS_FIRST: frer.sample(FRER_FIRST);
         RESULT_PASS_NEW: frer.sample(frer_distance == 1 ? FRER_NEXT : FRER_AFTER_LOSS);
         RESULT_PASS_LATE: frer.sample(FRER_LATE);
@@ -418,7 +433,7 @@ module ptl_hub_cover
         RESULT_ROGUE: frer.sample(frer_distance > 0 ? FRER_ROGUE_AHEAD : FRER_ROGUE_BEHIND);
         default: ;
       endcase
-      if (int'(frer_result) != RESULT_PASS_FIRST && int'(frer_result) != RESULT_ROGUE) begin
+      if (frer_result != RESULT_PASS_FIRST && frer_result != RESULT_ROGUE) begin
         if (frer_distance == frer_limit - 1) frer.sample(FRER_WINDOW_FRONT);
         if (frer_distance == 1 - frer_limit) frer.sample(FRER_WINDOW_BACK);
       end
