@@ -138,10 +138,11 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | `hub_saturation_2` | After the fix of the admission stall below, the drain at the end of this run fails: 2 ms after traffic stops, 28 class 0 copies to endpoint link 5 are still queued in the hub while the link is idle with credit in hand. The same run from a scratch copy of the testbench with a 20 ms drain window passed, every copy delivered and nothing lost, so the copies do leave, but the queue sits idle for a long time while its link has credit. The cause (a gate, a shaper or the scheduler) was not found. The test's 2 ms drain window is left as it is. |
 | `hub_saturation_pool` | The same saturation run with the credit promise checked in every cycle. The free cells fall below the cells promised to the endpoints (lowest -107 on seed 22, -109 and -64 on the other seeds), because frames still being received, uplink frames within their reservation and drop-class copies within their egress reservation take cells without regard to the promise. The descriptors keep their promise (lowest 2,249 unpromised). No hold-class frame was lost in these runs. The promise is not kept by construction. |
 | `hub_late_express` | Express copies on link 0 whose class 7 window is 276 ns long, for a 60-byte packet that projects to 256 ns. The specification now gives the fit check's margin (a frame is always eligible when its gate is open 48 ns longer than its projected time plus the guard band), so these copies wait for a window that never fits and are neither sent nor counted, while the test expects each to be sent or counted late. A frame that fits no window of its class blocks its queue. |
-| `credit`, `credit_x`, `hub_reset_core`, `hub_recovery` | Listed because they failed in the Verilator run of `make coverage`. Their causes were fixed since (an unfair descriptor share that starved hold classes late in the scan, grants and syncs of a link that is down taken after a core reset, and ring bit errors drawn from the shared random sequence), and all pass in the simulator, but no coverage run on the current tree has confirmed them. |
+| `hub_putback_windows` | Class 0 falls short of 99% of what its windows allow on some seeds in both simulators, for example 97.97% on seed 3 in the simulator and 98.96% in the last Verilator run. Seeds 3, 5 and 7 of nine fail, always in class 0, while class 1 reaches 99.13% to 100.88% on every seed. The CI seed passes. Within a window each frame starts 0, 6.4 or 12.8 ns after the projected end of the one before, as the gate accuracy target allows, but each start report moves the scheduler's projection, so the slips add up (106 ns over 17 frames in one window of seed 3) and the last frame of a window may no longer fit. The test's ideal counts no slip, and with 60 to 300-byte frames the slips alone cost about 0.9% of a window. Why only class 0 is hit was not found. Neither the test's ideal and threshold nor the scheduler was changed. |
+| `hub_reset_core`, `hub_recovery` | Listed because they failed in a Verilator run of `make coverage`. `hub_reset_core` took grants and syncs of a link that is down after a core reset, which was fixed since. It passes in the simulator but was not yet rerun in Verilator. `hub_recovery` failed again in Verilator on the current tree with one `DROP_LATE` at the cut uplink of hub 3, a copy that was waiting there when the fault came. The specification counts such a copy as late, but the ring test allowed only port-down and framing drops at the cut. The same testbench seed gives the same drops in the simulator, and it passes there now that the test accepts late drops at the cut. Each leaves the list once Verilator passes it too. |
 | Admission stall, fixed | Admission made a frame's first enqueue wait for its reference count but flagged the first destination step instead of the first admitted copy, so a drift in a 3-bit counter could stop every ingress port for good after a few milliseconds of saturation. This overflowed uplink crossings and took endpoint links down through their replay limit. Fixed and tested by `hub_admit_first_dropped`. The long saturation run (`make test-long`, `hub_saturation_long`) was not rerun to its end on the fixed tree, and no run has yet reached 10,000 frames on every port, because the endpoint links receive only 100 to 200 frames per millisecond under saturation. |
-| Coverage outside CI | The coverage build is now about ten times faster (one C++ function per test, one process for the APB master), but a full run on a loaded machine still took 92 minutes, and at the current build settings it needs an estimated 25 to 30 minutes on this 8-core machine and about 80 minutes on a 2-core one. In that run three tests failed only in Verilator: `hub_putback_windows` (class 0 sent 98.96% of what its windows allow), `hub_saturation_2` (order errors and stuck copies, likely the admission stall fixed since) and `hub_port_down_lookup` (6 routeless drops for 8 frames). None was analysed. The rest of CI (lint, test, elab, mutants, formal) took 22 minutes in a clean clone on this machine. |
-| Cover points | 57 of 95 bins were hit in the last coverage run, on a tree without the new error, drop, gate, shaper, preemption and recovery-window tests, which were written for most of the 38 missed bins and checked in the simulator through the visible counters. The uplink FIFO overflow bins and `ERR_LEAK` cannot be reached from the ports. `DROP_LATE` on a link waits on `hub_late_express`. The FRER reset by frame cannot be told from a reset by the sweep at the ports. |
+| Coverage outside CI | The coverage build is now about ten times faster (one C++ function per test, one process for the APB master), but a full run on a loaded machine still took 92 minutes, and at the current build settings it needs an estimated 25 to 30 minutes on this 8-core machine and about 80 minutes on a 2-core one. In that run three tests failed only in Verilator: `hub_putback_windows` (listed above), `hub_saturation_2` (order errors and stuck copies, likely the admission stall fixed since, not rerun in Verilator) and `hub_port_down_lookup` (6 routeless drops for 8 frames). Neither of the two that were analysed depends on the simulator. `hub_port_down_lookup` read its drop counter 20 us after handing eight frames of up to 1,518 bytes to an endpoint link, which can need 39 us to send them, and seed 3 fails the same way in the simulator. The test now waits for the sender first. The rest of CI (lint, test, elab, mutants, formal) took 22 minutes in a clean clone on this machine. |
+| Cover points | 57 of 95 bins were hit in the last coverage run, on a tree without the new error, drop, gate, shaper, preemption and recovery-window tests, which were written for most of the 38 missed bins and checked in the simulator through the visible counters. The uplink FIFO overflow bins and `ERR_LEAK` cannot be reached from the ports, and the cover module gives the reason next to each. `DROP_LATE` on a link waits on `hub_late_express`. The FRER reset by frame cannot be told from a reset by the sweep at the ports. |
 | Equivalence | The queue manager, egress and scheduler read past the end of arrays that are not 2^n deep (4, 22 and 2 places), and their proofs give no answer while that x must match. Arrays of 2^n entries or a default on those reads would let them close. The credit manager's proof gives no answer. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
 | Layout | The hub has not been laid out whole. The link crossing, the FRER unit, the buffer manager, the queue manager, admission and the gate unit changed after their layouts and proofs, which were not rerun. Hold slack at the fast corner is 7.4 ps on the scheduler and 8.8 ps on the queue manager. |
 | Netlist simulation | Only `hub_smoke` runs on the whole hub netlist, and that netlist keeps one copy of each unit per parameter set. The netlist of the default `make synth` was not simulated. `frer_psfp_commit_ready` is unknown from 3.46 us in the netlist run, which looks harmless but was not proved. |
@@ -154,4 +155,5 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Formal | No proof injects queue link faults. At one or two entries the FRER flight queue fits in its output registers, so neither FRER proof reaches its RAM path. The link crossing FIFO is proved to depth 20 only. The asynchronous FIFO and 64-bit SECDED proofs sit near their 120 s limit on a loaded machine. |
 | Protocol model | The models were not rerun after the put-back, timed holds, the control block order and the receive crossing changed the link, and the link message model runs with one fault of any kind. |
 | Ring test scope | The tool controller model never answers a cut with a remote fault, the ring testbench sends nothing into the host ports, and the CI lines damage about one frame per channel direction before the errors stop. |
-| Cover module | The cover module reaches into the RTL by hierarchical path and copies some encodings, so a renumbered code would misfile bins without an error. |
+| Cover module | The cover module takes every code it decodes from the packages, but it still reaches into the RTL by hierarchical path (the interrupt unit, the gate ports, the shaper, the link transmitters and the FRER unit) and takes index 1 of a link transmitter's contexts as the preemptable one. A renamed signal breaks only the coverage build. |
+| Testbench seed | The seed of a test list line seeds the simulator, and the top-level testbenches draw their own seed from the simulator's random numbers unless `+seed=` is given. Verilator therefore runs other stimulus than the simulator for the same line, and a failure seen only in `make coverage` may be an unlucky seed. Each log starts with the testbench seed, and `+seed=N` repeats that stimulus in the other simulator. |
