@@ -83,12 +83,15 @@ the cell is written. The spare left at the frame's end becomes the next
 frame's head, and a context that stays idle for 1 us gives its spare back. As
 soon as the first 32 bytes are staged the header goes to ``ptl_parser`` and
 ``ptl_fdb``, and the lookup result waits in the context. The parser also marks
-the frame express or preemptable from its class, and express frames take
-priority at every shared resource from then on. The host port gets only the
-cell write slots that the ten network ports leave. Its context also takes no
-new cell while 32 or fewer free cells are unpromised (``ptl_admit`` raises
-the hold), because the host has no credit and would otherwise fill the cells
-the endpoints were granted.
+the frame express or preemptable from its class at the ingress port, and
+express frames take priority at every shared resource up to admission. Each
+copy then takes the mode of its class at its egress port, because preemption
+is set per egress port and class, so one frame can leave express on one link
+and preemptable on another. The host port gets only the
+cell write slots that the ten network ports leave. Every cell a context takes
+is checked against the unpromised pool at that moment (see Unpromised pool
+below), so frames without credit never use the cells the endpoints were
+granted.
 
 At the frame's end the context enters the commit pipeline with the check
 result, the length and the lookup result. ``ptl_admit`` handles one frame per
@@ -321,7 +324,7 @@ every 2 cycles, at most 16 cells per visit. A hold class may grow to its
 reservation plus alpha times the pool left after the unused reservations,
 less its cells in use, and a drop class to its credit window. For
 descriptors each hold class also gets an equal share of the free descriptors
-less 512, so the promises of all hold classes fit even when every endpoint
+less 1,536, so the promises of all hold classes fit even when every endpoint
 sits on its credit and a class visited late still finds its share. We divide
 by the number of hold classes rounded up to a power of two, which costs at
 most half the share but needs only a shift. Grants and syncs from a link that
@@ -332,6 +335,125 @@ new total in value[31:16], followed by ``EVT_CREDIT_SYNC`` of that total. On
 ``EVT_RESYNC`` every count of that link restarts at zero, and a sync of 0 goes
 out per class once the link is up again. The credit window reads and writes
 the counts directly, so it never shows busy.
+
+Unpromised pool
+---------------
+
+Two counts decide every take from the buffer. ``FREE_CELLS`` is kept by
+``ptl_bufmgr`` and falls in the cycle after a cell leaves the free list. The
+promised cells come from ``ptl_credit_grant``. Next to the credit
+outstanding of each (link, class), which the grant policy uses, it keeps the
+promised cells and promised descriptors of the pair. A hold-class grant adds
+its cells and its cells times the fan-out, a return takes away its cells and
+its cells times the fan-out of the moment (neither below zero, and the
+descriptors go to zero with the cells), and a restart of the link clears
+them. The unit sums both per link and then over the links in two register
+stages, and adds the grants of the last two cycles on top until the sums
+hold them. A grant therefore shows in the promise from the second cycle
+after its decision. The descriptors use ``FREE_DESC`` and the promised
+descriptors in the same way. We keep the promise apart from the outstanding
+credit because the class modes and the fan-out can be written at any time.
+Had the sums read the outstanding credit of the classes that are hold
+classes now, a write of ``hold_classes`` would pull a drop class's window
+into the promise at once, and a write of ``PORT_FANOUT`` would rescale every
+promised descriptor. As it is, link returns, frees and register writes only
+raise the unpromised count, so it can fall only through grants and takes,
+and we check both.
+
+A cell leaves the pool when ``ptl_ingress`` pops it from the free list
+prefetch, at most one per cycle. Each context says with its request whether
+it takes the cell for a credited frame, which is an open frame on an
+endpoint link whose class was a hold class of that link when the frame
+started. In cycle t the ingress computes from the two registered counts
+whether a credited take (at least 2 cells unpromised) and any other take (at
+least 128 + 2) may go ahead, and registers both results. The pick in cycle
+t + 1 uses them. The 2 cover the pop of cycle t, which the counts do not show
+yet, and the pop of t + 1 itself, so every take leaves the pool at or above
+its floor on the counts it was decided on. The free count falls at t + 2.
+
+The grant decision of cycle t sees the counts of cycle t, which hold every
+earlier grant because grants are decided every other cycle. It gives a hold
+class at most the unpromised cells less 128. The takes of cycles t, t + 1 and
+t + 2 are decided on counts without this grant, which is at most three cells,
+so the pool still holds 125 cells after them. The unpromised cells therefore
+never fall below zero, whatever the traffic, and this needs no bound on
+anything outside the buffer manager, the grant unit and the ingress pick.
+
+The margin of 128 is there for liveness, so that credited frames never wait.
+The link reports a frame's cells when the frame passes its check, and the
+frame's words reach the core only after that check. Between that report and
+the takes the credited cells hold no promise, and they may also be taken
+before the report has reached the counts. Both cases are bounded by what one
+link can have between its check and its contexts:
+
+* 12 cells in its port crossing. The crossing holds 64 words, and a 65-byte
+  packet of two cells needs a metadata word and 9 data words, so at most six
+  such packets fit. Smaller or larger packets bring fewer cells per word.
+* 2 cells not yet taken by its two contexts, which take one cell ahead of
+  the data.
+* The report crosses the link's event FIFO and passes one register in
+  ``ptl_credit`` and the two sum stages, well under the 65 core cycles in
+  which a 2.5 Gb/s link delivers one cell, so no further cell arrives in that
+  time.
+
+Eight links give 8 x 14 = 112 cells, and the three takes decided on counts
+without a grant make 115. With takes without credit and grants both stopping
+at 128, credited traffic still finds at least 13 free cells. Packets under 60
+bytes are runts and break this bound, because a packet of one data word is
+reported as a whole cell. A flood of them can make credited frames of the
+same link wait, but it never breaks the promise.
+
+A credited frame may start without a head cell, and the context then takes its
+head at the credited floor. A context without credit whose next cell is
+refused by the gate cuts its frame when it needs that cell, which is when a
+data word arrives for the last slot of its current cell and it holds no next
+cell. The frame record takes the word error ``WERR_NO_SPACE``, and from then
+on the context discards the frame's words as it does past 30 cells. The end of
+the frame still closes the current cell, so the chain ends normally.
+``ptl_psfp`` and ``ptl_frer`` treat the frame like any bad frame, and
+``ptl_admit`` counts it as ``DROP_NO_SPACE``. Credited frames and the host
+context wait instead. A frame without credit that finds no head cell when its
+start word arrives waits for one while the gate is open, which is a few
+cycles, and a context that has given its spare back asks for a head cell again
+while a start word waits. If the gate is shut, the context takes the start
+word at once with ``WERR_NO_SPACE`` and discards the rest of the frame. Such a
+frame ends without any cell: its record is marked as written at its end, it is
+committed with no cells, and admission counts it and sends no reference count
+for it. Waiting instead would block the link's crossing, which both contexts
+of a link share, so a credited frame behind it would wait too, and an uplink
+crossing would overflow. A cut frame asks for no further cell, since one taken
+for a frame that ends without a cell would stay held.
+
+Descriptors are taken in the copy stage of ``ptl_admit``, one per admitted
+copy. The unpromised descriptors it uses are a cycle old, so it subtracts the
+descriptors popped in the last two cycles, the copies of the frame still in
+the copy stage and 4 more. The first copies of a credited frame, up to its
+cells times the fan-out of its class, go ahead if at least one descriptor
+remains after that, and any other copy if more than 1,088 remain. The first
+stage ranks the destinations in port order as before and compares each rank
+with both limits. Copies beyond a credited frame's own promise would otherwise
+take the pool down to zero, and they stay queued for as long as egress holds
+them, so no margin could cover them. The grants keep 1,536 unpromised, which
+covers the stale counts in the same way as for cells. The descriptor margin
+covers the credited frames between the link's check and the copy stage, whose
+descriptors left the promise with their cells:
+
+* 7 frames in each link crossing (a 60-byte packet needs 9 words), 56 in all
+* 2 frame records in each of the 16 link contexts, 32 in all
+* 1 in the ingress commit register
+* 18 in the commit pipeline (8 in the stream filter, 8 in the recovery
+  queue, 1 in admission and 1 whose counts are a cycle old)
+
+These 107 frames have at most 10 copies each, which gives 1,070, and the
+margin is 1,088. The host is held when 1,088 + 200 or fewer descriptors are
+unpromised (see Flow control and admission in the interface specification),
+and 1,288 plus one grant of 160 descriptors stays below the 1,536 that the
+grants keep.
+
+The gate adds two comparisons of registered counts in front of the pick and
+changes nothing in the pick or the free list port, so one cell can still
+leave the free list every cycle and the cell write rate stays at one every
+two cycles.
 
 Time
 ----
@@ -376,6 +498,35 @@ its start clock. For example, a 60-byte express packet (256 ns on a link,
 257 ns as the check rounds it) fits an opening of 289 ns or more when it
 waits for the gate.
 
+A frame longer than every open interval of its class is dropped as late
+instead of waiting for good. Each walker keeps, per class, the longest span
+it has pushed in the cycle it is reading (a running maximum, with the span
+length computed in the cycle of the push) and latches it at every wrap of
+the list. A class that is open at the wrap and pushed no span counts as open
+throughout, and one that pushed none and is closed never opens. We skip the
+first wrap after a restart or a swap cut, because the class state the walker
+starts from is not the one the list leaves at its end, so an interval that
+runs across the first cycle start is seen short. The figure is capped at the
+horizon less the fetch lead (7,600 ns), since nothing longer can be fitted,
+and it is hidden while a swap is armed. ``ptl_gate`` compares it with the
+same need as the fit check and flags a head that neither fits now nor ever
+can (``gate_sched_late``). A class whose figure cannot hold the guard band
+and margin alone carries no frame at all, so we leave its copies queued as
+for a class that never opens, until software lowers the guard band.
+
+The scheduler picks a flagged queue ahead of the eligible classes of its
+context, needing only the port up, the dispatch hold down and no put-back
+stop, so a late drop never waits for the backlog or the reader. The copy is
+dequeued as usual but leaves stage 3 as a release instead of a dispatch. It
+charges neither the backlog, the shaper nor the start tracker, and the
+credit manager's dequeue snoop is masked for it, since the endpoint never
+sees the cells. Releases wait in a four-entry FIFO that shares the
+scheduler's release port with the put-back store, which goes first, and the
+scheduler counts each drop through a fourth drop source of the statistics.
+For example, a 60-byte class 7 packet on a link whose class 7 opens for
+276 ns needs 257 + 32 ns at the check, so two cycles after the list starts
+every such packet is dropped within a few cycles of reaching the head.
+
 A context is skipped for 10 cycles after a
 dispatch, until the charge has reached its projection. A link aborts a
 preemptable copy that misses its window or can no longer end before its gate
@@ -383,10 +534,37 @@ closes, reports it with ``EVT_PUTBACK`` and discards later copies up to the
 resume flag. The scheduler keeps every preemptable link copy it has
 dispatched until the link reports it done or put back (``ptl_sched_putback``),
 pushes put-back copies to the heads of their queues in their old order, and
-sets the resume flag on the next copy it dispatches to that context. Each
-push also hands the copy's wire bits back to its shaper, two cycles later in
-the charge slot the push took from the dequeue, so a copy sent again is
-charged once.
+sets the resume flag on the next copy it dispatches to that context. The
+link reports with each put-back the words its aborted attempt put on the
+wire, and the store keeps them with the copy's record. Each push hands the
+copy's projected wire bits back to its shaper less 16 bits for each of those
+words, two cycles later in the charge slot the push took from the dequeue.
+So an aborted attempt costs its shaper what it really used of the wire, and
+the copy sent again pays its full charge once more.
+
+Two progress bounds are checked by assertions in simulation. The first is
+that a context is served. Take a context that is open (port up, reader room,
+projection under the fetch lead, no dispatch skip, link hold or put-back
+stop) and has an eligible queue (not empty, not busy, and the gate fit, the
+shaper and the endpoint credit all allow its head copy). It dispatches within
+128 core cycles, counting only cycles in which the dispatch buffer has room
+and no put-back push takes the cycle. Express contexts go first, but each is
+skipped for 10 cycles after a dispatch and closes once its projection reaches
+the 400 ns fetch lead, which two 60-byte copies (256 ns each) already do. So
+the eight express contexts take about 24 of those cycles at most, and the
+round robin serves each of the other ten contexts at most once before ours.
+
+The second is that a link reports its copies. A copy read out to a
+preemptable link context is reported within 131,072 core cycles (410 us) of
+its read-out or of the report before it, not counting cycles in which the
+link is held, unless the link goes down. The copy may wait for its window
+(at most the 8 us horizon and the 400 ns fetch lead) and takes 5.8 us at
+most itself, cut at every 64-byte boundary. It may also wait behind eight
+replays (the default ``replay_limit``) of a 6 us timeout and 13.1 us of
+replay RAM each, 153 us in all, after which the link re-syncs. We double the
+sum for express frames that take up to half of the link, and round up to a
+power of two. Without this check a lost ``EVT_DONE`` would show only as a
+context that stops for good once its store holds 16 copies.
 
 Statistics
 ----------
@@ -403,23 +581,38 @@ the peer got them. The replay store walks behind AS one link frame a clock,
 adds up each context's payload bytes and counts a copy as sent when its
 ``K_END_LAST`` frame is freed by an ack or by a kept-state resume. Copies
 lost with the link, and copies whose last frame is still unacknowledged at a
-re-sync without state, are counted as port-down drops. The core counts no
-link copy itself. Every count of the link goes through ``ptl_link_stats``,
+re-sync without state, are counted as port-down drops. A context whose walk
+meets an abort marks its packet broken until the next first link frame, and
+the packet's last frame then counts nothing. An abort inside a packet only
+comes from a stored frame replaced after an uncorrectable replay RAM word,
+and whether the endpoint still got that copy whole is unknown to the link.
+The core counts no link copy itself. Every count of the link goes through ``ptl_link_stats``,
 which keeps one lane per counter and adds to a lane while its event waits, so
 two counts that land in the same or in consecutive clocks both arrive. For
 example, a nak outside the window is a nak received and a protocol error in
 the same clock, and both lanes count it.
 
 The uplinks and the host port count their copies in the same way, with
-``ptl_link_stats`` lanes for frames, bytes and (uplinks only) late drops. An
-uplink pads short frames and inserts R-tags on the way to its encoder, so the
-stored length and the poison flag of each copy are taken as its words leave
-the crossing and wait in a small FIFO until the encoder ends the copy. A copy
-that went out whole counts as sent with that length. One that the encoder
-discards, because its window passed or a fault came while it waited, counts
-as late. A poisoned copy counts only as ``DROP_POISON``, which the egress
-reader reports. The host port counts a copy at its ``tlast`` transfer unless
-the bad-frame flag is set.
+``ptl_link_stats`` lanes for frames, bytes and drops. An uplink pads short
+frames and inserts R-tags on the way to its encoder, so the stored length and
+the poison flag of each copy are taken as its words leave the crossing and
+wait in a small FIFO until the encoder ends the copy. A copy that went out
+whole counts as sent with that length. One that the encoder discards because
+its window passed counts as late, and one it discards because a fault came
+while it waited counts as a port-down drop, since the fault takes the port
+down. A poisoned copy counts only as ``DROP_POISON``, which the egress reader
+reports. The host port counts a copy at its ``tlast`` transfer unless the
+bad-frame flag is set.
+
+A core reset empties the host crossings, so the core never learns of a host
+frame that the reset cut. The host port counts those itself. Its input side
+marks a frame open from its first beat until its last word enters the
+crossing, and a frame still open when the core goes down is a truncated drop.
+Its output side counts a copy as a port-down drop when the core goes down
+after the copy's metadata word was taken and before its ``tlast`` beat. Both
+go through the same ``ptl_link_stats`` as the sent counts, which hold them in
+the host clock domain until the core is up and ``init_done`` has cleared the
+statistics.
 
 Unit interfaces
 ---------------

@@ -34,13 +34,15 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - High
      - Grants add to promised cell and descriptor counts. Drop classes,
        uplinks and thresholds see only unpromised space. Copies beyond the
-       promise are counted as fan-out overrun. The host takes no new cell
-       while 32 or fewer free cells or 200 or fewer free descriptors are
-       unpromised, and the grants leave 512 free descriptors unpromised.
-       The descriptors of each hold class stay within an equal share, so no
-       class visited late is starved. The cell promise is not kept by
-       construction (see Flow control and admission in the interface
-       specification).
+       promise are counted as fan-out overrun. Every cell is taken from the
+       free list against the unpromised cells at that moment, with a floor
+       of 0 for credited frames and 128 for everything else, and every
+       descriptor likewise at admission with floors of 0 and 1,088. A frame
+       without credit that needs a cell at the margin is cut and counted as
+       ``DROP_NO_SPACE``, and the host waits. The grants leave 128 cells and
+       1,536 descriptors unpromised, and the descriptors of each hold class
+       stay within an equal share, so no class visited late is starved (see
+       Unpromised pool in the interface specification).
      - ``credit`` (hold classes with a nearly full buffer, every hold class
        granted while the descriptors bind, seeds 1 to 30),
        ``hub_saturation_pool`` and ``hub_cell_rate_pool`` (free cells and
@@ -208,6 +210,8 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - Medium
      - The push of a put-back copy to its queue head gives its shaper the
        whole charge back, capped at hiCredit, so the copy is charged once.
+       Since case 27 the words of its aborted attempt are kept off that
+       give-back.
      - ``hub_cbs_putback`` (a shaped class of 1500-byte frames put back by a hold in most cycles still sends its idle slope over its open time, less hiCredit minus loCredit and one frame)
    * - 22
      - Uplink and host copies are counted as sent at dispatch. A gated uplink
@@ -266,3 +270,182 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        ``DROP_FIFO_OVERFLOW``. The MAC counts frames dropped whole in a
        statistics event of that counter.
      - ``xgmac`` (a cut frame ends with the overflow error and is not counted by the MAC, a frame dropped whole is counted once)
+   * - 27
+     - A head copy whose projected time plus guard band and margin is longer
+       than every open interval of its class never fits. It waits for good,
+       is never counted and blocks every copy behind it (60-byte express
+       packets on link 0 whose class 7 opens for 276 ns).
+     - High
+     - Each walker keeps the longest open interval per class over a whole
+       cycle of the list. A head that does not fit now and is longer than
+       that interval is dequeued ahead of its context's classes, released
+       without being sent and counted as ``DROP_LATE`` at its port, using no
+       endpoint or shaper credit.
+     - ``hub_late_express`` (all 30 packets counted late), ``gate`` (drops,
+       counts and releases agree), and the bound of 256 cycles in the gate
+       checker
+   * - 28
+     - After a swap the longest interval of the old list would drop copies
+       that the new list fits, and a first cycle read after a start or swap
+       sees an interval across the cycle start in part only.
+     - Medium
+     - The figure is hidden while a swap is armed and is latched at the
+       second wrap of the walker after a start or swap cut.
+     - ``gate`` (300 ns figure after two cycles, none while armed, 1,000 ns
+       after two cycles of the new list), ``hub_late_swap``
+   * - 29
+     - A class that is closed in every entry, or whose longest interval
+       cannot hold the guard band alone, would have every copy dropped as
+       late although no frame of it could ever be sent with that list.
+     - Low
+     - Such a class keeps its copies queued, as behind any closed gate, until
+       a list that opens it is swapped in or the guard band is lowered.
+     - ``hub_gate_never_open``, ``hub_gate_swaps`` (20 us guard band),
+       ``gate`` (class 3 of link 2 kept, then sent)
+   * - 30
+     - A credited frame's promise ends when its link reports the cells, at
+       the frame's check, but the ingress context takes the cells later. In
+       between the cells show as unpromised, and an uplink frame, a host
+       frame or a drop-class frame can take them, after which the credited
+       frame takes cells promised to another class. Frames in reception,
+       spares and the commit pipeline also took cells and descriptors on
+       counts that did not show them (lowest unpromised count -107 cells in
+       saturation).
+     - High
+     - Every take is checked when it is made, on counts that are at most
+       two pops and one grant old, and its floor covers them. Credited
+       frames may take the pool down to zero, and everything else stops at
+       the margins, which cover the credited cells and frames between a
+       link's check and the buffer (112 cells and 107 frames of 10 copies).
+     - ``hub_saturation_pool`` and its seeds 2 to 4 (the pool check on in every top-level test), ``hub_pool_burst``, ``hub_pool_grant_pop``, ``hub_pool_thresh_live`` and ``hub_pool_reset_core`` (the pool at its floor while every port starts a frame, grants meet takes, thresholds change and the core is reset), ``ingress`` (takes at and below the margin)
+   * - 31
+     - Credited frames with more copies than their promise take
+       descriptors down to zero. Endpoints that keep their returns back and
+       send 60-byte broadcasts at fan-out 2 (2 descriptors promised, 10
+       taken per frame) empty the unpromised descriptors, and a unicast
+       hold-class frame within its own promise is then dropped as
+       ``DROP_FANOUT``.
+     - High
+     - Only the copies within a credited frame's own promise (its cells
+       times its fan-out, in port order) may take the pool down to zero.
+       Its further copies stop at the 1,088-descriptor margin like copies
+       without credit.
+     - ``admit`` (credited broadcasts with the pool under the margin)
+   * - 32
+     - A start word of a frame without credit that waits for a head cell
+       while the pool is at its margin blocks the link's crossing, which
+       both contexts share. A credited frame behind it waits as long as
+       egress frees nothing, and its link may reach the replay limit.
+     - High
+     - Such a frame is dropped whole at its start word as
+       ``DROP_NO_SPACE`` and takes no cell. A credited frame takes its head
+       cell at floor 0.
+     - ``ingress`` (uplink and drop-class frames dropped at their start word while credited frames take the pool below the margin)
+   * - 33
+     - With the pool at its margin, uplink frames wait for head cells until
+       their crossing overflows, so congestion raises
+       ``ERR_FIFO_OVERFLOW`` and counts ``DROP_FIFO_OVERFLOW`` instead of
+       ``DROP_NO_SPACE``.
+     - Medium
+     - The fix of case 32. An uplink frame never waits for a cell.
+     - ``ingress``, ``hub_saturation_pool`` (no error bit set)
+   * - 34
+     - A write of ``PORT_FANOUT`` rescales the promised descriptors at once,
+       because they were the credit outstanding times the fan-out of the
+       moment. Raising every fan-out from 2 to 4 with 4,992 descriptors
+       promised promises 9,984 of 8,192.
+     - Medium
+     - The promised descriptors are kept per (link, class): a grant adds its
+       cells times the fan-out at the grant, a return takes away its cells
+       times the fan-out of the moment, and they go to zero with the
+       promised cells.
+     - ``credit`` (fan-out and class mode written with credit outstanding)
+   * - 35
+     - A write of ``hold_classes`` that makes a drop class a hold class
+       pulls its outstanding credit window into the promise without any
+       check against the pool, so 8 links with 32 cells each take the pool
+       126 cells below zero at once.
+     - Medium
+     - The promised cells are kept per (link, class) as well, raised only
+       by hold-class grants and lowered by returns, whatever the class mode
+       is later.
+     - ``credit`` (fan-out and class mode written with credit outstanding)
+   * - 36
+     - The floor of a take without credit was given as "more than 128" in
+       one place and "at least 128 after the take" in another.
+     - Low
+     - One rule, with both bounds: a take without credit never leaves fewer
+       than 128 unpromised and is always made with 130 or more before it.
+     - ``ingress`` (pool floor checked in every cycle)
+   * - 37
+     - A core reset in the middle of a host frame loses that frame without a
+       count in either direction. The crossings are emptied, so the core
+       never sees the frame end, and the host port counted only its sent
+       copies.
+     - Low
+     - The host port counts a frame from the host that was still open when
+       the core went down as ``DROP_TRUNCATED``, and a copy to the host that
+       it had begun as ``DROP_PORT_DOWN``. Both counts wait in the host
+       clock domain until the core is up again.
+     - ``host`` (core down in mid-frame both ways, one count of each),
+       ``hub_reset_core_host_cut`` (both counters read 1 and the sent
+       counter 0 after the reset)
+   * - 38
+     - An uplink copy that waits to start when a fault is received is
+       discarded and counted as ``DROP_LATE``, although it missed no window
+       and the fault has taken its port down.
+     - Low
+     - Such a copy counts as ``DROP_PORT_DOWN``, like every other copy lost
+       with its port. A copy discarded for its window alone stays
+       ``DROP_LATE``.
+     - ``xgmac`` (two copies pushed into a remote fault, one gated, both
+       counted as port-down and none as late), ``hub_late_uplink`` (gated
+       copies waiting at a fault on uplink 9 add up with the sent ones only
+       as port-down drops)
+   * - 39
+     - A copy whose middle link frame is replaced by an abort after an
+       uncorrectable replay RAM word is counted as sent, with the bytes of
+       its later frames only, once its last frame is acknowledged, although
+       the endpoint dropped the packet at the abort. The specification counts
+       such a copy as nothing.
+     - Low
+     - The walker of the replay store marks a packet broken at an abort and
+       counts no sent copy at its last frame. The copy stays uncounted,
+       because the endpoint may hold the original frame and the link cannot
+       tell, and ``ERR_REPLAY_ECC`` reports it.
+     - ``link_ram_double`` (copies counted as sent never exceed the packets
+       the peer delivered)
+   * - 40
+     - The queue manager and egress read arrays of 88 queues, 19 contexts
+       and three FIFO entries by indexes wide enough to pass their ends.
+       Simulation gives x there and synthesis any value, so the proofs of
+       their netlists give no answer while that x must match.
+     - Low
+     - Each such read goes through a copy of its array padded with zeros to
+       every value of the index. No read falls outside its array, and
+       behaviour in range is unchanged.
+     - ``eqm``, ``egress``, ``fifo``, the top-level tests of the queue path,
+       and the synthesis-only equivalence target (both blocks proved with x
+       matched)
+   * - 41
+     - A put-back copy of a shaped class gets its whole dispatch charge back,
+       so the part of it that went out before the abort at its gate close is
+       never charged. With a hold in every gate cycle, class 2 of link 2 put
+       719.6 kbit on the wire, whole frames and aborted attempts together,
+       where the idle slope allows 673.8 kbit.
+     - Medium
+     - The link reports in ``EVT_PUTBACK`` the words of the copy's link
+       frames in the aborted attempt, and the push gives the shaper back the
+       dispatch charge less those words.
+     - ``hub_cbs_abort_charge`` (the traffic of ``hub_cbs_putback``, with the wire bits of whole frames and aborted attempts within the idle slope times the open time plus hiCredit minus loCredit and one frame)
+   * - 42
+     - The drain of ``hub_saturation_2`` ends with 28 class 0 copies still
+       queued to endpoint link 5 after 2 ms. Whether a unit holds the queue
+       (a missing ``EVT_DONE`` would stop the context for good once 16 copies
+       wait) or the link is still busy could not be told from the ports.
+     - Medium
+     - None in the scheduler or the link. Link 5 was busy for the whole
+       drain and sent 2.07 ms of projected wire time, so the backlog that
+       admission let build up is longer than the window. Two progress bounds
+       are now asserted, so a stalled context or a lost report fails at once.
+     - ``ctx_served`` and ``copy_reported`` in the scheduler's checker, in every test; ``hub_saturation_2`` still fails its drain (known issue)

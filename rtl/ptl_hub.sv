@@ -67,7 +67,7 @@ module ptl_hub
   // link crossings are deep enough for the longest one behind earlier words
   localparam int unsigned LINK_IN_ADDR_W = 6;
   localparam int unsigned FREE_W = EG_ADDR_W + 1;
-  localparam int unsigned NUM_DROP_SRC = 3;
+  localparam int unsigned NUM_DROP_SRC = 4;
   localparam int unsigned NUM_COUNT_SRC = 9;
   localparam int unsigned NUM_ERR_SRC = 7;
   localparam int unsigned REG_UNITS = 10;
@@ -565,6 +565,9 @@ module ptl_hub
   commit_t     ingress_psfp_commit;
   logic        psfp_ingress_commit_ready;
   logic        admit_ingress_host_hold;
+  logic [CELL_W:0] bufmgr_admit_free_cells;
+  logic [CELL_W:0] credit_admit_promised_cells;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] cfg_ingress_hold;
   logic        admit_fdb_learn_valid;
   learn_t      admit_fdb_learn;
   logic        fdb_admit_learn_ready;
@@ -598,8 +601,15 @@ module ptl_hub
       .ingress_admit_commit       (ingress_psfp_commit),
       .admit_ingress_commit_ready (psfp_ingress_commit_ready),
       .bufmgr_ingress_init_done   (core_init_done),
-      .admit_ingress_host_hold    (admit_ingress_host_hold)
+      .admit_ingress_host_hold    (admit_ingress_host_hold),
+      .bufmgr_ingress_free_cells  (bufmgr_admit_free_cells),
+      .credit_ingress_promised_cells(credit_admit_promised_cells),
+      .cfg_ingress_hold           (cfg_ingress_hold)
   );
+
+  for (genvar l = 0; l < NUM_LINKS; l++) begin : g_ingress_hold
+    assign cfg_ingress_hold[l] = regs_port_cfg[l].hold_classes;
+  end
 
   ptl_parser u_parser (
       .clk                     (core_clk),
@@ -639,7 +649,6 @@ module ptl_hub
 
   // Credit state seen by admission and the scheduler
   logic         [NUM_QUEUES-1:0] credit_sched_eligible;
-  logic         [      CELL_W:0] credit_admit_promised_cells;
   logic         [      DESC_W:0] credit_admit_promised_desc;
   logic                          credit_irq_err_valid;
   err_evt_t                      credit_irq_err;
@@ -651,7 +660,6 @@ module ptl_hub
   logic                          bufmgr_admit_desc_valid;
   desc_idx_t                     bufmgr_admit_desc;
   logic                          admit_bufmgr_desc_pop;
-  logic         [      CELL_W:0] bufmgr_admit_free_cells;
   logic         [      DESC_W:0] bufmgr_admit_free_desc;
   logic                          admit_bufmgr_descwr_valid;
   desc_idx_t                     admit_bufmgr_descwr_idx;
@@ -767,6 +775,7 @@ module ptl_hub
       .clk                        (core_clk),
       .rst_n                      (core_rst_sync_n),
       .cfg_admit_port             (regs_port_cfg),
+      .cfg_admit_fanout           (regs_port_fanout[NUM_LINKS-1:0]),
       .events_admit_port_down     (events_port_flush),
       .cfg_admit_eg_threshold     (thresholds_eg),
       .cfg_admit_in_threshold     (thresholds_uplink_in),
@@ -885,6 +894,9 @@ module ptl_hub
   // Queues
   logic                       sched_eqm_deq_valid;
   queue_t                     sched_eqm_deq_queue;
+  logic                       sched_credit_deq_late;
+  logic                       sched_stats_drop_valid;
+  drop_evt_t                  sched_stats_drop;
   logic                       eqm_sched_deq_ready;
   logic                       eqm_sched_entry_valid;
   qentry_t                    eqm_sched_entry;
@@ -951,7 +963,8 @@ module ptl_hub
       .credit_xing_evt_valid      (credit_link_evt_valid),
       .credit_xing_evt            (credit_link_evt),
       .xing_credit_evt_ready      (credit_link_evt_ready),
-      .sched_eqm_deq_valid        (sched_eqm_deq_valid),
+      // A late drop is dequeued but never reaches the endpoint
+      .sched_eqm_deq_valid        (sched_eqm_deq_valid && !sched_credit_deq_late),
       .sched_eqm_deq_queue        (sched_eqm_deq_queue),
       .eqm_sched_deq_ready        (eqm_sched_deq_ready),
       .eqm_sched_head_len         (eqm_sched_head_len),
@@ -1014,6 +1027,7 @@ module ptl_hub
       .sched_eqm_deq_valid        (sched_eqm_deq_valid),
       .sched_eqm_deq_queue        (sched_eqm_deq_queue),
       .eqm_sched_deq_ready        (eqm_sched_deq_ready),
+      .sched_credit_deq_late      (sched_credit_deq_late),
       .eqm_sched_entry_valid      (eqm_sched_entry_valid),
       .eqm_sched_entry            (eqm_sched_entry),
       .eqm_sched_entry_queue      (eqm_sched_entry_queue),
@@ -1034,7 +1048,9 @@ module ptl_hub
       .egress_sched_fetch_dropped (egress_sched_fetch_dropped),
       .sched_egress_release_valid (sched_egress_release_valid),
       .sched_egress_release       (sched_egress_release),
-      .egress_sched_release_ready (egress_sched_release_ready)
+      .egress_sched_release_ready (egress_sched_release_ready),
+      .sched_stats_drop_valid     (sched_stats_drop_valid),
+      .sched_stats_drop           (sched_stats_drop)
   );
 
   // Egress readers
@@ -1173,8 +1189,9 @@ module ptl_hub
       .rst_n          (core_rst_sync_n),
       .reg_req        (regs_unit_req[UNIT_STATS]),
       .reg_rsp        (unit_regs_rsp[UNIT_STATS]),
-      .drop_valid     ({egress_stats_drop_valid, eqm_stats_drop_valid, admit_stats_drop_valid}),
-      .drop_evt       ({egress_stats_drop, eqm_stats_drop, admit_stats_drop}),
+      .drop_valid     ({sched_stats_drop_valid, egress_stats_drop_valid, eqm_stats_drop_valid,
+                        admit_stats_drop_valid}),
+      .drop_evt       ({sched_stats_drop, egress_stats_drop, eqm_stats_drop, admit_stats_drop}),
       .count_valid    (count_valid),
       .count_index    (count_index),
       .count_amount   (count_amount),
