@@ -126,6 +126,7 @@ endtask
 task automatic pool_check_losses(input longint unsigned drops_before);
   longint unsigned drops_after;
   int unsigned     missing;
+  int unsigned     missing_links;
   int unsigned     missing_by_port[NUM_PORTS];
   longint unsigned counts_before  [NUM_PORTS] [NUM_DROP_REASONS];
   thresh_wait_empty();
@@ -151,8 +152,11 @@ task automatic pool_check_losses(input longint unsigned drops_before);
       missing_by_port[pool_frames[i].in_port]++;
     end
   end
+  // Summed by hand, because Verilator takes no method call on an array slice
+  missing_links = 0;
+  for (int p = 0; p < NUM_LINKS; p++) missing_links += missing_by_port[p];
   $display("pool: %0d frames, %0d lost (links %0d, uplinks %0d, host %0d), %0d drops counted",
-           pool_frames.size(), missing, missing_by_port[0:NUM_LINKS-1].sum(),
+           pool_frames.size(), missing, missing_links,
            missing_by_port[UPLINK_PORT_BASE] + missing_by_port[UPLINK_PORT_BASE+1],
            missing_by_port[HOST_PORT], drops_after - drops_before);
   if (drops_after - drops_before != missing)
