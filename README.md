@@ -145,10 +145,11 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | `hub_saturation_2`, `hub_saturation_6`, `hub_saturation_10` | The drain at the end of these runs fails. On seed 38 (`hub_saturation_2`), 2 ms after traffic stops, 28 class 0 copies to endpoint link 5 are still queued. They are not stuck. A trace of link 5's preemptable context from the end of traffic showed 771 copies dispatched back to back from 1.10 ms to 3.17 ms, 2,071.5 us of projected wire time in 2,068.7 us, with no gap between two dispatches longer than one 1,518-byte copy and class 0 served last by strict priority. The last copy was reported done at 3.17 ms. So when traffic stopped, admission had let about 2.07 ms of this one link's projected wire time queue up, which is more than the window. The assertions of the scheduler's service and report bounds held in this run. Passing needs a limit on what one port may hold queued, which belongs to admission. Seeds 42 and 46 (`hub_saturation_6` and `_10` of `dv/top/tests_long.list`) show the same symptom, with 80 class 0 copies to link 4 and 27 to link 3 still queued and no assertion failed, exactly as on the tree before the put-back charge and the new assertions, but they were not traced. The other five new seeds pass and every port of all seven sent at least 100.00% of what it was allowed. The test's 2 ms drain window is left as it is. |
 | `hub_saturation_pool_2` | The saturation run of `hub_saturation_2` (seed 38). Its pool check held in every cycle (lowest 115 cells and 2,999 descriptors unpromised), and the run then fails the same drain as `hub_saturation_2`: 37 class 0 copies to endpoint link 5 are still queued 2 ms after traffic stops while the link has credit in hand. |
 | Pool margins | The cell margin covers packets of at least 60 bytes. A flood of runt packets on one link, each reported as a whole cell, can make the credited frames of that link wait for cells, but it never breaks the promise. An uncorrectable free list entry lowers the free cells, and so the unpromised cells, by one without a take. The ring testbench (`hub_recovery*`) binds no checkers, so its runs do not check the promise. |
-| `credit`, `credit_x`, `hub_reset_core`, `hub_recovery` | Listed because they failed in the Verilator run of `make coverage`. Their causes were fixed since (an unfair descriptor share that starved hold classes late in the scan, grants and syncs of a link that is down taken after a core reset, and ring bit errors drawn from the shared random sequence), and all pass in the simulator, but no coverage run on the current tree has confirmed them. |
+| `hub_putback_windows` | Class 0 falls short of 99% of what its windows allow on some seeds in both simulators, for example 97.97% on seed 3 in the simulator and 98.96% in the last Verilator run. Seeds 3, 5 and 7 of nine fail, always in class 0, while class 1 reaches 99.13% to 100.88% on every seed. The CI seed passes. Within a window each frame starts 0, 6.4 or 12.8 ns after the projected end of the one before, as the gate accuracy target allows, but each start report moves the scheduler's projection, so the slips add up (106 ns over 17 frames in one window of seed 3) and the last frame of a window may no longer fit. The test's ideal counts no slip, and with 60 to 300-byte frames the slips alone cost about 0.9% of a window. Why only class 0 is hit was not found. Neither the test's ideal and threshold nor the scheduler was changed. |
+| `hub_reset_core`, `hub_recovery` | Listed because they failed in a Verilator run of `make coverage`. `hub_reset_core` took grants and syncs of a link that is down after a core reset, which was fixed since. It passes in the simulator but was not yet rerun in Verilator. `hub_recovery` failed again in Verilator on the current tree with one `DROP_LATE` at the cut uplink of hub 3, a copy that was waiting there when the fault came. The specification counts such a copy as late, but the ring test allowed only port-down and framing drops at the cut. The same testbench seed gives the same drops in the simulator, and it passes there now that the test accepts late drops at the cut. Each leaves the list once Verilator passes it too. |
 | Admission stall, fixed | Admission made a frame's first enqueue wait for its reference count but flagged the first destination step instead of the first admitted copy, so a drift in a 3-bit counter could stop every ingress port for good after a few milliseconds of saturation. This overflowed uplink crossings and took endpoint links down through their replay limit. Fixed and tested by `hub_admit_first_dropped`. The long saturation run (`make test-long`, `hub_saturation_long`) was not rerun to its end on the fixed tree, and no run has yet reached 10,000 frames on every port, because the endpoint links receive only 100 to 200 frames per millisecond under saturation. |
-| Coverage outside CI | The coverage build is now about ten times faster (one C++ function per test, one process for the APB master), but a full run on a loaded machine still took 92 minutes, and at the current build settings it needs an estimated 25 to 30 minutes on this 8-core machine and about 80 minutes on a 2-core one. In that run three tests failed only in Verilator: `hub_putback_windows` (class 0 sent 98.96% of what its windows allow), `hub_saturation_2` (order errors and stuck copies, likely the admission stall fixed since) and `hub_port_down_lookup` (6 routeless drops for 8 frames). None was analysed. The rest of CI (lint, test, elab, mutants, formal) took 22 minutes in a clean clone on this machine. |
-| Cover points | 57 of 95 bins were hit in the last coverage run, on a tree without the new error, drop, gate, shaper, preemption and recovery-window tests, which were written for most of the 38 missed bins and checked in the simulator through the visible counters. The uplink FIFO overflow bins and `ERR_LEAK` cannot be reached from the ports. `DROP_LATE` of a copy that fits no window is reached by `hub_late_express`, but no coverage run has counted it yet. The FRER reset by frame cannot be told from a reset by the sweep at the ports. |
+| Coverage outside CI | The coverage build is now about ten times faster (one C++ function per test, one process for the APB master), but a full run on a loaded machine still took 92 minutes, and at the current build settings it needs an estimated 25 to 30 minutes on this 8-core machine and about 80 minutes on a 2-core one. In that run three tests failed only in Verilator: `hub_putback_windows` (listed above), `hub_saturation_2` (order errors and stuck copies, likely the admission stall fixed since, not rerun in Verilator) and `hub_port_down_lookup` (6 routeless drops for 8 frames). Neither of the two that were analysed depends on the simulator. `hub_port_down_lookup` read its drop counter 20 us after handing eight frames of up to 1,518 bytes to an endpoint link, which can need 39 us to send them, and seed 3 fails the same way in the simulator. The test now waits for the sender first. The rest of CI (lint, test, elab, mutants, formal) took 22 minutes in a clean clone on this machine. |
+| Cover points | 57 of 95 bins were hit in the last coverage run, on a tree without the new error, drop, gate, shaper, preemption and recovery-window tests, which were written for most of the 38 missed bins and checked in the simulator through the visible counters. The uplink FIFO overflow bins and `ERR_LEAK` cannot be reached from the ports, and the cover module gives the reason next to each. `DROP_LATE` of a copy that fits no window is reached by `hub_late_express`, but no coverage run has counted it yet. The FRER reset by frame cannot be told from a reset by the sweep at the ports. |
 | Equivalence | The queue manager and egress now read their arrays that are not 2^n deep through copies padded to 2^n entries, and their synthesized netlists are proved with x matched, but their routed netlists were not rebuilt and proved on this RTL. The scheduler still reads past the end of an array in 2 places, and its proof gives no answer while that x must match. The credit manager's proof of its routed netlist gives no answer. It is proved in parts instead, which covers a netlist built from the parts and not the one that is laid out. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
 | Layout | The hub has not been laid out whole. The link crossing, the FRER unit, the buffer manager, the queue manager, admission, the ingress, the credit manager and the gate unit changed after their layouts and proofs, which were not rerun. Hold slack at the fast corner is 7.4 ps on the scheduler and 8.8 ps on the queue manager. |
 | Netlist simulation | Only `hub_smoke` runs on the whole hub netlist, and that netlist keeps one copy of each unit per parameter set. The netlist of the default `make synth` was not simulated. `frer_psfp_commit_ready` is unknown from 3.46 us in the netlist run, which looks harmless but was not proved. |
@@ -163,4 +164,5 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Put-back across a link loss | Found by reading, not run. After a put-back the link discards copies until one carries the resume flag, and only a reset of the link domain or of the core clears that state. The scheduler ends its put-back episode when the port goes down, releases every copy already read out, including those reported as put back, and clears the resume flag. A copy that the link had put back before the loss is then released by the scheduler and counted by nobody, because the link counts a put-back copy only when it is sent again. After the link is up, its first copies are discarded and put back once more before the traffic resumes. The specification says nothing about a link loss during a put-back. |
 | Replay during a hold | Found by reading, not run. The link starts a replay without looking at the hold, so replayed preemptable link frames can start while a hold is in effect, although the specification allows only the abort link frame then. |
 | Ring test scope | The tool controller model never answers a cut with a remote fault, the ring testbench sends nothing into the host ports, and the CI lines damage about one frame per channel direction before the errors stop. |
-| Cover module | The cover module reaches into the RTL by hierarchical path and copies some encodings, so a renumbered code would misfile bins without an error. |
+| Cover module | The cover module takes every code it decodes from the packages, but it still reaches into the RTL by hierarchical path (the interrupt unit, the gate ports, the shaper, the link transmitters and the FRER unit) and takes index 1 of a link transmitter's contexts as the preemptable one. A renamed signal breaks only the coverage build. |
+| Testbench seed | The seed of a test list line seeds the simulator, and the top-level testbenches draw their own seed from the simulator's random numbers unless `+seed=` is given. Verilator therefore runs other stimulus than the simulator for the same line, and a failure seen only in `make coverage` may be an unlucky seed. Each log starts with the testbench seed, and `+seed=N` repeats that stimulus in the other simulator. |
