@@ -995,9 +995,7 @@ module tb_ring;
         $display("hub %0d port %0d drop reason %s: %0d", hub, p, reason.name(), value);
         allowed = 0;
         if (reason == DROP_DUPLICATE && p >= UPLINK_PORT_BASE && p < HOST_PORT) allowed = 1;
-        // A copy that waits to start at a cut uplink when the fault comes is
-        // discarded there and counted as late
-        if (reason inside {DROP_PORT_DOWN, DROP_FRAMING, DROP_LATE} && cut_hub(
+        if (reason inside {DROP_PORT_DOWN, DROP_FRAMING} && cut_hub(
                 hub
             ) && p == (hub == cut_receiver ? receiver_port() : sender_port()))
           allowed = 1;
