@@ -263,8 +263,11 @@ each with a 12-bit sequence number and a CRC-32, and keeps every link frame in
 a 4 KiB replay RAM until it is acknowledged. The receiver accepts only the
 expected sequence number with a good CRC, acknowledges cumulatively and sends
 one nak at its first bad or missing frame. On a nak or a replay timeout the
-transmitter resends from the oldest unacknowledged frame. Credits per class
-count 64-byte cells, and nothing is sent without credit. The wire format and
+transmitter resends from the oldest unacknowledged frame. A replay whose next
+link frame is preemptable and carries payload waits while a preemption hold
+is in effect, because it would otherwise put preemptable data on the wire in
+the express window. Credits per class count 64-byte cells, and nothing is
+sent without credit. The wire format and
 every rule of the protocol are given in the interface specification.
 
 A bad link frame is replayed, so it must leave no trace in the ingress
@@ -483,10 +486,31 @@ code[0] the hold and value the local time tag at which it applies.
 
 The window of a copy opens at the latest of its projection, its gate's
 opening and a fetch floor of 160 ns after the dispatch, and a gated copy's
-window has a finite span. The exception is a gate interval that is still
-open where the walker's reach ends (a class open in every entry, say). We
-give such a copy a window with no close, so a hold that delays it never puts
-it back.
+window has a finite span.
+
+A link starts a gated frame on the first clock inside its window, which can be
+up to a clock after the window opens. The scheduler used to cover that by
+projecting every gated link frame from one clock after its window opened, so
+each frame of a run cost one idle link clock, and a start later than that was
+passed on to the frames behind it until the start report moved the projection.
+With a hold class of short frames, as in ``hub_putback_windows`` on list seed
+3, 116 of 147 frames started one or two clocks after the end of the one
+before, about 100 ns a window, and the last frame of a window no longer
+fitted. Now only a frame that waits for its gate or its fetch gets the extra
+clock. A frame behind another is projected from that one's projected end, and
+the link keeps it from starting early instead: it counts the projected words
+of the packet before from that packet's start and holds the next packet until
+they have passed. Until a few clocks past that projected end the link also
+compares windows with the copy taken at the packet's start plus 6.4 ns a
+clock, so a reload of the copy does not make it miss a clock. Outside a run it
+uses the copy as before, which keeps the first frame after a gate opens as
+accurate as it was. On list seed 3 almost every frame of a run now starts back
+to back with the one before, the second of each window one clock later, and
+class 0 sends 98.96% of what its windows allow. In a trace of this run the
+frames of a window start 16 to 28 ns after the test's ideal, which starts at
+the gate's opening, and where the ideal fits the last frame of a window with
+less slack than that plus the fit check's 32 ns margin (see below), the hub
+leaves it for the next window.
 
 The span travels in the metadata word in 10 bits of 8 ns (``WIN_UNIT_NS``),
 which covers 8,176 ns and so the whole look-ahead horizon. The scheduler
@@ -541,6 +565,18 @@ copy's projected wire bits back to its shaper less 16 bits for each of those
 words, two cycles later in the charge slot the push took from the dequeue.
 So an aborted attempt costs its shaper what it really used of the wire, and
 the copy sent again pays its full charge once more.
+
+A reset of the link's domain empties the crossing, and with it the reports of
+the copies behind the one put back. We used to end the put-back there and
+release everything read out, which let a copy the link had already put back
+go uncounted and unsent. Now the store keeps the episode when the port goes
+down during it. It takes every copy from the first put back on as reported
+put back with no wire words, and it raises ``sched_egress_link_discard`` so
+that the preemptable reader of that link drops what it still holds of them,
+since the link that comes back up would send them as fresh copies. Once the
+port is up and the reader has read them all, the push goes as usual. A loss
+of ``link_pcs_up`` needs nothing of this, because the crossing stays up and
+the link goes on discarding and reporting until it sees the resume flag.
 
 Two progress bounds are checked by assertions in simulation. The first is
 that a context is served. Take a context that is open (port up, reader room,

@@ -395,7 +395,7 @@ The transmitter handles acks and naks as follows. Values are compared modulo 4,0
 Replay
 ~~~~~~
 
-A replay resends the stored link frames from a given sequence number up to NS minus 1 in their original order, with their original headers, payload, CRC and terminators. The transmitter finishes the link frame in progress first. It sends no new link frame until the replay has caught up with NS. A replay consumes no credit and is not gated.
+A replay resends the stored link frames from a given sequence number up to NS minus 1 in their original order, with their original headers, payload, CRC and terminators. The transmitter finishes the link frame in progress first. It sends no new link frame until the replay has caught up with NS. A replay consumes no credit and is not gated, but it waits out a preemption hold (see Preemption hold and release).
 
 The replay timer runs while frames are outstanding. It restarts whenever AS advances and whenever a replay starts, and when it reaches ``replay_timeout_ns`` (default 6,000 ns) a replay from AS starts. If an ack and the timer's expiry fall in the same link clock, the ack wins and the timer restarts. If a nak and the expiry meet, one replay starts.
 
@@ -469,7 +469,9 @@ The ``value`` of ``EVT_PUTBACK`` counts the words that the copy's own link frame
 
 Every copy whose metadata word reaches the preemptable context ends with exactly one ``EVT_DONE`` or ``EVT_PUTBACK``, and these come in dispatch order. ``EVT_MISS`` is never sent for the preemptable context. A copy that started and is then put back has already sent ``EVT_STARTED``, and its ``EVT_PUTBACK`` takes the place of ``EVT_DONE``. A copy put back before it started sends ``EVT_PUTBACK`` only. The events of one copy come in the order ``EVT_STARTED``, ``EVT_CREDIT_GIVEBACK`` (if any), then ``EVT_DONE`` or ``EVT_PUTBACK``, and the end event of a copy comes before the ``EVT_STARTED`` of the next. Express copies send ``EVT_STARTED`` and ``EVT_MISS`` as before and no end event.
 
-A reset of the link's domain empties the crossing, so no event comes for a copy dispatched before it, and the link forgets a put-back in progress. The same holds for a core reset.
+A link that goes down or re-syncs while it discards after a put-back goes on discarding. Every copy it takes meanwhile, also while it is down, is reported as put back and not counted, because the scheduler pushes all of them back and marks the first copy it dispatches afterwards with the resume flag. A put-back copy is therefore sent after the link is up again, or counted once as ``DROP_PORT_DOWN`` if its queue is flushed after the hold-off.
+
+A reset of the link's domain empties the crossing, so no event comes for a copy dispatched before it, and the link forgets a put-back in progress. The scheduler still pushes back a put-back it had seen start (see Put-back under Scheduling and gating). The same holds for a core reset, which empties the scheduler too.
 
 Copy counts
 ~~~~~~~~~~~
@@ -493,7 +495,7 @@ The link, and not the core, counts the copies of both its contexts, because only
    * - Ended by ``K_ABORT`` after an uncorrectable cell error
      - ``DROP_POISON`` (counted by the core)
    * - Put back, or discarded after a put-back
-     - Nothing. It is counted when it is sent again.
+     - Nothing. It is counted when it is sent again, or by the core as ``DROP_PORT_DOWN`` when its queue is flushed.
    * - A link frame of it replaced by an abort after an uncorrectable replay RAM word
      - Nothing, neither sent nor a drop. ``ERR_REPLAY_ECC`` reports it.
 
@@ -1004,9 +1006,9 @@ The projected time of a frame on the wire is:
 
 Because a control block slot is counted before every link frame, back-to-back short frames on a link always leave room for acks and credit returns, and a frame that is checked against its gate already pays for the blocks that may precede it.
 
-On an endpoint link, a frame that waits for its gate is projected from one port clock (6.4 ns) after the gate's opening, because the link starts it on the first port clock inside its window. With no control block pending the link starts the frame behind it as soon as that frame's window opens, and this keeps the window from opening before the first frame has had its projected time on the wire. An uplink cannot start the next frame before the wire is free, so its projection starts at the opening. For example, a 60-byte frame on a link whose gate opens at 10,000 ns has its window open at 10,000 ns, and the next frame's window opens at 10,262.4 ns (6.4 ns plus 40 words of 6.4 ns).
+On an endpoint link, a frame whose window opens after its projection (it waits for its gate or its fetch) is projected from one port clock (6.4 ns) after that opening, because the link starts it on the first port clock inside its window. A frame dispatched behind another is projected from that one's projected end with nothing added. The link starts every packet no earlier than the start of the packet before it in the same context plus that packet's projected time counted in whole port clocks, unless that packet was abandoned. A window that opens before the packet ahead has had its projected time on the wire therefore never lets a packet start early, even with no control block pending. Frames queued back to back go out back to back, and a start that was late by part of a clock is not passed on along the run. An uplink cannot start the next frame before the wire is free, so its projection starts at the opening. For example, take 60-byte frames on a link whose gate opens at 10,000 ns. The first has its window open at 10,000 ns and is projected from 10,006.4 ns, so the second's window opens at 10,262.4 ns (40 words of 6.4 ns later) and the third's at 10,518.4 ns. If the second starts on the clock at 10,265.5 ns, the third starts 40 clocks later, at 10,521.5 ns.
 
-A dispatched copy carries a start window. It opens at the latest of the projected start, the gate's opening and 160 ns after the dispatch, which is the time the port needs to fetch the first words. For a gated copy it closes at the latest start that still lets the frame end (plus guard band) before the gate closes. An ungated copy has a window with no close, and so does a copy whose gate interval is still open at the end of the look-ahead horizon, such as one of a class that is open in every entry of the list. A hold, a replay or express traffic can delay such a copy but never puts it back. The port starts the frame on the first port clock whose local time is inside the window and reports the start. That clock is the one that carries the start character or start word on the port's pins, so a port compares the window with its copy of local time advanced by its own start latency, rounded down to whole nanoseconds. The start report carries the local time of the clock at which the port chose the start. A copy that cannot start in its window (a replay or an express frame held the link, or a fault) is handled as follows:
+A dispatched copy carries a start window. It opens at the latest of the projected start, the gate's opening and 160 ns after the dispatch, which is the time the port needs to fetch the first words. For a gated copy it closes at the latest start that still lets the frame end (plus guard band) before the gate closes. An ungated copy has a window with no close, and so does a copy whose gate interval is still open at the end of the look-ahead horizon, such as one of a class that is open in every entry of the list. A hold, a replay or express traffic can delay such a copy but never puts it back. The port starts the frame on the first port clock whose local time is inside the window and reports the start. That clock is the one that carries the start character or start word on the port's pins, so a port compares the window with its copy of local time advanced by its own start latency, rounded down to whole nanoseconds. Until eight port clocks past the projected end of a packet, an endpoint link uses instead the copy at that packet's start advanced by 6.4 ns for every port clock since, for the windows of the same context. The copy is reloaded from the core every 16 core cycles and can move by a few nanoseconds at a reload, and a packet queued right behind another must not miss the clock on which the one before has had its projected time. The start report carries the local time of the clock at which the port chose the start. A copy that cannot start in its window (a replay or an express frame held the link, or a fault) is handled as follows:
 
 * On an uplink or a link's express context it is discarded unsent and counted as ``DROP_LATE`` by the port.
 * On a link's preemptable context it is put back at the head of its queue, keeping its buffer reference, and sent later in a new window (see Put-back under the endpoint link protocol). It is not counted as a drop. It can only happen when a replay or express traffic delays the packet past its window.
@@ -1026,10 +1028,12 @@ A shaped class is charged at every dispatch. An aborted attempt has used the wir
 
 On a link's metadata word ``seq_or_tag`` holds the resume flag and, in bits 7 to 0, the transmit timestamp tag, and never an R-tag sequence number. The scheduler keeps at most 16 copies per preemptable context and dispatches no more to it while it holds 16. When a link's port crossing is reset, the copies that were read out to it and not yet reported are released without a report, because the reset ends them unsent, and so is every copy that the egress reader drops while the port is down.
 
+A put-back that the scheduler has seen start (its first ``EVT_PUTBACK`` arrived) is not ended by a reset of the crossing. The copy put back and every copy dispatched to the context after it are pushed back as if the link had reported them put back, with no wire words, once the crossing is out of reset and the egress reader has read every one of them out. Until then the reader drops their words rather than hand them to the link that comes back up, which knows nothing of the put-back. These copies are then sent in later windows, or flushed with the port's queues after its hold-off and counted as ``DROP_PORT_DOWN``. For example, if the link puts A back, B and C follow it, and the link's domain is reset before C is reported, A, B and C all return to the heads of their queues. A loss of ``link_pcs_up`` or a re-sync leaves the crossing up, so the link reports every copy itself and the put-back ends as usual.
+
 Preemption hold and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A set-and-hold entry asserts hold at its start time, and a set-and-release entry releases it. Hold has no effect on uplinks and the host port. While hold is in effect a link cuts a preemptable packet in progress at its next 64-byte boundary and starts no preemptable link frame other than an abort link frame, so express traffic finds the link free.
+A set-and-hold entry asserts hold at its start time, and a set-and-release entry releases it. Hold has no effect on uplinks and the host port. While hold is in effect a link cuts a preemptable packet in progress at its next 64-byte boundary and starts no preemptable link frame other than an abort link frame, so express traffic finds the link free. This includes replays. A replay whose next link frame is preemptable and carries payload waits until the release, and since a replay keeps sequence order, the express link frames behind it and every new link frame wait too. Control blocks still go, and the replay timer keeps running. A replay of an express link frame or of an empty abort link frame goes ahead during a hold. Note that a replayed link frame is never cut, so one that started just before the tag ends up to 134 words (857.6 ns) after it.
 
 Hold and release reach a link ahead of time, each with the local time at which it applies (its tag), and the link applies each at its tag and not when it arrives. It compares the tag with its local time plus the 19 ns by which a start word trails the decision to send it, so the wire changes at the tag within one link clock. From the tag on no preemptable start word leaves, and the preemptable link frame in progress ends at most 64 payload bytes and its CRC and terminator later (35 words, 224 ns). Before the tag the preemptable stream runs as usual. To find the link free when an express window opens, a set-and-hold entry must therefore start at least 224 ns before the window plus the guard band the window's first frame needs. After the release tag preemptable link frames may start again. For example, with a hold tagged at 10,000 ns and a preemptable link frame that has sent 40 bytes by then, the frame ends with ``K_END_MORE`` after its 64th byte and its terminator leaves by 10,224 ns at the latest.
 
