@@ -1002,6 +1002,7 @@ module ptl_hub
 
   logic     [NUM_LINKS-1:0] egress_sched_fetch_valid;
   logic     [NUM_LINKS-1:0] egress_sched_fetch_dropped;
+  logic     [NUM_LINKS-1:0] sched_egress_link_discard;
   logic                     sched_egress_release_valid;
   release_t                 sched_egress_release;
   logic                     egress_sched_release_ready;
@@ -1049,6 +1050,7 @@ module ptl_hub
       .sched_egress_release_valid (sched_egress_release_valid),
       .sched_egress_release       (sched_egress_release),
       .egress_sched_release_ready (egress_sched_release_ready),
+      .sched_egress_link_discard  (sched_egress_link_discard),
       .sched_stats_drop_valid     (sched_stats_drop_valid),
       .sched_stats_drop           (sched_stats_drop)
   );
@@ -1068,6 +1070,7 @@ module ptl_hub
       .clk                        (core_clk),
       .rst_n                      (core_rst_sync_n),
       .core_egress_port_down      (~xing_core_port_up),
+      .sched_egress_link_discard  (sched_egress_link_discard),
       .sched_egress_dispatch_valid(sched_egress_dispatch_valid),
       .sched_egress_dispatch      (sched_egress_dispatch),
       .egress_sched_dispatch_ready(egress_sched_dispatch_ready),

@@ -222,6 +222,179 @@ task automatic test_putback_open();
     tb_error($sformatf("putback open: %0d window misses and gate aborts counted", late_counts));
 endtask
 
+// Link 2 goes down while the scheduler still holds a class 0 copy that the
+// link put back at the hold and waits for the reports of the copies behind
+// it, by a loss of its PCS or, with +link_reset, by a reset of its domain.
+// Short class 0 frames keep several copies out at a time, so the put-back
+// waits long enough to be caught. After a PCS loss every copy to the link must be sent
+// once or counted once as a drop. A reset also loses the link's counts of
+// copies still waiting for their ack, so there every class 0 copy must arrive
+// and no copy may be counted twice. In both cases no copy may be discarded
+// after the link is up again until the link has put back another one.
+task automatic test_putback_link_down();
+  localparam int LINK = 2;
+  localparam int unsigned CYCLE_NS = 20_000;
+  localparam int unsigned HOLD_AT_NS = 7_500;
+  localparam int unsigned WINDOW_AT_NS = 8_500;
+  localparam int unsigned RELEASE_AT_NS = 10_500;
+  localparam int unsigned CYCLES = 12;
+  logic            [31:0] data;
+  logic            [31:0] now_ns;
+  int                     bank;
+  real                    first_cycle;
+  int unsigned            copies;
+  int unsigned            skipped;
+  bit                     link_back;
+  bit                     fresh;
+  bit                     traffic_done;
+  longint unsigned        first_counts [NUM_DROP_REASONS];
+  longint unsigned        last_counts  [NUM_DROP_REASONS];
+  longint unsigned        value;
+  longint unsigned        counted;
+  bit                     by_reset;
+  int unsigned            express_ids  [$];
+
+  by_reset = $test$plusargs("link_reset");
+  drop_counts_exact = 0;
+  check_tx_stats = 0;
+  link_expect_resync = 1;
+  allowed_errors = 32'(1 << ERR_PORT_DOWN);
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h00);
+  learn_stations();
+
+  reg_read(gcl_reg(LINK, GCL_CTRL), data);
+  bank = data[4] ? 0 : 1;
+  gcl_entry(LINK, bank, 0, 8'h7F, 0, HOLD_AT_NS);
+  gcl_entry(LINK, bank, 1, 8'h7F, 1, WINDOW_AT_NS - HOLD_AT_NS);
+  gcl_entry(LINK, bank, 2, 8'h80, 0, RELEASE_AT_NS - WINDOW_AT_NS);
+  gcl_entry(LINK, bank, 3, 8'h7F, 2, CYCLE_NS - RELEASE_AT_NS);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_LEN), 4);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_BASE_NS), 0);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_BASE_SEC), 0);
+  reg_write(gcl_reg(LINK, GCL_ADMIN_CYCLE), CYCLE_NS);
+  reg_write(gcl_reg(LINK, GCL_GUARD), 0);
+  reg_read(REG_TIME_NS, now_ns);
+  reg_write(gcl_reg(LINK, GCL_SWAP_NS), now_ns + 20_000);
+  reg_write(gcl_reg(LINK, GCL_SWAP_SEC), 0);
+  reg_write(gcl_reg(LINK, GCL_CTRL), 32'h3);
+  do reg_read(gcl_reg(LINK, GCL_CTRL), data); while (data[1]);
+
+  // Every copy to the link from here on, counted as sent or by any drop reason
+  stat_read(stat_index(LINK, STAT_TX_FRAMES), first_counts[0]);
+  for (int r = 1; r < NUM_DROP_REASONS; r++)
+    stat_read(stat_index(LINK, STAT_DROP_BASE + r), first_counts[r]);
+
+  copies = 0;
+  skipped = 0;
+  link_back = 0;
+  fresh = 0;
+  traffic_done = 0;
+  first_cycle = CYCLE_NS * ($floor(ptp_at($realtime) / CYCLE_NS) + 2);
+  fork
+    begin
+      #(first_cycle - 2_000.0 - ptp_at($realtime));
+      while (ptp_at($realtime) < first_cycle + CYCLES * CYCLE_NS) begin
+        tb_frame frame;
+        frame = make_frame(HOST_PORT, station_mac(LINK, 0), rand_range(60, 200), 3'd0);
+        frame.directed = 1;
+        frame.dest_mask = 1 << LINK;
+        frame.class_valid = 1;
+        frame.tclass = 0;
+        void'(send(frame));
+        copies++;
+        #(600);
+      end
+    end
+    begin
+      for (int k = 0; k < CYCLES; k++) begin
+        tb_frame frame;
+        #(first_cycle + k * CYCLE_NS + WINDOW_AT_NS - 2_000.0 - ptp_at($realtime));
+        frame = make_frame(HOST_PORT, station_mac(LINK, 1), 200, 3'd7);
+        frame.directed = 1;
+        frame.dest_mask = 1 << LINK;
+        frame.class_valid = 1;
+        frame.tclass = 7;
+        void'(send(frame));
+        express_ids.push_back(frame.id);
+        copies++;
+      end
+    end
+
+    // Down in the first put-back from the third cycle on that still waits
+    // for reports or read-outs
+    begin
+      #(first_cycle + 2 * CYCLE_NS - ptp_at($realtime));
+      while (!traffic_done &&
+             !(u_hub.u_sched.g_putback.u_putback.putting_back[LINK] &&
+               (u_hub.u_sched.g_putback.u_putback.rep_off[LINK] !=
+                u_hub.u_sched.g_putback.u_putback.count[LINK] ||
+                u_hub.u_sched.g_putback.u_putback.fet_off[LINK] !=
+                u_hub.u_sched.g_putback.u_putback.count[LINK])))
+        @(posedge core_clk);
+      if (!traffic_done) begin
+        $display("putback link down: link %0d %s at %0.1f ns in a put-back", LINK,
+                 by_reset ? "reset" : "down", ptp_at($realtime));
+        if (by_reset) begin
+          foreach (express_ids[i]) board.make_optional(express_ids[i]);
+          link_rst_n[LINK] = 0;
+          #(2_000);
+          link_rst_n[LINK] = 1;
+        end else begin
+          port_disturbed[LINK] = 1;
+          board.make_egress_optional(LINK);
+          link_pcs_up[LINK] = 0;
+          #(2_000);
+          link_pcs_up[LINK] = 1;
+        end
+        wait_ports_up();
+        fresh = 1;
+        link_back = 1;
+        #(2_000);
+        port_disturbed[LINK] = 0;
+      end
+    end
+
+    // Copies discarded after the link is back, before any put-back of its own
+    begin
+      while (!traffic_done) begin
+        @(posedge link_clk[LINK]);
+        if (u_hub.g_link[LINK].u_link.u_tx.g_ctx[1].u_ctx.put_back_now) fresh = 0;
+        if (fresh && u_hub.g_link[LINK].u_link.u_tx.g_ctx[1].u_ctx.pop_meta &&
+            u_hub.g_link[LINK].u_link.u_tx.g_ctx[1].u_ctx.skip_copy)
+          skipped++;
+      end
+    end
+    begin
+      #(first_cycle + (CYCLES + 1) * CYCLE_NS - ptp_at($realtime));
+      drain();
+      traffic_done = 1;
+    end
+  join
+  #(5_000);
+
+  stat_read(stat_index(LINK, STAT_TX_FRAMES), value);
+  counted = value - first_counts[0];
+  for (int r = 1; r < NUM_DROP_REASONS; r++) begin
+    stat_read(stat_index(LINK, STAT_DROP_BASE + r), last_counts[r]);
+    if (last_counts[r] != first_counts[r]) begin
+      drop_reason_e reason;
+      reason = drop_reason_e'(r);
+      $display("putback link down: %0d copies dropped as %s", last_counts[r] - first_counts[r],
+               reason.name());
+    end
+    counted += last_counts[r] - first_counts[r];
+  end
+  $display("putback link down: %0d copies to link %0d, %0d sent or dropped, %0d discarded after the link came back",
+           copies, LINK, counted, skipped);
+  if (!link_back) tb_error("putback link down: the link was never taken down in a put-back");
+  if (by_reset ? counted > copies : counted != copies)
+    tb_error($sformatf("putback link down: %0d copies counted as sent or dropped, %0d sent to link %0d",
+                       counted, copies, LINK));
+  if (skipped != 0)
+    tb_error($sformatf("putback link down: %0d copies discarded after the link came back without a put-back",
+                       skipped));
+endtask
+
 // Shaped class 2 on link 2, backlogged with 1500-byte host frames. A 3 us
 // hold each cycle catches the frame in progress, which cannot end before its
 // gate closes at the hold's release, so it is put back.
@@ -604,6 +777,7 @@ task automatic run_sched_test(input string name, output bit found);
     "putback_windows": test_putback_windows();
     "putback_hold": test_putback_hold();
     "putback_open": test_putback_open();
+    "putback_link_down": test_putback_link_down();
     "cbs_putback": test_cbs_putback();
     "cbs_abort_charge": test_cbs_abort_charge();
     "uplink_late_counts": test_uplink_late_counts();

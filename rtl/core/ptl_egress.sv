@@ -18,6 +18,8 @@ module ptl_egress
     input logic rst_n,
 
     input logic [NUM_PORTS-1:0] core_egress_port_down,
+    // Preemptable link readers drop their copies as if the port were down
+    input logic [NUM_LINKS-1:0] sched_egress_link_discard,
 
     // Dispatch from the scheduler
     input  logic                    sched_egress_dispatch_valid,
@@ -148,6 +150,14 @@ module ptl_egress
   end
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_reader
+    logic reader_down;
+
+    if ((c < UPLINK_CTX_BASE) && ((c % 2) == 1)) begin : g_link_discard
+      assign reader_down = core_egress_port_down[port_of_ctx(c)] || sched_egress_link_discard[c/2];
+    end else begin : g_port_down
+      assign reader_down = core_egress_port_down[port_of_ctx(c)];
+    end
+
     ptl_egress_reader #(
         .EXPRESS_CTX    (express_ctx(c)),
         .HOST_CTX_READER(c == HOST_CTX),
@@ -158,7 +168,7 @@ module ptl_egress
     ) u_reader (
         .clk             (clk),
         .rst_n           (rst_n),
-        .port_down       (core_egress_port_down[port_of_ctx(c)]),
+        .port_down       (reader_down),
         .dispatch_push   (dispatch_push[c]),
         .dispatch        (sched_egress_dispatch),
         .dispatch_room   (dispatch_room[c]),

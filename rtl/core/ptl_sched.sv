@@ -94,6 +94,7 @@ module ptl_sched
     output logic                     sched_egress_release_valid,
     output release_t                 sched_egress_release,
     input  logic                     egress_sched_release_ready,
+    output logic     [NUM_LINKS-1:0] sched_egress_link_discard,
 
     output logic      sched_stats_drop_valid,
     output drop_evt_t sched_stats_drop
@@ -918,6 +919,7 @@ module ptl_sched
         .link_stop        (putback_stop),
         .link_resume      (putback_resume),
         .link_restored    (putback_restored),
+        .link_discard     (sched_egress_link_discard),
         .release_valid    (putback_release_valid),
         .release_copy     (putback_release),
         .release_ready    (egress_sched_release_ready),
@@ -942,6 +944,7 @@ module ptl_sched
     assign putback_restored = '0;
     assign putback_release_valid = 1'b0;
     assign putback_release = '0;
+    assign sched_egress_link_discard = '0;
     assign sched_eqm_push_valid = 1'b0;
     assign sched_eqm_push_queue = '0;
     assign sched_eqm_push_entry = '0;

@@ -3,6 +3,8 @@
 // released, or put back. After a put-back the context stops, and once every
 // copy has been reported and fetched the put-back copies are pushed to the
 // heads of their queues, newest first, so each queue gets them back in order.
+// A port that goes down during a put-back keeps its episode, and every copy
+// from the first put back on is pushed back as if the link had reported it so.
 module ptl_sched_putback
   import ptl_pkg::*;
 #(
@@ -33,6 +35,7 @@ module ptl_sched_putback
     output logic [NUM_LINKS-1:0] link_stop,
     output logic [NUM_LINKS-1:0] link_resume,
     output logic [NUM_LINKS-1:0] link_restored,
+    output logic [NUM_LINKS-1:0] link_discard,
 
     output logic     release_valid,
     output release_t release_copy,
@@ -74,6 +77,7 @@ module ptl_sched_putback
   ptr_t    [NUM_LINKS-1:0]                         fet;
   ptr_t    [NUM_LINKS-1:0]                         wr;
   logic    [NUM_LINKS-1:0]                         putting_back;
+  logic    [NUM_LINKS-1:0]                         down_in_putback;
   logic    [NUM_LINKS-1:0]                         down_q;
 
   // Offsets from the release pointer
@@ -128,6 +132,10 @@ module ptl_sched_putback
       push_busy[l] = push_valid && (push_link == LINK_W'(l));
 
       link_stop[l] = putting_back[l] || (32'(count[l]) >= DEPTH);
+
+      // The link that comes back up knows nothing of the put-back, so the
+      // reader drops what is left of these copies rather than send it
+      link_discard[l] = down_in_putback[l];
     end
   end
 
@@ -234,6 +242,7 @@ module ptl_sched_putback
       fet           <= '0;
       wr            <= '0;
       putting_back  <= '0;
+      down_in_putback <= '0;
       down_q        <= '0;
       link_resume   <= '0;
       link_restored <= '0;
@@ -247,7 +256,7 @@ module ptl_sched_putback
         if (released) rd[l] <= rd[l] + 1'b1;
 
         // Trailing pointers follow the release
-        if (down_edge[l]) begin
+        if (down_edge[l] && !putting_back[l]) begin
           lost[l] <= fet[l];
         end else if (released && (lost_off[l] == '0)) begin
           lost[l] <= rd[l] + 1'b1;
@@ -255,6 +264,8 @@ module ptl_sched_putback
 
         if (report_done[l] || report_putback[l]) begin
           rep[l] <= rep[l] + 1'b1;
+        end else if (down_in_putback[l] || (down_edge[l] && putting_back[l])) begin
+          rep[l] <= wr[l];
         end else if (released && (rep_off[l] == '0)) begin
           rep[l] <= rd[l] + 1'b1;
         end
@@ -270,9 +281,7 @@ module ptl_sched_putback
         end
 
         // Put-back episode
-        if (down_edge[l]) begin
-          putting_back[l] <= 1'b0;
-        end else if (report_putback[l] && !putting_back[l]) begin
+        if (report_putback[l] && !putting_back[l]) begin
           putting_back[l] <= 1'b1;
           pb[l]           <= rep[l];
         end else if (putting_back[l] && (pb_off[l] == '0) && (count[l] == '0) && !push_busy[l]) begin
@@ -286,6 +295,12 @@ module ptl_sched_putback
           link_resume[l] <= 1'b1;
         end else if (recorded) begin
           link_resume[l] <= 1'b0;
+        end
+
+        if (down_edge[l] && putting_back[l]) begin
+          down_in_putback[l] <= 1'b1;
+        end else if (restore_grant[l] || !putting_back[l]) begin
+          down_in_putback[l] <= 1'b0;
         end
       end
     end
@@ -302,9 +317,13 @@ module ptl_sched_putback
   end
 
   // A count too wide for the record cannot come from a packet of at most
-  // 1,518 bytes, so it is kept at the largest value.
+  // 1,518 bytes, so it is kept at the largest value. A copy pushed back after
+  // a port-down gets no report, so its count starts at zero.
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      if (record_valid && (record_link == LINK_W'(l))) begin
+        attempt_words[l][slot(wr[l])] <= '0;
+      end
       if (report_putback[l]) begin
         attempt_words[l][slot(rep[l])] <= ((report_evt[l].value >> WORDS_W) != '0) ? '1 :
             WORDS_W'(report_evt[l].value);

@@ -64,6 +64,7 @@ module tb;
       .clk                        (clk),
       .rst_n                      (rst_n),
       .core_egress_port_down      (port_down),
+      .sched_egress_link_discard  ('0),
       .sched_egress_dispatch_valid(dispatch_valid),
       .sched_egress_dispatch      (dispatch),
       .egress_sched_dispatch_ready(dispatch_ready),

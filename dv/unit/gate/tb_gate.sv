@@ -133,6 +133,7 @@ module tb;
       .sched_egress_release_valid (release_valid),
       .sched_egress_release       (release_copy),
       .egress_sched_release_ready (1'b1),
+      .sched_egress_link_discard  (),
       .sched_stats_drop_valid     (drop_valid),
       .sched_stats_drop           (drop_evt)
   );

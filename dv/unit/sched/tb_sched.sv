@@ -53,6 +53,7 @@ module tb;
   qentry_t                    push_entry;
   logic                       push_ready;
   logic      [ NUM_LINKS-1:0] link_down;
+  logic      [ NUM_LINKS-1:0] link_discard;
   logic      [ NUM_LINKS-1:0] fetched_valid;
   logic      [ NUM_LINKS-1:0] fetched_dropped;
   logic      [   NUM_CTX-1:0] report_valid;
@@ -136,6 +137,7 @@ module tb;
       .sched_egress_release_valid (release_valid),
       .sched_egress_release       (release_copy),
       .egress_sched_release_ready (release_ready),
+      .sched_egress_link_discard  (link_discard),
       .sched_stats_drop_valid     (),
       .sched_stats_drop           ()
   );
@@ -248,10 +250,15 @@ module tb;
   int unsigned putback_percent = 0;
 
   // Port resets of the links. Copies read out and not yet reported, and
-  // copies the reader drops while the port is down, go without a report.
+  // copies the reader drops while the port is down, go without a report,
+  // unless the link was putting back. Then every copy from the first one put
+  // back on is pushed back.
+  bit down_in_putback[NUM_LINKS];
   int unsigned down_percent = 0;
   int unsigned down_left[NUM_LINKS];
   int unsigned downs = 0;
+  int unsigned downs_in_putback = 0;
+  int unsigned putback_down_percent = 0;
   int unsigned pb_reported[NUM_LINKS][$];
 
   function automatic void mark_lost(input int unsigned desc);
@@ -382,7 +389,10 @@ module tb;
             fail($sformatf("context %0d dispatched while its reader was full", e.ctx));
           end
           if (held_ctx(e.ctx)) begin
-            if (dispatch.meta.seq_or_tag[META_RESUME_BIT] !== resume_due[e.ctx/2]) begin
+            // The flag means nothing to a port that is down, and one that
+            // goes down as a put-back ends may see it either way
+            if (dispatch.meta.seq_or_tag[META_RESUME_BIT] !== resume_due[e.ctx/2] &&
+                !link_down[e.ctx/2]) begin
               fail($sformatf(
                    "context %0d resume flag %0b, expected %0b",
                    e.ctx,
@@ -434,7 +444,9 @@ module tb;
         if (dut.putback_restored[l]) begin
           if (!putback_active[l]) fail($sformatf("link %0d restored without a put-back", l));
           putback_active[l] = 1'b0;
-          resume_due[l] = 1'b1;
+          down_in_putback[l] = 1'b0;
+          // A port that went down as the put-back ended forgets the flag
+          resume_due[l] = !link_down[l];
           proj_end[2*l+1] = 0;
         end
       end
@@ -458,23 +470,27 @@ module tb;
       if (down_left[l] != 0) begin
         down_left[l]--;
         if (down_left[l] == 0) link_down[l] = 1'b0;
-      end else if ($urandom_range(99999) < down_percent) begin
+      end else if ($urandom_range(99999) < down_percent ||
+                   (putback_active[l] && $urandom_range(99) < putback_down_percent)) begin
         // Everything the link held is gone
         down_left[l] = $urandom_range(20, 400);
         link_down[l] = 1'b1;
         downs++;
-        for (int i = 0; i < reports[l].size(); i++) mark_lost(reports[l][i].dispatch.entry.desc);
-        for (int i = 0; i < port_buffer[c].size(); i++) begin
-          mark_lost(port_buffer[c][i].dispatch.entry.desc);
+        if (putback_active[l]) begin
+          down_in_putback[l] = 1'b1;
+          downs_in_putback++;
+        end else begin
+          for (int i = 0; i < reports[l].size(); i++) mark_lost(reports[l][i].dispatch.entry.desc);
+          for (int i = 0; i < port_buffer[c].size(); i++) begin
+            mark_lost(port_buffer[c][i].dispatch.entry.desc);
+          end
+          pb_reported[l].delete();
         end
-        for (int i = 0; i < pb_reported[l].size(); i++) mark_lost(pb_reported[l][i]);
         reports[l].delete();
         port_buffer[c].delete();
-        pb_reported[l].delete();
         port_buffer_bytes[c] = 0;
         port_busy_until[c] = time_ps;
         discarding[l] = 1'b0;
-        putback_active[l] = 1'b0;
         resume_due[l] = 1'b0;
         putback_now[l] = 1'b0;
       end
@@ -556,9 +572,9 @@ module tb;
         f.ready_ps = time_ps + READ_LATENCY * PERIOD_PS;
         reader_free[c] = cycle + READ_FIXED + READ_PER_CELL * ((f.len + 63) / 64);
         if (held_ctx(c)) fetched_valid[l] = 1'b1;
-        if (held_ctx(c) && link_down[l]) begin
+        if (held_ctx(c) && (link_down[l] || link_discard[l])) begin
           fetched_dropped[l] = 1'b1;
-          mark_lost(f.dispatch.entry.desc);
+          if (!down_in_putback[l]) mark_lost(f.dispatch.entry.desc);
         end else begin
           port_buffer[c].push_back(f);
           port_buffer_bytes[c] += f.len;
@@ -652,6 +668,7 @@ module tb;
       putback_now[l] = 1'b0;
       resume_due[l] = 1'b0;
       putback_active[l] = 1'b0;
+      down_in_putback[l] = 1'b0;
       pb_reported[l].delete();
       down_left[l] = 0;
       link_down[l] = 1'b0;
@@ -724,9 +741,17 @@ module tb;
     down_percent = 40;
     enq_percent  = 60;
     run(20000);
+
+    // Port resets that fall into put-backs
+    putback_percent = 60;
+    putback_down_percent = 30;
+    run(20000);
+    putback_percent = 5;
+    putback_down_percent = 0;
     down_percent = 0;
     run(500);
     if (downs < 3) fail($sformatf("only %0d link resets", downs));
+    if (downs_in_putback == 0) fail("no link reset during a put-back");
 
     // Drain everything
     enq_percent = 0;
@@ -789,8 +814,8 @@ module tb;
     for (int d = 0; d < NUM_DESC; d++) begin
       if (done_pending[d]) fail($sformatf("descriptor %0d reported done but not released", d));
     end
-    $display("put-backs %0d, copies put back %0d, released %0d, link resets %0d", putbacks,
-             put_back_copies, released, downs);
+    $display("put-backs %0d, copies put back %0d, released %0d, link resets %0d (%0d in a put-back)",
+             putbacks, put_back_copies, released, downs, downs_in_putback);
     if (putbacks < 10 || put_back_copies < 10) fail("too few put-backs");
 
     if (errors == 0 && dispatched > 5000) begin
