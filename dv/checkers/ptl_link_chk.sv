@@ -27,6 +27,9 @@ module ptl_link_chk
     input logic             new_end,
     input logic             replay_pending,
     input logic             replay_take,
+    input logic             hold,
+    input logic             replay_express,
+    input logic      [ 8:0] replay_bytes,
     input logic      [11:0] outstanding,
     input logic             fetch_pop,
     input logic             fetch_valid,
@@ -144,6 +147,11 @@ module ptl_link_chk
   a_replay_only_up :
   assert property (@(posedge clk) disable iff (!rst_n) replay_take |-> link_up);
 
+  // A hold lets no replayed preemptable frame with payload start
+  a_replay_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    replay_take && hold |-> replay_express || (replay_bytes == '0));
+
   a_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 12'd64);
 
@@ -223,6 +231,9 @@ bind ptl_link ptl_link_chk u_ptl_link_chk (
     .new_end             (new_end),
     .replay_pending      (replay_pending),
     .replay_take         (replay_take),
+    .hold                (hold),
+    .replay_express      (u_tx.replay_hdr.express),
+    .replay_bytes        (u_tx.replay_bytes),
     .outstanding         (u_replay.outstanding),
     .fetch_pop           (fetch_pop),
     .fetch_valid         (fetch_valid),

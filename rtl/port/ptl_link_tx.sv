@@ -332,6 +332,8 @@ module ptl_link_tx
   logic               in_frame;
   logic               recorded;
   logic               kill_choice;
+  logic               replay_held;
+  logic               resend_held;
 
   assign start_express = ready[0];
   assign block_clear = init_pending || (window_soon == 2'b00);
@@ -342,6 +344,16 @@ module ptl_link_tx
   assign due_wait = link_up && !init_pending && |(window_due & ~head_data);
   assign pay_remaining = pay_bytes - {1'b0, pay_lane, 1'b0};
   assign kill_choice = !kill_pending[0];
+
+  // A replay goes in sequence order, so a preemptable link frame at its head
+  // waits out a hold together with everything behind it. Only an empty abort
+  // link frame may start during a hold.
+  assign replay_held = hold && !replay_hdr.express &&
+                       !((replay_term == TERM_ABORT) && (replay_bytes == '0));
+
+  // The start word of a replayed frame waits for its stored words, so a hold
+  // can begin in between. It is checked again there.
+  assign resend_held = hold && !hdr.express && !((term == K_ABORT) && (pay_limit == '0));
   assign replay_code = term_code(replay_term);
   assign fetch_bytes = ((pay_limit_n - pay_count_n) >= 9'd8) ? 4'd8 : 4'(pay_limit_n - pay_count_n);
 
@@ -389,7 +401,7 @@ module ptl_link_tx
           if (any_block && !slot_used && !(cut_pending && start_express) &&
               (after_frame || (block_clear && !due_now))) begin
             block_start = 1'b1;
-          end else if (link_up && replay_pending) begin
+          end else if (link_up && replay_pending && !replay_held) begin
             replay_take = 1'b1;
             kind_n      = KIND_REPLAY;
           end else if (link_up && new_allowed && ready[0]) begin
@@ -456,7 +468,7 @@ module ptl_link_tx
 
       // Word 0 of the stored frame, then the first payload word, must be at hand
       TX_RWAIT: begin
-        if (fetch_valid && ((pay_limit == '0) || (fetch_count >= 3'd2))) begin
+        if (fetch_valid && ((pay_limit == '0) || (fetch_count >= 3'd2)) && !resend_held) begin
           lanes_n[0]  = lane_k(K_SLF);
           lanes_n[1]  = lane_k(K_SLF);
           crc_reset_n = 1'b1;

@@ -675,15 +675,16 @@ module tb;
     // First transmissions of preemptable packets against their gate close
     is_new = (int'(hdr.seq) == int'(wire_next_seq[link]));
     if (is_new) wire_next_seq[link] = (wire_next_seq[link] + 1) % 4096;
-    // Holds against the tags: no preemptable start inside a hold, and with
-    // no express traffic every cut comes from a hold, within 64 bytes and the
-    // frame's tail (35 words) and a clock of its tag
+    // Holds against the tags: no preemptable start inside a hold, replays
+    // included, and with no express traffic every cut comes from a hold,
+    // within 64 bytes and the frame's tail (35 words) and a clock of its tag
+    if (!hdr.express && !(payload == 0 && term == K_ABORT) &&
+        held_throughout(link, wire_start_ns[link] - 7, wire_start_ns[link] + 7)) begin
+      held_starts[link]++;
+      fail($sformatf("link %0d started a preemptable %s link frame at %0d ns inside a hold", link,
+                     is_new ? "new" : "replayed", wire_start_ns[link]));
+    end
     if (is_new && !hdr.express && !(payload == 0 && term == K_ABORT)) begin
-      if (held_throughout(link, wire_start_ns[link] - 7, wire_start_ns[link] + 7)) begin
-        held_starts[link]++;
-        fail($sformatf("link %0d started a preemptable link frame at %0d ns inside a hold", link,
-                       wire_start_ns[link]));
-      end
       if (sweep && term == K_END_MORE && payload < 256) begin
         longint after;
         after = now_ns - hold_since(link, now_ns);
