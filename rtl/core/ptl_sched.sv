@@ -120,15 +120,14 @@ module ptl_sched
   localparam rel_t OPEN_LAG_NS = rel_t'(12);
   localparam rel_t LATEST_LAG_NS = rel_t'(13);
   localparam logic [WIN_SPAN_W-1:0] SPAN_LONGEST = '1 - 1'b1;
+  // A link frame that waits for its gate or its fetch is projected to start
+  // one port clock (6.4 ns) after the opening, the latest clock on which the
+  // link starts it. A frame behind another needs no such clock, because the
+  // link holds it until the one before has had its projected time.
+  localparam logic [BACKLOG_W:0] OPEN_START_UNITS = (BACKLOG_W + 1)'(512);
   // A gated frame on an idle context is projected to start no earlier than
   // its fetch allows, as the gate check assumes
   localparam logic [NS_W-1:0] START_FLOOR_NS = NS_W'(160);
-  // A link frame that waits for its gate is projected to start one port clock
-  // (6.4 ns) after the opening, the latest clock on which the link starts it.
-  // With no control block pending a link starts the next frame as soon as
-  // its window opens, which would otherwise be before the first frame had
-  // run for its projected time. An uplink waits for its wire anyway.
-  localparam logic [BACKLOG_W:0] OPEN_START_UNITS = (BACKLOG_W + 1)'(512);
   // A dispatch's charge lands in the backlog by the time its hold is down to
   // this
   localparam logic [HOLD_W-1:0] SHIFT_HOLD = 4'd5;
@@ -963,7 +962,8 @@ module ptl_sched
   logic     [BACKLOG_W:0] charge_start;
   logic     [BACKLOG_W:0] open_start_units;
 
-  assign open_start_units = (kind_s3 == KIND_LINK) ? OPEN_START_UNITS : '0;
+  assign open_start_units = ((kind_s3 == KIND_LINK) && (open_offset != backlog_ns_s3)) ?
+                            OPEN_START_UNITS : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -75,6 +75,14 @@ module ptl_link_tx_ctx
   localparam int unsigned UNITS_PER_BYTE = 16;
   localparam int unsigned UNITS_PER_FRAME = 320;
   localparam int unsigned UNIT_W = NS_W + 4;
+  // Clocks past the projected end of a packet in which the next one still
+  // counts its time on from that packet's start
+  localparam logic [11:0] RUN_GAP_CLOCKS = 12'd8;
+  // Words of a full link frame with its block slot
+  localparam logic [11:0] FULL_FRAME_WORDS = 12'd138;
+  // Port period, 6 ns plus 2 fifths
+  localparam int unsigned PERIOD_NS = 6;
+  localparam logic [2:0] PERIOD_FIFTHS = 3'd2;
   // Header, CRC and terminator bytes of a link frame, plus one to round up
   localparam logic [15:0] FRAME_TAIL_BYTES = 16'd10;
   // Start word, header, CRC and terminator of an empty abort link frame
@@ -105,6 +113,8 @@ module ptl_link_tx_ctx
   logic                      late_abandon;
   logic                      put_back_now;
   logic                      normal_end;
+  logic                      follow_hold;
+  logic     [     LEN_W-1:0] progress_end;
   // R-tag and express flags of the metadata word do not apply to a link
   /* verilator lint_off UNUSEDSIGNAL */
   eg_meta_t                  head_meta;
@@ -119,7 +129,8 @@ module ptl_link_tx_ctx
                        (eof_seen || (eg_valid && (eg_word.sof || eg_word.eof)));
   assign eg_ready = pop_data || pop_meta || pop_discard;
   assign meta_taken = pop_meta;
-  assign ready = active && head_data && (window_open || (frag != '0)) && !window_missed && !late;
+  assign ready = active && head_data && (window_open || (frag != '0)) && !window_missed && !late &&
+                 !follow_hold;
 
   // A copy taken while putting back is discarded unless it carries the resume flag
   assign resume_flag = head_meta.seq_or_tag[META_RESUME_BIT];
@@ -130,15 +141,93 @@ module ptl_link_tx_ctx
     return sec_bit ? linear_t'(ns) + linear_t'(NS_PER_SEC) : linear_t'(ns);
   endfunction
 
+  linear_t copy_linear;
   linear_t now_linear;
   linear_t open_linear;
   linear_t difference;
   linear_t delta;
   linear_t span_ns;
 
-  assign now_linear = linear_time(
+  assign copy_linear = linear_time(
       port_local_ctime[NS_W], port_local_ctime[NS_W-1:0]
   ) + linear_t'(START_LEAD_NS);
+
+  // Run time. The time copy is reloaded every few clocks and can move by a
+  // few ns either way, so a packet that follows another straight away could
+  // miss the clock on which the one before ends by projection. We take the
+  // copy at each packet's start and count port periods from there until a
+  // few clocks past its projected end.
+  linear_t       run_ns;
+  logic    [11:0] since_start;
+  logic    [11:0] follow_words;
+  logic    [2:0] run_fifths;
+  linear_t       run_next_ns;
+  logic    [2:0] run_next_fifths;
+  logic          run_on;
+
+  always_comb begin
+    run_next_ns     = run_ns + linear_t'(PERIOD_NS);
+    run_next_fifths = run_fifths + PERIOD_FIFTHS;
+    if (run_next_fifths >= 3'd5) begin
+      run_next_ns     = run_next_ns + 1'b1;
+      run_next_fifths = run_next_fifths - 3'd5;
+    end
+    if (run_next_ns >= linear_t'(NS_PER_2SEC)) begin
+      run_next_ns = run_next_ns - linear_t'(NS_PER_2SEC);
+    end
+  end
+
+  assign run_on = (active && started) ||
+                  (13'(since_start) < (13'(follow_words) + 13'(RUN_GAP_CLOCKS)));
+  assign now_linear = run_on ? run_next_ns : copy_linear;
+
+  // A packet that follows another straight on starts no earlier than that
+  // packet's start plus its projected time, in whole clocks. The scheduler
+  // projects it from there, so its window may open a little before.
+  logic [ 7:0] last_bytes;
+  logic [ 8:0] last_frame_bytes;
+  logic [11:0] ended_words;
+
+  assign last_frame_bytes = {1'b0, progress_end[7:0]};
+  assign last_bytes = progress_end[7:0];
+  assign ended_words = 12'(progress_end[LEN_W-1:8]) * FULL_FRAME_WORDS +
+                       ((last_bytes != '0) ? (12'd5 + ((12'(last_frame_bytes) + 12'd10) >> 1)) : '0);
+  assign follow_hold = active && !started && (since_start < follow_words);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_start  <= '1;
+      follow_words <= '0;
+    end else begin
+      if (frame_start && !started) begin
+        since_start <= 12'd1;
+      end else if (since_start != '1) begin
+        since_start <= since_start + 1'b1;
+      end
+
+      if (normal_end) begin
+        follow_words <= ended_words;
+      end else if (active && (abandon || miss_valid || late_abandon)) begin
+        follow_words <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_ns     <= '0;
+      run_fifths <= '0;
+    end else begin
+      if (frame_start && !started) begin
+        run_ns     <= copy_linear;
+        run_fifths <= '0;
+      end else begin
+        run_ns     <= now_linear;
+        run_fifths <= run_on ? run_next_fifths : '0;
+      end
+    end
+  end
+
   assign open_linear = linear_time(win_open[NS_W], win_open[NS_W-1:0]);
   assign difference = now_linear - open_linear;
   assign delta = (now_linear >= open_linear) ? difference : difference + linear_t'(NS_PER_2SEC);
@@ -174,6 +263,7 @@ module ptl_link_tx_ctx
   linear_t               behind_ns;
 
   assign progress_bytes = sent + LEN_W'(wire_bytes);
+  assign progress_end = sent + LEN_W'(frame_bytes);
   assign earned_units = UNIT_W'(progress_bytes) * UNIT_W'(UNITS_PER_BYTE) +
                         (UNIT_W'(progress_bytes[LEN_W-1:8]) + UNIT_W'(1)) * UNIT_W'(UNITS_PER_FRAME);
   assign behind_ns = delta - span_ns;
