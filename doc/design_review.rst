@@ -449,3 +449,41 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        admission let build up is longer than the window. Two progress bounds
        are now asserted, so a stalled context or a lost report fails at once.
      - ``ctx_served`` and ``copy_reported`` in the scheduler's checker, in every test; ``hub_saturation_2`` still fails its drain (known issue)
+   * - 43
+     - The link puts copy A back, and its domain is reset before the
+       scheduler has pushed A back. The scheduler ended the put-back at the
+       port-down edge and released every copy read out, A included, so A was
+       neither sent nor counted. A loss of ``link_pcs_up`` was suspected too,
+       but there the crossing stays up and the put-back ends as usual, and
+       the link does not stay in its discarding state after the link is up.
+     - Medium
+     - A port that goes down during a put-back keeps the episode. Every copy
+       from the first put back on counts as reported put back with no wire
+       words, the preemptable reader drops what is left of them, and once
+       the port is up they are pushed back and sent, or flushed after the
+       hold-off as ``DROP_PORT_DOWN``.
+     - ``hub_putback_link_reset`` (every class 0 copy arrives in order, no copy counted twice), ``hub_putback_link_down`` (every copy sent or dropped once, none discarded after link-up), ``sched`` (port resets inside put-backs)
+   * - 44
+     - A nak of a preemptable link frame arrives just before a hold's tag.
+       The replay started without looking at the hold, so preemptable data
+       went out in the express window.
+     - Medium
+     - A replay whose next link frame is preemptable and carries payload
+       waits until the release, with everything behind it. Express and empty
+       abort link frames of a replay still go.
+     - ``link_hold_replay`` (bit errors and holds, no preemptable link frame with payload, new or replayed, starts inside a hold), ``a_replay_not_held`` in the link checker
+   * - 45
+     - ``hub_putback_windows`` on list seed 3: class 0 of port 3 sends
+       97.97% of what its windows allow. Of 147 frames sent back to back, 95
+       start one link clock and 21 two clocks after the end of the one
+       before. Every gated link frame was projected one clock after its
+       window opened, so each frame of a run cost an idle clock, and a start
+       that was late by more cost the frames behind it too. About 100 ns of
+       each window went unused and the last frame no longer fitted.
+     - Medium
+     - The scheduler adds the clock only to a frame that waits for its gate
+       or its fetch. The link starts a packet no earlier than the start of
+       the packet before plus its projected words, and until a few clocks
+       past that packet's projected end compares windows with the copy taken
+       at its start plus 6.4 ns a clock.
+     - ``hub_putback_windows_3`` (frames of a run back to back, but 98.96% against 99%, a known failure), with ``hub_gate_accuracy``, ``hub_hold_timing``, ``link_gate`` and ``link_gate_chain`` for the start accuracy

@@ -160,8 +160,9 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
 | Ingress random start | `ingress_x` failed once while its cases were being reordered. Each case passes alone and the committed order passes. The cause was not found. |
 | Formal | The queue link fault proofs wire only queues 0 and 8 and keep every port up, and the cut proof runs at 2 descriptors, so a sweep over more tags, a cut during a port-down flush and damaged tags are checked only by the queue manager's checker in simulation. The last tag check of a sweep is first reached at the last step of the cut proof. The FRER proof with frames through its flight queue RAM reaches no second admission of stream 0 through the RAM within its depth of 20. The link crossing FIFO is proved to depth 20 only. At a load average of 50 to 70 on 8 cores `eqm` took 222 s, `frer_ram` up to 200 s, `frer` 120 s and `eqm_cut` 117 s, so these are near or over 120 s on a loaded machine. The asynchronous FIFO and 64-bit SECDED proofs, not rerun, sat near 120 s before. |
-| Protocol model | The two-fault run of the link message model took 280 s on two threads at a load average of about 40 and 461 s at about 55, so on a loaded machine it can pass its five minutes. Two faults are checked at two packets only, and the drain property with one fault only. The put-back model takes the link below it as lossless and has no link loss or reset during a put-back (see below). No model covers the queue of pending hold changes or their time tags, and the express context is left out. |
-| Put-back across a link loss | Found by reading, not run. After a put-back the link discards copies until one carries the resume flag, and only a reset of the link domain or of the core clears that state. The scheduler ends its put-back episode when the port goes down, releases every copy already read out, including those reported as put back, and clears the resume flag. A copy that the link had put back before the loss is then released by the scheduler and counted by nobody, because the link counts a put-back copy only when it is sent again. After the link is up, its first copies are discarded and put back once more before the traffic resumes. The specification says nothing about a link loss during a put-back. |
-| Replay during a hold | Found by reading, not run. The link starts a replay without looking at the hold, so replayed preemptable link frames can start while a hold is in effect, although the specification allows only the abort link frame then. |
+| Protocol model | The two-fault run of the link message model took 280 s on two threads at a load average of about 40 and 461 s at about 55, so on a loaded machine it can pass its five minutes. Two faults are checked at two packets only, and the drain property with one fault only. The put-back model takes the link below it as lossless and has no link loss or reset during a put-back, so the put-back across a reset of the link domain is checked only in simulation. No model covers the queue of pending hold changes or their time tags, and the express context is left out. |
+| `hub_putback_windows_3` | `hub_putback_windows` on list seed 3. Class 0 of port 3 sends 98.96% of what its windows allow against the test's 99%, up from 97.97% before the frames of a run went out back to back. A trace showed the frames of a window starting 16 to 28 ns after the test's ideal, which starts at the gate's opening, and the last frame of a window left for the next one where the ideal fits it with less slack than that plus the fit check's 32 ns margin. The test's ideal and threshold are left as they are. |
+| Put-back across a link loss, fixed | A reset of a link's domain during a put-back used to release the copy already put back without sending or counting it. The scheduler now keeps the put-back across the reset and pushes the copies back (`hub_putback_link_reset`, and `hub_putback_link_down` for a loss of `link_pcs_up`, which was not affected). A put-back whose first report is still in the crossing when the reset comes is not seen by the scheduler, and its copies are released uncounted like any copy in flight at a reset. |
+| Replay during a hold, fixed | A replay now waits out a hold when its next link frame is preemptable and carries payload (`link_hold_replay`). Express link frames behind it wait too, so a hold that meets a replay can make an express frame miss its window. A replayed link frame is never cut, so one that started just before a hold's tag can end up to 857.6 ns after it, beyond the 224 ns of a new link frame. |
 | Ring test scope | The tool controller model never answers a cut with a remote fault, the ring testbench sends nothing into the host ports, and the CI lines damage about one frame per channel direction before the errors stop. |
 | Cover module | The cover module reaches into the RTL by hierarchical path and copies some encodings, so a renumbered code would misfile bins without an error. |
