@@ -175,8 +175,12 @@ module ptl_gate
       reg_rsp.err   <= reg_req.valid && !(port_hit || list_hit || shaper_hit);
       reg_rsp.rdata <= '0;
       if (port_hit) begin
-        reg_rsp.rdata <= port_reg_rdata[port_index];
-        reg_rsp.err   <= reg_req.valid && port_reg_error[port_index];
+        for (int unsigned p = 0; p < NUM_NET_PORTS; p++) begin
+          if (port_index == PORT_W'(p)) begin
+            reg_rsp.rdata <= port_reg_rdata[p];
+            reg_rsp.err   <= reg_req.valid && port_reg_error[p];
+          end
+        end
       end else if (list_hit) begin
         reg_rsp.rdata <= list_reg_rdata;
       end else if (shaper_hit) begin

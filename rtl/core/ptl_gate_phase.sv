@@ -73,9 +73,15 @@ module ptl_gate_phase
 
   assign acc_shifted   = acc <<< 1;
 
+  // The step counter runs to 62 for the division, past the 33 bits of
+  // sec_diff, so the multiply reads a copy padded with zeros to 64 bits
+  logic [2**STEP_W-1:0] sec_diff_padded;
+
+  assign sec_diff_padded = (2**STEP_W)'(sec_diff);
+
   always_comb begin
     acc_next = acc_shifted;
-    if (sec_diff[step]) begin
+    if (sec_diff_padded[step]) begin
       if (step == STEP_W'(SEC_DIFF_W - 1)) begin
         acc_next = acc_shifted - GIGA;
       end else begin

@@ -40,8 +40,12 @@ module ptl_gate_window
     reg_rdata = '0;
     if (reg_offset == REG_STATUS) begin
       reg_rdata = {30'b0, status_error, cmd_valid};
-    end else if (data_access && (32'(data_index) < DATA_REGS)) begin
-      reg_rdata = cmd_data[data_index];
+    end else if (data_access) begin
+      for (int unsigned d = 0; d < DATA_REGS; d++) begin
+        if (data_index == 3'(d)) begin
+          reg_rdata = cmd_data[d];
+        end
+      end
     end
   end
 
