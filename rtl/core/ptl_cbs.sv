@@ -387,7 +387,10 @@ module ptl_cbs
     end else begin
       for (int unsigned s = 0; s < NUM_SHAPERS; s++) begin
         automatic queue_t qid = queue_of_shaper(s, shaper_cfg[s].tclass);
-        automatic logic   waiting = eqm_cbs_nonempty[qid];
+        // The port's own queues, read by class alone
+        automatic logic [NUM_CLASSES-1:0] port_nonempty =
+            eqm_cbs_nonempty[(s/SHAPERS_PER_PORT)*NUM_CLASSES+:NUM_CLASSES];
+        automatic logic   waiting = port_nonempty[shaper_cfg[s].tclass];
         automatic logic   open = gate_cbs_open[s/SHAPERS_PER_PORT][shaper_cfg[s].tclass];
         automatic ltime_t next = zero_at[s];
 

@@ -411,10 +411,9 @@ module ptl_gate
     return rel_t'((scaled >> 8) + 27'd1);
   endfunction
 
-  function automatic int unsigned ctx_of_queue(input int unsigned q,
-                                               input logic [NUM_CLASSES-1:0] express_classes);
+  function automatic int unsigned ctx_of_queue(input int unsigned q, input logic express);
     int unsigned p = q / NUM_CLASSES;
-    if (p < NUM_LINKS) return express_classes[q%NUM_CLASSES] ? 2 * p : 2 * p + 1;
+    if (p < NUM_LINKS) return express ? 2 * p : 2 * p + 1;
     return UPLINK_CTX_BASE + p - NUM_LINKS;
   endfunction
 
@@ -428,8 +427,13 @@ module ptl_gate
 
   always_comb begin
     for (int unsigned q = 0; q < NET_QUEUES; q++) begin
-      start_raw[q] =
-          sched_gate_start[ctx_of_queue(q, cfg_gate_port[q/NUM_CLASSES].express_classes)];
+      // Both contexts are read at constant indices and the class picks one,
+      // so the read never lands past the last context
+      if (cfg_gate_port[q/NUM_CLASSES].express_classes[q%NUM_CLASSES]) begin
+        start_raw[q] = sched_gate_start[ctx_of_queue(q, 1'b1)];
+      end else begin
+        start_raw[q] = sched_gate_start[ctx_of_queue(q, 1'b0)];
+      end
       start_floor[q] = (start_raw[q] < START_FLOOR_NS) ? START_FLOOR_NS : start_raw[q];
     end
   end
