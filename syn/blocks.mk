@@ -22,6 +22,7 @@ PTL_SIZE_ptl_port_xing = NUM_EG=2 IN_FRAMES=1 IN_ADDR_W=6
 # Sub-units proved apart, with the block itself proved with them as black
 # boxes, where the whole block is too large for one proof
 PTL_SPLIT_ptl_credit = ptl_credit_grant ptl_credit_tx ptl_credit_window
+PTL_SPLIT_ptl_sched  = ptl_gate ptl_cbs
 
 # Uplink and host form of the port crossing, one egress FIFO
 PTL_TOP_ptl_port_xing_uplink  = ptl_port_xing
