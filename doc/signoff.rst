@@ -715,6 +715,95 @@ on this RTL.
      - proved
      - 51 s (63 s of processor time, 2.0 GB)
 
+Scheduler without reads past the end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler's reads outside the gate unit were already in range, so the
+remaining ones were all in the gate unit. The reference read of synthesis
+warned of five of them:
+
+* the data words of the list and shaper windows (2 and 4 words, picked by a
+  3-bit word number),
+* the register response of the ten port gate units, in data and in error
+  (picked by a 4-bit port number),
+* the seconds difference of the phase finder (33 bits, picked by the step
+  counter, which runs to 62 during the division).
+
+Two more gave no warning but still left an indexed x in the reference. These
+were the projected start of the context that serves a queue (19 contexts,
+picked by a computed context number) and the queue state that a shaper reads
+(88 queues, picked by a 7-bit queue number).
+
+The windows and the port responses are now selected at constant indices.
+The phase finder reads a copy of the seconds difference padded with zeros to
+64 bits, and only the multiply steps, which stay below bit 33, use it. Both
+candidate contexts of a queue are read at constant indices and its express
+bit picks one, and a shaper reads the eight queues of its own port by class.
+For the whole scheduler this takes the warnings of the reference read from 5
+to 0 and its x sources from 2 to 1. The one left is the same kind as in
+egress, the default of case multiplexers whose registers load only when a
+case is selected. The design read of ``make elab`` drops from 8 such warnings
+to 3, which lie in admission and the link statistics, outside the scheduler.
+The gate, ``gate_x`` and sched unit tests and the top-level tests
+``hub_gating``, ``hub_gate_accuracy``, ``hub_gate_swaps``, ``hub_swap_guard``,
+``hub_late_express``, ``hub_late_swap``, ``hub_gate_never_open``,
+``hub_putback_windows`` and ``hub_cbs`` pass on this RTL.
+
+We ran the equivalence of the synthesized scheduler at full size with x
+matched, both whole with the synthesis-only equivalence target of the tools
+notes and in parts with the split target. For the split, the gate unit (``ptl_gate``) is proved
+with the shapers (``ptl_cbs``) as a black box, the shapers alone, and the
+rest of the scheduler with the gate unit as a black box. The scheduler sets
+the gate unit's ``HORIZON_NS`` and ``FETCH_LEAD_NS`` to 8000 and 400, which
+are its defaults, and the gate unit sets no parameter of the shapers, so the
+parts were proved at the values the scheduler uses. Both runs shared the
+machine, at a load average of 85 to 93 on 8 cores, and overlapped for most of
+their time. The whole proof ran on 3 threads with a budget of 60 minutes,
+the split on 2 threads with 50 minutes for each part. Proof times below are
+those of the proof alone, without synthesis and reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Cells
+     - x sources in the reference
+     - Compare points
+     - Result with x matched
+     - Proof time
+   * - ``ptl_sched`` whole
+     - 467,174
+     - 1
+     - 3,649
+     - no answer, 63 compare points open, among them the
+       shapers' give-back cost ``refund_cost_s2``
+     - budget of 3,593 s used up (4,404 s of processor time,
+       4.7 GB)
+   * - ``ptl_gate``, shapers boxed
+     - 382,178
+     - 1
+     - 8,125
+     - proved
+     - 1,344 s (1,282 s of processor time, 3.0 GB)
+   * - ``ptl_cbs``
+     - 36,236
+     - 1
+     - 1,538
+     - proved
+     - 48 s (43 s of processor time, 1.2 GB)
+   * - ``ptl_sched``, gate unit boxed
+     - 53,243
+     - 1
+     - 4,137
+     - proved
+     - 165 s (153 s of processor time, 2.0 GB)
+
+The whole scheduler counts as not proved. The split run passed and took
+28.8 minutes in all with its three syntheses and references. It proves a
+netlist of the scheduler built from its three parts, which is not the
+netlist that the layout flow builds in one piece. The routed netlist of the
+scheduler was not rebuilt on this RTL.
+
 Credit manager in parts
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -888,9 +977,12 @@ Not run
 * The routed netlists of ``ptl_eqm`` and ``ptl_egress`` were not rebuilt on
   the RTL without reads past the end of an array. Only their synthesized
   netlists are proved on it.
-* The proof of ``ptl_sched`` passed only in the run by hand described above,
-  with x as don't care and a budget of 60 minutes. Within the 30 minutes of
-  ``make pnr`` it gives no answer.
+* The routed netlist of ``ptl_sched`` was proved only in the run by hand
+  described above, with x as don't care and a budget of 60 minutes, on the
+  RTL before its reads past the end of an array were removed. On the current
+  RTL the whole synthesized scheduler gave no answer in 60 minutes with x
+  matched, and a netlist built from its three parts is proved instead (see
+  Scheduler without reads past the end).
 * No equivalence check covers the hub netlist of ``make synth`` as a whole.
   Each laid-out block is proved against its own RTL instead.
 * Only ``hub_smoke`` was run on the whole hub netlist, on seeds 1 and 2. The hub
