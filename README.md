@@ -112,12 +112,14 @@ measured it. The `make test` figures are those of the last full CI run.
 | Shaped class of 64-byte frames on an uplink | 2.504 Gb/s for an idle slope of 2.500 Gb/s, within idle slope times time plus hiCredit in every window | 802.1Qav | `make test` (`hub_cbs`) |
 | Shaped class of 1,500-byte frames on a link with a hold in every gate cycle, aborted attempts charged | 676.2 kbit on the wire (622.1 kbit whole, 54.1 kbit in 8 aborted attempts) where idle slope times open time plus hiCredit minus loCredit and one frame allows 728.1 kbit | 802.1Qav | `make test` (`hub_cbs_abort_charge`) |
 | Saturation, 1 ms of traffic on three seeds: each port's share of what its gates allow | every port at least 100.00% on all three seeds, no hold-class frame lost. `hub_saturation_2` then fails its drain (see Known issues) | at least 99%, no hold-class frame lost | `make test` (`hub_saturation`, `_2`, `_3`) |
+| Saturation, 1 ms of traffic on seven more seeds | every port at least 100.00% on all seven seeds, no hold-class frame lost. `hub_saturation_6` then fails its drain (see Known issues), the other six pass | at least 99%, no hold-class frame lost | `make test-long` on commit 49b2329 (`hub_saturation_4` to `_10`) |
+| Saturation until every network port has carried 10,000 frames, received and sent together | passed after 65.6 ms of traffic, in 16 minutes. Endpoint link 4 carried the fewest (10,071 frames, 1,771 received and 8,300 sent), every port sent 100.00% of what it was allowed, no hold-class frame was lost, and at least 117 cells and 3,010 descriptors stayed unpromised | at least 99%, no hold-class frame lost | `make test-long` on commit 49b2329 (`hub_saturation_long`) |
 | Credit promise, saturation with the pool check in every cycle: lowest unpromised cells and descriptors | 106 cells and 3,016 descriptors (seed 22), 115 and 2,999 (seed 38), 117 and 3,065 (seed 39), 118 and 3,026 (seed 40), never below zero. Single runs of these tests on this tree, not a full CI run. Seed 38 then fails its drain (see Known issues) | free cells at least the promised cells and free descriptors at least the promised descriptors in every cycle | `make test` (`hub_saturation_pool`, `_2`, `_3`, `_4`) |
 | Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 108 to 110 windows each, later frames 0 to 12.8 ns after the end of the frame before, counted in port clocks | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`) |
 | Timestamps against their timestamp points | receive -2.8 to 4.5 ns, transmit -2.0 to 5.0 ns | within 6.4 ns | `make test` (`hub_txts`) |
 | Preemption hold at its time tag | the preemptable stream stops at most 146.9 ns after the tag, the express frame starts 0 to 6.2 ns after its window opens | 224 ns plus one link clock, 12.8 ns | `make test` (`hub_hold_timing`) |
 | Cell rate, 65-byte frames on all ten ports with a full-rate host | 143.5 M cells/s written (89.7% of the cell slots), no drop on any port, two audit sweeps finished | no drop on the network ports | `make test` (`hub_cell_rate`) |
-| Recovery, four hubs and a tool controller in a ring, 1e-5 bit error rate on the links, 5% of credit returns dropped, one ring direction cut | every stream delivered exactly once and in order, errors reported, every cell and descriptor free after traffic | as stated | `make test` (`hub_recovery`, 342 us, and `hub_recovery_full` and `hub_recovery_tool_cut` with all eight links of each hub, background traffic, bit errors in both ring directions and a cut next to the tool controller), `make test-long` (`hub_recovery_long` and `hub_recovery_full_long`, 1.2 ms) |
+| Recovery, four hubs and a tool controller in a ring, 1e-5 bit error rate on the links, 5% of credit returns dropped, one ring direction cut | every stream delivered exactly once and in order, errors reported, every cell and descriptor free after traffic. In the long runs `hub_recovery_long` carried 640 frames in 16 streams with 21 ring frames corrupted, and `hub_recovery_full_long` carried 3,889 frames in 28 streams with 90 ring frames corrupted and 288 credit returns lost | as stated | `make test` (`hub_recovery`, 342 us, and `hub_recovery_full` and `hub_recovery_tool_cut` with all eight links of each hub, background traffic, bit errors in both ring directions and a cut next to the tool controller), `make test-long` on commit 49b2329 (`hub_recovery_long`, 1,180.6 us, and `hub_recovery_full_long`, 1,239.9 us) |
 | Endpoint receive latency, terminator to the packet leaving the link receiver | 4.1 core cycles | 8 core cycles in the architecture's budget | `make test` (`hub_rx_latency`) |
 | Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 169 ps to spare by the synthesis layout estimate, 1,545,853 cells, 360,849 registers, 471 RAM macros | 320 MHz | `make synth` |
 | Layout, unit by unit | 23 blocks routed to GDS with no router DRC violation and no negative slack at either corner, among them the scheduler whole (429,764 cells, setup slack 39.6 ps at the slow corner, hold slack 7.4 ps at the fast corner) and the credit manager (103,674 cells). FDB, statistics, buffer manager and queue manager at reduced sizes. Several blocks changed after their layout (see Known issues) | no violation at 320 and 156.25 MHz | `make pnr` |
@@ -142,11 +144,11 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 
 | Item | Reason |
 |---|---|
-| `hub_saturation_2`, `hub_saturation_6`, `hub_saturation_10` | The drain at the end of these runs fails. On seed 38 (`hub_saturation_2`), 2 ms after traffic stops, 28 class 0 copies to endpoint link 5 are still queued. They are not stuck. A trace of link 5's preemptable context from the end of traffic showed 771 copies dispatched back to back from 1.10 ms to 3.17 ms, 2,071.5 us of projected wire time in 2,068.7 us, with no gap between two dispatches longer than one 1,518-byte copy and class 0 served last by strict priority. The last copy was reported done at 3.17 ms. So when traffic stopped, admission had let about 2.07 ms of this one link's projected wire time queue up, which is more than the window. The assertions of the scheduler's service and report bounds held in this run. Passing needs a limit on what one port may hold queued, which belongs to admission. Seeds 42 and 46 (`hub_saturation_6` and `_10` of `dv/top/tests_long.list`) show the same symptom, with 80 class 0 copies to link 4 and 27 to link 3 still queued and no assertion failed, exactly as on the tree before the put-back charge and the new assertions, but they were not traced. The other five new seeds pass and every port of all seven sent at least 100.00% of what it was allowed. The test's 2 ms drain window is left as it is. |
+| `hub_saturation_2`, `hub_saturation_6`, `hub_saturation_10` | The drain at the end of these runs fails. On seed 38 (`hub_saturation_2`), 2 ms after traffic stops, 28 class 0 copies to endpoint link 5 are still queued. They are not stuck. A trace of link 5's preemptable context from the end of traffic showed 771 copies dispatched back to back from 1.10 ms to 3.17 ms, 2,071.5 us of projected wire time in 2,068.7 us, with no gap between two dispatches longer than one 1,518-byte copy and class 0 served last by strict priority. The last copy was reported done at 3.17 ms. So when traffic stopped, admission had let about 2.07 ms of this one link's projected wire time queue up, which is more than the window. The assertions of the scheduler's service and report bounds held in this run. Passing needs a limit on what one port may hold queued, which belongs to admission. Seed 42 (`hub_saturation_6` of `make test-long`) shows the same symptom. In the run on commit 49b2329, 102 class 0 copies to endpoint link 4 were still queued at the end of the window and no assertion failed. It was not traced. Seed 46 (`hub_saturation_10`) had left 27 copies to link 3 queued on an earlier tree, but drained in time and passed on commit 49b2329. It is still listed. The other five seeds of the long list pass, and every port of all seven sent at least 100.00% of what it was allowed. The test's 2 ms drain window is left as it is. |
 | `hub_saturation_pool_2` | The saturation run of `hub_saturation_2` (seed 38). Its pool check held in every cycle (lowest 115 cells and 2,999 descriptors unpromised), and the run then fails the same drain as `hub_saturation_2`: 37 class 0 copies to endpoint link 5 are still queued 2 ms after traffic stops while the link has credit in hand. |
 | Pool margins | The cell margin covers packets of at least 60 bytes. A flood of runt packets on one link, each reported as a whole cell, can make the credited frames of that link wait for cells, but it never breaks the promise. An uncorrectable free list entry lowers the free cells, and so the unpromised cells, by one without a take. The ring testbench (`hub_recovery*`) binds no checkers, so its runs do not check the promise. |
 | `credit`, `credit_x`, `hub_reset_core`, `hub_recovery` | Listed because they failed in the Verilator run of `make coverage`. Their causes were fixed since (an unfair descriptor share that starved hold classes late in the scan, grants and syncs of a link that is down taken after a core reset, and ring bit errors drawn from the shared random sequence), and all pass in the simulator, but no coverage run on the current tree has confirmed them. |
-| Admission stall, fixed | Admission made a frame's first enqueue wait for its reference count but flagged the first destination step instead of the first admitted copy, so a drift in a 3-bit counter could stop every ingress port for good after a few milliseconds of saturation. This overflowed uplink crossings and took endpoint links down through their replay limit. Fixed and tested by `hub_admit_first_dropped`. The long saturation run (`make test-long`, `hub_saturation_long`) was not rerun to its end on the fixed tree, and no run has yet reached 10,000 frames on every port, because the endpoint links receive only 100 to 200 frames per millisecond under saturation. |
+| Admission stall, fixed | Admission made a frame's first enqueue wait for its reference count but flagged the first destination step instead of the first admitted copy, so a drift in a 3-bit counter could stop every ingress port for good after a few milliseconds of saturation. This overflowed uplink crossings and took endpoint links down through their replay limit. Fixed and tested by `hub_admit_first_dropped`. The long saturation run (`make test-long`, `hub_saturation_long`) was rerun to its end on commit 49b2329 and passed, with every network port past 10,000 frames after 65.6 ms of traffic and no stall. Endpoint link 4 was the slowest, at about 150 frames per millisecond. |
 | Coverage outside CI | The coverage build is now about ten times faster (one C++ function per test, one process for the APB master), but a full run on a loaded machine still took 92 minutes, and at the current build settings it needs an estimated 25 to 30 minutes on this 8-core machine and about 80 minutes on a 2-core one. In that run three tests failed only in Verilator: `hub_putback_windows` (class 0 sent 98.96% of what its windows allow), `hub_saturation_2` (order errors and stuck copies, likely the admission stall fixed since) and `hub_port_down_lookup` (6 routeless drops for 8 frames). None was analysed. The rest of CI (lint, test, elab, mutants, formal) took 22 minutes in a clean clone on this machine. |
 | Cover points | 57 of 95 bins were hit in the last coverage run, on a tree without the new error, drop, gate, shaper, preemption and recovery-window tests, which were written for most of the 38 missed bins and checked in the simulator through the visible counters. The uplink FIFO overflow bins and `ERR_LEAK` cannot be reached from the ports. `DROP_LATE` of a copy that fits no window is reached by `hub_late_express`, but no coverage run has counted it yet. The FRER reset by frame cannot be told from a reset by the sweep at the ports. |
 | Equivalence | The queue manager and egress now read their arrays that are not 2^n deep through copies padded to 2^n entries, and their synthesized netlists are proved with x matched, but their routed netlists were not rebuilt and proved on this RTL. The scheduler still reads past the end of an array in 2 places, and its proof gives no answer while that x must match. The credit manager's proof of its routed netlist gives no answer. It is proved in parts instead, which covers a netlist built from the parts and not the one that is laid out. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
