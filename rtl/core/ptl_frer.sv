@@ -234,7 +234,10 @@ module ptl_frer
   logic                              sweep_load;
   logic                              sweep_drain;
 
-  assign in_active = psfp_frer_side.stream_valid && !psfp_frer_side.early_drop
+  // The side is read only with its valid. While the filter's output queue is
+  // empty it shows an unwritten word, which would leave the ready unknown.
+  assign in_active = psfp_frer_commit_valid && psfp_frer_side.stream_valid
+                     && !psfp_frer_side.early_drop
                      && (psfp_frer_side.reason == DROP_NONE)
                      && (32'(psfp_frer_side.stream) < STREAMS);
 
