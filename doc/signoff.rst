@@ -757,6 +757,48 @@ Each column was measured by ``make synth`` with the units built once per
 parameter set and ``make gatesim`` on its netlist, on the shared machine
 with other jobs running.
 
+Ready of the FRER input
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole hub run above also showed the ready from ``ptl_frer`` back to
+``ptl_psfp`` (``frer_psfp_commit_ready``) unknown from 3.46 us on, with no
+effect on the hub's outputs. That time is the end of the FRER init sweep,
+1,024 clocks after reset, when the first timeout token enters the stages.
+FRER holds its input while a frame or token of the same stream is in flight,
+and it compared those streams with the side of the frame at its input. While
+the filter's output queue is empty, that side is the unwritten word at the
+queue's read pointer, so the ready was unknown whenever something was in
+flight and no frame waited. The RTL simulation never showed it, because the
+``if`` of the hazard check took the unknown comparison as false.
+
+The valid was low in every such cycle, so no transfer was taken on an
+unknown ready, and in silicon a power-up word could only lower the ready in
+cycles without a frame. We fixed it at the cause anyway, so that an unknown
+on this ready in a later netlist run points to a real fault. FRER now reads
+the side only while the valid is high, which leaves every transfer as it was. The ``frer``, ``frer_x``,
+``psfp`` and ``psfp_x`` unit tests pass on the changed RTL.
+
+We checked the fix with the RTL hub and the netlists of ``ptl_psfp`` and
+``ptl_frer`` (``make gatesim GATESIM_UNITS='psfp frer'``), running
+``hub_smoke`` on seed 1. For these runs only, a monitor bound into the hub
+counted the core clocks after reset in which the ready was unknown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before the change
+     - After the change
+   * - ``ptl_frer`` netlist alone
+     - 40,556 cells, 245 ps to spare
+     - 40,567 cells, 288 ps to spare
+   * - Clocks with the ready unknown
+     - 24,653, from 3.46 us to 80.5 us, none with the valid high
+     - none
+   * - Result
+     - passed, 660 of 660 frames matched
+     - passed, 660 of 660 frames matched
+
 Earlier runs
 ~~~~~~~~~~~~
 
