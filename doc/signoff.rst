@@ -573,8 +573,9 @@ Slack is the worst over all path groups.
      - no answer with x matched,
        proved by hand with x as don't care
 
-The queue manager and egress rows come from a later run, on the current
-RTL, than the other rows. No layout failed its report check, and no path had to be
+The queue manager and egress rows come from a later run than the other
+rows, on the RTL before their reads past the end of an array were removed
+(see Reads past the end of an array). No layout failed its report check, and no path had to be
 fixed in the RTL.
 
 The proofs of ``ptl_credit`` and ``ptl_sched`` ran out of their 30-minute
@@ -643,13 +644,13 @@ repeats it on layouts already built. The results are in the layout table above.
 Reads past the end of an array
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A few reads in the RTL can pass the end of an array that is not 2^n deep.
-For example, the queue manager picks a queue's ready flag by a 7-bit queue
-number from the scheduler, and only 88 queues exist. Simulation gives x for
-queue 88 and above, while synthesis may build any value there. The proof of
-``make pnr`` matches such an x, so it must show that no such read is ever
-reached. For these two blocks it did not get there within its budget, so
-both count as not proved. We also ran them by hand with x as don't care,
+In the RTL of the layouts above, a few reads could pass the end of an array
+that is not 2^n deep. For example, the queue manager picked a queue's ready
+flag by a 7-bit queue number from the scheduler, and only 88 queues exist.
+Simulation gives x for queue 88 and above, while synthesis may build any
+value there. The proof of ``make pnr`` matches such an x, so it must show
+that no such read is ever reached. For these two blocks it did not get there
+within its budget, so both count as not proved. We also ran them by hand with x as don't care,
 which lets the netlist take any value in place of the x. That is a weaker
 check, and it is not counted as a pass. Each proof covers the whole block at its layout size, not
 split into sub-modules and not reduced below the sizes of the layout table.
@@ -679,9 +680,186 @@ shared machine under load, the reference included.
      - proved in 1.4 minutes
 
 A read like these that a test reaches would show as x in the RTL
-simulations. Arrays of 2^n entries, or a default on these reads, could let
-both blocks be proved with x matched. The other 18 blocks were proved with x
-matched.
+simulations. The other 18 blocks were proved with x matched.
+
+In the current RTL every one of these reads goes through a copy of its array
+padded with zeros to every value of the index (128 queues, 32 contexts and
+four FIFO entries), so a number past the end reads as an empty queue, a
+context without room or a zero word. The reference of the queue manager then
+has no x at all. That of egress keeps one, the default of a few data
+multiplexers (the output word of each reader and the release of a copy) that
+no case selects. Their registers load only when one of the cases is
+selected, so that x is never reached. Both blocks were synthesized alone at
+their layout sizes and their netlists proved with x matched by the
+synthesis-only equivalence target of the tools notes, one after the other on
+2 threads while other jobs were running. The 3.6 minutes of the whole run
+include both syntheses and references. The routed netlists were not rebuilt
+on this RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - x sources in the reference
+     - Compare points
+     - Result with x matched
+     - Proof time
+   * - ``ptl_eqm``, ``DESC_DEPTH=1024``
+     - 0
+     - 3,635
+     - proved
+     - 110 s (137 s of processor time, 1.6 GB)
+   * - ``ptl_egress``, ``FREE_W=6``, ``EARLY_WORDS=6``
+     - 1
+     - 1,596
+     - proved
+     - 51 s (63 s of processor time, 2.0 GB)
+
+Scheduler without reads past the end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler's reads outside the gate unit were already in range, so the
+remaining ones were all in the gate unit. The reference read of synthesis
+warned of five of them:
+
+* the data words of the list and shaper windows (2 and 4 words, picked by a
+  3-bit word number),
+* the register response of the ten port gate units, in data and in error
+  (picked by a 4-bit port number),
+* the seconds difference of the phase finder (33 bits, picked by the step
+  counter, which runs to 62 during the division).
+
+Two more gave no warning but still left an indexed x in the reference. These
+were the projected start of the context that serves a queue (19 contexts,
+picked by a computed context number) and the queue state that a shaper reads
+(88 queues, picked by a 7-bit queue number).
+
+The windows and the port responses are now selected at constant indices.
+The phase finder reads a copy of the seconds difference padded with zeros to
+64 bits, and only the multiply steps, which stay below bit 33, use it. Both
+candidate contexts of a queue are read at constant indices and its express
+bit picks one, and a shaper reads the eight queues of its own port by class.
+For the whole scheduler this takes the warnings of the reference read from 5
+to 0 and its x sources from 2 to 1. The one left is the same kind as in
+egress, the default of case multiplexers whose registers load only when a
+case is selected. The design read of ``make elab`` drops from 8 such warnings
+to 3, which lie in admission and the link statistics, outside the scheduler.
+The gate, ``gate_x`` and sched unit tests and the top-level tests
+``hub_gating``, ``hub_gate_accuracy``, ``hub_gate_swaps``, ``hub_swap_guard``,
+``hub_late_express``, ``hub_late_swap``, ``hub_gate_never_open``,
+``hub_putback_windows`` and ``hub_cbs`` pass on this RTL.
+
+We ran the equivalence of the synthesized scheduler at full size with x
+matched, both whole with the synthesis-only equivalence target of the tools
+notes and in parts with the split target. For the split, the gate unit (``ptl_gate``) is proved
+with the shapers (``ptl_cbs``) as a black box, the shapers alone, and the
+rest of the scheduler with the gate unit as a black box. The scheduler sets
+the gate unit's ``HORIZON_NS`` and ``FETCH_LEAD_NS`` to 8000 and 400, which
+are its defaults, and the gate unit sets no parameter of the shapers, so the
+parts were proved at the values the scheduler uses. Both runs shared the
+machine, at a load average of 85 to 93 on 8 cores, and overlapped for most of
+their time. The whole proof ran on 3 threads with a budget of 60 minutes,
+the split on 2 threads with 50 minutes for each part. Proof times below are
+those of the proof alone, without synthesis and reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Cells
+     - x sources in the reference
+     - Compare points
+     - Result with x matched
+     - Proof time
+   * - ``ptl_sched`` whole
+     - 467,174
+     - 1
+     - 3,649
+     - no answer, 63 compare points open, among them the
+       shapers' give-back cost ``refund_cost_s2``
+     - budget of 3,593 s used up (4,404 s of processor time,
+       4.7 GB)
+   * - ``ptl_gate``, shapers boxed
+     - 382,178
+     - 1
+     - 8,125
+     - proved
+     - 1,344 s (1,282 s of processor time, 3.0 GB)
+   * - ``ptl_cbs``
+     - 36,236
+     - 1
+     - 1,538
+     - proved
+     - 48 s (43 s of processor time, 1.2 GB)
+   * - ``ptl_sched``, gate unit boxed
+     - 53,243
+     - 1
+     - 4,137
+     - proved
+     - 165 s (153 s of processor time, 2.0 GB)
+
+The whole scheduler counts as not proved. The split run passed and took
+28.8 minutes in all with its three syntheses and references. It proves a
+netlist of the scheduler built from its three parts, which is not the
+netlist that the layout flow builds in one piece. The routed netlist of the
+scheduler was not rebuilt on this RTL.
+
+Credit manager in parts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole credit manager gave no answer within 30 minutes, so we prove it in
+parts with the split equivalence target of the tools notes. Each of its three
+sub-units (``ptl_credit_grant``, ``ptl_credit_tx`` and ``ptl_credit_window``)
+is synthesized alone and proved against its own RTL. Then ``ptl_credit`` is
+synthesized with the three as black boxes and proved against its RTL with
+the same boxes, so its own logic and every pin of the boxes are compared.
+Together these prove a netlist of the credit manager built from the four
+parts. That netlist is not the one ``make pnr`` lays out, whose synthesis
+optimizes across the sub-unit boundaries, and it was not laid out. Every
+part was proved with x matched, at full size. The credit window is
+instantiated with its default parameters, which are the ones its own proof
+used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - x sources in the reference
+     - Compare points
+     - Result with x matched
+     - Proof time
+   * - ``ptl_credit`` with the three sub-units as boxes
+     - 1,830
+     - 0
+     - 8,471 (7,870 of them box pins)
+     - proved
+     - 6 s
+   * - ``ptl_credit_window``
+     - 8,736
+     - 0
+     - 1,954
+     - proved
+     - 11 s
+   * - ``ptl_credit_tx``
+     - 33,843
+     - 0
+     - 2,152
+     - proved
+     - 209 s (276 s of processor time, 1.5 GB)
+   * - ``ptl_credit_grant``
+     - 53,941
+     - 1
+     - 1,444
+     - proved
+     - 92 s (101 s of processor time, 1.7 GB)
+
+The figures come from one run of the split target on 2 threads, which took
+6.3 minutes in all with the four syntheses, while the machine's load average
+was near 60. The one x source that
+the reference of ``ptl_credit_grant`` names was matched like any other. The
+products and sums of its promise tree did not hold the proof up
+once the unit stood alone, so no RTL change was needed.
 
 Gate-level simulation
 ---------------------
@@ -835,10 +1013,18 @@ Not run
   times the scheduler, the largest block laid out in one run, and its RAM
   depths are package constants, so it cannot be reduced as a whole.
 * The routed netlist of ``ptl_credit`` is not proved equal to its RTL. Its
-  proof gave no answer in 30 minutes, with x matched or as don't care.
-* The proof of ``ptl_sched`` passed only in the run by hand described above,
-  with x as don't care and a budget of 60 minutes. Within the 30 minutes of
-  ``make pnr`` it gives no answer.
+  proof gave no answer in 30 minutes, with x matched or as don't care. A
+  netlist built from its four parts is proved instead (see Credit manager in
+  parts).
+* The routed netlists of ``ptl_eqm`` and ``ptl_egress`` were not rebuilt on
+  the RTL without reads past the end of an array. Only their synthesized
+  netlists are proved on it.
+* The routed netlist of ``ptl_sched`` was proved only in the run by hand
+  described above, with x as don't care and a budget of 60 minutes, on the
+  RTL before its reads past the end of an array were removed. On the current
+  RTL the whole synthesized scheduler gave no answer in 60 minutes with x
+  matched, and a netlist built from its three parts is proved instead (see
+  Scheduler without reads past the end).
 * No equivalence check covers the hub netlist of ``make synth`` as a whole.
   Each laid-out block is proved against its own RTL instead.
 * Only ``hub_smoke`` was run on the whole hub netlist, on seeds 1 and 2. The hub

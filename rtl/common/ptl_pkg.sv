@@ -109,7 +109,8 @@ package ptl_pkg;
     WERR_FRAMING   = 3'd2,
     WERR_LENGTH    = 3'd3,
     WERR_TRUNCATED = 3'd4,
-    WERR_OVERFLOW  = 3'd5
+    WERR_OVERFLOW  = 3'd5,
+    WERR_NO_SPACE  = 3'd6
   } word_err_e;
 
   // The first word of every frame (sof) is a metadata word. bytes gives the
@@ -201,6 +202,19 @@ package ptl_pkg;
     logic [7:0]  code;
     logic [31:0] value;
   } port_evt_t;
+
+  // Value of EVT_LINK_STATE from an endpoint link
+  typedef struct packed {
+    logic [27:0] rsvd;
+    logic        kept;
+    logic [1:0]  state;
+    logic        up;
+  } link_state_value_t;
+
+  // Code of EVT_LINK_STATE from an uplink, the fault it receives
+  localparam logic [1:0] FAULT_NONE = 2'd0;
+  localparam logic [1:0] FAULT_LOCAL = 2'd1;
+  localparam logic [1:0] FAULT_REMOTE = 2'd2;
 
   // Stream identification and forwarding
   typedef struct packed {
@@ -515,18 +529,21 @@ package ptl_pkg;
   };
   localparam threshold_t EG_THRESHOLD_RESET = '{reserve: (CELL_W + 1)'(64), alpha: ALPHA_EXP_ONE};
 
-  // Host hold and the descriptors the endpoint grants never promise. The
-  // host descriptor margin covers the host frames that already have their
-  // cells when the hold is raised: two in the host context and those between
-  // the contexts and admission (eight in the stream filter, eight in the
-  // recovery queue, one in admission and one behind the counts), each with
-  // up to one copy per network port.
+  // Unpromised pool. Takes without credit and the grants stop at the
+  // margins, which cover the credited cells and frames between a link's
+  // check and the buffer: 14 cells per link (12 in its crossing, one ahead
+  // in each context) and 107 frames of up to 10 copies (7 per link crossing,
+  // 2 records in each link context, the commit register and the commit
+  // pipeline). The host descriptor hold adds the host frames that already
+  // have their cells: two in the host context and those between the
+  // contexts and admission, each with up to one copy per network port.
   localparam int unsigned GRANT_QUANTUM = 16;
   localparam int unsigned COMMIT_PIPE_FRAMES = 18;
+  localparam int unsigned POOL_CELL_MARGIN = 128;
+  localparam int unsigned POOL_DESC_MARGIN = 1088;
   localparam int unsigned HOST_FRAMES_IN_FLIGHT = COMMIT_PIPE_FRAMES + 2;
-  localparam int unsigned HOST_HOLD_CELLS = 32;
-  localparam int unsigned HOST_HOLD_DESC = HOST_FRAMES_IN_FLIGHT * NUM_NET_PORTS;
-  localparam int unsigned GRANT_DESC_RESERVE = 512;
+  localparam int unsigned HOST_HOLD_DESC = POOL_DESC_MARGIN + HOST_FRAMES_IN_FLIGHT * NUM_NET_PORTS;
+  localparam int unsigned GRANT_DESC_RESERVE = 1536;
 
   // Statistics indices
   localparam int unsigned STATS_PORT_STRIDE = 64;
@@ -534,7 +551,22 @@ package ptl_pkg;
   localparam int unsigned STATS_RX_BYTES = 1;
   localparam int unsigned STATS_TX_FRAMES = 2;
   localparam int unsigned STATS_TX_BYTES = 3;
+  localparam int unsigned STATS_CRC_ERRORS = 4;
+  localparam int unsigned STATS_FRAMING_ERRORS = 5;
+  localparam int unsigned STATS_SEQUENCE_ERRORS = 6;
+  localparam int unsigned STATS_BLOCK_ERRORS = 7;
+  localparam int unsigned STATS_NAKS_SENT = 8;
+  localparam int unsigned STATS_NAKS_RECEIVED = 9;
+  localparam int unsigned STATS_TIMER_REPLAYS = 10;
+  localparam int unsigned STATS_RESENT = 11;
+  localparam int unsigned STATS_LINK_UPS = 12;
+  localparam int unsigned STATS_RESYNC_DROPPED = 13;
+  localparam int unsigned STATS_PROTOCOL_ERRORS = 14;
+  localparam int unsigned STATS_REPLAY_CORRECTED = 15;
   localparam int unsigned STATS_CREDIT_CLAMPS = 16;
+  localparam int unsigned STATS_WINDOW_MISSES = 17;
+  localparam int unsigned STATS_GATE_ABORTS = 18;
+  localparam int unsigned STATS_CUTS = 19;
   localparam int unsigned STATS_DROP_BASE = 32;
   localparam int unsigned STATS_GLOBAL_BASE = 'h2C0;
   localparam int unsigned STATS_QLINK_CORRECTED = STATS_GLOBAL_BASE + 4;

@@ -18,6 +18,8 @@ module ptl_egress
     input logic rst_n,
 
     input logic [NUM_PORTS-1:0] core_egress_port_down,
+    // Preemptable link readers drop their copies as if the port were down
+    input logic [NUM_LINKS-1:0] sched_egress_link_discard,
 
     // Dispatch from the scheduler
     input  logic                    sched_egress_dispatch_valid,
@@ -78,6 +80,7 @@ module ptl_egress
   localparam int unsigned RELEASE_COUNT_W = $clog2(RELEASE_DEPTH + 1);
   // Reads already granted that can still end a copy
   localparam int unsigned RELEASE_SLACK = 4;
+  localparam int unsigned CTX_SPAN = 2 ** CTX_W;
 
   function automatic port_t port_of_ctx(input int unsigned c);
     if (c < UPLINK_CTX_BASE) begin
@@ -132,8 +135,12 @@ module ptl_egress
   cell_t                     cell_next;
   logic                      cell_fatal;
 
-  // Dispatch routing
-  assign egress_sched_dispatch_ready = dispatch_room[sched_egress_dispatch.ctx];
+  // Dispatch routing. The room flags are padded with zeros to every value of
+  // ctx_t, so a context number past the last one reads as no room.
+  logic [CTX_SPAN-1:0] dispatch_room_padded;
+
+  assign dispatch_room_padded = CTX_SPAN'(dispatch_room);
+  assign egress_sched_dispatch_ready = dispatch_room_padded[sched_egress_dispatch.ctx];
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -143,6 +150,14 @@ module ptl_egress
   end
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_reader
+    logic reader_down;
+
+    if ((c < UPLINK_CTX_BASE) && ((c % 2) == 1)) begin : g_link_discard
+      assign reader_down = core_egress_port_down[port_of_ctx(c)] || sched_egress_link_discard[c/2];
+    end else begin : g_port_down
+      assign reader_down = core_egress_port_down[port_of_ctx(c)];
+    end
+
     ptl_egress_reader #(
         .EXPRESS_CTX    (express_ctx(c)),
         .HOST_CTX_READER(c == HOST_CTX),
@@ -153,7 +168,7 @@ module ptl_egress
     ) u_reader (
         .clk             (clk),
         .rst_n           (rst_n),
-        .port_down       (core_egress_port_down[port_of_ctx(c)]),
+        .port_down       (reader_down),
         .dispatch_push   (dispatch_push[c]),
         .dispatch        (sched_egress_dispatch),
         .dispatch_room   (dispatch_room[c]),
@@ -427,6 +442,11 @@ module ptl_egress
     end
   end
 
+  // Request index of the context that a descriptor response names
+  desc_idx_t [CTX_SPAN-1:0] desc_request_idx_padded;
+
+  assign desc_request_idx_padded = $bits(desc_request_idx_padded)'(desc_request_idx);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egress_stats_drop_valid   <= 1'b0;
@@ -454,7 +474,7 @@ module ptl_egress
     if (bufmgr_egress_desc_valid && bufmgr_egress_desc_fatal) begin
       egress_irq_desc_err.kind  <= ERR_DESC_ECC;
       egress_irq_desc_err.port  <= port_of_ctx(32'(bufmgr_egress_desc_tag));
-      egress_irq_desc_err.index <= 16'(desc_request_idx[bufmgr_egress_desc_tag]);
+      egress_irq_desc_err.index <= 16'(desc_request_idx_padded[bufmgr_egress_desc_tag]);
     end
   end
 

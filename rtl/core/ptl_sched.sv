@@ -94,6 +94,7 @@ module ptl_sched
     output logic                     sched_egress_release_valid,
     output release_t                 sched_egress_release,
     input  logic                     egress_sched_release_ready,
+    output logic     [NUM_LINKS-1:0] sched_egress_link_discard,
 
     output logic      sched_stats_drop_valid,
     output drop_evt_t sched_stats_drop
@@ -119,15 +120,14 @@ module ptl_sched
   localparam rel_t OPEN_LAG_NS = rel_t'(12);
   localparam rel_t LATEST_LAG_NS = rel_t'(13);
   localparam logic [WIN_SPAN_W-1:0] SPAN_LONGEST = '1 - 1'b1;
+  // A link frame that waits for its gate or its fetch is projected to start
+  // one port clock (6.4 ns) after the opening, the latest clock on which the
+  // link starts it. A frame behind another needs no such clock, because the
+  // link holds it until the one before has had its projected time.
+  localparam logic [BACKLOG_W:0] OPEN_START_UNITS = (BACKLOG_W + 1)'(512);
   // A gated frame on an idle context is projected to start no earlier than
   // its fetch allows, as the gate check assumes
   localparam logic [NS_W-1:0] START_FLOOR_NS = NS_W'(160);
-  // A link frame that waits for its gate is projected to start one port clock
-  // (6.4 ns) after the opening, the latest clock on which the link starts it.
-  // With no control block pending a link starts the next frame as soon as
-  // its window opens, which would otherwise be before the first frame had
-  // run for its projected time. An uplink waits for its wire anyway.
-  localparam logic [BACKLOG_W:0] OPEN_START_UNITS = (BACKLOG_W + 1)'(512);
   // A dispatch's charge lands in the backlog by the time its hold is down to
   // this
   localparam logic [HOLD_W-1:0] SHIFT_HOLD = 4'd5;
@@ -139,6 +139,7 @@ module ptl_sched
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned LATE_DEPTH = 4;
   localparam int unsigned LATE_COUNT_W = $clog2(LATE_DEPTH + 1);
+  localparam int unsigned PUTBACK_WORDS_W = 10;
 
   typedef enum logic [1:0] {
     KIND_LINK   = 2'd0,
@@ -193,6 +194,9 @@ module ptl_sched
   logic [NUM_LINKS-1:0] putback_resume;
   logic [NUM_LINKS-1:0] putback_restored;
   logic [  NUM_CTX-1:0] track_flush;
+
+  // Wire words of the aborted attempt of a pushed copy
+  logic [PUTBACK_WORDS_W-1:0] push_words;
 
   // Start records of copies put back before they started are dropped
   always_comb begin
@@ -404,16 +408,25 @@ module ptl_sched
   end
 
   // Serve stage: one context a cycle, express contexts first
-  logic   [NUM_CTX-1:0] serve_request;
-  logic   [NUM_CTX-1:0] serve_express;
-  logic   [NUM_CTX-1:0] serve_masked;
-  logic   [NUM_CTX-1:0] serve_grant;
-  ctx_t                 serve_ctx;
-  class_t               serve_class;
-  queue_t               serve_queue;
-  logic                 serve_any;
-  logic                 serve_room;
-  logic                 serve_picked_late;
+  logic     [NUM_CTX-1:0] serve_request;
+  logic     [NUM_CTX-1:0] serve_express;
+  logic     [NUM_CTX-1:0] serve_masked;
+  logic     [NUM_CTX-1:0] serve_grant;
+  ctx_t                   serve_ctx;
+  class_t                 serve_class;
+  queue_t                 serve_queue;
+  logic                   serve_any;
+  logic                   serve_room;
+  logic                   serve_avail;
+  logic                   serve_ready;
+  len_t                   serve_len;
+  backlog_t               serve_backlog;
+  logic                   serve_class_express;
+  logic                   serve_gated;
+  rel_t                   serve_open;
+  rel_t                   serve_latest;
+  logic                   serve_no_close;
+  logic                   serve_picked_late;
   // Late flags by port and class, read with the granted context's own port
   // so the read stays inside the array
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] class_late;
@@ -442,19 +455,80 @@ module ptl_sched
       .grant  (serve_grant)
   );
 
+  // Head of the class each context picked. Every array is read at a
+  // constant index here, so no read lands past the end of an array that is
+  // not 2^n deep.
+  logic [NUM_CTX-1:0] head_avail;
+  logic [NUM_CTX-1:0] head_ready;
+  len_t [NUM_CTX-1:0] head_len;
+  logic [NUM_CTX-1:0] head_express;
+  logic [NUM_CTX-1:0] head_gated;
+  rel_t [NUM_CTX-1:0] head_open;
+  rel_t [NUM_CTX-1:0] head_latest;
+  logic [NUM_CTX-1:0] head_no_close;
+
   always_comb begin
-    serve_ctx         = '0;
-    serve_class       = '0;
-    serve_queue       = '0;
-    serve_late        = 1'b0;
-    serve_picked_late = 1'b0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      head_avail[c]    = 1'b0;
+      head_ready[c]    = 1'b0;
+      head_len[c]      = '0;
+      head_express[c]  = 1'b0;
+      head_gated[c]    = 1'b0;
+      head_open[c]     = '0;
+      head_latest[c]   = '0;
+      head_no_close[c] = 1'b1;
+      if (port_of_ctx(c) < port_t'(NUM_NET_PORTS)) begin
+        head_gated[c] = gate_gated[port_of_ctx(c)];
+      end
+      for (int unsigned k = 0; k < NUM_CLASSES; k++) begin
+        if (pick_class_s1[c] == class_t'(k)) begin
+          automatic int unsigned q = port_of_ctx(c) * NUM_CLASSES + k;
+
+          head_avail[c]   = eqm_sched_nonempty[q] && !eqm_sched_busy[q];
+          head_ready[c]   = head_avail[c] && queue_eligible[q];
+          head_len[c]     = eqm_sched_head_len[q];
+          head_express[c] = cfg_sched_port[port_of_ctx(c)].express_classes[k];
+          if (q < NET_QUEUES) begin
+            head_open[c]     = gate_open[q];
+            head_latest[c]   = gate_latest[q];
+            head_no_close[c] = gate_no_close[q];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    serve_ctx           = '0;
+    serve_class         = '0;
+    serve_queue         = '0;
+    serve_avail         = 1'b0;
+    serve_ready         = 1'b0;
+    serve_late          = 1'b0;
+    serve_picked_late   = 1'b0;
+    serve_len           = '0;
+    serve_backlog       = '0;
+    serve_class_express = 1'b0;
+    serve_gated         = 1'b0;
+    serve_open          = '0;
+    serve_latest        = '0;
+    serve_no_close      = 1'b1;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       if (serve_grant[c]) begin
-        serve_ctx         = ctx_t'(c);
-        serve_class       = pick_class_s1[c];
-        serve_queue       = queue_of(port_of_ctx(c), pick_class_s1[c]);
-        serve_late        = class_late[port_of_ctx(c)][pick_class_s1[c]];
-        serve_picked_late = pick_late_s1[c];
+        serve_ctx           = ctx_t'(c);
+        serve_class         = pick_class_s1[c];
+        serve_queue         = queue_of(port_of_ctx(c), pick_class_s1[c]);
+        serve_avail         = head_avail[c];
+        serve_ready         = head_ready[c];
+        serve_late          = class_late[port_of_ctx(c)][pick_class_s1[c]];
+        serve_picked_late   = pick_late_s1[c];
+        serve_len           = head_len[c];
+        serve_backlog       = ctx_backlog[c];
+        serve_class_express = head_express[c];
+        serve_gated         = head_gated[c];
+        serve_open          = head_open[c];
+        serve_latest        = head_latest[c];
+        serve_no_close      = head_no_close[c];
       end
     end
   end
@@ -481,9 +555,8 @@ module ptl_sched
   // A put-back push takes the cycle, or a busy scheduler would starve it. A
   // context picked for a late head that is no longer late waits for the
   // next pick, since it was not checked for room.
-  assign sched_eqm_deq_valid = serve_any && eqm_sched_nonempty[serve_queue]
-                               && !eqm_sched_busy[serve_queue] && !sched_eqm_push_valid
-                               && (serve_late || (queue_eligible[serve_queue] && !serve_held
+  assign sched_eqm_deq_valid = serve_any && serve_avail && !sched_eqm_push_valid
+                               && (serve_late || (serve_ready && !serve_held
                                                   && !serve_picked_late));
   assign sched_eqm_deq_queue = serve_queue;
   assign sched_credit_deq_late = serve_late;
@@ -516,24 +589,18 @@ module ptl_sched
       ctx_s2      <= serve_ctx;
       class_s2    <= serve_class;
       late_s2     <= serve_late;
-      len_s2      <= eqm_sched_head_len[serve_queue];
-      backlog_s2  <= ctx_backlog[serve_ctx];
+      len_s2      <= serve_len;
+      backlog_s2  <= serve_backlog;
       sec_s2      <= timebase_sched_time.sec[0];
       ns_s2       <= timebase_sched_time.ns;
-      gated_s2    <= 1'b0;
-      open_s2     <= '0;
-      latest_s2   <= '0;
-      no_close_s2 <= 1'b1;
-      if (serve_queue < queue_t'(NET_QUEUES)) begin
-        gated_s2    <= gate_gated[serve_queue[QUEUE_W-1:CLASS_W]];
-        open_s2     <= gate_open[serve_queue];
-        latest_s2   <= gate_latest[serve_queue];
-        no_close_s2 <= gate_no_close[serve_queue];
-      end
+      gated_s2    <= serve_gated;
+      open_s2     <= serve_open;
+      latest_s2   <= serve_latest;
+      no_close_s2 <= serve_no_close;
       if (kind_of_ctx(serve_ctx) == KIND_LINK) begin
         express_s2 <= !serve_ctx[0];
       end else begin
-        express_s2 <= cfg_sched_port[port_of_ctx(32'(serve_ctx))].express_classes[serve_class];
+        express_s2 <= serve_class_express;
       end
     end
   end
@@ -704,11 +771,15 @@ module ptl_sched
     end
   end
 
-  // Shaper give-back of a copy pushed back to its queue head. A push takes
-  // the cycle from the dequeue, so the give-back never meets a charge.
-  logic   refund_valid_s2;
-  queue_t refund_queue_s2;
-  len_t   refund_len_s2;
+  // Shaper give-back of a copy pushed back to its queue head, less the wire
+  // words of its aborted attempt. A push takes the cycle from the dequeue, so
+  // the give-back never meets a charge.
+  logic                         refund_valid_s2;
+  queue_t                       refund_queue_s2;
+  len_t                         refund_len_s2;
+  logic   [PUTBACK_WORDS_W-1:0] refund_words_s2;
+  logic   [         UNIT_W-1:0] refund_charged;
+  logic   [         UNIT_W-1:0] refund_spent;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -724,12 +795,17 @@ module ptl_sched
     if (sched_eqm_push_valid) begin
       refund_queue_s2 <= sched_eqm_push_queue;
       refund_len_s2   <= sched_eqm_push_entry.len;
+      refund_words_s2 <= push_words;
     end
     if (refund_valid_s2) begin
       refund_queue_s3 <= refund_queue_s2;
-      refund_bits_s3  <= 16'(link_words_of(refund_len_s2)) << 4;
+      refund_bits_s3  <= (refund_charged > refund_spent) ?
+          16'(refund_charged - refund_spent) << 4 : '0;
     end
   end
+
+  assign refund_charged = link_words_of(refund_len_s2);
+  assign refund_spent   = UNIT_W'(refund_words_s2);
 
   // Room is checked against the count before each dequeue
   /* verilator lint_off UNUSEDSIGNAL */
@@ -824,7 +900,8 @@ module ptl_sched
     end
 
     ptl_sched_putback #(
-        .DEPTH(PUTBACK_DEPTH)
+        .DEPTH  (PUTBACK_DEPTH),
+        .WORDS_W(PUTBACK_WORDS_W)
     ) u_putback (
         .clk              (clk),
         .rst_n            (rst_n),
@@ -841,12 +918,14 @@ module ptl_sched
         .link_stop        (putback_stop),
         .link_resume      (putback_resume),
         .link_restored    (putback_restored),
+        .link_discard     (sched_egress_link_discard),
         .release_valid    (putback_release_valid),
         .release_copy     (putback_release),
         .release_ready    (egress_sched_release_ready),
         .push_valid       (sched_eqm_push_valid),
         .push_queue       (sched_eqm_push_queue),
         .push_entry       (sched_eqm_push_entry),
+        .push_words       (push_words),
         .push_ready       (eqm_sched_push_ready)
     );
   end else begin : g_no_putback
@@ -864,9 +943,11 @@ module ptl_sched
     assign putback_restored = '0;
     assign putback_release_valid = 1'b0;
     assign putback_release = '0;
+    assign sched_egress_link_discard = '0;
     assign sched_eqm_push_valid = 1'b0;
     assign sched_eqm_push_queue = '0;
     assign sched_eqm_push_entry = '0;
+    assign push_words = '0;
   end
 
   // Stage 4: backlog charge
@@ -881,7 +962,8 @@ module ptl_sched
   logic     [BACKLOG_W:0] charge_start;
   logic     [BACKLOG_W:0] open_start_units;
 
-  assign open_start_units = (kind_s3 == KIND_LINK) ? OPEN_START_UNITS : '0;
+  assign open_start_units = ((kind_s3 == KIND_LINK) && (open_offset != backlog_ns_s3)) ?
+                            OPEN_START_UNITS : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

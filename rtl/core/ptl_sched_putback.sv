@@ -3,10 +3,13 @@
 // released, or put back. After a put-back the context stops, and once every
 // copy has been reported and fetched the put-back copies are pushed to the
 // heads of their queues, newest first, so each queue gets them back in order.
+// A port that goes down during a put-back keeps its episode, and every copy
+// from the first put back on is pushed back as if the link had reported it so.
 module ptl_sched_putback
   import ptl_pkg::*;
 #(
-    parameter int unsigned DEPTH = 16
+    parameter int unsigned DEPTH   = 16,
+    parameter int unsigned WORDS_W = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,15 +35,17 @@ module ptl_sched_putback
     output logic [NUM_LINKS-1:0] link_stop,
     output logic [NUM_LINKS-1:0] link_resume,
     output logic [NUM_LINKS-1:0] link_restored,
+    output logic [NUM_LINKS-1:0] link_discard,
 
     output logic     release_valid,
     output release_t release_copy,
     input  logic     release_ready,
 
-    output logic    push_valid,
-    output queue_t  push_queue,
-    output qentry_t push_entry,
-    input  logic    push_ready
+    output logic                  push_valid,
+    output queue_t                push_queue,
+    output qentry_t               push_entry,
+    output logic    [WORDS_W-1:0] push_words,
+    input  logic                  push_ready
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH) + 1;
@@ -63,35 +68,39 @@ module ptl_sched_putback
 
   // Pointers per link, oldest first: release (rd), lost up to (lost), put
   // back from (pb), reported up to (rep), fetched up to (fet), written (wr)
-  record_t [NUM_LINKS-1:0][DEPTH-1:0] store;
-  logic    [NUM_LINKS-1:0][DEPTH-1:0] dropped;
-  ptr_t    [NUM_LINKS-1:0]            rd;
-  ptr_t    [NUM_LINKS-1:0]            lost;
-  ptr_t    [NUM_LINKS-1:0]            pb;
-  ptr_t    [NUM_LINKS-1:0]            rep;
-  ptr_t    [NUM_LINKS-1:0]            fet;
-  ptr_t    [NUM_LINKS-1:0]            wr;
-  logic    [NUM_LINKS-1:0]            putting_back;
-  logic    [NUM_LINKS-1:0]            down_q;
+  record_t [NUM_LINKS-1:0][DEPTH-1:0]              store;
+  logic    [NUM_LINKS-1:0][DEPTH-1:0]              dropped;
+  ptr_t    [NUM_LINKS-1:0]                         rd;
+  ptr_t    [NUM_LINKS-1:0]                         lost;
+  ptr_t    [NUM_LINKS-1:0]                         pb;
+  ptr_t    [NUM_LINKS-1:0]                         rep;
+  ptr_t    [NUM_LINKS-1:0]                         fet;
+  ptr_t    [NUM_LINKS-1:0]                         wr;
+  logic    [NUM_LINKS-1:0]                         putting_back;
+  logic    [NUM_LINKS-1:0]                         down_in_putback;
+  logic    [NUM_LINKS-1:0]                         down_q;
 
   // Offsets from the release pointer
-  ptr_t    [NUM_LINKS-1:0]            count;
-  ptr_t    [NUM_LINKS-1:0]            lost_off;
-  ptr_t    [NUM_LINKS-1:0]            pb_off;
-  ptr_t    [NUM_LINKS-1:0]            rep_off;
-  ptr_t    [NUM_LINKS-1:0]            fet_off;
+  ptr_t    [NUM_LINKS-1:0]                         count;
+  ptr_t    [NUM_LINKS-1:0]                         lost_off;
+  ptr_t    [NUM_LINKS-1:0]                         pb_off;
+  ptr_t    [NUM_LINKS-1:0]                         rep_off;
+  ptr_t    [NUM_LINKS-1:0]                         fet_off;
 
-  logic    [NUM_LINKS-1:0]            report_done;
-  logic    [NUM_LINKS-1:0]            report_putback;
-  logic    [NUM_LINKS-1:0]            down_edge;
-  logic    [NUM_LINKS-1:0]            release_request;
-  logic    [NUM_LINKS-1:0]            release_grant;
-  logic    [NUM_LINKS-1:0]            restore_request;
-  logic    [NUM_LINKS-1:0]            restore_grant;
-  logic    [NUM_LINKS-1:0]            push_busy;
-  logic                               release_load;
-  logic                               push_load;
-  logic    [   LINK_W-1:0]            push_link;
+  logic    [NUM_LINKS-1:0]                         report_done;
+  logic    [NUM_LINKS-1:0]                         report_putback;
+  logic    [NUM_LINKS-1:0]                         down_edge;
+  logic    [NUM_LINKS-1:0]                         release_request;
+  logic    [NUM_LINKS-1:0]                         release_grant;
+  logic    [NUM_LINKS-1:0]                         restore_request;
+  logic    [NUM_LINKS-1:0]                         restore_grant;
+  logic    [NUM_LINKS-1:0]                         push_busy;
+  logic                                            release_load;
+  logic                                            push_load;
+  logic    [   LINK_W-1:0]                         push_link;
+
+  // Wire words of each copy's aborted attempt, from its put-back report
+  logic    [NUM_LINKS-1:0][DEPTH-1:0][WORDS_W-1:0] attempt_words;
 
   always_comb begin
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
@@ -123,6 +132,10 @@ module ptl_sched_putback
       push_busy[l] = push_valid && (push_link == LINK_W'(l));
 
       link_stop[l] = putting_back[l] || (32'(count[l]) >= DEPTH);
+
+      // The link that comes back up knows nothing of the put-back, so the
+      // reader drops what is left of these copies rather than send it
+      link_discard[l] = down_in_putback[l];
     end
   end
 
@@ -185,13 +198,16 @@ module ptl_sched_putback
     end
   end
 
-  record_t restore_record;
+  record_t               restore_record;
+  logic    [WORDS_W-1:0] restore_words;
 
   always_comb begin
     restore_record = '0;
+    restore_words  = '0;
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
       if (restore_grant[l]) begin
         restore_record = store[l][slot(wr[l]-1'b1)];
+        restore_words  = attempt_words[l][slot(wr[l]-1'b1)];
       end
     end
   end
@@ -212,6 +228,7 @@ module ptl_sched_putback
     if (restore_grant != '0) begin
       push_queue <= restore_record.qid;
       push_entry <= restore_record.entry;
+      push_words <= restore_words;
     end
   end
 
@@ -225,6 +242,7 @@ module ptl_sched_putback
       fet           <= '0;
       wr            <= '0;
       putting_back  <= '0;
+      down_in_putback <= '0;
       down_q        <= '0;
       link_resume   <= '0;
       link_restored <= '0;
@@ -238,7 +256,7 @@ module ptl_sched_putback
         if (released) rd[l] <= rd[l] + 1'b1;
 
         // Trailing pointers follow the release
-        if (down_edge[l]) begin
+        if (down_edge[l] && !putting_back[l]) begin
           lost[l] <= fet[l];
         end else if (released && (lost_off[l] == '0)) begin
           lost[l] <= rd[l] + 1'b1;
@@ -246,6 +264,8 @@ module ptl_sched_putback
 
         if (report_done[l] || report_putback[l]) begin
           rep[l] <= rep[l] + 1'b1;
+        end else if (down_in_putback[l] || (down_edge[l] && putting_back[l])) begin
+          rep[l] <= wr[l];
         end else if (released && (rep_off[l] == '0)) begin
           rep[l] <= rd[l] + 1'b1;
         end
@@ -261,9 +281,7 @@ module ptl_sched_putback
         end
 
         // Put-back episode
-        if (down_edge[l]) begin
-          putting_back[l] <= 1'b0;
-        end else if (report_putback[l] && !putting_back[l]) begin
+        if (report_putback[l] && !putting_back[l]) begin
           putting_back[l] <= 1'b1;
           pb[l]           <= rep[l];
         end else if (putting_back[l] && (pb_off[l] == '0) && (count[l] == '0) && !push_busy[l]) begin
@@ -278,6 +296,12 @@ module ptl_sched_putback
         end else if (recorded) begin
           link_resume[l] <= 1'b0;
         end
+
+        if (down_edge[l] && putting_back[l]) begin
+          down_in_putback[l] <= 1'b1;
+        end else if (restore_grant[l] || !putting_back[l]) begin
+          down_in_putback[l] <= 1'b0;
+        end
       end
     end
   end
@@ -288,6 +312,21 @@ module ptl_sched_putback
       if (record_valid && (record_link == LINK_W'(l))) begin
         store[l][slot(wr[l])].qid   <= record_queue;
         store[l][slot(wr[l])].entry <= record_entry;
+      end
+    end
+  end
+
+  // A count too wide for the record cannot come from a packet of at most
+  // 1,518 bytes, so it is kept at the largest value. A copy pushed back after
+  // a port-down gets no report, so its count starts at zero.
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      if (record_valid && (record_link == LINK_W'(l))) begin
+        attempt_words[l][slot(wr[l])] <= '0;
+      end
+      if (report_putback[l]) begin
+        attempt_words[l][slot(rep[l])] <= ((report_evt[l].value >> WORDS_W) != '0) ? '1 :
+            WORDS_W'(report_evt[l].value);
       end
     end
   end

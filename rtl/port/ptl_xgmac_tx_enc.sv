@@ -20,6 +20,7 @@ module ptl_xgmac_tx_enc
     output logic                     in_ready,
     input  ctime_t                   local_ctime,
     input  logic     [          1:0] link_fault,
+    input  logic                     core_up,
     output logic     [WORD_BITS-1:0] xgmii_txd,
     output logic     [          7:0] xgmii_txc,
     output eg_meta_t                 frame_meta,
@@ -29,11 +30,10 @@ module ptl_xgmac_tx_enc
     output logic                     evt_underrun,
     output logic                     copy_end,
     output logic                     copy_sent,
-    output logic                     copy_late
+    output logic                     copy_late,
+    output logic                     copy_down
 );
 
-  localparam logic [1:0] FAULT_NONE = 2'd0;
-  localparam logic [1:0] FAULT_LOCAL = 2'd1;
   localparam logic [WORD_BITS-1:0] IDLE_DATA = {8{8'h07}};
   localparam logic [WORD_BITS-1:0] PREAMBLE_DATA = 64'hD555_5555_5555_55FB;
   localparam logic [WORD_BITS-1:0] REMOTE_FAULT_DATA = 64'h0200_009C_0200_009C;
@@ -124,7 +124,8 @@ module ptl_xgmac_tx_enc
   assign meta_take = !pending && in_meta_valid;
   assign stray_take = (state == ENC_IDLE) && !pending && !in_meta_valid && in_valid;
   assign discard    = (state == ENC_IDLE) && pending &&
-                      ((link_fault != FAULT_NONE) || (meta.gated && window_valid && window_closed_q));
+                      ((link_fault != FAULT_NONE) || !core_up ||
+                       (meta.gated && window_valid && window_closed_q));
   assign window_ok = !meta.gated || (window_valid && window_inside_q);
   assign data_ok = in_valid && (in_next_valid || in_last);
   assign ipg_needed = IPG_MIN + 5'(deficit);
@@ -284,6 +285,9 @@ module ptl_xgmac_tx_enc
   // metadata.
   assign copy_end     = in_valid && in_ready && in_last;
   assign copy_sent    = copy_end && (state == ENC_SEND);
-  assign copy_late    = discard;
+  // A fault or the core going down takes the port down, so those discards
+  // count as port-down drops even where the window has also passed
+  assign copy_late    = discard && (link_fault == FAULT_NONE) && core_up;
+  assign copy_down    = discard && ((link_fault != FAULT_NONE) || !core_up);
 
 endmodule

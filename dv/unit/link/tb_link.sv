@@ -675,15 +675,16 @@ module tb;
     // First transmissions of preemptable packets against their gate close
     is_new = (int'(hdr.seq) == int'(wire_next_seq[link]));
     if (is_new) wire_next_seq[link] = (wire_next_seq[link] + 1) % 4096;
-    // Holds against the tags: no preemptable start inside a hold, and with
-    // no express traffic every cut comes from a hold, within 64 bytes and the
-    // frame's tail (35 words) and a clock of its tag
+    // Holds against the tags: no preemptable start inside a hold, replays
+    // included, and with no express traffic every cut comes from a hold,
+    // within 64 bytes and the frame's tail (35 words) and a clock of its tag
+    if (!hdr.express && !(payload == 0 && term == K_ABORT) &&
+        held_throughout(link, wire_start_ns[link] - 7, wire_start_ns[link] + 7)) begin
+      held_starts[link]++;
+      fail($sformatf("link %0d started a preemptable %s link frame at %0d ns inside a hold", link,
+                     is_new ? "new" : "replayed", wire_start_ns[link]));
+    end
     if (is_new && !hdr.express && !(payload == 0 && term == K_ABORT)) begin
-      if (held_throughout(link, wire_start_ns[link] - 7, wire_start_ns[link] + 7)) begin
-        held_starts[link]++;
-        fail($sformatf("link %0d started a preemptable link frame at %0d ns inside a hold", link,
-                       wire_start_ns[link]));
-      end
       if (sweep && term == K_END_MORE && payload < 256) begin
         longint after;
         after = now_ns - hold_since(link, now_ns);
@@ -900,6 +901,7 @@ module tb;
   int unsigned limit_errors  [2];
   int unsigned restarts      [2];
   int unsigned corrected     [2];
+  int unsigned tx_counted    [2];
   int unsigned hold_events   [2];
   longint      hold_tag_ns   [2];
   int unsigned misses        [2];
@@ -1051,7 +1053,10 @@ module tb;
               if (traffic_on) restarts[l]++;
               marker_delay[l] = 4 + $urandom % 20;
             end
-            EVT_STAT: if (evt_out[l].code == 8'd15) corrected[l] += evt_out[l].value;
+            EVT_STAT: begin
+              if (evt_out[l].code == 8'd15) corrected[l] += evt_out[l].value;
+              if (evt_out[l].code == 8'(STATS_TX_FRAMES)) tx_counted[l] += evt_out[l].value;
+            end
             EVT_LINK_STATE: begin
               link_is_up[l] = evt_out[l].value[0];
               if (evt_out[l].value[0]) link_up_events[l]++;
@@ -1354,6 +1359,13 @@ module tb;
                "dir %0d kind %0d delivered %0d of %0d", d, k, good_count[d][k], expect_good[d][k]));
         end
       end
+      // A copy counted as sent must have reached the peer. With resets or
+      // link drops a delivered packet can still be lost in the peer's sink.
+      $display("link %0d: %0d copies counted as sent, %0d delivered", d, tx_counted[d],
+               good_count[d][0] + good_count[d][1]);
+      if (resets == 0 && link_drops == 0 && tx_counted[d] > good_count[d][0] + good_count[d][1])
+        fail($sformatf("link %0d counted %0d copies as sent, but only %0d were delivered", d,
+                       tx_counted[d], good_count[d][0] + good_count[d][1]));
       $display("link %0d: %0d link frames, %0d blocks, %0d cuts, %0d bit flips", d, wire_frames[d],
                wire_blocks[d], wire_cuts[d], flips[d]);
       $display("link %0d: %0d empty abort frames", d, wire_closes[d]);

@@ -23,6 +23,7 @@ module tb;
     bit                  poison;
     bit                  line_error;
     bit                  dropped;
+    bit                  fault_drop;
     int                  stored_len;
     int                  start_lane;
     int                  ipg;
@@ -313,6 +314,7 @@ module tb;
     frame.data    = line_bytes;
     frame.poison  = poison;
     frame.dropped = !expect_sent;
+    frame.fault_drop = !expect_sent && tx_fault;
     frame.stored_len = stored.size();
     tx_expected.push_back(frame);
   endfunction
@@ -329,6 +331,11 @@ module tb;
   longint    copy_frames;
   longint    copy_bytes;
   longint    copy_late;
+  longint    copy_down;
+  longint    frames_cut;
+  // Set while copies are pushed into a received fault, which drops them as
+  // port-down rather than late
+  bit        tx_fault;
   int        in_ready_low_cycles;
   int        in_ready_low_at_word;
   int        in_ready_low_length = 4;
@@ -566,11 +573,14 @@ module tb;
   endtask
 
   // Copies counted by the port: sent once with their stored bytes, poisoned
-  // and underrun copies not at all, discarded ones as late
+  // and underrun copies not at all, discarded ones as late or, in a fault, as
+  // port-down
   function automatic void count_copy(input port_evt_t evt);
     if (evt.code == 8'(STATS_TX_FRAMES)) copy_frames += longint'(evt.value);
     else if (evt.code == 8'(STATS_TX_BYTES)) copy_bytes += longint'(evt.value);
     else if (evt.code == 8'(STATS_DROP_BASE + DROP_LATE)) copy_late += longint'(evt.value);
+    else if (evt.code == 8'(STATS_DROP_BASE + DROP_PORT_DOWN)) copy_down += longint'(evt.value);
+    else if (evt.code == 8'(STATS_DROP_BASE + DROP_TRUNCATED)) frames_cut += longint'(evt.value);
     else `TB_ERROR(("uplink counted %0d in counter %0d", evt.value, evt.code));
   endfunction
 
@@ -581,27 +591,34 @@ module tb;
     longint good_frames;
     longint good_bytes;
     longint late;
+    longint down;
     index = 0;
 
     wait_cycles(40);
     good_frames = 0;
     good_bytes = 0;
     late = 0;
+    down = 0;
     foreach (tx_expected[i]) begin
-      if (tx_expected[i].dropped) begin
+      if (tx_expected[i].fault_drop) begin
+        down++;
+      end else if (tx_expected[i].dropped) begin
         late++;
       end else if (!tx_expected[i].poison && !tx_expected[i].line_error) begin
         good_frames++;
         good_bytes += tx_expected[i].stored_len;
       end
     end
-    if (copy_frames != good_frames || copy_bytes != good_bytes || copy_late != late) begin
-      `TB_ERROR(("%s: counted %0d frames, %0d bytes and %0d late, expected %0d, %0d and %0d",
-                 phase, copy_frames, copy_bytes, copy_late, good_frames, good_bytes, late));
+    if (copy_frames != good_frames || copy_bytes != good_bytes || copy_late != late ||
+        copy_down != down) begin
+      `TB_ERROR(("%s: frames, bytes, late, port-down counted %0d %0d %0d %0d, expected %0d %0d %0d %0d",
+                 phase, copy_frames, copy_bytes, copy_late, copy_down, good_frames, good_bytes,
+                 late, down));
     end
     copy_frames = 0;
     copy_bytes = 0;
     copy_late = 0;
+    copy_down = 0;
     while (tx_expected.size() != 0) begin
       expected = tx_expected.pop_front();
       if (expected.dropped) continue;
@@ -1157,8 +1174,10 @@ module tb;
     meta          = plain_meta();
     meta.gated    = 1'b1;
     meta.win_span = '1;
+    tx_fault = 1'b1;
     tx_push(bytes, meta, 1'b0, 1'b0);
     tx_push(bytes, plain_meta(), 1'b0, 1'b0);
+    tx_fault = 1'b0;
     remote_fault_words = 0;
     wait_rx_idle();
     check_tx("remote fault");
@@ -1207,6 +1226,56 @@ module tb;
     rx_word_end();
     wait_rx_idle();
     check_rx("reset then a frame at once");
+
+    // Core down in mid-frame both ways, then a frame each way
+    $display("%0t phase: %s", $time, "Core down in mid-frame both ways");
+    frames_cut = 0;
+    copy_down  = 0;
+    make_frame(bytes, 1000, 1'b0, 1'b0, 16'h0, 16'h0);
+    tx_push(bytes, plain_meta(), 1'b0, 1'b1);
+    void'(tx_expected.pop_back());
+    rx_good(1500, 1'b0, 1'b0, 1'b0, 12);
+    rx_word_end();
+    void'(rx_expected.pop_back());
+    wait_cycles(60);
+    if (!mon_in_frame || !rx_in_frame) begin
+      `TB_ERROR(("core down: frames not in progress (transmit %0b, receive %0b)", mon_in_frame,
+                 rx_in_frame));
+    end
+    #2;
+    xing_port_core_up = 1'b0;
+    eg_queue.delete();
+    rx_in_frame = 1'b0;
+    wait_rx_idle();
+    events.delete();
+    xing_port_core_up = 1'b1;
+    make_frame(bytes, 300, 1'b0, 1'b0, 16'h0, 16'h0);
+    tx_push(bytes, plain_meta(), 1'b0, 1'b1);
+    rx_good(300, 1'b0, 1'b0, 1'b0, 12);
+    rx_word_end();
+    wait_rx_idle();
+    wait_tx_idle();
+    if (frames_cut != 1 || copy_down != 1) begin
+      `TB_ERROR(("core down: %0d truncated frames and %0d port-down copies, expected 1 and 1",
+                 frames_cut, copy_down));
+    end
+    copy_down = 0;
+    // The cut copy ends on the line with /E/ or a bad FCS
+    if (tx_received.size() == 0) begin
+      `TB_ERROR(("core down: the cut copy never ended on the line"));
+    end else begin
+      frame = tx_received.pop_front();
+      if (!frame.line_error) begin
+        stored = frame.data;
+        repeat (4) void'(stored.pop_back());
+        append_fcs(stored, 1'b0);
+        if (same_bytes(stored, frame.data)) `TB_ERROR(("core down: cut copy ended with a good FCS"));
+      end
+    end
+    check_rx("core down");
+    check_tx("core down");
+    if (count_events(EVT_ERROR) != 0) `TB_ERROR(("core down: error event for a cut frame"));
+    events.delete();
 
     if (error_count == 0) begin
       $display("PASS tb_xgmac");
