@@ -62,6 +62,8 @@ module ptl_pool_chk
 
 endmodule
 
+// The bind reads nets inside the hub, which a netlist does not keep by name
+`ifndef PTL_GATE_LEVEL
 bind ptl_hub ptl_pool_chk pool_chk (
     .clk           (core_clk),
     .rst_n         (core_rst_sync_n),
@@ -71,3 +73,4 @@ bind ptl_hub ptl_pool_chk pool_chk (
     .promised_cells(credit_admit_promised_cells),
     .promised_desc (credit_admit_promised_desc)
 );
+`endif
