@@ -864,8 +864,9 @@ once the unit stood alone, so no RTL change was needed.
 Gate-level simulation
 ---------------------
 
-``make gatesim`` runs ``hub_smoke`` at gate level with the PDK's cell models
-and no timing, from an all-X start. A checker bound into the hub asserts that
+``make gatesim`` runs one top-level test (``hub_smoke`` unless another is
+named) at gate level with the PDK's cell models and no timing, from an all-X
+start. A checker bound into the hub asserts that
 every control output (``link_tx_k``, ``xgmii_txc``, ``s_axis_tready``,
 ``m_axis_tvalid``, ``apb_pready``, ``apb_pslverr`` and ``irq``) is known 16
 clocks after its own domain and the core leave reset, and stays known for the
@@ -977,6 +978,59 @@ counted the core clocks after reset in which the ready was unknown.
      - passed, 660 of 660 frames matched
      - passed, 660 of 660 frames matched
 
+Release tree
+~~~~~~~~~~~~
+
+The release tree (commit ``e3b2422``) does not synthesize as it stands. The
+storage of the link form of the port crossing's publishing FIFO
+(``ptl_frame_fifo``) is one array of 4,672 bits, and synthesis refuses an
+array over 4,096 bits that is not behind a RAM wrapper. We therefore ran the
+release tree with two changes: the FRER change above, and the banked storage
+of that FIFO from commit ``01b2602``, which splits it into banks of at most
+4,096 bits and changes no other RTL. The pool checker binds to nets inside
+the hub, which the netlist does not keep by name, so netlist runs leave it
+out.
+
+Both tests ran on one netlist, built once per parameter set as above, with
+``make gatesim`` and the seed of the test's line in ``dv/top/tests.list``.
+``hub_fcs_errors`` was picked as the traffic test with errors because it
+simulates 249 us, while ``hub_link_errors`` simulates 545 us, which at the
+rate of these runs would take about 80 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``hub_smoke``
+     - ``hub_fcs_errors``
+   * - Seed
+     - 1
+     - 8
+   * - Netlist
+     - 1,700,987 cells, 383,869 registers
+     - the same netlist
+   * - Synthesis, time and memory
+     - 6 minutes, 2.3 GB
+     - the same run
+   * - Simulated time
+     - 236 us
+     - 249 us
+   * - Run time and memory of the simulation
+     - 34 minutes, 3.8 GB
+     - 34 minutes, 3.8 GB
+   * - Result
+     - passed, 660 of 660 frames matched and every control output
+       known
+     - passed, 477 of 477 frames matched, every drop counter equal to
+       the model and every control output known
+
+The FRER input ready was also watched in both runs by the monitor described
+above. It was known in every core clock after reset, 75,548 clocks in
+``hub_smoke`` and 79,708 in ``hub_fcs_errors``. On an earlier tree (commit
+``3628195`` with the same two changes) both tests passed as well. There the
+``hub_smoke`` run restarted once from time zero after an internal fault of
+the simulator (see the tools notes), and its second pass passed.
+
 Earlier runs
 ~~~~~~~~~~~~
 
@@ -1027,8 +1081,12 @@ Not run
   Scheduler without reads past the end).
 * No equivalence check covers the hub netlist of ``make synth`` as a whole.
   Each laid-out block is proved against its own RTL instead.
-* Only ``hub_smoke`` was run on the whole hub netlist, on seeds 1 and 2. The hub
-  netlist of ``make synth``, with each place of a unit built where it stands,
-  was not simulated.
+* On the release tree only ``hub_smoke`` (seed 1) and ``hub_fcs_errors``
+  (seed 8) were run on the whole hub netlist, and only with the banked
+  crossing FIFO that the tree lacks. ``hub_link_errors`` was not run on a
+  netlist. The hub netlist of ``make synth``, with each place of a unit built
+  where it stands, was not simulated.
+* The release tree itself stops in synthesis on the 4,672-bit array of the
+  link crossing's publishing FIFO.
 * The flight queue of ``ptl_frer`` stays in flops although it is behind the
   RAM wrapper, as described below.

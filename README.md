@@ -125,7 +125,7 @@ measured it. The `make test` figures are those of the last full CI run.
 | Equivalence of synthesized netlists, current RTL | queue manager (`DESC_DEPTH=1024`) proved with x matched in 110 s, egress in 51 s, with no read past the end of an array left in either | every block | `make eqcheck-synth PNR_BLOCKS="eqm egress"` |
 | Equivalence of the scheduler in parts, current RTL | the gate unit with its shapers as a black box, the shapers, and the rest with the gate unit as a black box, every part at full size and proved with x matched, the longest (the gate unit) in 1,344 s, 28.8 minutes in all with synthesis. The whole scheduler gave no answer in 60 minutes | every block | `make eqcheck-split PNR_BLOCKS=sched` |
 | Equivalence of the credit manager in parts | its three sub-units proved alone and the rest with them as black boxes, every part with x matched, the longest (`ptl_credit_tx`) in 209 s, 6.3 minutes in all with synthesis | every block | `make eqcheck-split PNR_BLOCKS=credit` |
-| Netlist simulation from X | the whole hub netlist (1,692,625 cells, each unit synthesized once per parameter set) passes `hub_smoke` on seeds 1 and 2 with every control output known after reset, on the tree before the last link, admission and port count changes | the whole hub | `make gatesim` (settings in `tools/README.rst`) |
+| Netlist simulation from X | the whole hub netlist (1,700,987 cells, each unit synthesized once per parameter set) passes `hub_smoke` (seed 1) and `hub_fcs_errors` (seed 8) with every control output known after reset, on the release tree `e3b2422` with the FRER input change and the banked link crossing FIFO of `01b2602` | the whole hub | `make gatesim` (settings in `tools/README.rst`) |
 | Mutants | 30 of 30 rows killed by their catching tests, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
 | Formal proofs | full proofs of the FIFO, asynchronous FIFO, arbiter, SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12), queue order with one copy of a queue link damaged (depth 14), a queue cut by two damaged copies with every copy behind it released once with its cells by the end of the sweep (depth 16, at 2 descriptors), FRER at most once and in order (depth 24, depth 28 across recovery resets, and depth 20 with frames through the flight queue RAM) and the link crossing FIFO that publishes whole frames (depth 20) | | `make formal` (the queue manager and FRER proofs rerun after their property files changed, the others not rerun) |
 | Protocol models | link messages (5.4 M states), drain (2.2 M), link-domain reset (2.4 M), any two faults at two packets (31.3 M), put-back (4,132), credit pipeline (382 k) and replay pipeline (37 k) states, no error. The two-fault run took 280 s, every other run at most 125 s | each under five minutes | `make model` with `MODEL_THREADS=2` |
@@ -153,7 +153,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Cover points | 57 of 95 bins were hit in the last coverage run, on a tree without the new error, drop, gate, shaper, preemption and recovery-window tests, which were written for most of the 38 missed bins and checked in the simulator through the visible counters. The uplink FIFO overflow bins and `ERR_LEAK` cannot be reached from the ports, and the cover module gives the reason next to each. `DROP_LATE` of a copy that fits no window is reached by `hub_late_express`, but no coverage run has counted it yet. The FRER reset by frame cannot be told from a reset by the sweep at the ports. |
 | Equivalence | The queue manager and egress now read their arrays that are not 2^n deep through copies padded to 2^n entries, and their synthesized netlists are proved with x matched, but their routed netlists were not rebuilt and proved on this RTL. The scheduler no longer reads past the end of an array either. Its synthesized netlist gave no answer in 60 minutes with x matched, with 63 compare points open, so it is proved in three parts (the gate unit, its shapers and the rest), which covers a netlist built from the parts. Its routed netlist was not rebuilt and proved on this RTL. The credit manager's proof of its routed netlist gives no answer. It is proved in parts instead, which covers a netlist built from the parts and not the one that is laid out. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
 | Layout | The hub has not been laid out whole. The link crossing, the FRER unit, the buffer manager, the queue manager, admission, the ingress, the credit manager and the gate unit changed after their layouts and proofs, which were not rerun. Hold slack at the fast corner is 7.4 ps on the scheduler and 8.8 ps on the queue manager. |
-| Netlist simulation | Only `hub_smoke` runs on the whole hub netlist, and that netlist keeps one copy of each unit per parameter set. The netlist of the default `make synth` was not simulated. The unknown FRER input ready of that run (`frer_psfp_commit_ready`, from 3.46 us) is fixed in the RTL and gone from the run with the FRER and filter netlists, but the whole hub netlist has not been rerun since. |
+| Netlist simulation | The release tree `e3b2422` does not synthesize, because the publishing FIFO of the link crossing holds 4,672 bits in one array, so its netlist runs used the banked FIFO of commit `01b2602`. Only `hub_smoke` and `hub_fcs_errors` were run on the whole hub netlist, which keeps one copy of each unit per parameter set, and `hub_link_errors` was not. The netlist of the default `make synth` was not simulated. Netlist runs leave out the pool checker, whose nets the netlist does not keep. |
 | State in flops | The FRER flight queue is behind the RAM wrapper as two circular queues, but at eight entries both stay under 4,096 bits and are built in flops, which costs 1,835 more registers than before. |
 | Gate window margin | The start window is carried in 8 ns units, and the fit check asks for the projected time plus 32 ns, so up to 48 ns of a window can go unused. |
 | Late drops and swaps | A copy that fits no window of its class is dropped as `DROP_LATE` only while no swap is armed, so a swap armed far ahead keeps such a copy, and the copies behind it in its queue, waiting until two cycles of the new list have been read after the swap. A class that never opens, or whose longest interval cannot hold the guard band alone, keeps its copies queued until the list or the guard band changes. Both are specified behaviour (see the interface specification, Frames that fit no interval). |
