@@ -864,8 +864,9 @@ once the unit stood alone, so no RTL change was needed.
 Gate-level simulation
 ---------------------
 
-``make gatesim`` runs ``hub_smoke`` at gate level with the PDK's cell models
-and no timing, from an all-X start. A checker bound into the hub asserts that
+``make gatesim`` runs one top-level test (``hub_smoke`` unless another is
+named) at gate level with the PDK's cell models and no timing, from an all-X
+start. A checker bound into the hub asserts that
 every control output (``link_tx_k``, ``xgmii_txc``, ``s_axis_tready``,
 ``m_axis_tvalid``, ``apb_pready``, ``apb_pslverr`` and ``irq``) is known 16
 clocks after its own domain and the core leave reset, and stays known for the
@@ -935,6 +936,101 @@ Each column was measured by ``make synth`` with the units built once per
 parameter set and ``make gatesim`` on its netlist, on the shared machine
 with other jobs running.
 
+Ready of the FRER input
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole hub run above also showed the ready from ``ptl_frer`` back to
+``ptl_psfp`` (``frer_psfp_commit_ready``) unknown from 3.46 us on, with no
+effect on the hub's outputs. That time is the end of the FRER init sweep,
+1,024 clocks after reset, when the first timeout token enters the stages.
+FRER holds its input while a frame or token of the same stream is in flight,
+and it compared those streams with the side of the frame at its input. While
+the filter's output queue is empty, that side is the unwritten word at the
+queue's read pointer, so the ready was unknown whenever something was in
+flight and no frame waited. The RTL simulation never showed it, because the
+``if`` of the hazard check took the unknown comparison as false.
+
+The valid was low in every such cycle, so no transfer was taken on an
+unknown ready, and in silicon a power-up word could only lower the ready in
+cycles without a frame. We fixed it at the cause anyway, so that an unknown
+on this ready in a later netlist run points to a real fault. FRER now reads
+the side only while the valid is high, which leaves every transfer as it was. The ``frer``, ``frer_x``,
+``psfp`` and ``psfp_x`` unit tests pass on the changed RTL.
+
+We checked the fix with the RTL hub and the netlists of ``ptl_psfp`` and
+``ptl_frer`` (``make gatesim GATESIM_UNITS='psfp frer'``), running
+``hub_smoke`` on seed 1. For these runs only, a monitor bound into the hub
+counted the core clocks after reset in which the ready was unknown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before the change
+     - After the change
+   * - ``ptl_frer`` netlist alone
+     - 40,556 cells, 245 ps to spare
+     - 40,567 cells, 288 ps to spare
+   * - Clocks with the ready unknown
+     - 24,653, from 3.46 us to 80.5 us, none with the valid high
+     - none
+   * - Result
+     - passed, 660 of 660 frames matched
+     - passed, 660 of 660 frames matched
+
+Release tree
+~~~~~~~~~~~~
+
+The release tree (commit ``e3b2422``) does not synthesize as it stands. The
+storage of the link form of the port crossing's publishing FIFO
+(``ptl_frame_fifo``) is one array of 4,672 bits, and synthesis refuses an
+array over 4,096 bits that is not behind a RAM wrapper. We therefore ran the
+release tree with two changes: the FRER change above, and the banked storage
+of that FIFO from commit ``01b2602``, which splits it into banks of at most
+4,096 bits and changes no other RTL. The pool checker binds to nets inside
+the hub, which the netlist does not keep by name, so netlist runs leave it
+out.
+
+Both tests ran on one netlist, built once per parameter set as above, with
+``make gatesim`` and the seed of the test's line in ``dv/top/tests.list``.
+``hub_fcs_errors`` was picked as the traffic test with errors because it
+simulates 249 us, while ``hub_link_errors`` simulates 545 us, which at the
+rate of these runs would take about 80 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``hub_smoke``
+     - ``hub_fcs_errors``
+   * - Seed
+     - 1
+     - 8
+   * - Netlist
+     - 1,700,987 cells, 383,869 registers
+     - the same netlist
+   * - Synthesis, time and memory
+     - 6 minutes, 2.3 GB
+     - the same run
+   * - Simulated time
+     - 236 us
+     - 249 us
+   * - Run time and memory of the simulation
+     - 34 minutes, 3.8 GB
+     - 34 minutes, 3.8 GB
+   * - Result
+     - passed, 660 of 660 frames matched and every control output
+       known
+     - passed, 477 of 477 frames matched, every drop counter equal to
+       the model and every control output known
+
+The FRER input ready was also watched in both runs by the monitor described
+above. It was known in every core clock after reset, 75,548 clocks in
+``hub_smoke`` and 79,708 in ``hub_fcs_errors``. On an earlier tree (commit
+``3628195`` with the same two changes) both tests passed as well. There the
+``hub_smoke`` run restarted once from time zero after an internal fault of
+the simulator (see the tools notes), and its second pass passed.
+
 Earlier runs
 ~~~~~~~~~~~~
 
@@ -985,8 +1081,12 @@ Not run
   Scheduler without reads past the end).
 * No equivalence check covers the hub netlist of ``make synth`` as a whole.
   Each laid-out block is proved against its own RTL instead.
-* Only ``hub_smoke`` was run on the whole hub netlist, on seeds 1 and 2. The hub
-  netlist of ``make synth``, with each place of a unit built where it stands,
-  was not simulated.
+* On the release tree only ``hub_smoke`` (seed 1) and ``hub_fcs_errors``
+  (seed 8) were run on the whole hub netlist, and only with the banked
+  crossing FIFO that the tree lacks. ``hub_link_errors`` was not run on a
+  netlist. The hub netlist of ``make synth``, with each place of a unit built
+  where it stands, was not simulated.
+* The release tree itself stops in synthesis on the 4,672-bit array of the
+  link crossing's publishing FIFO.
 * The flight queue of ``ptl_frer`` stays in flops although it is behind the
   RAM wrapper, as described below.
