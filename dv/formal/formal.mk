@@ -4,7 +4,8 @@
 FORMAL_BUILD  ?= $(BUILD)/formal
 FORMAL_PROOFS := fifo:ptl_fifo.sby \
                  async_fifo:ptl_async_fifo.sby \
-                 frame_fifo:ptl_frame_fifo.sby \
+                 frame_fifo:ptl_frame_fifo.sby:one_bank \
+                 frame_fifo_banks:ptl_frame_fifo.sby:banks \
                  rr_arb:ptl_rr_arb.sby \
                  secded_13:ptl_secded.sby:w13 \
                  secded_64:ptl_secded.sby:w64 \

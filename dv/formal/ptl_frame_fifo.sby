@@ -1,3 +1,7 @@
+[tasks]
+one_bank
+banks
+
 [options]
 mode bmc
 depth 20
@@ -8,7 +12,8 @@ multiclock on
 smtbmc yices
 
 [script]
-read_slang ptl_sync.sv ptl_rst_sync.sv ptl_frame_fifo.sv ptl_frame_fifo_prop.sv --top ptl_frame_fifo_prop
+one_bank: read_slang ptl_sync.sv ptl_rst_sync.sv ptl_frame_fifo.sv ptl_frame_fifo_prop.sv --top ptl_frame_fifo_prop
+banks: read_slang ptl_sync.sv ptl_rst_sync.sv ptl_frame_fifo.sv ptl_frame_fifo_prop.sv --top ptl_frame_fifo_prop -G BANK_BITS=2
 prep -top ptl_frame_fifo_prop
 
 [files]

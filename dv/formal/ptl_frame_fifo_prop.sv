@@ -1,9 +1,10 @@
 // Formal properties of ptl_frame_fifo with both clocks free
 module ptl_frame_fifo_prop #(
-    parameter  int unsigned WIDTH  = 1,
-    parameter  int unsigned ADDR_W = 2,
-    localparam int unsigned PTR_W  = ADDR_W + 1,
-    localparam int unsigned SEQ_W  = PTR_W
+    parameter  int unsigned WIDTH     = 1,
+    parameter  int unsigned ADDR_W    = 2,
+    parameter  int unsigned BANK_BITS = 4096,
+    localparam int unsigned PTR_W     = ADDR_W + 1,
+    localparam int unsigned SEQ_W     = PTR_W
 ) (
     input logic             wr_clk,
     input logic             wr_rst_n,
@@ -27,8 +28,9 @@ module ptl_frame_fifo_prop #(
   logic [PTR_W-1:0] rd_avail;
 
   ptl_frame_fifo #(
-      .WIDTH (WIDTH),
-      .ADDR_W(ADDR_W)
+      .WIDTH    (WIDTH),
+      .ADDR_W   (ADDR_W),
+      .BANK_BITS(BANK_BITS)
   ) dut (
       .wr_clk           (wr_clk),
       .wr_rst_n         (wr_rst_n),

@@ -4,9 +4,10 @@
 // words at once, so it crosses as bundled data under a toggle handshake
 // instead of in gray code. Resets behave as in ptl_async_fifo.
 module ptl_frame_fifo #(
-    parameter  int unsigned WIDTH  = 8,
-    parameter  int unsigned ADDR_W = 4,
-    localparam int unsigned PTR_W  = ADDR_W + 1
+    parameter  int unsigned WIDTH     = 8,
+    parameter  int unsigned ADDR_W    = 4,
+    parameter  int unsigned BANK_BITS = 4096,
+    localparam int unsigned PTR_W     = ADDR_W + 1
 ) (
     input  logic             wr_clk,
     input  logic             wr_rst_n,
@@ -27,6 +28,15 @@ module ptl_frame_fifo #(
 
   localparam int unsigned DEPTH = 1 << ADDR_W;
   localparam logic [PTR_W-1:0] DEPTH_COUNT = PTR_W'(DEPTH);
+
+  // The storage is written and read under two clocks, so it is built from
+  // registers, and synthesis refuses a memory of more than 4,096 bits. We
+  // split it into banks by the top address bits to stay at BANK_BITS or less.
+  localparam int unsigned STORE_BITS = DEPTH * WIDTH;
+  localparam int unsigned BANKS_NEEDED = (STORE_BITS + BANK_BITS - 1) / BANK_BITS;
+  localparam int unsigned BANK_SEL_W = $clog2(BANKS_NEEDED);
+  localparam int unsigned NUM_BANKS = 1 << BANK_SEL_W;
+  localparam int unsigned BANK_ADDR_W = ADDR_W - BANK_SEL_W;
 
   function automatic logic [PTR_W-1:0] bin_to_gray(input logic [PTR_W-1:0] bin);
     return bin ^ (bin >> 1);
@@ -60,7 +70,6 @@ module ptl_frame_fifo #(
   );
 
   // Write side
-  logic [WIDTH-1:0] mem            [DEPTH];
   logic [PTR_W-1:0] rd_gray;
   logic [PTR_W-1:0] rd_gray_wrclk;
   logic [PTR_W-1:0] rd_bin_wrclk;
@@ -87,12 +96,6 @@ module ptl_frame_fifo #(
                      (wr_discard ? (published_used != DEPTH_COUNT) : wr_ready);
   assign wr_bin_next = wr_base + PTR_W'(wr_accept);
   assign published_next = wr_commit ? wr_bin_next : published_bin;
-
-  always_ff @(posedge wr_clk) begin
-    if (wr_accept) begin
-      mem[wr_base[ADDR_W-1:0]] <= wr_data;
-    end
-  end
 
   always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
     if (!wr_side_rst_n) begin
@@ -166,7 +169,6 @@ module ptl_frame_fifo #(
   assign rd_avail  = wr_bin_rdclk - rd_bin;
   assign rd_valid  = rd_side_rst_n && (rd_avail != '0);
   assign rd_accept = rd_valid && rd_ready;
-  assign rd_data   = mem[rd_bin[ADDR_W-1:0]];
 
   always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
     if (!rd_side_rst_n) begin
@@ -176,6 +178,41 @@ module ptl_frame_fifo #(
       rd_bin  <= rd_bin + 1'b1;
       rd_gray <= bin_to_gray(rd_bin + 1'b1);
     end
+  end
+
+  // Storage
+  logic [ADDR_W-1:0] wr_addr;
+  logic [ADDR_W-1:0] rd_addr;
+
+  assign wr_addr = wr_base[ADDR_W-1:0];
+  assign rd_addr = rd_bin[ADDR_W-1:0];
+
+  if (NUM_BANKS == 1) begin : g_one_bank
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge wr_clk) begin
+      if (wr_accept) begin
+        mem[wr_addr] <= wr_data;
+      end
+    end
+
+    assign rd_data = mem[rd_addr];
+  end else begin : g_banks
+    logic [NUM_BANKS-1:0][WIDTH-1:0] bank_data;
+
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      logic [WIDTH-1:0] mem[1 << BANK_ADDR_W];
+
+      always_ff @(posedge wr_clk) begin
+        if (wr_accept && (wr_addr[ADDR_W-1:BANK_ADDR_W] == BANK_SEL_W'(bank))) begin
+          mem[wr_addr[BANK_ADDR_W-1:0]] <= wr_data;
+        end
+      end
+
+      assign bank_data[bank] = mem[rd_addr[BANK_ADDR_W-1:0]];
+    end
+
+    assign rd_data = bank_data[rd_addr[ADDR_W-1:BANK_ADDR_W]];
   end
 
 endmodule
