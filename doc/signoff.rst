@@ -230,17 +230,20 @@ which a RAM can't do.
      - 2,424 and 2,000
      - 1
      - Behind ``ptl_ram_1r1w`` and each under the limit. See below.
-   * - ``ptl_link``
-     - delivery buffer (``u_deliver.u_buffer``)
-     - 4,096
-     - 8
-     - Already behind ``ptl_ram_1r1w``, and exactly at the limit.
    * - ``ptl_port_xing``
-     - storage of each clock crossing FIFO
+     - storage of each word FIFO of a clock crossing
      - 2,336
-     - 30
+     - 22
      - Written and read under two clocks, and the wrappers have no
        two-clock RAM.
+   * - ``ptl_port_xing``
+     - ingress FIFO of a link crossing, which publishes whole link frames
+       (``g_in_frames.ingress_fifo``)
+     - 4,672, in two banks of 2,336
+     - 8
+     - Written and read under two clocks. Synthesis refuses a memory of
+       more than 4,096 bits, so ``ptl_frame_fifo`` splits it into banks by
+       the top address bit.
    * - ``ptl_eqm``
      - queue heads (``queue_head``)
      - 3,256
@@ -330,25 +333,29 @@ sign-off report (``syn/signoff.tcl``), and ``syn/check_layout.py`` fails the
 block on a missing section or line it cannot read, on negative setup or hold
 slack at either corner, on a router DRC violation, on an unrouted net, on a
 port without both a minimum and a maximum delay, and on a missing GDS. The
-flow runs on ``PNR_THREADS`` threads, 4 by default. The figures below come
-from ``make pnr`` with a list of blocks in ``PNR_BLOCKS``. The first 20 blocks
-were run two at a time on 2 threads each, and each took 1 to 21 minutes of
-layout on the shared machine. The scheduler, the credit manager and the
-uplink form of the port crossing were run one at a time, each by
-``make pnr PNR_BLOCKS=<block> PNR_THREADS=6`` (for example
-``PNR_BLOCKS=sched``), while other jobs kept the machine's load average near
-50.
+flow runs on ``PNR_THREADS`` threads, 4 by default.
 
 The blocks with large RAMs are laid out at reduced depths, set in
 ``syn/blocks.mk``. Every RAM stays above 4,096 bits there, so the same macro
 tiling is exercised. For example, the buffer manager is laid out with 1,024
 cells and 1,024 descriptors instead of 8,192 each. The parameters of
 ``ptl_irq``, ``ptl_egress`` and ``ptl_port_xing`` are those that the hub sets
-on its instances, not reductions. The port crossing is laid out in two forms,
-the link form with two egress FIFOs and the uplink form with one. The host
-crossing has the same parameters as the uplink form. Cells
-are counted after synthesis, before layout adds buffers and the clock tree.
-Slack is the worst over all path groups.
+on its instances, not reductions. The port crossing is laid out in two forms.
+The link form publishes whole link frames to the core and has two egress
+FIFOs, and the uplink form has one egress FIFO and no publishing. The host
+crossing has the same parameters as the uplink form. Cells are counted after
+synthesis, before layout adds buffers and the clock tree. Slack is the worst
+over all path groups.
+
+A block is laid out again whenever the RTL it reads changes, and each row
+names the commit whose tree was laid out. The runs of the latest round were
+made by ``make pnr PNR_BLOCKS=<block> PNR_THREADS=3`` (for example
+``PNR_BLOCKS=frer``), each in a clean checkout of its commit, at most two
+layouts at a time, while other jobs kept the machine's load average between
+40 and 70. The rows with an older commit come from earlier rounds, in which
+the first 20 blocks were run two at a time on 2 threads each, and the
+scheduler, the credit manager and the uplink form of the port crossing one
+at a time on 6 threads.
 
 .. list-table::
    :header-rows: 1
@@ -362,6 +369,7 @@ Slack is the worst over all path groups.
      - Hold BC
      - Router DRC, unrouted nets
      - Equivalence
+     - Commit
    * - ``ptl_fdb``
      - ``SETS=128``, ``VLANS=512``
      - 11,531
@@ -371,15 +379,17 @@ Slack is the worst over all path groups.
      - 10 ps
      - 0, 0
      - proved
+     - ``397a60d``
    * - ``ptl_stats``
      - ``STREAMS=128``
      - 44,013
      - 718 ps
-     - 46 ps
+     - 46.2 ps
      - 1470 ps
-     - 13 ps
+     - 13.2 ps
      - 0, 0
-     - proved
+     - proved in 1.1 minutes
+     - ``e7cd35a``
    * - ``ptl_bufmgr``
      - ``NUM_CELLS=1024``, ``NUM_DESC=1024``
      - 19,549
@@ -389,6 +399,7 @@ Slack is the worst over all path groups.
      - 17 ps
      - 0, 0
      - proved
+     - ``397a60d``
    * - ``ptl_eqm``
      - ``DESC_DEPTH=1024``
      - 36,321
@@ -397,8 +408,8 @@ Slack is the worst over all path groups.
      - 926 ps
      - 8.8 ps
      - 0, 0
-     - no answer with x matched,
-       proved with x as don't care
+     - no answer with x matched, proved with x as don't care
+     - ``d5b3e79``
    * - ``ptl_psfp``
      - full
      - 22,649
@@ -408,24 +419,27 @@ Slack is the worst over all path groups.
      - 17 ps
      - 0, 0
      - proved
+     - ``397a60d``
    * - ``ptl_frer``
      - full
-     - 34,174
-     - 754 ps
-     - 64 ps
-     - 984 ps
-     - 22 ps
+     - 40,556
+     - 700 ps
+     - 62.1 ps
+     - 958 ps
+     - 20.3 ps
      - 0, 0
-     - proved
+     - proved in 1.1 minutes
+     - ``e7cd35a``
    * - ``ptl_frer_count``
      - full
      - 150
      - 721 ps
-     - 66 ps
+     - 66.1 ps
      - 974 ps
-     - 13 ps
+     - 13.2 ps
      - 0, 0
-     - proved
+     - proved in 3 s
+     - ``01b2602``
    * - ``ptl_timebase``
      - full
      - 5,034
@@ -435,6 +449,7 @@ Slack is the worst over all path groups.
      - 23 ps
      - 0, 0
      - proved
+     - ``397a60d``
    * - ``ptl_parser``
      - full
      - 751
@@ -444,6 +459,7 @@ Slack is the worst over all path groups.
      - 30 ps
      - 0, 0
      - proved
+     - ``397a60d``
    * - ``ptl_irq``
      - ``NUM_SOURCES=7``
      - 608
@@ -453,6 +469,7 @@ Slack is the worst over all path groups.
      - 21 ps
      - 0, 0
      - proved
+     - ``397a60d``
    * - ``ptl_host``
      - full
      - 1,525
@@ -462,15 +479,17 @@ Slack is the worst over all path groups.
      - 28 ps
      - 0, 0
      - proved
+     - ``397a60d``
    * - ``ptl_xgmac``
      - full
-     - 10,040
-     - 2544 ps
-     - 46 ps
-     - 3522 ps
-     - 14 ps
+     - 12,173
+     - 2255 ps
+     - 41.7 ps
+     - 3391 ps
+     - 13.9 ps
      - 0, 0
-     - proved
+     - proved in 54 s
+     - ``01b2602``
    * - ``ptl_regs``
      - full
      - 6,522
@@ -480,15 +499,17 @@ Slack is the worst over all path groups.
      - 21 ps
      - 0, 0
      - proved
+     - ``397a60d``
    * - ``ptl_port_events``
      - full
-     - 12,114
-     - 876 ps
-     - 35 ps
-     - 1084 ps
-     - 21 ps
+     - 12,308
+     - 894 ps
+     - 35.1 ps
+     - 1098 ps
+     - 21.8 ps
      - 0, 0
-     - proved
+     - proved in 20 s
+     - ``01b2602``
    * - ``ptl_admit``
      - full
      - 23,976
@@ -498,33 +519,37 @@ Slack is the worst over all path groups.
      - 23 ps
      - 0, 0
      - proved
+     - ``397a60d``
    * - ``ptl_link``
      - full
-     - 38,540
-     - 1936 ps
-     - 50 ps
-     - 2229 ps
-     - 18 ps
+     - 25,372
+     - 1411 ps
+     - 59.9 ps
+     - 1982 ps
+     - 17.5 ps
      - 0, 0
-     - proved
+     - proved in 58 s
+     - ``01b2602``
    * - ``ptl_port_xing``
-     - ``NUM_EG=2``
-     - 31,492
-     - 1132 ps
-     - 40 ps
-     - 1632 ps
-     - 17 ps
+     - ``NUM_EG=2``, ``IN_FRAMES=1``, ``IN_ADDR_W=6``
+     - 39,668
+     - 1101 ps
+     - 25.6 ps
+     - 1612 ps
+     - 17.0 ps
      - 0, 0
-     - proved
+     - proved in 56 s
+     - ``01b2602``
    * - ``ptl_port_xing`` (uplink and host)
      - ``NUM_EG=1``
-     - 23,075
-     - 1193 ps
-     - 45 ps
-     - 1664 ps
-     - 13 ps
+     - 23,092
+     - 1149 ps
+     - 43.5 ps
+     - 1638 ps
+     - 13.1 ps
      - 0, 0
-     - proved
+     - proved in 42 s
+     - ``01b2602``
    * - ``ptl_count_sampler``
      - full
      - 216
@@ -534,6 +559,7 @@ Slack is the worst over all path groups.
      - 14 ps
      - 0, 0
      - proved
+     - ``397a60d``
    * - ``ptl_egress``
      - ``FREE_W=6``, ``EARLY_WORDS=6``
      - 73,349
@@ -542,17 +568,8 @@ Slack is the worst over all path groups.
      - 974 ps
      - 10.5 ps
      - 0, 0
-     - no answer with x matched,
-       proved with x as don't care
-   * - ``ptl_ingress``
-     - full
-     - 122,347
-     - 712 ps
-     - 34 ps
-     - 942 ps
-     - 24 ps
-     - 0, 0
-     - proved
+     - no answer with x matched, proved with x as don't care
+     - ``d5b3e79``
    * - ``ptl_credit``
      - full
      - 103,674
@@ -562,6 +579,17 @@ Slack is the worst over all path groups.
      - 24 ps
      - 0, 0
      - no answer
+     - ``563eb6e``
+   * - ``ptl_ingress``
+     - full
+     - 122,347
+     - 712 ps
+     - 34 ps
+     - 942 ps
+     - 24 ps
+     - 0, 0
+     - proved
+     - ``397a60d``
    * - ``ptl_sched``
      - full
      - 429,764
@@ -570,30 +598,12 @@ Slack is the worst over all path groups.
      - 655 ps
      - 7.4 ps
      - 0, 0
-     - no answer with x matched,
-       proved by hand with x as don't care
+     - no answer with x matched, proved by hand with x as don't care
+     - ``563eb6e``
 
-The queue manager and egress rows come from a later run, on the current
-RTL, than the other rows. No layout failed its report check, and no path had to be
-fixed in the RTL.
-
-The proofs of ``ptl_credit`` and ``ptl_sched`` ran out of their 30-minute
-budgets in ``make pnr``, so they count as failed there. Both references hold
-reads that can give x (one in ``ptl_credit``, two in ``ptl_sched``), so we
-also ran each proof by hand with one setting changed,
-x as don't care, which lets the netlist take any value where the reference
-has x. The scheduler was then proved equal to its RTL with a 60-minute
-budget, in 44 minutes (1,234 s of processor time, 4.0 GB). This run was not
-made by ``make pnr``, whose budget is 30 minutes. The credit manager again
-gave no answer in 30 minutes, with 1,175 compare points undecided (1,048
-with x matched). The machine was loaded throughout, and the first scheduler
-proof got 845 s of processor time in its 30 minutes.
-
-The scheduler was laid out whole, as one block with the gate walkers,
-shapers and put-back. It fits in one run, so it was not split into its
-sub-units. The table below gives the size and layout time of the blocks run
-on 6 threads. Design area is the placed area of the final layout, and the
-layout time is that of the flow alone, without synthesis or the proof.
+The table below gives the placed area of each final layout of the latest
+round, its utilization, the time of the flow alone (without synthesis or the
+proof) and the wall time of the proof.
 
 .. list-table::
    :header-rows: 1
@@ -602,30 +612,104 @@ layout time is that of the flow alone, without synthesis or the proof.
      - Design area
      - Utilization
      - Layout time
+     - Proof time
+   * - ``ptl_stats``
+     - 14,089 um²
+     - 37%
+     - 7 minutes
+     - 1.1 minutes
+   * - ``ptl_frer``
+     - 17,985 um²
+     - 36%
+     - 8 minutes
+     - 1.1 minutes
+   * - ``ptl_frer_count``
+     - 29 um²
+     - 50%
+     - 3 minutes
+     - 3 s
+   * - ``ptl_xgmac``
+     - 1,960 um²
+     - 38%
+     - 3 minutes
+     - 54 s
+   * - ``ptl_port_events``
+     - 2,091 um²
+     - 40%
+     - 3 minutes
+     - 20 s
+   * - ``ptl_link``
+     - 6,224 um²
+     - 37%
+     - 6 minutes
+     - 58 s
+   * - ``ptl_port_xing``
+     - 6,389 um²
+     - 38%
+     - 8 minutes
+     - 56 s
    * - ``ptl_port_xing`` (uplink and host)
-     - 3,680 um²
+     - 3,677 um²
      - 38%
-     - 9 minutes
-   * - ``ptl_credit``
-     - 15,457 um²
-     - 38%
-     - 14 minutes
-   * - ``ptl_sched``
-     - 86,683 um²
-     - 38%
-     - 29 minutes
+     - 5 minutes
+     - 42 s
 
-In the scheduler the clock tree with its timing repair took 9 of the 29
-minutes, and detailed routing took 4 minutes in 5.8 GB. Its tightest setup
-paths start at input ports. The worst at WC runs from the local time
-(``timebase_sched_time``) into the time difference of the gate unit
-(``local_delta``). Before routing the worst path was the dequeue request
-``sched_eqm_deq_valid``, which depends on the head lengths from the queue
-manager through the check that a gate result belongs to the current head.
-The hold buffers that the fast corner needs on those inputs add about 320 ps
-to it, and after the clock tree it was met with 8 ps to spare. A change to
-that check, or to the port budgets, should be laid out again before it is
-relied on.
+Since their layouts, the sources of ``ptl_fdb``, ``ptl_psfp``,
+``ptl_timebase``, ``ptl_parser``, ``ptl_irq``, ``ptl_regs`` and
+``ptl_count_sampler`` changed only in ``ptl_pkg``. The package gained
+admission thresholds, grant margins, statistics indices, the done codes of a
+link and a word error code for a FIFO overflow, and its start window unit
+went from 64 ns to 8 ns. None of these blocks reads the new items or the
+window unit. ``ptl_psfp`` compares a word error with ``WERR_NONE``, and the
+new code leaves that field at 3 bits. So their earlier layouts and proofs
+stand, and they were not run again.
+
+Port crossing and link
+~~~~~~~~~~~~~~~~~~~~~~
+
+The link form of the port crossing now takes link words as they arrive and
+publishes a link frame once it has passed its check (``IN_FRAMES=1``), with
+room for 64 ingress words (``IN_ADDR_W=6``). Its ingress store of 64 words
+of 73 bits is written and read under two clocks, so it is built from
+registers, and synthesis refuses such a memory above 4,096 bits. We split it
+in ``ptl_frame_fifo`` into two banks of 32 words, chosen by the top address
+bit, which leaves the behaviour as it was. The crossing grew from 31,492 to
+39,668 cells with the publishing FIFO, and the link shrank from 38,540 to
+25,372 cells, because it no longer holds a link frame in its own delivery
+buffer until the check.
+
+Scheduler
+~~~~~~~~~
+
+The scheduler was laid out whole, as one block with the gate walkers,
+shapers and put-back. It fits in one run, so it was not split into its
+sub-units.
+In the run of ``563eb6e`` the clock tree with its timing repair took 9 of
+the 29 minutes of layout on 6 threads, and detailed routing took 4 minutes
+in 5.8 GB. Its tightest setup paths start at input ports. The worst at WC
+runs from the local time (``timebase_sched_time``) into the time difference
+of the gate unit (``local_delta``). Before routing the worst path was the
+dequeue request ``sched_eqm_deq_valid``, which depends on the head lengths
+from the queue manager through the check that a gate result belongs to the
+current head. The hold buffers that the fast corner needs on those inputs
+add about 320 ps to it, and after the clock tree it was met with 8 ps to
+spare. A change to that check, or to the port budgets, should be laid out
+again before it is relied on.
+
+Proofs without an answer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The proofs of ``ptl_credit`` and ``ptl_sched`` on ``563eb6e`` ran out of
+their 30-minute budgets in ``make pnr``, so they count as failed there. Both
+references hold reads that can give x (one in ``ptl_credit``, two in
+``ptl_sched``), so we also ran each proof by hand with one setting changed,
+x as don't care, which lets the netlist take any value where the reference
+has x. The scheduler was then proved equal to its RTL with a 60-minute
+budget, in 44 minutes (1,234 s of processor time, 4.0 GB). This run was not
+made by ``make pnr``, whose budget is 30 minutes. The credit manager again
+gave no answer in 30 minutes, with 1,175 compare points undecided (1,048
+with x matched). The machine was loaded throughout, and the first scheduler
+proof got 845 s of processor time in its 30 minutes.
 
 Equivalence
 -----------
