@@ -343,9 +343,13 @@ cells and 1,024 descriptors instead of 8,192 each. The parameters of
 on its instances, not reductions. The port crossing is laid out in two forms.
 The link form publishes whole link frames to the core and has two egress
 FIFOs, and the uplink form has one egress FIFO and no publishing. The host
-crossing has the same parameters as the uplink form. Cells are counted after
-synthesis, before layout adds buffers and the clock tree. Slack is the worst
-over all path groups.
+crossing has the same parameters as the uplink form. The thresholds window
+(``ptl_thresholds``), which the hub instantiates beside admission, is a block
+of its own. Together the blocks hold every unit of the hub. Only the top
+level itself, the reset synchronizers and wiring of about 500 cells, is not
+laid out alone, and synthesis of the whole hub and the netlist simulation
+cover it. Cells are counted after synthesis, before layout adds buffers and
+the clock tree. Slack is the worst over all path groups.
 
 A block is laid out again whenever the RTL it reads changes, and each row
 names the commit whose tree was laid out. The runs of the latest round were
@@ -520,6 +524,16 @@ at a time on 6 threads.
      - 0, 0
      - proved
      - ``397a60d``
+   * - ``ptl_thresholds``
+     - full
+     - 11,900
+     - 1296 ps
+     - 77.0 ps
+     - 1734 ps
+     - 37.9 ps
+     - 0, 0
+     - proved in 20 s
+     - ``67ce437``
    * - ``ptl_link``
      - full
      - 25,372
@@ -637,6 +651,11 @@ proof) and the wall time of the proof.
      - 2,091 um²
      - 40%
      - 3 minutes
+     - 20 s
+   * - ``ptl_thresholds``
+     - 2,407 um²
+     - 42%
+     - 2 minutes
      - 20 s
    * - ``ptl_link``
      - 6,224 um²
