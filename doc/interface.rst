@@ -209,8 +209,8 @@ Each reset affects only its own domain, and the rest of the hub keeps running. N
      - During the reset
      - After it ends
    * - ``core_rst_n``
-     - Every port sends idles (links ``K_IDLE``, uplinks idle columns) and drops what it receives without counting it. ``s_axis_tready`` and ``m_axis_tvalid`` are low. Links go down. APB reads return zero with ``apb_pslverr``, except ``STATUS``. Registers take their reset values.
-     - The init sweep takes at most 8,400 core cycles and writes every state RAM, fills the free lists, clears learned FDB entries, sets every VLAN to all ports and every stream to in-order mode. ``STATUS.init_done`` then rises and the first APB access after it completes normally. Ports come up only after ``init_done``, links re-sync without state, and a frame is accepted only if it starts after its port came up. Statistics read zero.
+     - Every port sends idles (links ``K_IDLE``, uplinks idle columns) and drops what it receives without counting it. A host frame cut by the reset in either direction is the exception, and it is counted once the core is up again (see Host port). ``s_axis_tready`` and ``m_axis_tvalid`` are low. Links go down. APB reads return zero with ``apb_pslverr``, except ``STATUS``. Registers take their reset values.
+     - The init sweep takes at most 8,400 core cycles and writes every state RAM, fills the free lists, clears learned FDB entries, sets every VLAN to all ports and every stream to in-order mode. ``STATUS.init_done`` then rises and the first APB access after it completes normally. Ports come up only after ``init_done``, links re-sync without state, and a frame is accepted only if it starts after its port came up. Statistics read zero, apart from the counts of host frames cut by the reset.
    * - ``link_rst_n[i]``
      - ``link_tx_data`` is ``K_IDLE`` in both bytes with ``link_tx_k`` 11. Received words are ignored. The core sees the port down. Frames being received from it are dropped as truncated, and copies being sent to it are dropped as port-down. Its queues are flushed after its hold-off.
      - The link initializes without state in epoch 1 (see Init and re-sync). Its first words are idles and then a control block start. Credit toward it is zero until the endpoint grants it.
@@ -461,9 +461,11 @@ The link reports the end of every copy of its preemptable context to the core as
      - 0
      - copy's class
      - 0
-     - local time
+     - wire words of the attempt
 
 The ``code`` of ``EVT_DONE`` is 1 for a copy lost with the link, which is a copy in progress when the link went down, one whose metadata word was taken while it was down, or one dispatched before a re-sync without state and taken after it, and 0 for every other copy. The core releases the copy on either code, and the count of the copy is left to the link (see Copy counts).
+
+The ``value`` of ``EVT_PUTBACK`` counts the words that the copy's own link frames took on the wire in the attempt that ended with the put-back. Each link frame counts from its start word to the word of its terminator, 1 + ceil((P + 9) / 2) words for P payload bytes, and the abort link frame counts too, with P = 0 if it is the empty one. Control blocks and replays are not counted. A copy that never started, and a copy discarded after a put-back, report 0. For example, a copy sent as link frames of 256 and 256 bytes and then aborted in its third link frame after 192 bytes reports 134 + 134 + 102 = 370 words.
 
 Every copy whose metadata word reaches the preemptable context ends with exactly one ``EVT_DONE`` or ``EVT_PUTBACK``, and these come in dispatch order. ``EVT_MISS`` is never sent for the preemptable context. A copy that started and is then put back has already sent ``EVT_STARTED``, and its ``EVT_PUTBACK`` takes the place of ``EVT_DONE``. A copy put back before it started sends ``EVT_PUTBACK`` only. The events of one copy come in the order ``EVT_STARTED``, ``EVT_CREDIT_GIVEBACK`` (if any), then ``EVT_DONE`` or ``EVT_PUTBACK``, and the end event of a copy comes before the ``EVT_STARTED`` of the next. Express copies send ``EVT_STARTED`` and ``EVT_MISS`` as before and no end event.
 
@@ -493,9 +495,11 @@ The link, and not the core, counts the copies of both its contexts, because only
    * - Put back, or discarded after a put-back
      - Nothing. It is counted when it is sent again.
    * - A link frame of it replaced by an abort after an uncorrectable replay RAM word
-     - Nothing. ``ERR_REPLAY_ECC`` reports it.
+     - Nothing, neither sent nor a drop. ``ERR_REPLAY_ECC`` reports it.
 
 A copy cut by the loss of the link is lost even if the link resumes with kept state, because the cut ends its packet at the peer. Its link frames that were sent before the loss are replayed and acknowledged as usual, and they count toward nothing. A copy whose last link frame was cut in its CRC or terminator has sent all its payload and is recorded whole (see Init and re-sync), so it is counted as sent once that frame is acknowledged, or as ``DROP_PORT_DOWN`` at a re-sync without state. For example, a 600-byte copy goes as link frames of 256, 256 and 88 bytes. If the link goes down while the second frame is on the wire, the copy is one port-down drop, whatever the re-sync decides. If it goes down after the third frame's terminator and before its ack, the copy is counted as sent after a kept-state resume and as one port-down drop after a re-sync without state.
+
+A copy with a replaced link frame is not counted because the link cannot know its fate. If the endpoint had accepted the original frame before the replay, it discards the substitute as a duplicate and can still receive the copy whole. If it had not, the abort drops the packet there. So the copy is counted neither as sent, even when its later link frames are acknowledged, nor as a drop, and ``ERR_REPLAY_ECC`` is its only report. A re-sync without state while a later link frame of the copy, its last, is still unacknowledged counts it as ``DROP_PORT_DOWN`` as in the table.
 
 A sent copy is counted when its last ack arrives, which is a few microseconds after its last byte left. The counts reach the core as ``EVT_STAT`` events, one per kind of count. Counts of one kind that arrive while the previous event of that kind still waits for the crossing are added to it, so no count is lost however close together they come.
 
@@ -625,9 +629,9 @@ Transmit
 
 A frame starts in lane 0 or lane 4, whichever comes first after the gap. The transmitter keeps a deficit idle count, so every gap, counted from the terminate character to the next start, is 9 to 15 bytes and the average is exactly 12 bytes at full load. A frame shorter than 60 bytes is padded with zeros to 60 bytes before the R-tag is inserted. A poisoned copy is sent whole with its FCS inverted. If the egress data runs dry inside a frame (never expected), the frame is ended with an error character and a terminate, and ``ERR_FIFO_OVERFLOW`` is raised.
 
-A gated copy carries a start window. The frame starts on the first clock inside the window at which the gap allows it. A frame that cannot start before the window closes is discarded unsent and counted as ``DROP_LATE`` at the port. So is a copy that is waiting to start when a fault is received, gated or not, because no frame may start while the fault lasts.
+A gated copy carries a start window. The frame starts on the first clock inside the window at which the gap allows it. A frame that cannot start before the window closes is discarded unsent and counted as ``DROP_LATE`` at the port. A copy that is waiting to start when a fault is received, gated or not, is discarded unsent too, because no frame may start while the fault lasts. The fault takes the port down, so that copy is counted as ``DROP_PORT_DOWN`` at the port, even when its window had also passed.
 
-The uplink counts its own copies, each exactly once, when the copy leaves the transmitter. A copy whose last byte went out is counted as sent (64p + 2 and + 3, with its bytes as stored, so neither padding, R-tag nor FCS is counted). A discarded copy is counted as ``DROP_LATE``. A poisoned copy is counted only as ``DROP_POISON``, by the core, and one ended by an underrun only by its ``ERR_FIFO_OVERFLOW``. The counts reach the core as ``EVT_STAT`` events in the same way as the link's (see Copy counts).
+The uplink counts its own copies, each exactly once, when the copy leaves the transmitter. A copy whose last byte went out is counted as sent (64p + 2 and + 3, with its bytes as stored, so neither padding, R-tag nor FCS is counted). A copy discarded for its window is counted as ``DROP_LATE``, and one discarded for a fault as ``DROP_PORT_DOWN``. A poisoned copy is counted only as ``DROP_POISON``, by the core, and one ended by an underrun only by its ``ERR_FIFO_OVERFLOW``. The counts reach the core as ``EVT_STAT`` events in the same way as the link's (see Copy counts).
 
 Fault signalling
 ~~~~~~~~~~~~~~~~
@@ -640,6 +644,21 @@ Host port
 The host port carries frames without FCS on two 64-bit AXI4-Stream interfaces. ``tkeep`` must be contiguous from byte 0, all ones on every beat but the last, and not zero. A beat that breaks this rule ends its frame with a framing drop. Host frames of 1 to 1,518 bytes are taken, and a longer frame is cut at 1,518 bytes and dropped as oversize. A host frame shorter than 60 bytes is forwarded as it is, and an uplink pads it.
 
 A copy to the host is counted as sent when its ``tlast`` beat is transferred without the bad-frame flag, with the bytes of its beats. A poisoned copy is counted only as ``DROP_POISON``, by the core. Host copies have no start window, so none is ever late.
+
+A core reset cuts the host frames that are in flight, and the host port counts each of them once:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Frame at the moment the core goes down
+     - Counted at the host port as
+   * - Frame from the host whose first beat was taken and whose last word had not yet entered the ingress crossing
+     - ``DROP_TRUNCATED``
+   * - Copy to the host whose metadata word was taken from the egress crossing and whose ``tlast`` beat had not yet been presented
+     - ``DROP_PORT_DOWN``
+
+The rest of a cut frame from the host is taken and discarded once the core is up again. A cut copy to the host that had started on ``m_axis`` is ended at once with a one-byte ``tlast`` beat that carries the bad-frame flag. The host port keeps both counts while the core is down and sends them after ``init_done``, when the statistics have been cleared, so they are the first counts of the host port after the reset. For example, a core reset in the middle of a 1,500-byte frame from the host and of a 1,000-byte copy to the host leaves counters 64 × 10 + 32 + ``DROP_TRUNCATED`` and 64 × 10 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
 
 The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space (see Flow control and admission). The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
 
@@ -681,7 +700,7 @@ Every frame goes through the same steps between its last byte in and its first b
 Classification and lookup
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A frame with TPID 0x8100 at bytes 12 and 13 is tagged, and its PCP and VID come from the tag. An untagged frame, or one with VID 0, takes the port's ``pvid``, and an untagged frame has PCP 0. The class is ``pcp_to_class`` of the PCP, unless the link header or the host sideband gives one. The class is express when its bit in ``express_classes`` of the ingress port is set. An express frame takes priority over preemptable ones at every shared resource of the core, whatever port it came from.
+A frame with TPID 0x8100 at bytes 12 and 13 is tagged, and its PCP and VID come from the tag. An untagged frame, or one with VID 0, takes the port's ``pvid``, and an untagged frame has PCP 0. The class is ``pcp_to_class`` of the PCP, unless the link header or the host sideband gives one. Preemption is set per egress port and class, as in IEEE 802.1Qbu. A copy to an endpoint link is sent as an express packet when its class has its bit set in ``express_classes`` of that egress link, and as a preemptable packet otherwise. The copies of one frame can therefore leave express on one link and preemptable on another. For example, with class 5 express at link 0 and preemptable at link 3, a class 5 frame that link 0's endpoint sends as an express packet goes out to link 3 as a preemptable packet and may be cut there, and a frame from link 3 to link 0 in the same class goes the other way round. Until its destinations are known, a frame takes express priority in the core when its class is express at its ingress port, and from its egress queue on a copy takes it when its class is express at its egress port. Express traffic goes ahead of preemptable traffic at every shared resource of the core, whatever port it came from.
 
 The FDB is searched with the destination address and the VID. A hit gives the entry's port mask, and a miss floods the frame to every port. The result is then reduced to the members of the VID, less the ingress port and less disabled or down ports. A frame whose ingress port is not a member of its VID is dropped. A hit also gives the stream handle, if the entry has one. Streams are therefore identified by destination address and VID.
 
@@ -729,21 +748,52 @@ Flow control and admission
 Each class of each port is a drop class or a hold class (``hold_classes``). A copy to a drop class is dropped for space (``DROP_NO_SPACE``) when its egress queue uses more cells than its egress reservation plus alpha times the free cells that are not promised. A hold class is never dropped for space at egress. It is held at ingress instead:
 
 * An endpoint link holds a class by credit. The hub grants credit to a hold class of endpoint p only while the cells of (p, class) in use plus the credit outstanding stay below its ingress reservation plus alpha times the unpromised free cells. Every grant promises its cells, and its descriptors at the port's fan-out, to that class, and drop classes and uplinks see only unpromised cells and descriptors. A drop class of an endpoint is granted its credit window (credit window, DATA3) whenever the cells come in, and its frames may be dropped for space.
-  The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. A hold class is granted up to its ingress reservation plus alpha times the pool that is left after the unused reservations of all classes, less the cells it has in use and outstanding. The grants never promise the last 512 free descriptors, so the host, the uplinks and the drop classes find descriptors even when every endpoint holds its credit. A drop class is granted up to its credit window.
-  The descriptors a hold class promises (its credit outstanding times its fan-out) stay within the unpromised descriptors less 512, and within an equal share of the free descriptors less 512, promised or not, divided by the number of hold classes of all endpoint links rounded up to a power of two. For example, with 8,192 free descriptors and 48 hold classes the share is 7,680 / 64 = 120 descriptors, so a class at fan-out 2 holds at most 60 cells of credit. The shares together never exceed the descriptors the grants may promise, so a class visited late in the scan still finds its share of descriptors while earlier classes hold theirs. The ingress reservations of the hold classes are kept in cells but not in descriptors.
+  The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. A hold class is granted up to its ingress reservation plus alpha times the pool that is left after the unused reservations of all classes, less the cells it has in use and outstanding. The pool here is the unpromised cells less the 128-cell margin. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so the host, the uplinks and the drop classes find cells and descriptors even when every endpoint holds its credit (see Unpromised pool). A drop class is granted up to its credit window.
+  The descriptors a hold class promises (see Unpromised pool) stay within the unpromised descriptors less 1,536, and within an equal share of the free descriptors less 1,536, promised or not, divided by the number of hold classes of all endpoint links rounded up to a power of two. For example, with 8,192 free descriptors and 48 hold classes the share is 6,656 / 64 = 104 descriptors, so a class at fan-out 2 holds at most 52 cells of credit. The shares together never exceed the descriptors the grants may promise, so a class visited late in the scan still finds its share of descriptors while earlier classes hold theirs. The ingress reservations of the hold classes are kept in cells but not in descriptors.
   A window written below the credit outstanding of a drop class takes nothing back. The class is granted again once its outstanding credit is below the new window. One grant of the link decided before the write command may still reach the link after it.
-* The host port holds by lowering ``s_axis_tready``, also inside a frame. The host has no credit, so its frames may use only unpromised cells. Its context takes no new cell while 32 or fewer free cells are unpromised, or while 200 or fewer free descriptors are unpromised, and the host waits until egress has freed more. Without this rule host frames to hold classes of a congested port would fill the cells and descriptors promised to the endpoints, and the host's own copies to hold classes would be dropped as ``DROP_NO_DESC``.
-  Descriptors are taken only when admission hands out the copies, so the descriptor margin must cover every host frame that already has its cells when the hold is raised. Up to 20 such frames can be on their way (two in the host context, eight in the stream filter, eight in the recovery queue, one in admission and one whose counts are still a cycle old), each with at most 10 copies, which gives 200.
-  The descriptors the grants keep back must exceed the host margin plus one grant (160 descriptors at 10 copies), or the host is held for good once every endpoint holds its credit. The 512 descriptors meet this with room to spare. The grants keep no cells back, so the host waits for egress to free cells when the endpoints hold credit for all but 32 of them.
-* The uplinks have no flow control. Their frames are admitted against their ingress reservation and the unpromised pool and dropped for space when both are used up.
+* The host port holds by lowering ``s_axis_tready``, also inside a frame. The host has no credit, so its frames may use only unpromised cells and descriptors. Its context takes cells under the rule for takes without credit (see Unpromised pool), and it takes no new cell while 1,288 or fewer free descriptors are unpromised. The host then waits until egress has freed more. A host frame is never cut for space.
+  Descriptors are taken only when admission hands out the copies, so the host's descriptor hold must cover every host frame that already has its cells when the hold is raised, on top of the descriptor margin (1,088) below which no copy without credit is admitted. Up to 20 such frames can be on their way (two in the host context, eight in the stream filter, eight in the recovery queue, one in admission and one whose counts are still a cycle old), each with at most 10 copies, which gives 1,088 + 200 = 1,288.
+  The descriptors the grants keep back must exceed the host hold plus one grant (160 descriptors at 10 copies), or the host is held for good once every endpoint holds its credit. The 1,536 descriptors meet this (1,288 + 160 = 1,448).
+* The uplinks have no flow control. Their frames take cells from the unpromised pool while they are received and are cut and dropped for space when the pool is at its margin. At admission they are checked against their ingress reservation and dropped for space when it is used up.
 
-The promise is not kept by construction for cells. Frames take cells while they are received, before admission sees them, and uplink frames within their ingress reservation and drop-class copies within their egress reservation are admitted whether the free cells are promised or not. The free cells can therefore fall below the promised cells under load, and a credited frame then takes cells that the counts show as promised to another class. Descriptors are taken only by admission, which gives copies without credit only unpromised descriptors.
+The reservations of the uplinks, the host and the drop classes are threshold floors only. They are not set aside from what the grants may promise, and a frame within its reservation is still cut when the unpromised pool is at its margin. Setting them aside would take most of the buffer at the reset values (88 egress pairs of 64 cells and 16 uplink pairs of 128 cells come to 7,680 cells). The unused reservations of the hold classes are kept out of the dynamic share of the grants, as described above, but the grants do not set them aside either.
+
+Unpromised pool
+~~~~~~~~~~~~~~~
+
+The promised cells are counted per (link, class). A grant adds its cells when the class is a hold class at the time of the grant, and the link's reports of cells received for that class take them away again, down to zero. The promised descriptors are counted in the same way: a grant adds its cells times the class's fan-out at the time of the grant, a report takes away its cells times the fan-out at the time of the report, and a class whose promised cells reach zero has no promised descriptors left either. A re-sync without state clears both counts of the link. So a write of ``hold_classes`` or ``PORT_FANOUT`` changes later grants and reports only, never a promise already made. For example, a drop class that becomes a hold class brings none of its outstanding credit into the promise, and a class whose fan-out is raised from 2 to 4 keeps the descriptors it promised at 2 and gives them back as its credit comes back. The unpromised cells are the free cells less the promised cells, and the unpromised descriptors are the free descriptors less the promised descriptors. From ``init_done`` on, in every core cycle and under any traffic, the free cells are at least the promised cells and the free descriptors at least the promised descriptors.
+
+Cells leave the free list while a frame is received, one ahead of the data: each ingress context holds the cell it fills and, while a frame is open, the one after it. A context also holds a head cell for its next frame while it is idle. Every cell is taken against the unpromised cells at the moment it is taken, as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Cell taken for
+     - Never leaves fewer unpromised than
+     - Allowed whenever at least this many are unpromised before it
+   * - A frame of a hold class of an endpoint link (a credited frame), including its head cell when the context holds none
+     - 0
+     - 2
+   * - Anything else: the head cell of an idle context, uplink frames, host frames and frames of the drop classes of an endpoint link
+     - 128 (the cell margin)
+     - 130
+
+Between the two bounds a take may go either way, because the counts it is decided on can miss the take of the cycle before. One cell leaves the free list per cycle, so an allowed take can still wait a few cycles for its turn. A frame is credited when its metadata word names a class that is a hold class of its link at that moment.
+
+A credited frame that finds no cell waits, and its link stops taking words until a cell is free. An uplink frame or a drop-class frame of an endpoint link that needs a cell the rule refuses is cut. The rest of it is discarded, and the frame is dropped and counted as ``DROP_NO_SPACE`` at its ingress port. It is not checked further, so it never reaches the stream filter or recovery and changes no meter or sequence state. Such a frame that starts on a context without a head cell while its takes are refused is dropped whole in the same way, takes no cell, and is counted once, so it never waits in its port crossing. A host frame is held through ``s_axis_tready`` instead and is never cut. For example, with 140 cells unpromised and one 1,500-byte uplink frame arriving at an idle hub, the frame takes cells until 128 or 129 are left and is then cut, about 11 cells in, and the credited frames of the endpoints still find every cell they were granted.
+
+Descriptors are taken at admission, one per admitted copy, in the same way. The copies of a credited frame up to its own promise, which is its cells times the fan-out of its class, counted in ascending port order, are admitted while the unpromised descriptors stay at least 0 after them. Further copies of a credited frame and every copy without credit are admitted only while more than 1,088 stay unpromised (the descriptor margin). Admission decides on counts a cycle old and keeps 4 descriptors more in hand, so a copy may be refused with up to 4 descriptors above these floors. A copy refused here is dropped as ``DROP_FANOUT`` (credited frame) or ``DROP_NO_DESC``. For example, a credited 60-byte broadcast at fan-out 2 has two copies within its promise and eight that must find the pool above 1,088.
+
+The margins keep room for the credited frames between the link and the buffer. The link reports a frame's cells, and so ends its promise, when the frame passes its check. The frame's cells are taken a little before or after that report reaches the counts, and its descriptors only when admission hands out its copies. So up to 112 credited cells (14 per endpoint link) and up to 107 credited frames of 10 copies each can be on their way without a promise, and the margins of 128 cells and 1,088 descriptors cover them. The derivation is given in the architecture document. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so takes without credit and grants leave the same room.
+
+Only a fault takes a cell or descriptor past these checks. A free list entry that fails its check is lost and raises ``ERR_LINK_ECC``, and it lowers the free cells or descriptors, and so the unpromised ones, by one.
 
 Every threshold is a reservation plus alpha times the unpromised free cells, rounded down, and each (port, class) has its own ingress and egress pair in the thresholds window (see Table windows). Alpha is 2 to the power (e minus 8) for a 4-bit exponent e, so exponent 8 gives alpha 1, exponent 0 gives 1/256 and exponent 15 gives 128. For example, a drop class with egress reservation 16 and exponent 4 may hold 16 + 1,000 / 16 = 78 cells in its queue while 1,000 unpromised cells are free, and a copy that would take it past 78 is dropped. The egress pair of a port applies to its drop classes. The ingress pair applies to the hold classes of an endpoint link, through the grants, and to every class of an uplink. The ingress pairs of the host port and of the drop classes of an endpoint link are kept and read back but have no effect, because the host is held back through ``s_axis_tready`` by the unpromised pool alone, and a drop class of an endpoint gets its credit window. After reset every ingress pair holds reservation 128 with exponent 8, and every egress pair reservation 64 with exponent 8.
 
 A window write replaces the whole entry, and admission and the grant scan read an entry in one cycle, so each decision uses either the old or the new entry and never a mix of the two. Every decision made after the write command's APB access has completed uses the new entry. Changing a threshold while traffic flows loses and leaks no cell: cells already counted stay counted, and only later decisions see the new limit.
 
-Thresholds are checked against counts that include every earlier frame except one committed in the cycle just before, so frames to one queue in consecutive cycles can pass a threshold by one frame. Descriptors are checked after cells, one copy at a time in ascending port order. A copy that finds no descriptor is dropped as ``DROP_NO_DESC``, or as ``DROP_FANOUT`` when it belongs to a credited frame whose promise is used up. A frame with no admitted copy is freed at once.
+Thresholds are checked against counts that include every earlier frame except one committed in the cycle just before, so frames to one queue in consecutive cycles can pass a threshold by one frame. Descriptors are checked after thresholds, one copy at a time in ascending port order. A copy that finds no descriptor is dropped as ``DROP_NO_DESC``, or as ``DROP_FANOUT`` when it belongs to a credited frame whose promise is used up. A frame with no admitted copy is freed at once.
 
 When a port has been down for longer than its hold-off, its queues are flushed, one descriptor per cycle, and each copy is counted as ``DROP_PORT_DOWN`` at that port. A port that comes back before the hold-off keeps its queues.
 
@@ -777,7 +827,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - 
    * - ``DROP_TRUNCATED``
-     - Frame cut because its port went down or was reset, link packet left open by a new first link frame or by a re-sync without state, or frame longer than 30 cells (1,920 bytes) as stored.
+     - Frame cut because its port went down or was reset, host frame cut by a core reset, link packet left open by a new first link frame or by a re-sync without state, or frame longer than 30 cells (1,920 bytes) as stored.
      - ingress
      - 
    * - ``DROP_NO_ROUTE``
@@ -813,7 +863,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - yes
    * - ``DROP_LATE``
-     - Copy that could not start in its window, or uplink copy waiting to start when a fault came (uplink or express link copy).
+     - Copy that could not start in its window (uplink or express link copy), or head copy longer than every open interval of its class (see Frames that fit no interval).
      - egress
      - 
    * - ``DROP_OUT_OF_ORDER``
@@ -821,7 +871,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - yes
    * - ``DROP_NO_SPACE``
-     - Ingress (uplink) or egress (drop class) over threshold.
+     - Ingress (uplink) or egress (drop class) over threshold, or frame without credit cut at reception because the unpromised pool was at its margin.
      - ingress for a frame, egress for a copy
      - 
    * - ``DROP_NO_DESC``
@@ -833,7 +883,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - egress
      - 
    * - ``DROP_PORT_DOWN``
-     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, or link copy whose last link frame was unacknowledged at a re-sync without state.
+     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, uplink copy waiting to start when a fault came, copy to the host cut by a core reset, or link copy whose last link frame was unacknowledged at a re-sync without state.
      - egress
      - 
    * - ``DROP_POISON``
@@ -845,7 +895,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - 
 
-A frame that meets several reasons is counted once, under the first of: truncated, FIFO overflow, framing, runt or oversize, CRC, VLAN, no route, filter, gate, SDU, meter, rogue, duplicate, out of order, no space. Framing, length and CRC follow the port's own order (see Receive), so an XGMII error character inside a frame with a bad FCS counts as ``DROP_FRAMING``. A frame cut by a full FIFO is not checked further.
+A frame that meets several reasons is counted once, under the first of: truncated, cut for space at reception, FIFO overflow, framing, runt or oversize, CRC, VLAN, no route, filter, gate, SDU, meter, rogue, duplicate, out of order, no space. Framing, length and CRC follow the port's own order (see Receive), so an XGMII error character inside a frame with a bad FCS counts as ``DROP_FRAMING``. A frame cut by a full FIFO or cut for space is not checked further.
 
 Scheduling and gating
 ---------------------
@@ -886,9 +936,48 @@ Each port has one look-ahead walker that reads the operating list 8 µs ahead of
 
 Software writes the admin bank and its length, base and cycle, sets the swap time and writes ``GCL_CTRL.swap``. At the swap time the admin bank becomes the operating bank and starts from its own base time. A swap time less than 10 µs ahead of the present PTP time when ``swap`` is written is refused, ``swap`` clears and ``ERR_GCL_SWAP`` is raised. While a swap is armed, writes to either bank through the window are refused with ``WSTATUS.error``, and writes to ``GCL_ADMIN_LEN``, ``GCL_ADMIN_BASE_*``, ``GCL_ADMIN_CYCLE`` and ``GCL_SWAP_*`` are dropped with ``apb_pslverr``. The look-ahead walker passes the swap time one horizon before it comes and from there on follows the new list, so a frame that would run across the swap time is checked against the old list up to the swap and the new one after it. A swap that lands inside a guard band is handled the same way.
 
-A frame of class c is eligible only if the gate of c is open from its projected start until its projected end plus ``GCL_GUARD``. A gate that stays open for longer than the look-ahead horizon (8 µs) counts as open for any frame.
+A frame of class c is eligible only if the gate of c is open from its projected start until its projected end plus ``GCL_GUARD``. A gate that stays open for longer than the look-ahead horizon (8 µs) counts as open for any frame that needs at most 7,600 ns with the margin below.
 
 The check adds a start margin of 32 ns to the frame's projected time. Half of it keeps the latest start 16 ns ahead of the close, for the port's start latency and its copy of local time, and the other half leaves the port a start window of at least 8 ns. With the rounding of the check, a frame is always eligible when its gate is open from its projected start until 48 ns after its projected end plus ``GCL_GUARD``. For example, a 60-byte express packet on a link projects to 256 ns, so it is eligible in a window of 304 ns with no guard band, and it waits for the next window in one of 276 ns.
+
+Frames that fit no interval
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A head copy that no open interval of its class can ever fit would block its queue for good, so it is dropped instead. Each port keeps, per class, the longest open interval of one whole cycle of the operating list. An interval that runs across the end of the cycle counts whole, and an interval longer than 7,600 ns (the 8 µs horizon less the 400 ns fetch lead) counts as 7,600 ns. A class that is open in every entry therefore has a longest interval of 7,600 ns.
+
+A head copy is dropped when all of the following hold:
+
+* ``GCL_CTRL.enable`` is set, no swap is armed, and the longest interval of the class is known (see below).
+* The longest interval is longer than ``GCL_GUARD`` plus 32 ns, so the class can carry some frame.
+* The copy does not fit its gate now.
+* Its projected time plus ``GCL_GUARD`` plus the 32 ns margin is longer than the longest interval. The check uses its own rounding of the projected time, which adds up to 3 ns, so a copy within 3 ns of the limit can go either way.
+
+The copy is taken from its queue without being sent. It uses neither endpoint credit nor shaper credit, its buffer reference is released, and it is counted once as ``DROP_LATE`` at its egress port (64p + 32 + 14). It is not a window miss (64p + 17), and the port sees nothing of it. It is dropped ahead of the other classes of its context, whatever the backlog of the context, but not while the port is down, its queue is held after a cut, or a put-back is in progress on its context. Once the conditions hold, it leaves its queue within 256 core cycles. For example, with class 7 of a link open for 276 ns in every cycle, every 60-byte express packet of class 7 is dropped, because it needs 256 + 32 ns plus rounding.
+
+The longest interval is known once the walker has read two whole cycles of the operating list since it last started (enable, PTP step) or since it moved to a new list at a swap. One cycle would not do, because an interval that runs across the start of the first cycle is seen in part only. While the figure is not known, and while a swap is armed, a copy that does not fit waits at the head of its queue as before, so a copy that the new list can fit is never dropped on the figure of the old one. For example, after a swap to a list with a 5 µs cycle that starts at the swap time, drops resume 2 µs after the swap time, because the walker reads the list 8 µs ahead.
+
+A class that is closed in every entry of the operating list has no interval, and its copies are never dropped for their length. They stay queued while the list keeps the gate closed, as they would behind any closed gate, and leave once a list that opens the gate is swapped in or gating is disabled. Meanwhile further copies of the class meet the queue's threshold like those of any stalled queue. A class whose longest interval is no longer than ``GCL_GUARD`` plus 32 ns can carry no frame with that guard band, and its copies wait in the same way until the guard band is lowered or a list with longer intervals is swapped in.
+
+These rules cover the special lists as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - List
+     - Outcome
+   * - Class open in every entry, or a list of one entry with the class open
+     - Longest interval 7,600 ns. Only a copy that needs more than that with its guard band and margin is dropped.
+   * - List of one entry with the class closed
+     - The class never opens, and its copies wait.
+   * - Cycle time longer than the 8 µs look-ahead
+     - Same rules. The figure is known two cycles after the walker starts.
+   * - ``GCL_GUARD`` plus 32 ns shorter than the longest interval
+     - A copy whose projected time plus guard band and margin is longer than the interval is dropped.
+   * - ``GCL_GUARD`` plus 32 ns as long as the longest interval or longer
+     - The class can carry no frame, and its copies wait until the guard band is lowered.
+   * - Gating disabled
+     - Every gate is open and nothing is dropped for its length.
 
 When PTP time steps, the walker restarts from the new time, and frames not yet dispatched get their windows from the new schedule. Frames already dispatched keep their windows in local time. They cover at most the fetch lead (400 ns), and the gating target is not measured in the 2 µs after a step.
 
@@ -927,13 +1016,13 @@ A preemptable packet is dispatched only if all of it, at its projected time, fit
 Put-back
 ~~~~~~~~
 
-Every copy dispatched to a link's preemptable context ends with exactly one report from the link, ``EVT_DONE`` when it was sent or lost with the link (``code`` 1) or ``EVT_PUTBACK`` when it was put back, in dispatch order. A put-back report has ``express`` 0, the copy's class in ``tclass``, ``code`` 0 and the port's local time in ``value``. A copy that started before it was put back has already reported ``EVT_STARTED``, and a copy put back before it started reports neither ``EVT_STARTED`` nor ``EVT_MISS``.
+Every copy dispatched to a link's preemptable context ends with exactly one report from the link, ``EVT_DONE`` when it was sent or lost with the link (``code`` 1) or ``EVT_PUTBACK`` when it was put back, in dispatch order. A put-back report has ``express`` 0, the copy's class in ``tclass``, ``code`` 0 and the wire words of the aborted attempt in ``value``. A copy that started before it was put back has already reported ``EVT_STARTED``, and a copy put back before it started reports neither ``EVT_STARTED`` nor ``EVT_MISS``.
 
-The scheduler keeps each copy of these contexts, with its queue and buffer reference, until its report arrives. A copy reported done is released then, so its cells stay in use while the link may still need them. The core counts no copy of an endpoint link as sent, neither at its dispatch nor at its report. The link counts every copy of both contexts itself, as sent or as a drop (see Copy counts under the endpoint link protocol), so a copy put back and sent again counts once. When a link puts a copy back, it also discards every later copy already dispatched to that context and reports each as put back. The scheduler stops dispatching to the context at the first ``EVT_PUTBACK`` and waits until every copy it dispatched there has been reported and read out by the egress reader. It then puts the reported copies back at the heads of their queues, in their original order and ahead of everything queued there, and resumes. The first copy dispatched to the context after that carries the resume flag (bit ``META_RESUME_BIT`` of ``seq_or_tag`` in the metadata word), and the link discards the words of that context until it sees the flag. For example, copies A (class 3), B (class 5) and C (class 3) are dispatched in that order and the link puts A back while sending it. Queue 3 then starts with A and C and queue 5 with B, and whichever is dispatched first carries the resume flag. The context's projection starts again from the present time, and the express context and the other ports are not held meanwhile.
+The scheduler keeps each copy of these contexts, with its queue and buffer reference, until its report arrives. A copy reported done is released then, so its cells stay in use while the link may still need them. The core counts no copy of an endpoint link as sent, neither at its dispatch nor at its report. The link counts every copy of both contexts itself, as sent or as a drop (see Copy counts under the endpoint link protocol), so a copy put back and sent again counts once. A copy with a link frame replaced after an uncorrectable replay RAM word is the one exception, which is reported by its error only. When a link puts a copy back, it also discards every later copy already dispatched to that context and reports each as put back. The scheduler stops dispatching to the context at the first ``EVT_PUTBACK`` and waits until every copy it dispatched there has been reported and read out by the egress reader. It then puts the reported copies back at the heads of their queues, in their original order and ahead of everything queued there, and resumes. The first copy dispatched to the context after that carries the resume flag (bit ``META_RESUME_BIT`` of ``seq_or_tag`` in the metadata word), and the link discards the words of that context until it sees the flag. For example, copies A (class 3), B (class 5) and C (class 3) are dispatched in that order and the link puts A back while sending it. Queue 3 then starts with A and C and queue 5 with B, and whichever is dispatched first carries the resume flag. The context's projection starts again from the present time, and the express context and the other ports are not held meanwhile.
 
 The credit of a copy is consumed when it is dispatched. The link gives back the credit of the cells it did not send, and the copy consumes its credit again when it is dispatched again.
 
-A shaped class is charged at every dispatch, and a put-back copy gets its whole charge back when the scheduler pushes it back to the head of its queue. The give-back raises the shaper's credit by what the dispatch took, but not above hiCredit. The copy is therefore charged once, at the dispatch that sends it whole, and the bytes of an attempt that was aborted or discarded are not charged. For example, a 1,500-byte copy of a shaped class that is aborted after 700 bytes at its gate close and sent whole in the next window costs its shaper the projected time of one 1,500-byte copy.
+A shaped class is charged at every dispatch. An aborted attempt has used the wire, so, as 802.1Qav charges any transmission, it is charged for the time its link frames were on the wire, which is 6.4 ns for each word that the link reports in ``EVT_PUTBACK``. When the scheduler pushes a put-back copy back to the head of its queue, the shaper gets back what the dispatch took less the charge for those words, and nothing if the words would cost more than the dispatch took. The give-back raises the credit, but not above hiCredit. A copy put back before it started, or discarded after a put-back, gets its whole charge back. The dispatch that sends a copy whole is charged as usual, so the copy costs its shaper its projected time once plus the wire time of every attempt that was aborted. For example, a 1,500-byte copy (810 words projected) that is aborted in its third link frame after 704 bytes, as in the example under Put-back of the endpoint link protocol, reports 370 words. Its push gives back 810 minus 370, which is 440 words, and the copy sent whole in the next window costs its shaper 1,180 words (7,552 ns) in all.
 
 On a link's metadata word ``seq_or_tag`` holds the resume flag and, in bits 7 to 0, the transmit timestamp tag, and never an R-tag sequence number. The scheduler keeps at most 16 copies per preemptable context and dispatches no more to it while it holds 16. When a link's port crossing is reset, the copies that were read out to it and not yet reported are released without a report, because the reset ends them unsent, and so is every copy that the egress reader drops while the port is down.
 
@@ -949,7 +1038,7 @@ The link keeps up to eight changes that are not yet due. A change that repeats t
 Credit-based shaper
 ~~~~~~~~~~~~~~~~~~~
 
-Each network port has two shapers, each on one class. The shaper follows 802.1Qav on the projected timeline. Credit, in bits, grows at the idle slope while the class has a frame waiting or credit below zero, and a frame is charged at dispatch by its projected time multiplied by the send slope (idle slope minus port rate). Credit is limited to hiCredit and loCredit, and it is set to zero when the queue empties with credit above zero. A class is eligible only when its credit is zero or more. The gate of a shaped class freezes its credit while closed. A put-back copy gets its charge back (see Put-back under Scheduling and gating), so put-backs do not lower the rate a shaped class is allowed. Over any time in which a shaped class is backlogged and its port has spare time, the wire bits it sends, each frame counted at its projected time, are at least the idle slope times the part of that time in which its gate is open and no hold is in effect, less hiCredit minus loCredit, and less one frame of the class.
+Each network port has two shapers, each on one class. The shaper follows 802.1Qav on the projected timeline. Credit, in bits, grows at the idle slope while the class has a frame waiting or credit below zero, and a frame is charged at dispatch by its projected time multiplied by the send slope (idle slope minus port rate). Credit is limited to hiCredit and loCredit, and it is set to zero when the queue empties with credit above zero. A class is eligible only when its credit is zero or more. The gate of a shaped class freezes its credit while closed. An aborted attempt of a put-back copy is charged for its time on the wire and the rest of its charge is given back (see Put-back under Scheduling and gating). In what follows, the wire bits of a shaped class count every frame sent whole at its projected time and every aborted attempt at its reported words, both at the port rate. Over any time in which a shaped class is backlogged and its port has spare time, its wire bits are at least the idle slope times the part of that time in which its gate is open and no hold is in effect, less hiCredit minus loCredit, and less one frame of the class. Over any time, its wire bits are at most the idle slope times the part of that time in which its gate is open, plus hiCredit minus loCredit, plus one frame of the class.
 
 Buffer and memory errors
 ------------------------
@@ -1064,6 +1153,10 @@ Where two requests can meet on one address or resource, the outcome is fixed as 
      - The write is refused, with ``WSTATUS.error`` for the window and ``apb_pslverr`` for the registers.
    * - Port configuration change during a frame
      - The frame is handled under the old or the new setting, never a mix. It takes effect at the next frame boundary.
+   * - A grant and cell or descriptor takes in the same cycle or the two after it
+     - The takes are decided on counts that do not yet show the grant. The grant leaves at least 128 cells and 1,536 descriptors unpromised, so every take stands and the promise holds.
+   * - Several contexts that need a cell while the pool is near its margin
+     - One cell leaves the free list per cycle, and each take is checked against the counts after the takes before it. Which context wins is free. A frame without credit that loses is cut only if the pool is at its margin when it needs the cell.
    * - Enqueue and dequeue of the same queue in one cycle
      - The dequeue goes first and the enqueue waits one cycle.
    * - Flush of a down port and a dequeue of the same queue
@@ -1364,7 +1457,7 @@ Each port p (0 to 10) has a block at 0x0400 + 0x40 × p. The first four register
      - ``PORT_CLASS_MODE``
      - RW
      - 0x00000000
-     - [7:0] ``express_classes``, classes sent as express on an endpoint link and given express priority in the core. [15:8] ``hold_classes``, classes that are held back instead of dropped (see Flow control).
+     - [7:0] ``express_classes``, classes this port sends as express (endpoint links only), and classes given express priority in the core on their way from this port or to it (see Classification and lookup). [15:8] ``hold_classes``, classes that are held back instead of dropped (see Flow control).
    * - +0x0C
      - ``PORT_HOLDOFF``
      - RW
@@ -1603,7 +1696,7 @@ Counters are 64 bits wide, count from zero after a core reset, wrap at 2^64 and 
 Protocol model results
 ----------------------
 
-The link retry and credit protocol is checked in Murphi with three models in ``dv/protocol``, which ``make model`` runs in rumur on eight threads. Each run must finish within five minutes, so the message model runs with one fault of any kind. The times below were measured on a heavily loaded machine.
+The link retry, credit and put-back protocols are checked in Murphi with four models in ``dv/protocol``, which ``make model`` runs in rumur on every core of the machine (``MODEL_THREADS`` sets another thread count). Each run must finish within five minutes. The sizes and times below were measured with ``MODEL_THREADS=2`` on a machine with a load average of 35 to 70 on 8 cores, so they are upper bounds for an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -1613,21 +1706,24 @@ The link retry and credit protocol is checked in Murphi with three models in ``d
      - Contents
      - Size and result
    * - ``ptl_link_msg.m``
-     - Message model of the hub transmitter and the endpoint receiver: go-back-N with ack, nak, replay timer, replay limit and replay RAM capacity, poison abort, gate-close abort with requeue, replay RAM errors, credit returns, credit-sync, give-back, init and re-sync with and without kept state, link loss, endpoint reset and a reset of the hub's link domain, which sets its epoch back to the reset value. The channel may lose any control block and corrupt any link frame. A block a state does not expect, an ack or nak out of range, a clamp or an ignored sync is an error.
-     - Sequence space 6, 2 frames outstanding, receive space 2 cells, replay limit 1, 3 packets of 1 or 2 cells, 2 blocks per channel, and any 1 fault (a lost block, a corrupted frame, a premature timer, an abort, a replay RAM error, a link loss or an endpoint reset). 6.7 million states in 140 s, no error. The drain property (every packet delivered once and in order, every credit back) runs with 2 packets: 2.6 million states and its liveness pass in 177 s, no error. The reset of the hub's link domain runs as a third variant with 2 packets and without the drain property: 2.8 million states in 64 s, no error. With 2 faults the 3-packet model also showed no error (92.4 million states in 19 minutes), but that run is over the budget and is not part of ``make model``, and its drain run did not finish.
+     - Message model of the hub transmitter and the endpoint receiver, which stands for either receiver of the link: go-back-N with ack, nak, replay timer, replay limit and replay RAM capacity, poison abort, put-back of the packet in progress (no link frame when its window passed before the start, an empty abort frame between its link frames, or the link frame in progress carrying its cell and ending with ``K_ABORT``) with give-back and requeue, replay RAM errors, a receive crossing that refuses a good link frame in sequence, credit returns, credit-sync, init and re-sync with and without kept state, link loss, endpoint reset and a reset of the hub's link domain, which sets its epoch back to the reset value. The receiver sends its control blocks in the order of the transmitter as built (nak, ack, credit, sync, with a pending credit or sync going ahead of the next ack once an ack has gone), clears its pending blocks while it is not up and sends a sync at once after a kept-state resume. The channel may lose any control block and corrupt any link frame. A block a state does not expect, an ack or nak out of range, a clamp or an ignored sync is an error.
+     - Sequence space 6, 2 frames outstanding, receive space 2 cells, replay limit 1, 3 packets of 1 or 2 cells, 2 blocks per channel, and any 1 fault (a lost block, a corrupted frame, a refused frame, a premature timer, an abort or put-back, a replay RAM error, a link loss or an endpoint reset): 5.4 million states in 42 s, no error. The drain property (every packet delivered once and in order, every credit back) runs with 2 packets: 2.2 million states and its liveness pass in 67 s, no error. The reset of the hub's link domain runs with 2 packets and without the drain property: 2.4 million states in 20 s, no error. Any 2 faults run with 2 packets and without the drain property: 31.3 million states in 280 s at a load average of about 40, and in 461 s at about 55, no error.
+   * - ``ptl_putback.m``
+     - Message model of the put-back between the scheduler and one link's preemptable context. The scheduler dispatches the heads of two class queues against their credit. The link takes the metadata words in order, sends each copy one cell per link frame, and may put the copy in hand back at any time (window passed before the start, gate close between link frames with an empty abort frame, or gate close inside a link frame). It then discards every copy up to the first with the resume flag. A hold may start or end between any two link frames and stops every preemptable link frame except the empty abort, and one copy may end poisoned. Give-backs, ``EVT_DONE`` and ``EVT_PUTBACK`` reach the scheduler in one ordered crossing. The scheduler stops at the first ``EVT_PUTBACK``, waits for every report, pushes the put-back copies to the heads of their queues in dispatch order and sets the resume flag on its next dispatch. The peer reassembles the packets and grants the cells it frees.
+     - 4 packets of 2, 1, 1 and 1 cells in classes 0, 1, 0 and 1, receive spaces of 3 and 2 cells, up to 3 copies dispatched, any number of put-backs and holds and 1 poisoned copy. Checked: every copy ends with one report in dispatch order, a packet is delivered at most once and in order within its class, credit in hand plus the cells the peer holds plus the cells charged to copies not yet sent or given back equal the receive space, and from every state all packets can be delivered with all credit back. 4,132 states in under a second, no error. With the link's discard or the resume flag removed, it fails with a packet overtaken in its class.
    * - ``ptl_credit_pipe.m``
      - The scheduler's credit counters of one endpoint cycle by cycle: check in stage 1, dispatch in stage 2, C written in stage 3, one credit event per cycle from the port (return, sync, give-back), a port queue that sends one cell per cycle and may abort, and an endpoint that frees cells and may lose its blocks.
-     - 2 classes, 4 packets, receive space 2 per class, 2 lost blocks, 1 abort. 382,341 states in about 90 s with the drain property, no error. With the in-flight term removed it fails (case 5 below).
+     - 2 classes, 4 packets, receive space 2 per class, 2 lost blocks, 1 abort. 382,341 states in 125 s with the drain property, no error. With the in-flight term removed it fails (case 5 below).
    * - ``ptl_replay_pipe.m``
      - The transmitter's replay pointers cycle by cycle: ack or nak first, then the timer, then frame selection, then the word on the wire, with the replay RAM read one clock ahead of the wire, the side table, the write pointer and a receiver that acks and naks.
-     - 6 frames of 1 or 2 words, 3 outstanding, 4 RAM slots, 3 faults. 37,035 states, no error.
+     - 6 frames of 1 or 2 words, 3 outstanding, 4 RAM slots, 3 faults. 37,035 states in 1 s, no error.
 
-The models leave out the following. The message model has a single class, because classes have separate counters and the blocks of one class stay in order, and the pipeline model checks two classes side by side. The reverse direction is the same protocol, and the hub's grants from admission are covered by the endpoint's free choice of when it grants. Preemption is modelled only through aborts and requeue, because a cut changes no sequence or credit rule. Control block checks that pass a damaged block are not modelled, since the protocol only counts and ignores their effects. Epochs are 2 bits wide instead of 4, and counts and sequence numbers wrap at the small sizes given above, which exercises wrap at every step. The drain property is not checked together with the hub's link reset, because at 2 packets its liveness pass alone would take hours. Sequences of two faults are checked only outside ``make model``, as said above.
+The models leave out the following. The message model has a single class, because classes have separate counters and the blocks of one class stay in order, and the pipeline model checks two classes side by side. The reverse direction is the same protocol, and the hub's grants from admission are covered by the endpoint's free choice of when it grants. The message model treats every packet as preemptable and keeps one copy in hand, so the discard of later copies after a put-back is checked in the put-back model, which in turn takes the link below it as lossless and in order. Neither model has the express context, whose packets only delay the preemptable ones, or ``EVT_STARTED``. A hold is left out of the message model because it only delays new link frames, which its transmitter may do at any time anyway. Hold and release are applied at any point between link frames, which covers every time tag, and the queue of eight pending changes and the tag arithmetic are not modelled. The receive crossing is modelled by its effect: a frame is published whole at its check or not at all, and one that does not fit is refused. The put-back model has no link loss or reset during a put-back, and the sync that follows every hub grant is taken to carry the newest total when it is sent. Control block checks that pass a damaged block are not modelled, since the protocol only counts and ignores their effects. Epochs are 2 bits wide instead of 4, and counts and sequence numbers wrap at the small sizes given above, which exercises wrap at every step. The drain property is not checked together with the hub's link reset or with two faults, because at 2 packets its liveness pass alone would take hours. Two faults are checked only at 2 packets, which is over the budget at 3.
 
 Directed cases
 ~~~~~~~~~~~~~~
 
-Each rule the models forced is covered by a directed test. The stimulus is given from the endpoint BFM's side.
+Each rule the models forced is covered by a directed test. The stimulus is given from the endpoint BFM's side. The put-back model and the changes of the message model for the put-back, the control block order and the receive crossing found no counterexample, so they added no case.
 
 .. list-table::
    :header-rows: 1
@@ -1700,15 +1796,24 @@ Formal proofs
      - The list holds exactly the free cells (conservation), a cell handed out is free, so no cell is handed out twice or is twice on the list, and no push overflows. Proved in full by k-induction at depth 3, with an invariant over every place a cell can be (list slots, read registers, prefetch).
    * - ``eqm``
      - The queue manager at 4 descriptors, the link RAMs uncorrupted. Copies are enqueued to queues 0 and 1 of port 0 and queue 8 of port 1, and either port may go down. The scheduler asks only for eligible queues, and a descriptor is offered again only after it has left.
-     - A copy leaves (by dequeue or by the port-down flush) only from the queue it was linked into and only once, one watched queue hands its copies out in the order they came, its count equals the copies linked in and not left, and no sweep runs. Bounded at depth 14, which leaves nine cycles of traffic after the tag init, in 90 s.
+     - A copy leaves (by dequeue or by the port-down flush) only from the queue it was linked into and only once, one watched queue hands its copies out in the order they came, its count equals the copies linked in and not left, and no sweep runs. Bounded at depth 14, which leaves nine cycles of traffic after the tag init, in 222 s at a load average of about 60 on 8 cores (90 s on a lighter load before).
    * - ``eqm_push``
      - As for ``eqm``, and the scheduler may also put back any copy it has dequeued and not yet put back, to the queue it left.
-     - The properties of ``eqm``, with a put-back copy at the front of its queue, and a push never meets a refill of its queue, a dequeue, an enqueue or the tag init. Bounded at depth 12, in 140 s. A put-back copy is first dequeued again at step 9.
+     - The properties of ``eqm``, with a put-back copy at the front of its queue, and a push never meets a refill of its queue, a dequeue, an enqueue or the tag init. Bounded at depth 12, in 58 s at a load average of about 60. A put-back copy is first dequeued again at step 9.
+   * - ``eqm_one_copy``
+     - The queue manager at 4 descriptors with queues 0 and 8 wired, the other queues tied off and every port up. The link RAM models of the proof flip two bits of any read of the first or the second copy of a link entry, but never of both copies of one read. SECDED flags two flipped bits as uncorrectable.
+     - The properties of ``eqm``: a refill takes the second copy when the first fails, order and count are kept and nothing is cut. Bounded at depth 14, in 87 s at a load average of about 70 on 8 cores. A dequeue after a refill that took the second copy is first reachable at step 12.
+   * - ``eqm_cut``
+     - As for ``eqm_one_copy``, at 2 descriptors, and a read may have both copies damaged, which cuts the queue.
+     - A copy leaves only from its own queue and at most once, in order, and the counts hold with the copies behind a cut taken out. A copy behind a cut is never dequeued. Every sweep release is such a copy, released once, with its own head cell, cell count, port and class, which is what the buffer manager's reference release needs. Once the sweep has checked its last tag, no copy behind a cut is left unreleased. Bounded at depth 16, in 117 s at a load average of about 70 on 8 cores. The last tag check of a sweep that released a copy is first reachable at step 15, so the check that every lost copy is released runs only in the last step of the bound.
    * - ``frer``
      - The FRER unit at 2 streams, with a flight queue of 2 and a write buffer of 4. Before the first frame the environment may write stream 0's recovery, in-order and history length fields through the window, with the reset timeout and generation off. Frames of stream 0 or 1 carry 3-bit sequence numbers, and admission reports every frame in order and admits none that FRER marked for a drop.
-     - Stream 0 admits each sequence number at most once, and in in-order mode only in increasing order, and the update of every reported frame is back in its output register when the report comes. Bounded at depth 24, in 160 s, against 127 s before the flight queue moved to RAM queues, both run side by side at a load average of 54 on 8 cores. The second admission of stream 0 is first reachable at step 20.
+     - Stream 0 admits each sequence number at most once, and in in-order mode only in increasing order, and the update of every reported frame is back in its output register when the report comes. Bounded at depth 24, in 120 s at a load average of about 60 on 8 cores (160 s in an earlier run at 54). The second admission of stream 0 is first reachable at step 20.
    * - ``frer_resets``
      - As for ``frer``, with a flight queue of 1 and a microsecond of one core cycle. The environment may also set stream 0's reset timeout (0 to 7 µs), and it may write the stream through the window at any time, also between frames.
-     - The properties of ``frer``, counted from the last reset of stream 0's recovery. A frame that found its stream timed out carries the reset itself, and the timeout sweep and a window write reset the stream between frames. Bounded at depth 28, in 62 to 92 s depending on the load. A reset carried by a frame is first reachable at step 20 and one by the sweep at step 24. A frame admitted after a window write with a number that was admitted before it is first reachable at step 26, and after a timeout reset at step 27.
+     - The properties of ``frer``, counted from the last reset of stream 0's recovery. A frame that found its stream timed out carries the reset itself, and the timeout sweep and a window write reset the stream between frames. Bounded at depth 28, in 54 to 92 s depending on the load. A reset carried by a frame is first reachable at step 20 and one by the sweep at step 24. A frame admitted after a window write with a number that was admitted before it is first reachable at step 26, and after a timeout reset at step 27.
+   * - ``frer_ram``
+     - As for ``frer``, with a flight queue of 3. FRER keeps one frame of each stream in flight, so frames of no stream may come as well, and with them three frames fill the queue and the third goes through the queue RAM.
+     - The properties of ``frer``. The send side first reads a frame back from its RAM at step 11 and the report side at step 12, and a frame whose report entry came back from the RAM is first admitted at step 15. Bounded at depth 20, in 50 to 200 s depending on the load (200 s at a load average of about 65 on 8 cores). A second admission of stream 0 whose report entry came from the RAM was not reached within 19 steps, so the at-most-once and order checks see a frame from the RAM only as the first admission.
 
-The buffer manager is proved on its free list only. The frame state pipeline and the free walk, where reference counts and chains live, are checked by the conservation and reference count assertions of the buffer manager's checker in simulation, and are not proved. The queue manager's put-back is proved two steps shallower than the rest of the queue manager. Neither queue manager proof damages a link entry, so the cut and the tag sweep are checked by the checkers in simulation only. The FRER proofs cover the elimination of one stream, with and without recovery resets. The proof with resets runs with a flight queue of one frame to close in time, so the interleaving of a reset with several frames in flight is checked only by the checker in simulation. A flight queue of one or two frames fits in the output registers of ``ptl_frer_queue``, so neither proof reaches its RAM path, which the ``frer`` unit tests check at 8 entries against the order model of the queue checker.
+The buffer manager is proved on its free list only. The frame state pipeline and the free walk, where reference counts and chains live, are checked by the conservation and reference count assertions of the buffer manager's checker in simulation, and are not proved. The queue manager's put-back is proved two steps shallower than the rest of the queue manager. The queue link fault proofs wire two queues of different ports and keep every port up, and the cut proof runs at 2 descriptors, so a cut during a port-down flush, a sweep over more tags and damaged tags are checked by the queue manager's checker in simulation only. That checker also asserts that every sweep release carries the lost copy's head cell, cell count, port and class, and that every lost copy whose tag reads clean is released by the end of the sweep. Damaged tags are not injected in any proof. The FRER proofs cover the elimination of one stream, with and without recovery resets. The proof with resets runs with a flight queue of one frame to close in time, so the interleaving of a reset with several frames in flight is checked only by the checker in simulation. A flight queue of one or two frames fits in the output registers of ``ptl_frer_queue``, so only ``frer_ram`` reaches its RAM path, which the ``frer`` unit tests also check at 8 entries against the order model of the queue checker.

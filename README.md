@@ -46,7 +46,8 @@ stored once.
   (two-bank cell RAM with SECDED, chains, reference counts, free walk, leak
   audit, init sweep), 88 egress queues with a second coded copy of every queue
   link and a tag sweep that releases the copies behind a queue cut,
-  802.1Qbv gate control lists with guard band and swap, credit-based shapers
+  802.1Qbv gate control lists with guard band and swap, late drop of frames
+  that fit no window of their class, credit-based shapers
   on the projected timeline, preemption holds, put-back to the queue heads,
   and egress readers that poison a copy on an uncorrectable cell error.
 - PTP time base with fractional rate adjust and step, a free-running local
@@ -62,8 +63,8 @@ equivalence and netlist results. The register header for software is
 
 This is not release 1.0 yet. Every feature of the first release is built and
 tested at the top level and every target of the requirements has a measured
-figure, but two saturation tests fail (a drain that does not finish and the
-pool promise check), line and branch coverage is not yet in CI, four block
+figure, but the drain of one saturation seed does not finish (in two tests),
+line and branch coverage is not yet in CI, four block
 proofs are not closed and the hub has not been laid out whole (see Known
 issues).
 
@@ -84,9 +85,11 @@ make lint test elab mutants formal
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
 | `make coverage` | every unit and top-level test again in Verilator, gated at 90% of the lines and branches of `rtl/`, with the test plan's cover points reported bin by bin (outside CI, see Known issues) |
 | `make test-long` | the long ring and saturation runs of `dv/top/tests_long.list` (outside CI) |
-| `make model` | the Murphi models of the link retry and credit protocol (outside CI) |
+| `make model` | the Murphi models of the link retry, credit and put-back protocols (outside CI) |
 | `make synth` | synthesis of the whole hub at full size with RAM macros, timed at the slow corner (outside CI) |
 | `make pnr` | layout of each block with its report check and the equivalence of its routed netlist (outside CI) |
+| `make eqcheck-synth` | synthesis of each block of `PNR_BLOCKS` alone and the equivalence of its netlist, without layout (outside CI) |
+| `make eqcheck-split` | the equivalence of a block in parts, its sub-units alone and the rest with them as black boxes (outside CI) |
 | `make gatesim` | `hub_smoke` with unit netlists in place of their RTL, started from X (outside CI) |
 
 The commercial tools behind these targets, their versions and commands are
@@ -107,7 +110,9 @@ measured it. The `make test` figures are those of the last full CI run.
 | Back-to-back 64-byte frames out of each uplink, and out of the host port | 100.0% of line rate | at least 99% | `make test` (`hub_line_rate`) |
 | Back-to-back 64-byte frames into the host port | 9 host clocks a frame | line rate of a 10 Gb/s port (10.5 clocks) | `make test` (`hub_line_rate`) |
 | Shaped class of 64-byte frames on an uplink | 2.504 Gb/s for an idle slope of 2.500 Gb/s, within idle slope times time plus hiCredit in every window | 802.1Qav | `make test` (`hub_cbs`) |
+| Shaped class of 1,500-byte frames on a link with a hold in every gate cycle, aborted attempts charged | 676.2 kbit on the wire (622.1 kbit whole, 54.1 kbit in 8 aborted attempts) where idle slope times open time plus hiCredit minus loCredit and one frame allows 728.1 kbit | 802.1Qav | `make test` (`hub_cbs_abort_charge`) |
 | Saturation, 1 ms of traffic on three seeds: each port's share of what its gates allow | every port at least 100.00% on all three seeds, no hold-class frame lost. `hub_saturation_2` then fails its drain (see Known issues) | at least 99%, no hold-class frame lost | `make test` (`hub_saturation`, `_2`, `_3`) |
+| Credit promise, saturation with the pool check in every cycle: lowest unpromised cells and descriptors | 106 cells and 3,016 descriptors (seed 22), 115 and 2,999 (seed 38), 117 and 3,065 (seed 39), 118 and 3,026 (seed 40), never below zero. Single runs of these tests on this tree, not a full CI run. Seed 38 then fails its drain (see Known issues) | free cells at least the promised cells and free descriptors at least the promised descriptors in every cycle | `make test` (`hub_saturation_pool`, `_2`, `_3`, `_4`) |
 | Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 108 to 110 windows each, later frames 0 to 12.8 ns after the end of the frame before, counted in port clocks | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`) |
 | Timestamps against their timestamp points | receive -2.8 to 4.5 ns, transmit -2.0 to 5.0 ns | within 6.4 ns | `make test` (`hub_txts`) |
 | Preemption hold at its time tag | the preemptable stream stops at most 146.9 ns after the tag, the express frame starts 0 to 6.2 ns after its window opens | 224 ns plus one link clock, 12.8 ns | `make test` (`hub_hold_timing`) |
@@ -117,10 +122,12 @@ measured it. The `make test` figures are those of the last full CI run.
 | Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 169 ps to spare by the synthesis layout estimate, 1,545,853 cells, 360,849 registers, 471 RAM macros | 320 MHz | `make synth` |
 | Layout, unit by unit | 23 blocks routed to GDS with no router DRC violation and no negative slack at either corner. The link, both forms of the port crossing, the FRER unit and its counter, the MAC, the port events and the statistics were laid out again on the current RTL. The scheduler was laid out whole on an earlier tree (429,764 cells, setup slack 39.6 ps at the slow corner, hold slack 7.4 ps at the fast corner), as was the credit manager (103,674 cells). FDB, statistics, buffer manager and queue manager at reduced sizes. Seven blocks changed after their layout (see Known issues), and the sign-off document names the commit of each layout | no violation at 320 and 156.25 MHz | `make pnr` |
 | Equivalence of routed netlists | 19 blocks proved, each with the x of the reference matched. The queue manager, egress and scheduler give no answer with the x of their reads past the end of an array matched, and are proved only with that x as don't care, a weaker check that is not counted. The credit manager gives no answer either way | every block | `make pnr` |
+| Equivalence of synthesized netlists, current RTL | queue manager (`DESC_DEPTH=1024`) proved with x matched in 110 s, egress in 51 s, with no read past the end of an array left in either | every block | `make eqcheck-synth PNR_BLOCKS="eqm egress"` |
+| Equivalence of the credit manager in parts | its three sub-units proved alone and the rest with them as black boxes, every part with x matched, the longest (`ptl_credit_tx`) in 209 s, 6.3 minutes in all with synthesis | every block | `make eqcheck-split PNR_BLOCKS=credit` |
 | Netlist simulation from X | the whole hub netlist (1,692,625 cells, each unit synthesized once per parameter set) passes `hub_smoke` on seeds 1 and 2 with every control output known after reset, on the tree before the last link, admission and port count changes | the whole hub | `make gatesim` (settings in `tools/README.rst`) |
 | Mutants | 30 of 30 rows killed by their catching tests, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
-| Formal proofs | full proofs of the FIFO, asynchronous FIFO, arbiter, SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12), FRER at most once and in order (depth 24, and depth 28 across recovery resets) and the link crossing FIFO that publishes whole frames, with its store in one bank and in two (depth 20 each) | | `make formal` |
-| Protocol models | link messages (6.7 M states), drain (2.6 M), link-domain reset (2.8 M), credit pipeline (382 k) and replay pipeline (37 k) states, no error | each under five minutes | `make model` (not rerun after this release's link changes) |
+| Formal proofs | full proofs of the FIFO, asynchronous FIFO, arbiter, SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12), queue order with one copy of a queue link damaged (depth 14), a queue cut by two damaged copies with every copy behind it released once with its cells by the end of the sweep (depth 16, at 2 descriptors), FRER at most once and in order (depth 24, depth 28 across recovery resets, and depth 20 with frames through the flight queue RAM) and the link crossing FIFO that publishes whole frames, with its store in one bank and in two (depth 20 each) | | `make formal` (the queue manager and FRER proofs rerun after their property files changed, and the crossing FIFO after its store was split, the others not rerun) |
+| Protocol models | link messages (5.4 M states), drain (2.2 M), link-domain reset (2.4 M), any two faults at two packets (31.3 M), put-back (4,132), credit pipeline (382 k) and replay pipeline (37 k) states, no error. The two-fault run took 280 s, every other run at most 125 s | each under five minutes | `make model` with `MODEL_THREADS=2` |
 
 Line and branch coverage is measured by `make coverage`, which runs outside
 CI. The last complete run, on a tree from before the last changes of this
@@ -135,23 +142,26 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 
 | Item | Reason |
 |---|---|
-| `hub_saturation_2` | After the fix of the admission stall below, the drain at the end of this run fails: 2 ms after traffic stops, 28 class 0 copies to endpoint link 5 are still queued in the hub while the link is idle with credit in hand. The same run from a scratch copy of the testbench with a 20 ms drain window passed, every copy delivered and nothing lost, so the copies do leave, but the queue sits idle for a long time while its link has credit. The cause (a gate, a shaper or the scheduler) was not found. The test's 2 ms drain window is left as it is. |
-| `hub_saturation_pool` | The same saturation run with the credit promise checked in every cycle. The free cells fall below the cells promised to the endpoints (lowest -107 on seed 22, -109 and -64 on the other seeds), because frames still being received, uplink frames within their reservation and drop-class copies within their egress reservation take cells without regard to the promise. The descriptors keep their promise (lowest 2,249 unpromised). No hold-class frame was lost in these runs. The promise is not kept by construction. |
-| `hub_late_express` | Express copies on link 0 whose class 7 window is 276 ns long, for a 60-byte packet that projects to 256 ns. The specification now gives the fit check's margin (a frame is always eligible when its gate is open 48 ns longer than its projected time plus the guard band), so these copies wait for a window that never fits and are neither sent nor counted, while the test expects each to be sent or counted late. A frame that fits no window of its class blocks its queue. |
+| `hub_saturation_2`, `hub_saturation_6`, `hub_saturation_10` | The drain at the end of these runs fails. On seed 38 (`hub_saturation_2`), 2 ms after traffic stops, 28 class 0 copies to endpoint link 5 are still queued. They are not stuck. A trace of link 5's preemptable context from the end of traffic showed 771 copies dispatched back to back from 1.10 ms to 3.17 ms, 2,071.5 us of projected wire time in 2,068.7 us, with no gap between two dispatches longer than one 1,518-byte copy and class 0 served last by strict priority. The last copy was reported done at 3.17 ms. So when traffic stopped, admission had let about 2.07 ms of this one link's projected wire time queue up, which is more than the window. The assertions of the scheduler's service and report bounds held in this run. Passing needs a limit on what one port may hold queued, which belongs to admission. Seeds 42 and 46 (`hub_saturation_6` and `_10` of `dv/top/tests_long.list`) show the same symptom, with 80 class 0 copies to link 4 and 27 to link 3 still queued and no assertion failed, exactly as on the tree before the put-back charge and the new assertions, but they were not traced. The other five new seeds pass and every port of all seven sent at least 100.00% of what it was allowed. The test's 2 ms drain window is left as it is. |
+| `hub_saturation_pool_2` | The saturation run of `hub_saturation_2` (seed 38). Its pool check held in every cycle (lowest 115 cells and 2,999 descriptors unpromised), and the run then fails the same drain as `hub_saturation_2`: 37 class 0 copies to endpoint link 5 are still queued 2 ms after traffic stops while the link has credit in hand. |
+| Pool margins | The cell margin covers packets of at least 60 bytes. A flood of runt packets on one link, each reported as a whole cell, can make the credited frames of that link wait for cells, but it never breaks the promise. An uncorrectable free list entry lowers the free cells, and so the unpromised cells, by one without a take. The ring testbench (`hub_recovery*`) binds no checkers, so its runs do not check the promise. |
 | `credit`, `credit_x`, `hub_reset_core`, `hub_recovery` | Listed because they failed in the Verilator run of `make coverage`. Their causes were fixed since (an unfair descriptor share that starved hold classes late in the scan, grants and syncs of a link that is down taken after a core reset, and ring bit errors drawn from the shared random sequence), and all pass in the simulator, but no coverage run on the current tree has confirmed them. |
 | Admission stall, fixed | Admission made a frame's first enqueue wait for its reference count but flagged the first destination step instead of the first admitted copy, so a drift in a 3-bit counter could stop every ingress port for good after a few milliseconds of saturation. This overflowed uplink crossings and took endpoint links down through their replay limit. Fixed and tested by `hub_admit_first_dropped`. The long saturation run (`make test-long`, `hub_saturation_long`) was not rerun to its end on the fixed tree, and no run has yet reached 10,000 frames on every port, because the endpoint links receive only 100 to 200 frames per millisecond under saturation. |
 | Coverage outside CI | The coverage build is now about ten times faster (one C++ function per test, one process for the APB master), but a full run on a loaded machine still took 92 minutes, and at the current build settings it needs an estimated 25 to 30 minutes on this 8-core machine and about 80 minutes on a 2-core one. In that run three tests failed only in Verilator: `hub_putback_windows` (class 0 sent 98.96% of what its windows allow), `hub_saturation_2` (order errors and stuck copies, likely the admission stall fixed since) and `hub_port_down_lookup` (6 routeless drops for 8 frames). None was analysed. The rest of CI (lint, test, elab, mutants, formal) took 22 minutes in a clean clone on this machine. |
-| Cover points | 57 of 95 bins were hit in the last coverage run, on a tree without the new error, drop, gate, shaper, preemption and recovery-window tests, which were written for most of the 38 missed bins and checked in the simulator through the visible counters. The uplink FIFO overflow bins and `ERR_LEAK` cannot be reached from the ports. `DROP_LATE` on a link waits on `hub_late_express`. The FRER reset by frame cannot be told from a reset by the sweep at the ports. |
-| Equivalence | The queue manager, egress and scheduler read past the end of arrays that are not 2^n deep (4, 22 and 2 places), and their proofs give no answer while that x must match. Arrays of 2^n entries or a default on those reads would let them close. The credit manager's proof gives no answer. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
-| Layout | The hub has not been laid out whole. The scheduler, admission, the credit manager, ingress, the buffer manager, the host port and the queue manager changed after their layouts and proofs, which were not rerun. Hold slack at the fast corner is 7.4 ps on the scheduler and 8.8 ps on the queue manager. `make synth` was not rerun after the link crossing began to publish whole frames. Until the store of that crossing was split into two banks, synthesis stopped at it, a 4,672-bit memory built from registers. |
+| Cover points | 57 of 95 bins were hit in the last coverage run, on a tree without the new error, drop, gate, shaper, preemption and recovery-window tests, which were written for most of the 38 missed bins and checked in the simulator through the visible counters. The uplink FIFO overflow bins and `ERR_LEAK` cannot be reached from the ports. `DROP_LATE` of a copy that fits no window is reached by `hub_late_express`, but no coverage run has counted it yet. The FRER reset by frame cannot be told from a reset by the sweep at the ports. |
+| Equivalence | The queue manager and egress now read their arrays that are not 2^n deep through copies padded to 2^n entries, and their synthesized netlists are proved with x matched, but their routed netlists were not rebuilt and proved on this RTL. The scheduler still reads past the end of an array in 2 places, and its proof gives no answer while that x must match. The credit manager's proof of its routed netlist gives no answer. It is proved in parts instead, which covers a netlist built from the parts and not the one that is laid out. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
+| Layout | The hub has not been laid out whole. The scheduler, ingress, the credit manager, egress, the queue manager, the link, admission, the buffer manager, the MAC and the host port changed after their layouts and proofs. Hold slack at the fast corner is 7.4 ps on the scheduler and 8.8 ps on the queue manager. `make synth` was not rerun after the link crossing began to publish whole frames. Until the store of that crossing was split into two banks, synthesis stopped at it, a 4,672-bit memory built from registers. |
 | Netlist simulation | Only `hub_smoke` runs on the whole hub netlist, and that netlist keeps one copy of each unit per parameter set. The netlist of the default `make synth` was not simulated. `frer_psfp_commit_ready` is unknown from 3.46 us in the netlist run, which looks harmless but was not proved. |
 | State in flops | The FRER flight queue is behind the RAM wrapper as two circular queues, but at eight entries both stay under 4,096 bits and are built in flops, which costs 1,835 more registers than before. |
 | Gate window margin | The start window is carried in 8 ns units, and the fit check asks for the projected time plus 32 ns, so up to 48 ns of a window can go unused. |
-| Port counts | A copy spoiled by an uncorrectable replay RAM word is reported only by its error. A host frame cut when the core goes down is not counted. A waiting uplink copy discarded for a received fault counts as `DROP_LATE`. The aborted attempt of a put-back copy uses the wire but is not charged to its shaper. |
+| Late drops and swaps | A copy that fits no window of its class is dropped as `DROP_LATE` only while no swap is armed, so a swap armed far ahead keeps such a copy, and the copies behind it in its queue, waiting until two cycles of the new list have been read after the swap. A class that never opens, or whose longest interval cannot hold the guard band alone, keeps its copies queued until the list or the guard band changes. Both are specified behaviour (see the interface specification, Frames that fit no interval). |
+| Port counts | A link copy with a link frame replaced after an uncorrectable replay RAM word is counted neither as sent nor as a drop, and its error is its only report, because the endpoint may hold the original frame and the link cannot tell whether the copy arrived. The aborted attempt of a put-back copy uses the wire but is not charged to its shaper. |
+| Host port across a core reset | A copy to the host that has begun is closed with a flagged beat only while the core is down. If the host holds `m_axis_tready` low for the whole core reset and init sweep, the copy is neither closed nor counted, and the first copy after the reset continues its frame. Found by reading the RTL, not by a test. |
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
-| Stream class mode | The hub takes a copy's express class from the egress link's `PORT_CLASS_MODE`, while one sentence of the specification names the ingress port. The tests set every port the same. |
 | Ingress random start | `ingress_x` failed once while its cases were being reordered. Each case passes alone and the committed order passes. The cause was not found. |
-| Formal | No proof injects queue link faults. At one or two entries the FRER flight queue fits in its output registers, so neither FRER proof reaches its RAM path. The link crossing FIFO is proved to depth 20 only. The asynchronous FIFO and 64-bit SECDED proofs sit near their 120 s limit on a loaded machine. |
-| Protocol model | The models were not rerun after the put-back, timed holds, the control block order and the receive crossing changed the link, and the link message model runs with one fault of any kind. |
+| Formal | The queue link fault proofs wire only queues 0 and 8 and keep every port up, and the cut proof runs at 2 descriptors, so a sweep over more tags, a cut during a port-down flush and damaged tags are checked only by the queue manager's checker in simulation. The last tag check of a sweep is first reached at the last step of the cut proof. The FRER proof with frames through its flight queue RAM reaches no second admission of stream 0 through the RAM within its depth of 20. The link crossing FIFO is proved to depth 20 only. At a load average of 50 to 70 on 8 cores `eqm` took 222 s, `frer_ram` up to 200 s, `frer` 120 s and `eqm_cut` 117 s, so these are near or over 120 s on a loaded machine. The asynchronous FIFO and 64-bit SECDED proofs, not rerun, sat near 120 s before. |
+| Protocol model | The two-fault run of the link message model took 280 s on two threads at a load average of about 40 and 461 s at about 55, so on a loaded machine it can pass its five minutes. Two faults are checked at two packets only, and the drain property with one fault only. The put-back model takes the link below it as lossless and has no link loss or reset during a put-back (see below). No model covers the queue of pending hold changes or their time tags, and the express context is left out. |
+| Put-back across a link loss | Found by reading, not run. After a put-back the link discards copies until one carries the resume flag, and only a reset of the link domain or of the core clears that state. The scheduler ends its put-back episode when the port goes down, releases every copy already read out, including those reported as put back, and clears the resume flag. A copy that the link had put back before the loss is then released by the scheduler and counted by nobody, because the link counts a put-back copy only when it is sent again. After the link is up, its first copies are discarded and put back once more before the traffic resumes. The specification says nothing about a link loss during a put-back. |
+| Replay during a hold | Found by reading, not run. The link starts a replay without looking at the hold, so replayed preemptable link frames can start while a hold is in effect, although the specification allows only the abort link frame then. |
 | Ring test scope | The tool controller model never answers a cut with a remote fault, the ring testbench sends nothing into the host ports, and the CI lines damage about one frame per channel direction before the errors stop. |
 | Cover module | The cover module reaches into the RTL by hierarchical path and copies some encodings, so a renumbered code would misfile bins without an error. |
