@@ -359,7 +359,10 @@ layouts at a time, while other jobs kept the machine's load average between
 40 and 70. The rows with an older commit come from earlier rounds, in which
 the first 20 blocks were run two at a time on 2 threads each, and the
 scheduler, the credit manager and the uplink form of the port crossing one
-at a time on 6 threads.
+at a time on 6 threads. The commit ``bd98269`` holds the latest changes to
+the scheduler, ingress, the credit manager, egress, the queue manager, the
+link, admission, the MAC and the host port, but not yet the banked crossing
+FIFO of ``01b2602``. None of the blocks laid out on it reads that FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -596,14 +599,14 @@ at a time on 6 threads.
      - ``563eb6e``
    * - ``ptl_ingress``
      - full
-     - 122,347
-     - 712 ps
-     - 34 ps
-     - 942 ps
-     - 24 ps
+     - 123,441
+     - 528 ps
+     - 39.7 ps
+     - 870 ps
+     - 23.5 ps
      - 0, 0
-     - proved
-     - ``397a60d``
+     - proved in 6.8 minutes
+     - ``bd98269``
    * - ``ptl_sched``
      - full
      - 429,764
@@ -674,16 +677,32 @@ proof) and the wall time of the proof.
      - 38%
      - 5 minutes
      - 42 s
+   * - ``ptl_ingress``
+     - 20,578 um²
+     - 40%
+     - 33 minutes
+     - 6.8 minutes
 
-Since their layouts, the sources of ``ptl_fdb``, ``ptl_psfp``,
-``ptl_timebase``, ``ptl_parser``, ``ptl_irq``, ``ptl_regs`` and
-``ptl_count_sampler`` changed only in ``ptl_pkg``. The package gained
-admission thresholds, grant margins, statistics indices, the done codes of a
-link and a word error code for a FIFO overflow, and its start window unit
-went from 64 ns to 8 ns. None of these blocks reads the new items or the
-window unit. ``ptl_psfp`` compares a word error with ``WERR_NONE``, and the
-new code leaves that field at 3 bits. So their earlier layouts and proofs
-stand, and they were not run again.
+Blocks kept from earlier rounds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A block keeps its last layout when the RTL it reads has not changed in a way
+that reaches its logic. Since their layouts, the sources of ``ptl_fdb``,
+``ptl_psfp``, ``ptl_timebase``, ``ptl_parser``, ``ptl_irq``, ``ptl_regs``,
+``ptl_count_sampler``, ``ptl_frer``, ``ptl_frer_count``, ``ptl_stats``,
+``ptl_port_events``, ``ptl_thresholds`` and both forms of ``ptl_port_xing``
+changed only in two shared files:
+
+* ``ptl_pkg`` gained admission thresholds, grant and pool margins,
+  statistics indices, the done codes of a link and two word error codes,
+  and its start window unit went from 64 ns to 8 ns. None of these blocks
+  reads the new items or the window unit. ``ptl_psfp`` compares a word
+  error with ``WERR_NONE``, and the new codes leave that field at 3 bits.
+* ``ptl_fifo`` now reads through a copy of its array padded with zeros to
+  2^n entries. Every ``ptl_fifo`` in these blocks is 2^n deep, so the copy
+  is the array itself.
+
+So their layouts and proofs stand, and they were not run again.
 
 Port crossing and link
 ~~~~~~~~~~~~~~~~~~~~~~
