@@ -449,3 +449,70 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        admission let build up is longer than the window. Two progress bounds
        are now asserted, so a stalled context or a lost report fails at once.
      - ``ctx_served`` and ``copy_reported`` in the scheduler's checker, in every test; ``hub_saturation_2`` still fails its drain (known issue)
+   * - 43
+     - A host that holds ``m_axis_tready`` low from the middle of a copy
+       through a core reset and its init sweep gets the next copy appended
+       to the cut one, because the host port closed a cut copy only while
+       the core was down. The cut copy is also never counted.
+     - Medium
+     - The host port keeps a cut copy owed its flagged one-byte ``tlast``
+       beat until the beat on ``m_axis`` has been taken, and takes no word
+       of a later copy meanwhile. The port-down count is made with the
+       flagged beat, so it comes once whenever the beat goes out. The host
+       checker asserts the flagged close.
+     - ``host`` (core down and up again with ``m_axis_tready`` held low),
+       ``hub_reset_core_host_held`` (held beat, flagged close and a fresh
+       next copy in that order, one port-down drop and one sent copy)
+   * - 44
+     - A core reset in the middle of an uplink frame loses it without a
+       count in either direction. On the transmit side the encoder then
+       drains the first copy after the reset as the rest of the cut one, so
+       that copy is lost uncounted as well.
+     - Medium
+     - The uplink counts a received frame still open at the crossing when
+       the core goes down as ``DROP_TRUNCATED``. An open copy gets an empty
+       poisoned end word from the MAC itself and counts as
+       ``DROP_PORT_DOWN``, and copies that wait to start while the core is
+       down are discarded as at a fault.
+     - ``xgmac`` (core down in mid-frame both ways, one count of each and
+       the next frame each way whole), ``hub_reset_core_uplink_cut`` (both
+       counters of uplink 9 read 1 after the reset and the next four
+       copies out of it arrive in order)
+   * - 45
+     - The link puts copy A back, and its domain is reset before the
+       scheduler has pushed A back. The scheduler ended the put-back at the
+       port-down edge and released every copy read out, A included, so A was
+       neither sent nor counted. A loss of ``link_pcs_up`` was suspected too,
+       but there the crossing stays up and the put-back ends as usual, and
+       the link does not stay in its discarding state after the link is up.
+     - Medium
+     - A port that goes down during a put-back keeps the episode. Every copy
+       from the first put back on counts as reported put back with no wire
+       words, the preemptable reader drops what is left of them, and once
+       the port is up they are pushed back and sent, or flushed after the
+       hold-off as ``DROP_PORT_DOWN``.
+     - ``hub_putback_link_reset`` (every class 0 copy arrives in order, no copy counted twice), ``hub_putback_link_down`` (every copy sent or dropped once, none discarded after link-up), ``sched`` (port resets inside put-backs)
+   * - 46
+     - A nak of a preemptable link frame arrives just before a hold's tag.
+       The replay started without looking at the hold, so preemptable data
+       went out in the express window.
+     - Medium
+     - A replay whose next link frame is preemptable and carries payload
+       waits until the release, with everything behind it. Express and empty
+       abort link frames of a replay still go.
+     - ``link_hold_replay`` (bit errors and holds, no preemptable link frame with payload, new or replayed, starts inside a hold), ``a_replay_not_held`` in the link checker
+   * - 47
+     - ``hub_putback_windows`` on list seed 3: class 0 of port 3 sends
+       97.97% of what its windows allow. Of 147 frames sent back to back, 95
+       start one link clock and 21 two clocks after the end of the one
+       before. Every gated link frame was projected one clock after its
+       window opened, so each frame of a run cost an idle clock, and a start
+       that was late by more cost the frames behind it too. About 100 ns of
+       each window went unused and the last frame no longer fitted.
+     - Medium
+     - The scheduler adds the clock only to a frame that waits for its gate
+       or its fetch. The link starts a packet no earlier than the start of
+       the packet before plus its projected words, and until a few clocks
+       past that packet's projected end compares windows with the copy taken
+       at its start plus 6.4 ns a clock.
+     - ``hub_putback_windows_3`` (frames of a run back to back, but 98.96% against 99%, a known failure), with ``hub_gate_accuracy``, ``hub_hold_timing``, ``link_gate`` and ``link_gate_chain`` for the start accuracy

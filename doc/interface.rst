@@ -209,8 +209,8 @@ Each reset affects only its own domain, and the rest of the hub keeps running. N
      - During the reset
      - After it ends
    * - ``core_rst_n``
-     - Every port sends idles (links ``K_IDLE``, uplinks idle columns) and drops what it receives without counting it. A host frame cut by the reset in either direction is the exception, and it is counted once the core is up again (see Host port). ``s_axis_tready`` and ``m_axis_tvalid`` are low. Links go down. APB reads return zero with ``apb_pslverr``, except ``STATUS``. Registers take their reset values.
-     - The init sweep takes at most 8,400 core cycles and writes every state RAM, fills the free lists, clears learned FDB entries, sets every VLAN to all ports and every stream to in-order mode. ``STATUS.init_done`` then rises and the first APB access after it completes normally. Ports come up only after ``init_done``, links re-sync without state, and a frame is accepted only if it starts after its port came up. Statistics read zero, apart from the counts of host frames cut by the reset.
+     - Every port sends idles (links ``K_IDLE``, uplinks idle columns) and drops what it receives without counting it. A host or uplink frame cut by the reset in either direction is the exception, and it is counted once the core is up again (see Core reset on an uplink and Host port). ``s_axis_tready`` is low. ``m_axis_tvalid`` is low apart from a beat that was already presented and the flagged beat that closes a cut copy to the host. Links go down. APB reads return zero with ``apb_pslverr``, except ``STATUS``. Registers take their reset values.
+     - The init sweep takes at most 8,400 core cycles and writes every state RAM, fills the free lists, clears learned FDB entries, sets every VLAN to all ports and every stream to in-order mode. ``STATUS.init_done`` then rises and the first APB access after it completes normally. Ports come up only after ``init_done``, links re-sync without state, and a frame is accepted only if it starts after its port came up. Statistics read zero, apart from the counts that the host port and the uplinks make for frames that were in flight at the reset (see Core reset on an uplink and Host port).
    * - ``link_rst_n[i]``
      - ``link_tx_data`` is ``K_IDLE`` in both bytes with ``link_tx_k`` 11. Received words are ignored. The core sees the port down. Frames being received from it are dropped as truncated, and copies being sent to it are dropped as port-down. Its queues are flushed after its hold-off.
      - The link initializes without state in epoch 1 (see Init and re-sync). Its first words are idles and then a control block start. Credit toward it is zero until the endpoint grants it.
@@ -395,7 +395,7 @@ The transmitter handles acks and naks as follows. Values are compared modulo 4,0
 Replay
 ~~~~~~
 
-A replay resends the stored link frames from a given sequence number up to NS minus 1 in their original order, with their original headers, payload, CRC and terminators. The transmitter finishes the link frame in progress first. It sends no new link frame until the replay has caught up with NS. A replay consumes no credit and is not gated.
+A replay resends the stored link frames from a given sequence number up to NS minus 1 in their original order, with their original headers, payload, CRC and terminators. The transmitter finishes the link frame in progress first. It sends no new link frame until the replay has caught up with NS. A replay consumes no credit and is not gated, but it waits out a preemption hold (see Preemption hold and release).
 
 The replay timer runs while frames are outstanding. It restarts whenever AS advances and whenever a replay starts, and when it reaches ``replay_timeout_ns`` (default 6,000 ns) a replay from AS starts. If an ack and the timer's expiry fall in the same link clock, the ack wins and the timer restarts. If a nak and the expiry meet, one replay starts.
 
@@ -469,7 +469,9 @@ The ``value`` of ``EVT_PUTBACK`` counts the words that the copy's own link frame
 
 Every copy whose metadata word reaches the preemptable context ends with exactly one ``EVT_DONE`` or ``EVT_PUTBACK``, and these come in dispatch order. ``EVT_MISS`` is never sent for the preemptable context. A copy that started and is then put back has already sent ``EVT_STARTED``, and its ``EVT_PUTBACK`` takes the place of ``EVT_DONE``. A copy put back before it started sends ``EVT_PUTBACK`` only. The events of one copy come in the order ``EVT_STARTED``, ``EVT_CREDIT_GIVEBACK`` (if any), then ``EVT_DONE`` or ``EVT_PUTBACK``, and the end event of a copy comes before the ``EVT_STARTED`` of the next. Express copies send ``EVT_STARTED`` and ``EVT_MISS`` as before and no end event.
 
-A reset of the link's domain empties the crossing, so no event comes for a copy dispatched before it, and the link forgets a put-back in progress. The same holds for a core reset.
+A link that goes down or re-syncs while it discards after a put-back goes on discarding. Every copy it takes meanwhile, also while it is down, is reported as put back and not counted, because the scheduler pushes all of them back and marks the first copy it dispatches afterwards with the resume flag. A put-back copy is therefore sent after the link is up again, or counted once as ``DROP_PORT_DOWN`` if its queue is flushed after the hold-off.
+
+A reset of the link's domain empties the crossing, so no event comes for a copy dispatched before it, and the link forgets a put-back in progress. The scheduler still pushes back a put-back it had seen start (see Put-back under Scheduling and gating). The same holds for a core reset, which empties the scheduler too.
 
 Copy counts
 ~~~~~~~~~~~
@@ -493,7 +495,7 @@ The link, and not the core, counts the copies of both its contexts, because only
    * - Ended by ``K_ABORT`` after an uncorrectable cell error
      - ``DROP_POISON`` (counted by the core)
    * - Put back, or discarded after a put-back
-     - Nothing. It is counted when it is sent again.
+     - Nothing. It is counted when it is sent again, or by the core as ``DROP_PORT_DOWN`` when its queue is flushed.
    * - A link frame of it replaced by an abort after an uncorrectable replay RAM word
      - Nothing, neither sent nor a drop. ``ERR_REPLAY_ECC`` reports it.
 
@@ -633,6 +635,24 @@ A gated copy carries a start window. The frame starts on the first clock inside 
 
 The uplink counts its own copies, each exactly once, when the copy leaves the transmitter. A copy whose last byte went out is counted as sent (64p + 2 and + 3, with its bytes as stored, so neither padding, R-tag nor FCS is counted). A copy discarded for its window is counted as ``DROP_LATE``, and one discarded for a fault as ``DROP_PORT_DOWN``. A poisoned copy is counted only as ``DROP_POISON``, by the core, and one ended by an underrun only by its ``ERR_FIFO_OVERFLOW``. The counts reach the core as ``EVT_STAT`` events in the same way as the link's (see Copy counts).
 
+Core reset on an uplink
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A core reset cuts the uplink frames that are in flight, and the uplink counts each of them once, as the host port does:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Frame at the moment the core goes down
+     - Counted at the uplink as
+   * - Received frame that the uplink had begun to pass to the ingress crossing and whose last word had not yet entered it
+     - ``DROP_TRUNCATED``
+   * - Copy whose metadata word was taken from the egress crossing and whose last word had not been taken
+     - ``DROP_PORT_DOWN``
+
+The rest of a cut received frame is discarded. A cut copy that had started on the wire ends within a few clocks, with an error character and a terminate if its data runs dry first and otherwise with an inverted FCS, so the peer drops it either way. Every copy that waits to start while the core is down is discarded unsent and counts as ``DROP_PORT_DOWN``, as at a fault, whether it was cut or whole. A gated copy that had already been discarded for its window keeps its ``DROP_LATE``, and a copy that had started on the wire with all its words past the crossing goes out whole and counts as sent. No ``ERR_FIFO_OVERFLOW`` is raised for a cut copy, and the first copy after the reset is sent whole. The uplink keeps these counts while the core is down and sends them after ``init_done``, so they are the first counts of the uplink after the reset. For example, a core reset in the middle of a 1,518-byte frame received on uplink 9 and of a 1,500-byte copy being sent on it leaves counters 64 × 9 + 32 + ``DROP_TRUNCATED`` and 64 × 9 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
+
 Fault signalling
 ~~~~~~~~~~~~~~~~
 
@@ -658,7 +678,9 @@ A core reset cuts the host frames that are in flight, and the host port counts e
    * - Copy to the host whose metadata word was taken from the egress crossing and whose ``tlast`` beat had not yet been presented
      - ``DROP_PORT_DOWN``
 
-The rest of a cut frame from the host is taken and discarded once the core is up again. A cut copy to the host that had started on ``m_axis`` is ended at once with a one-byte ``tlast`` beat that carries the bad-frame flag. The host port keeps both counts while the core is down and sends them after ``init_done``, when the statistics have been cleared, so they are the first counts of the host port after the reset. For example, a core reset in the middle of a 1,500-byte frame from the host and of a 1,000-byte copy to the host leaves counters 64 × 10 + 32 + ``DROP_TRUNCATED`` and 64 × 10 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
+The rest of a cut frame from the host is taken and discarded once the core is up again. A cut copy to the host that had started on ``m_axis`` is ended with a one-byte ``tlast`` beat that carries the bad-frame flag. That beat is presented in the clock after the beat already on ``m_axis`` is transferred, or at once if no beat is waiting. This holds however long the host keeps ``m_axis_tready`` low, also when the core is up again before then, and no beat of a later copy is presented before the flagged beat. A copy whose ``tlast`` beat had been presented counts as sent when that beat is transferred. The host port keeps these counts while the core is down and sends them after ``init_done``, when the statistics have been cleared, so they are the first counts of the host port after the reset. A copy whose flagged beat is presented only after ``init_done`` is counted then, once and still as ``DROP_PORT_DOWN``. For example, a core reset in the middle of a 1,500-byte frame from the host and of a 1,000-byte copy to the host leaves counters 64 × 10 + 32 + ``DROP_TRUNCATED`` and 64 × 10 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
+
+Suppose instead that the host holds ``m_axis_tready`` low from the fifth beat of a copy until after ``init_done``, and a new copy to the host is queued meanwhile. When ``m_axis_tready`` rises, the fifth beat is transferred, then the flagged one-byte ``tlast`` beat, and then the new copy from its first beat with its own ``tuser``. The cut copy adds 1 to ``DROP_PORT_DOWN`` and the new copy 1 to the frames sent.
 
 The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space (see Flow control and admission). The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
 
@@ -1004,9 +1026,9 @@ The projected time of a frame on the wire is:
 
 Because a control block slot is counted before every link frame, back-to-back short frames on a link always leave room for acks and credit returns, and a frame that is checked against its gate already pays for the blocks that may precede it.
 
-On an endpoint link, a frame that waits for its gate is projected from one port clock (6.4 ns) after the gate's opening, because the link starts it on the first port clock inside its window. With no control block pending the link starts the frame behind it as soon as that frame's window opens, and this keeps the window from opening before the first frame has had its projected time on the wire. An uplink cannot start the next frame before the wire is free, so its projection starts at the opening. For example, a 60-byte frame on a link whose gate opens at 10,000 ns has its window open at 10,000 ns, and the next frame's window opens at 10,262.4 ns (6.4 ns plus 40 words of 6.4 ns).
+On an endpoint link, a frame whose window opens after its projection (it waits for its gate or its fetch) is projected from one port clock (6.4 ns) after that opening, because the link starts it on the first port clock inside its window. A frame dispatched behind another is projected from that one's projected end with nothing added. The link starts every packet no earlier than the start of the packet before it in the same context plus that packet's projected time counted in whole port clocks, unless that packet was abandoned. A window that opens before the packet ahead has had its projected time on the wire therefore never lets a packet start early, even with no control block pending. Frames queued back to back go out back to back, and a start that was late by part of a clock is not passed on along the run. An uplink cannot start the next frame before the wire is free, so its projection starts at the opening. For example, take 60-byte frames on a link whose gate opens at 10,000 ns. The first has its window open at 10,000 ns and is projected from 10,006.4 ns, so the second's window opens at 10,262.4 ns (40 words of 6.4 ns later) and the third's at 10,518.4 ns. If the second starts on the clock at 10,265.5 ns, the third starts 40 clocks later, at 10,521.5 ns.
 
-A dispatched copy carries a start window. It opens at the latest of the projected start, the gate's opening and 160 ns after the dispatch, which is the time the port needs to fetch the first words. For a gated copy it closes at the latest start that still lets the frame end (plus guard band) before the gate closes. An ungated copy has a window with no close, and so does a copy whose gate interval is still open at the end of the look-ahead horizon, such as one of a class that is open in every entry of the list. A hold, a replay or express traffic can delay such a copy but never puts it back. The port starts the frame on the first port clock whose local time is inside the window and reports the start. That clock is the one that carries the start character or start word on the port's pins, so a port compares the window with its copy of local time advanced by its own start latency, rounded down to whole nanoseconds. The start report carries the local time of the clock at which the port chose the start. A copy that cannot start in its window (a replay or an express frame held the link, or a fault) is handled as follows:
+A dispatched copy carries a start window. It opens at the latest of the projected start, the gate's opening and 160 ns after the dispatch, which is the time the port needs to fetch the first words. For a gated copy it closes at the latest start that still lets the frame end (plus guard band) before the gate closes. An ungated copy has a window with no close, and so does a copy whose gate interval is still open at the end of the look-ahead horizon, such as one of a class that is open in every entry of the list. A hold, a replay or express traffic can delay such a copy but never puts it back. The port starts the frame on the first port clock whose local time is inside the window and reports the start. That clock is the one that carries the start character or start word on the port's pins, so a port compares the window with its copy of local time advanced by its own start latency, rounded down to whole nanoseconds. Until eight port clocks past the projected end of a packet, an endpoint link uses instead the copy at that packet's start advanced by 6.4 ns for every port clock since, for the windows of the same context. The copy is reloaded from the core every 16 core cycles and can move by a few nanoseconds at a reload, and a packet queued right behind another must not miss the clock on which the one before has had its projected time. The start report carries the local time of the clock at which the port chose the start. A copy that cannot start in its window (a replay or an express frame held the link, or a fault) is handled as follows:
 
 * On an uplink or a link's express context it is discarded unsent and counted as ``DROP_LATE`` by the port.
 * On a link's preemptable context it is put back at the head of its queue, keeping its buffer reference, and sent later in a new window (see Put-back under the endpoint link protocol). It is not counted as a drop. It can only happen when a replay or express traffic delays the packet past its window.
@@ -1026,10 +1048,12 @@ A shaped class is charged at every dispatch. An aborted attempt has used the wir
 
 On a link's metadata word ``seq_or_tag`` holds the resume flag and, in bits 7 to 0, the transmit timestamp tag, and never an R-tag sequence number. The scheduler keeps at most 16 copies per preemptable context and dispatches no more to it while it holds 16. When a link's port crossing is reset, the copies that were read out to it and not yet reported are released without a report, because the reset ends them unsent, and so is every copy that the egress reader drops while the port is down.
 
+A put-back that the scheduler has seen start (its first ``EVT_PUTBACK`` arrived) is not ended by a reset of the crossing. The copy put back and every copy dispatched to the context after it are pushed back as if the link had reported them put back, with no wire words, once the crossing is out of reset and the egress reader has read every one of them out. Until then the reader drops their words rather than hand them to the link that comes back up, which knows nothing of the put-back. These copies are then sent in later windows, or flushed with the port's queues after its hold-off and counted as ``DROP_PORT_DOWN``. For example, if the link puts A back, B and C follow it, and the link's domain is reset before C is reported, A, B and C all return to the heads of their queues. A loss of ``link_pcs_up`` or a re-sync leaves the crossing up, so the link reports every copy itself and the put-back ends as usual.
+
 Preemption hold and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A set-and-hold entry asserts hold at its start time, and a set-and-release entry releases it. Hold has no effect on uplinks and the host port. While hold is in effect a link cuts a preemptable packet in progress at its next 64-byte boundary and starts no preemptable link frame other than an abort link frame, so express traffic finds the link free.
+A set-and-hold entry asserts hold at its start time, and a set-and-release entry releases it. Hold has no effect on uplinks and the host port. While hold is in effect a link cuts a preemptable packet in progress at its next 64-byte boundary and starts no preemptable link frame other than an abort link frame, so express traffic finds the link free. This includes replays. A replay whose next link frame is preemptable and carries payload waits until the release, and since a replay keeps sequence order, the express link frames behind it and every new link frame wait too. Control blocks still go, and the replay timer keeps running. A replay of an express link frame or of an empty abort link frame goes ahead during a hold. Note that a replayed link frame is never cut, so one that started just before the tag ends up to 134 words (857.6 ns) after it.
 
 Hold and release reach a link ahead of time, each with the local time at which it applies (its tag), and the link applies each at its tag and not when it arrives. It compares the tag with its local time plus the 19 ns by which a start word trails the decision to send it, so the wire changes at the tag within one link clock. From the tag on no preemptable start word leaves, and the preemptable link frame in progress ends at most 64 payload bytes and its CRC and terminator later (35 words, 224 ns). Before the tag the preemptable stream runs as usual. To find the link free when an express window opens, a set-and-hold entry must therefore start at least 224 ns before the window plus the guard band the window's first frame needs. After the release tag preemptable link frames may start again. For example, with a hold tagged at 10,000 ns and a preemptable link frame that has sent 40 bytes by then, the frame ends with ``K_END_MORE`` after its 64th byte and its terminator leaves by 10,224 ns at the latest.
 

@@ -94,6 +94,7 @@ module ptl_sched
     output logic                     sched_egress_release_valid,
     output release_t                 sched_egress_release,
     input  logic                     egress_sched_release_ready,
+    output logic     [NUM_LINKS-1:0] sched_egress_link_discard,
 
     output logic      sched_stats_drop_valid,
     output drop_evt_t sched_stats_drop
@@ -119,15 +120,14 @@ module ptl_sched
   localparam rel_t OPEN_LAG_NS = rel_t'(12);
   localparam rel_t LATEST_LAG_NS = rel_t'(13);
   localparam logic [WIN_SPAN_W-1:0] SPAN_LONGEST = '1 - 1'b1;
+  // A link frame that waits for its gate or its fetch is projected to start
+  // one port clock (6.4 ns) after the opening, the latest clock on which the
+  // link starts it. A frame behind another needs no such clock, because the
+  // link holds it until the one before has had its projected time.
+  localparam logic [BACKLOG_W:0] OPEN_START_UNITS = (BACKLOG_W + 1)'(512);
   // A gated frame on an idle context is projected to start no earlier than
   // its fetch allows, as the gate check assumes
   localparam logic [NS_W-1:0] START_FLOOR_NS = NS_W'(160);
-  // A link frame that waits for its gate is projected to start one port clock
-  // (6.4 ns) after the opening, the latest clock on which the link starts it.
-  // With no control block pending a link starts the next frame as soon as
-  // its window opens, which would otherwise be before the first frame had
-  // run for its projected time. An uplink waits for its wire anyway.
-  localparam logic [BACKLOG_W:0] OPEN_START_UNITS = (BACKLOG_W + 1)'(512);
   // A dispatch's charge lands in the backlog by the time its hold is down to
   // this
   localparam logic [HOLD_W-1:0] SHIFT_HOLD = 4'd5;
@@ -918,6 +918,7 @@ module ptl_sched
         .link_stop        (putback_stop),
         .link_resume      (putback_resume),
         .link_restored    (putback_restored),
+        .link_discard     (sched_egress_link_discard),
         .release_valid    (putback_release_valid),
         .release_copy     (putback_release),
         .release_ready    (egress_sched_release_ready),
@@ -942,6 +943,7 @@ module ptl_sched
     assign putback_restored = '0;
     assign putback_release_valid = 1'b0;
     assign putback_release = '0;
+    assign sched_egress_link_discard = '0;
     assign sched_eqm_push_valid = 1'b0;
     assign sched_eqm_push_queue = '0;
     assign sched_eqm_push_entry = '0;
@@ -960,7 +962,8 @@ module ptl_sched
   logic     [BACKLOG_W:0] charge_start;
   logic     [BACKLOG_W:0] open_start_units;
 
-  assign open_start_units = (kind_s3 == KIND_LINK) ? OPEN_START_UNITS : '0;
+  assign open_start_units = ((kind_s3 == KIND_LINK) && (open_offset != backlog_ns_s3)) ?
+                            OPEN_START_UNITS : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
