@@ -359,10 +359,12 @@ layouts at a time, while other jobs kept the machine's load average between
 40 and 70. The rows with an older commit come from earlier rounds, in which
 the first 20 blocks were run two at a time on 2 threads each, and the
 scheduler, the credit manager and the uplink form of the port crossing one
-at a time on 6 threads. The commit ``bd98269`` holds the latest changes to
-the scheduler, ingress, the credit manager, egress, the queue manager, the
-link, admission, the MAC and the host port, but not yet the banked crossing
-FIFO of ``01b2602``. None of the blocks laid out on it reads that FIFO.
+at a time on 6 threads. Two trees of the latest fixes were laid out. Ingress,
+the credit manager and the scheduler were laid out on ``bd98269``, and the
+blocks that changed again in the final tree of the fixes, ``e3b2422``, on
+that tree. Ingress and the credit manager read the same RTL in both. Neither
+tree holds the banked crossing FIFO of ``01b2602`` yet, and no block laid out
+on them reads it.
 
 .. list-table::
    :header-rows: 1
@@ -579,24 +581,24 @@ FIFO of ``01b2602``. None of the blocks laid out on it reads that FIFO.
      - ``397a60d``
    * - ``ptl_egress``
      - ``FREE_W=6``, ``EARLY_WORDS=6``
-     - 73,349
-     - 745 ps
-     - 37 ps
-     - 974 ps
-     - 10.5 ps
+     - 73,597
+     - 726 ps
+     - 35.2 ps
+     - 969 ps
+     - 19.2 ps
      - 0, 0
-     - no answer with x matched, proved with x as don't care
-     - ``d5b3e79``
+     - proved in 1.6 minutes
+     - ``e3b2422``
    * - ``ptl_credit``
      - full
-     - 103,674
-     - 287 ps
-     - 64 ps
-     - 933 ps
-     - 24 ps
+     - 112,573
+     - 279 ps
+     - 43.9 ps
+     - 920 ps
+     - 22.0 ps
      - 0, 0
-     - no answer
-     - ``563eb6e``
+     - no answer in 30 minutes with x matched
+     - ``bd98269``
    * - ``ptl_ingress``
      - full
      - 123,441
@@ -677,6 +679,16 @@ proof) and the wall time of the proof.
      - 38%
      - 5 minutes
      - 42 s
+   * - ``ptl_egress``
+     - 11,957 um²
+     - 38%
+     - 23 minutes
+     - 1.6 minutes
+   * - ``ptl_credit``
+     - 17,232 um²
+     - 38%
+     - 20 minutes
+     - 30 minutes
    * - ``ptl_ingress``
      - 20,578 um²
      - 40%
