@@ -437,8 +437,8 @@ on them reads it.
      - 958 ps
      - 20.3 ps
      - 0, 0
-     - proved in 1.1 minutes
-     - ``e7cd35a``
+     - proved in 29 s
+     - ``e3b2422``
    * - ``ptl_frer_count``
      - full
      - 150
@@ -611,14 +611,14 @@ on them reads it.
      - ``bd98269``
    * - ``ptl_sched``
      - full
-     - 429,764
-     - 40 ps
-     - 13 ps
-     - 655 ps
-     - 7.4 ps
+     - 468,651
+     - 60.8 ps
+     - 37.9 ps
+     - 664 ps
+     - 10.6 ps
      - 0, 0
-     - no answer with x matched, proved by hand with x as don't care
-     - ``563eb6e``
+     - not run, stopped before it began
+     - ``bd98269``
 
 No layout failed its report check, and no path had to be fixed in the RTL.
 
@@ -642,8 +642,8 @@ proof) and the wall time of the proof.
    * - ``ptl_frer``
      - 17,985 um²
      - 36%
-     - 8 minutes
-     - 1.1 minutes
+     - 6 minutes
+     - 29 s
    * - ``ptl_frer_count``
      - 29 um²
      - 50%
@@ -694,6 +694,11 @@ proof) and the wall time of the proof.
      - 40%
      - 33 minutes
      - 6.8 minutes
+   * - ``ptl_sched``
+     - 93,292 um²
+     - 39%
+     - 97 minutes
+     - not run
 
 Blocks kept from earlier rounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -733,20 +738,31 @@ buffer until the check.
 Scheduler
 ~~~~~~~~~
 
-The scheduler was laid out whole, as one block with the gate walkers,
+The scheduler is laid out whole, as one block with the gate walkers,
 shapers and put-back. It fits in one run, so it was not split into its
 sub-units.
-In the run of ``563eb6e`` the clock tree with its timing repair took 9 of
-the 29 minutes of layout on 6 threads, and detailed routing took 4 minutes
-in 5.8 GB. Its tightest setup paths start at input ports. The worst at WC
-runs from the local time (``timebase_sched_time``) into the time difference
-of the gate unit (``local_delta``). Before routing the worst path was the
-dequeue request ``sched_eqm_deq_valid``, which depends on the head lengths
-from the queue manager through the check that a gate result belongs to the
-current head. The hold buffers that the fast corner needs on those inputs
-add about 320 ps to it, and after the clock tree it was met with 8 ps to
-spare. A change to that check, or to the port budgets, should be laid out
-again before it is relied on.
+
+Its latest layout is of ``bd98269``. The final tree of the fixes,
+``e3b2422``, changed the gate unit, the shapers, the put-back and the
+scheduler again to keep their reads in range, and it came while that layout
+was in its clock tree step. A layout of the new tree could not have finished
+before the end of this round, so the scheduler of ``e3b2422`` is not laid
+out. On ``bd98269`` the layout took 97 minutes on 3 threads at a load average
+of 50 to 110. Synthesis gave 468,651 cells, 9% more than on ``563eb6e``. By
+ideal clocks, before any repair, its worst path missed the clock by 271 ps,
+from the step counter of a port's phase finder into ``ref_ahead``, and the
+layout closed it. After the clock tree the worst setup slack at WC was 2.6
+ps, on the path from the head lengths of the queue manager
+(``eqm_sched_head_len``) to the dequeue request (``sched_eqm_deq_valid``).
+After routing it was 60.8 ps, from ``eqm_sched_nonempty`` into the zero time
+of a shaper (``u_cbs.zero_at``), and the worst hold slack at BC was 10.6 ps.
+The margin after the clock tree is thin, so the scheduler of ``e3b2422``
+should be laid out before it is relied on.
+
+We stopped the proof of this layout before it began. On ``bd98269`` the
+scheduler still reads past the end of an array in two places, and even
+without them the whole scheduler gave no answer in 60 minutes (see Scheduler
+without reads past the end).
 
 Proofs without an answer
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -762,6 +778,11 @@ made by ``make pnr``, whose budget is 30 minutes. The credit manager again
 gave no answer in 30 minutes, with 1,175 compare points undecided (1,048
 with x matched). The machine was loaded throughout, and the first scheduler
 proof got 845 s of processor time in its 30 minutes.
+
+On ``bd98269`` the routed credit manager again gave no answer with x matched
+in the 30 minutes of ``make pnr``. Its reference holds one x source. It counts
+as not proved, and only the netlist built from its parts is proved (see
+Credit manager in parts).
 
 Equivalence
 -----------
