@@ -13,7 +13,9 @@ module ptl_pool_chk
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || !init_done);
+  // The promise holds from init on. Before the first reset both inputs can
+  // still be unknown, which must not count as a broken promise.
+  default disable iff (rst_n !== 1'b1 || init_done !== 1'b1);
 
   // Credited cells and descriptors are always there when their frames come
   cells_kept :
@@ -46,7 +48,7 @@ module ptl_pool_chk
   int lowest_desc = NUM_DESC;
 
   always @(posedge clk) begin
-    if (rst_n && init_done) begin
+    if (rst_n === 1'b1 && init_done === 1'b1) begin
       if (int'(free_cells) - int'(promised_cells) < lowest_cells) begin
         lowest_cells = int'(free_cells) - int'(promised_cells);
       end
