@@ -411,14 +411,14 @@ on them reads it.
      - ``397a60d``
    * - ``ptl_eqm``
      - ``DESC_DEPTH=1024``
-     - 36,321
-     - 653 ps
-     - 65 ps
-     - 926 ps
-     - 8.8 ps
+     - 38,236
+     - 677 ps
+     - 63.9 ps
+     - 941 ps
+     - 10.0 ps
      - 0, 0
-     - no answer with x matched, proved with x as don't care
-     - ``d5b3e79``
+     - proved in 2 minutes
+     - ``e3b2422``
    * - ``ptl_psfp``
      - full
      - 22,649
@@ -541,14 +541,14 @@ on them reads it.
      - ``67ce437``
    * - ``ptl_link``
      - full
-     - 25,372
-     - 1411 ps
-     - 59.9 ps
-     - 1982 ps
-     - 17.5 ps
+     - 26,338
+     - 1414 ps
+     - 58.8 ps
+     - 1976 ps
+     - 21.8 ps
      - 0, 0
      - proved in 58 s
-     - ``01b2602``
+     - ``e3b2422``
    * - ``ptl_port_xing``
      - ``NUM_EG=2``, ``IN_FRAMES=1``, ``IN_ADDR_W=6``
      - 39,668
@@ -639,6 +639,11 @@ proof) and the wall time of the proof.
      - 37%
      - 7 minutes
      - 1.1 minutes
+   * - ``ptl_eqm``
+     - 14,245 um²
+     - 37%
+     - 4 minutes
+     - 2 minutes
    * - ``ptl_frer``
      - 17,985 um²
      - 36%
@@ -665,9 +670,9 @@ proof) and the wall time of the proof.
      - 2 minutes
      - 20 s
    * - ``ptl_link``
-     - 6,224 um²
+     - 6,377 um²
      - 37%
-     - 6 minutes
+     - 3 minutes
      - 58 s
    * - ``ptl_port_xing``
      - 6,389 um²
