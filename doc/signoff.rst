@@ -401,14 +401,14 @@ on them reads it.
      - ``e7cd35a``
    * - ``ptl_bufmgr``
      - ``NUM_CELLS=1024``, ``NUM_DESC=1024``
-     - 19,549
-     - 638 ps
-     - 34 ps
-     - 932 ps
-     - 17 ps
+     - 19,569
+     - 636 ps
+     - 38.1 ps
+     - 931 ps
+     - 3.4 ps
      - 0, 0
-     - proved
-     - ``397a60d``
+     - proved in 20 s
+     - ``e3b2422``
    * - ``ptl_eqm``
      - ``DESC_DEPTH=1024``
      - 38,236
@@ -521,14 +521,14 @@ on them reads it.
      - ``01b2602``
    * - ``ptl_admit``
      - full
-     - 23,976
-     - 604 ps
-     - 37 ps
-     - 1028 ps
-     - 23 ps
+     - 38,813
+     - 462 ps
+     - 54.5 ps
+     - 972 ps
+     - 22.7 ps
      - 0, 0
-     - proved
-     - ``397a60d``
+     - proved in 45 s
+     - ``e3b2422``
    * - ``ptl_thresholds``
      - full
      - 11,900
@@ -639,6 +639,11 @@ proof) and the wall time of the proof.
      - 37%
      - 7 minutes
      - 1.1 minutes
+   * - ``ptl_bufmgr``
+     - 45,436 um²
+     - 37%
+     - 4 minutes
+     - 20 s
    * - ``ptl_eqm``
      - 14,245 um²
      - 37%
@@ -664,6 +669,11 @@ proof) and the wall time of the proof.
      - 40%
      - 3 minutes
      - 20 s
+   * - ``ptl_admit``
+     - 6,542 um²
+     - 41%
+     - 3 minutes
+     - 45 s
    * - ``ptl_thresholds``
      - 2,407 um²
      - 42%
@@ -736,8 +746,8 @@ of 73 bits is written and read under two clocks, so it is built from
 registers, and synthesis refuses such a memory above 4,096 bits. We split it
 in ``ptl_frame_fifo`` into two banks of 32 words, chosen by the top address
 bit, which leaves the behaviour as it was. The crossing grew from 31,492 to
-39,668 cells with the publishing FIFO, and the link shrank from 38,540 to
-25,372 cells, because it no longer holds a link frame in its own delivery
+39,668 cells with the publishing FIFO, and the link shrank from 38,540 cells
+to 25,372 on ``01b2602``, because it no longer holds a link frame in its own delivery
 buffer until the check.
 
 Scheduler
@@ -854,8 +864,9 @@ selected, so that x is never reached. Both blocks were synthesized alone at
 their layout sizes and their netlists proved with x matched by the
 synthesis-only equivalence target of the tools notes, one after the other on
 2 threads while other jobs were running. The 3.6 minutes of the whole run
-include both syntheses and references. The routed netlists were not rebuilt
-on this RTL.
+include both syntheses and references. Both were then laid out again on
+``e3b2422``, and ``make pnr`` proved their routed netlists with x matched
+(see the layout table).
 
 .. list-table::
    :header-rows: 1
@@ -1132,12 +1143,17 @@ Not run
   times the scheduler, the largest block laid out in one run, and its RAM
   depths are package constants, so it cannot be reduced as a whole.
 * The routed netlist of ``ptl_credit`` is not proved equal to its RTL. Its
-  proof gave no answer in 30 minutes, with x matched or as don't care. A
+  proof gave no answer in 30 minutes, with x matched or as don't care, and
+  again with x matched on ``bd98269``. A
   netlist built from its four parts is proved instead (see Credit manager in
   parts).
-* The routed netlists of ``ptl_eqm`` and ``ptl_egress`` were not rebuilt on
-  the RTL without reads past the end of an array. Only their synthesized
-  netlists are proved on it.
+* The scheduler of ``e3b2422`` was not laid out, and the proof of its
+  layout on ``bd98269`` was stopped before it began (see Scheduler).
+* ``ptl_xgmac`` and ``ptl_host`` changed in the fixes and were not laid out
+  again before the end of this round. Their latest layouts are of
+  ``01b2602`` and ``397a60d``.
+* ``make synth`` was not rerun after the link crossing began to publish
+  whole frames, so the figures of the whole hub are from the RTL before it.
 * The routed netlist of ``ptl_sched`` was proved only in the run by hand
   described above, with x as don't care and a budget of 60 minutes, on the
   RTL before its reads past the end of an array were removed. On the current

@@ -120,8 +120,8 @@ measured it. The `make test` figures are those of the last full CI run.
 | Recovery, four hubs and a tool controller in a ring, 1e-5 bit error rate on the links, 5% of credit returns dropped, one ring direction cut | every stream delivered exactly once and in order, errors reported, every cell and descriptor free after traffic | as stated | `make test` (`hub_recovery`, 342 us, and `hub_recovery_full` and `hub_recovery_tool_cut` with all eight links of each hub, background traffic, bit errors in both ring directions and a cut next to the tool controller), `make test-long` (`hub_recovery_long` and `hub_recovery_full_long`, 1.2 ms) |
 | Endpoint receive latency, terminator to the packet leaving the link receiver | 4.1 core cycles | 8 core cycles in the architecture's budget | `make test` (`hub_rx_latency`) |
 | Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 169 ps to spare by the synthesis layout estimate, 1,545,853 cells, 360,849 registers, 471 RAM macros | 320 MHz | `make synth` |
-| Layout, unit by unit | 23 blocks routed to GDS with no router DRC violation and no negative slack at either corner. The link, both forms of the port crossing, the FRER unit and its counter, the MAC, the port events and the statistics were laid out again on the current RTL. The scheduler was laid out whole on an earlier tree (429,764 cells, setup slack 39.6 ps at the slow corner, hold slack 7.4 ps at the fast corner), as was the credit manager (103,674 cells). FDB, statistics, buffer manager and queue manager at reduced sizes. Seven blocks changed after their layout (see Known issues), and the sign-off document names the commit of each layout | no violation at 320 and 156.25 MHz | `make pnr` |
-| Equivalence of routed netlists | 19 blocks proved, each with the x of the reference matched. The queue manager, egress and scheduler give no answer with the x of their reads past the end of an array matched, and are proved only with that x as don't care, a weaker check that is not counted. The credit manager gives no answer either way | every block | `make pnr` |
+| Layout, unit by unit | 24 blocks routed to GDS with no router DRC violation and no negative slack at either corner, each whole or, for the FDB, statistics, buffer manager and queue manager, at the reduced sizes of the sign-off document. The scheduler was laid out whole on the first tree of the last fixes (468,651 cells, setup slack 60.8 ps at the slow corner, hold slack 10.6 ps at the fast corner, 2.6 ps of setup slack after the clock tree), and not on their final tree. The MAC and the host port changed in the last fixes and their latest layouts are of earlier RTL (see Known issues). The sign-off document names the commit of each layout | no violation at 320 and 156.25 MHz | `make pnr` |
+| Equivalence of routed netlists | 22 blocks proved with the x of the reference matched, among them the queue manager and egress on the final tree of the last fixes. The credit manager's routed netlist gives no answer in 30 minutes, and the proof of the scheduler's latest layout was not run | every block | `make pnr` |
 | Equivalence of synthesized netlists, current RTL | queue manager (`DESC_DEPTH=1024`) proved with x matched in 110 s, egress in 51 s, with no read past the end of an array left in either | every block | `make eqcheck-synth PNR_BLOCKS="eqm egress"` |
 | Equivalence of the scheduler in parts, current RTL | the gate unit with its shapers as a black box, the shapers, and the rest with the gate unit as a black box, every part at full size and proved with x matched, the longest (the gate unit) in 1,344 s, 28.8 minutes in all with synthesis. The whole scheduler gave no answer in 60 minutes | every block | `make eqcheck-split PNR_BLOCKS=sched` |
 | Equivalence of the credit manager in parts | its three sub-units proved alone and the rest with them as black boxes, every part with x matched, the longest (`ptl_credit_tx`) in 209 s, 6.3 minutes in all with synthesis | every block | `make eqcheck-split PNR_BLOCKS=credit` |
@@ -151,8 +151,8 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Admission stall, fixed | Admission made a frame's first enqueue wait for its reference count but flagged the first destination step instead of the first admitted copy, so a drift in a 3-bit counter could stop every ingress port for good after a few milliseconds of saturation. This overflowed uplink crossings and took endpoint links down through their replay limit. Fixed and tested by `hub_admit_first_dropped`. The long saturation run (`make test-long`, `hub_saturation_long`) was not rerun to its end on the fixed tree, and no run has yet reached 10,000 frames on every port, because the endpoint links receive only 100 to 200 frames per millisecond under saturation. |
 | Coverage outside CI | The coverage build is now about ten times faster (one C++ function per test, one process for the APB master), but a full run on a loaded machine still took 92 minutes, and at the current build settings it needs an estimated 25 to 30 minutes on this 8-core machine and about 80 minutes on a 2-core one. In that run three tests failed only in Verilator: `hub_putback_windows` (listed above), `hub_saturation_2` (order errors and stuck copies, likely the admission stall fixed since, not rerun in Verilator) and `hub_port_down_lookup` (6 routeless drops for 8 frames). Neither of the two that were analysed depends on the simulator. `hub_port_down_lookup` read its drop counter 20 us after handing eight frames of up to 1,518 bytes to an endpoint link, which can need 39 us to send them, and seed 3 fails the same way in the simulator. The test now waits for the sender first. The rest of CI (lint, test, elab, mutants, formal) took 22 minutes in a clean clone on this machine. |
 | Cover points | 57 of 95 bins were hit in the last coverage run, on a tree without the new error, drop, gate, shaper, preemption and recovery-window tests, which were written for most of the 38 missed bins and checked in the simulator through the visible counters. The uplink FIFO overflow bins and `ERR_LEAK` cannot be reached from the ports, and the cover module gives the reason next to each. `DROP_LATE` of a copy that fits no window is reached by `hub_late_express`, but no coverage run has counted it yet. The FRER reset by frame cannot be told from a reset by the sweep at the ports. |
-| Equivalence | The queue manager and egress now read their arrays that are not 2^n deep through copies padded to 2^n entries, and their synthesized netlists are proved with x matched, but their routed netlists were not rebuilt and proved on this RTL. The scheduler no longer reads past the end of an array either. Its synthesized netlist gave no answer in 60 minutes with x matched, with 63 compare points open, so it is proved in three parts (the gate unit, its shapers and the rest), which covers a netlist built from the parts. Its routed netlist was not rebuilt and proved on this RTL. The credit manager's proof of its routed netlist gives no answer. It is proved in parts instead, which covers a netlist built from the parts and not the one that is laid out. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
-| Layout | The hub has not been laid out whole. The scheduler, ingress, the credit manager, egress, the queue manager, the link, admission, the buffer manager, the MAC and the host port changed after their layouts and proofs. Hold slack at the fast corner is 7.4 ps on the scheduler and 8.8 ps on the queue manager. `make synth` was not rerun after the link crossing began to publish whole frames. Until the store of that crossing was split into two banks, synthesis stopped at it, a 4,672-bit memory built from registers. |
+| Equivalence | The queue manager and egress read their arrays that are not 2^n deep through copies padded to 2^n entries, and their routed netlists are proved with x matched. The scheduler no longer reads past the end of an array either, but its synthesized netlist gave no answer in 60 minutes with x matched, so it is proved in three parts, which covers a netlist built from the parts. Its routed netlist was not proved on this RTL. The credit manager's routed netlist gives no answer in 30 minutes. It is proved in parts instead, which covers a netlist built from the parts and not the one that is laid out. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
+| Layout | The hub has not been laid out whole. The final RTL of the scheduler, the MAC and the host port was not laid out before the end of the sign-off round, and the scheduler's latest layout (on the first tree of the last fixes) had 2.6 ps of setup slack after its clock tree. The lowest hold slack at the fast corner is 3.4 ps, on the buffer manager (laid out on the final tree of the last fixes). `make synth` was not rerun after the link crossing began to publish whole frames. Until the store of that crossing was split into two banks, synthesis stopped at it, a 4,672-bit memory built from registers. |
 | Netlist simulation | Only `hub_smoke` runs on the whole hub netlist, and that netlist keeps one copy of each unit per parameter set. The netlist of the default `make synth` was not simulated. `frer_psfp_commit_ready` is unknown from 3.46 us in the netlist run, which looks harmless but was not proved. |
 | State in flops | The FRER flight queue is behind the RAM wrapper as two circular queues, but at eight entries both stay under 4,096 bits and are built in flops, which costs 1,835 more registers than before. |
 | Gate window margin | The start window is carried in 8 ns units, and the fit check asks for the projected time plus 32 ns, so up to 48 ns of a window can go unused. |
