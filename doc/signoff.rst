@@ -356,13 +356,13 @@ names the commit whose tree was laid out. The runs of the latest round were
 made by ``make pnr PNR_BLOCKS=<block> PNR_THREADS=3`` (for example
 ``PNR_BLOCKS=frer``), each in a clean checkout of its commit, at most two
 layouts at a time, while other jobs kept the machine's load average between
-40 and 70. The rows with an older commit come from earlier rounds, in which
+40 and 110. The rows with an older commit come from earlier rounds, in which
 the first 20 blocks were run two at a time on 2 threads each, and the
 scheduler, the credit manager and the uplink form of the port crossing one
 at a time on 6 threads. Two trees of the latest fixes were laid out. Ingress,
 the credit manager and the scheduler were laid out on ``bd98269``, and the
-blocks that changed again in the final tree of the fixes, ``e3b2422``, on
-that tree. Ingress and the credit manager read the same RTL in both. Neither
+other blocks of the fixes on their final tree, ``e3b2422``. Ingress and the
+credit manager read the same RTL in both. Neither
 tree holds the banked crossing FIFO of ``01b2602`` yet, and no block laid out
 on them reads it.
 
