@@ -654,7 +654,8 @@ endtask
 // Class 7 of uplink 9 opens for 1 us every 10 us, and one frame from uplink
 // 8 waits for each opening. From 100 ns before every opening the far end
 // sends local fault ordered sets, so the waiting copy is discarded unsent.
-// Each frame must be seen in its window or counted late, and the frames
+// The fault takes the port down, so each frame must be seen in its window or
+// counted as a port-down drop, even where its window passed too, and the frames
 // sent counter must match what the far end received (checked at the end).
 task automatic test_uplink_late_counts();
   localparam int OUT = UPLINK_PORT_BASE + 1;
@@ -668,7 +669,7 @@ task automatic test_uplink_late_counts();
   allowed_errors |= 32'(1 << ERR_PORT_DOWN);
   learn_stations();
   ptp_calibrate();
-  stat_read(stat_index(OUT, STAT_DROP_BASE + DROP_LATE), late_before);
+  stat_read(stat_index(OUT, STAT_DROP_BASE + DROP_PORT_DOWN), late_before);
   sched_gate_pair(OUT, 8'h7F, CYCLE_NS - WINDOW_NS, WINDOW_NS, 0);
 
   for (int n = 0; n < 8; n++) begin
@@ -685,7 +686,7 @@ task automatic test_uplink_late_counts();
   drain();
   #5000;
 
-  stat_read(stat_index(OUT, STAT_DROP_BASE + DROP_LATE), late_after);
+  stat_read(stat_index(OUT, STAT_DROP_BASE + DROP_PORT_DOWN), late_after);
   delivered = 0;
   foreach (gated[i]) begin
     real phase;
@@ -697,11 +698,11 @@ task automatic test_uplink_late_counts();
       tb_error($sformatf("uplink 9: class 7 frame %0d starts %0.1f ns into the cycle, gate opens at %0d",
                          gated[i].id, phase, CYCLE_NS - WINDOW_NS));
   end
-  $display("uplink late counts: %0d of %0d gated frames sent, %0d counted late", delivered,
+  $display("uplink late counts: %0d of %0d gated frames sent, %0d counted as port-down drops", delivered,
            gated.size(), late_after - late_before);
-  if (late_after == late_before) tb_error("uplink 9: no gated frame was counted late");
+  if (late_after == late_before) tb_error("uplink 9: no gated frame was counted as a port-down drop");
   if (longint'(delivered) + (late_after - late_before) != longint'(gated.size()))
-    tb_error("uplink 9: gated frames sent and counted late do not add up");
+    tb_error("uplink 9: gated frames sent and counted as port-down drops do not add up");
   reg_write(gcl_reg(OUT, GCL_CTRL), 0);
 endtask
 
