@@ -68,16 +68,19 @@ and the tests that cover them, and `doc/signoff.rst` the synthesis, layout,
 equivalence and netlist results. The register header for software is
 `sw/ptl_hub_regs.h`.
 
-This is release 1.0. Every feature of the requirements is built and tested
-at the top level, and no data corruption or hang is known. The credit promise
-is kept by construction, a frame that fits no window of its class is dropped
-and counted, and copies cut by a core reset are closed and counted. The
-sign-off steps that did not finish on the release tree are listed under Known
-issues: line and branch coverage has no figure for it, the scheduler, the MAC
-and the host port were not laid out on their final RTL, the routed netlists of
-the scheduler and the credit manager are proved only in parts, and four
-saturation seeds do not drain within their test's window although no queue is
-held.
+This is not release 1.0 yet. Every feature of the requirements is built and
+tested at the top level, the credit promise is kept by construction, a frame
+that fits no window of its class is dropped and counted, and copies cut by a
+core reset are closed and counted. One hang is known, so the release is not
+declared: a hold class whose ingress reservation has been written below one
+long packet, while the reservations of all classes take the whole shared
+pool, is never granted enough credit for that packet (`hub_pool_thresh_live`,
+see Known issues). The sign-off steps that did not finish on the fixed tree
+are listed there too: line and branch coverage has no figure for it, the
+scheduler, the MAC and the host port were not laid out on their final RTL,
+the routed netlists of the scheduler and the credit manager are proved only
+in parts, and four saturation seeds do not drain within their test's window
+although no queue is held.
 
 ## Building and testing
 
@@ -160,6 +163,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 
 | Item | Reason |
 |---|---|
+| `hub_pool_thresh_live` | A hang. The test rewrites ingress reservations of random pairs to random values (0 to 2,000 cells, exponent 0 to 15) under traffic. On list seed 83 the reservations of all classes come to more than the buffer, so the shared pool left after the unused reservations is empty and link 4 class 2 may grow only to its own reservation of 11 cells. Its endpoint sends a packet only with credit for every cell, and its head packet of 1,399 bytes needs 22, so it waits for good with every cell of the buffer free, and 8 frames of link 4 are never sent. A floor of 24 cells (one tagged frame of 1,522 bytes) on what a hold class may be granted ends the wait, and was tried, but it was not taken in because the credit unit tests' own model and directed cases expect the grant to stop at the reservation plus the share and need the same rule first. The same wait can follow from a fan-out so high that a class's descriptor share is below one long packet. |
 | `hub_saturation_2`, `hub_saturation_pool_2`, `hub_saturation_6`, `hub_saturation_10` | The drain at the end of these saturation runs (seeds 38, 38, 42 and 46) does not finish in the test's 2 ms window. No unit holds a queue. A trace of seed 38 showed endpoint link 5 sending back to back for the whole drain, 771 copies and 2,071.5 us of projected wire time in 2,068.7 us from 1.10 ms to 3.17 ms, with class 0 served last by strict priority, so about 2.07 ms of this one 2.5 Gb/s link's wire time was queued when traffic stopped. Hold classes are never dropped for space at egress, and the endpoints of the test keep sending what they were offered after traffic stops, so the window is shorter than the backlog that the specification allows at these loads. The scheduler's service and report bounds held in every traced run. The pool check of `hub_saturation_pool_2` held in every cycle (lowest 115 cells and 2,999 descriptors unpromised). Seed 42 was not traced. Seed 46 passed on commit 49b2329 and stays listed. The drain window was not changed. |
 | `hub_putback_windows_3` | `hub_putback_windows` on list seed 3. Class 0 of port 3 sends 98.96% of what its windows allow against the test's 99% (97.97% before the frames of a window went out back to back). The windows start 16 to 28 ns later than the test's ideal, which starts at the gate's opening, and the last frame of a window waits for the next one where the ideal fits it with less than that plus the fit check's 32 ns margin. Seeds 5 and 7 fell short the same way before that change and were not rerun. The test's ideal and threshold are unchanged. |
 | `hub_reset_core`, `hub_recovery` | Listed because they failed in an earlier Verilator run of `make coverage`. The causes found were fixed (`hub_reset_core` took grants and syncs of a link that is down after a core reset, and the copy that `hub_recovery` saw waiting at the cut uplink now counts as `DROP_PORT_DOWN`, as the specification says), and both pass in the simulator. Neither was rerun in Verilator on the current tree, and an entry leaves the list only when both simulators pass it. |
