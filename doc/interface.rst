@@ -1312,12 +1312,12 @@ A port raises ``ERR_PORT_DOWN`` each time bit 0 (up) of its ``PORT_STATUS`` fall
      - ``ERR_STATUS``
      - W1C
      - 0x00000000
-     - [1] replay limit, [2] replay RAM uncorrectable, [3] credit over-return, [4] credit underflow, [5] cell ECC, [6] descriptor ECC, [7] cell link ECC, [8] frame state ECC, [9] leak, [10] ingress FIFO overflow, [11] port down, [12] gate list swap refused, [13] queue link ECC, [14] cell owner ECC.
+     - [1] replay limit, [2] replay RAM uncorrectable, [3] credit over-return, [4] credit underflow, [5] cell ECC, [6] descriptor ECC, [7] cell link ECC, [8] frame state ECC, [9] leak, [10] ingress FIFO overflow, [11] port down, [12] gate list swap refused, [13] queue link ECC, [14] cell owner ECC, [15] credit configuration (see Flow control and admission).
    * - 0x0044
      - ``ERR_ENABLE``
      - RW
      - 0x00000000
-     - [14:1] interrupt enable per bit of ``ERR_STATUS``.
+     - [15:1] interrupt enable per bit of ``ERR_STATUS``.
    * - 0x0048
      - ``ERR_FIRST``
      - RO, W1C
@@ -1332,7 +1332,7 @@ A port raises ``ERR_PORT_DOWN`` each time bit 0 (up) of its ``PORT_STATUS`` fall
      - ``ERR_SET``
      - WO
      - 
-     - [14:1] writing 1 sets the bit in ``ERR_STATUS`` as an error of that kind would, without first-error capture.
+     - [15:1] writing 1 sets the bit in ``ERR_STATUS`` as an error of that kind would, without first-error capture.
 
 If an error event and a W1C write to the same bit meet in one cycle, the bit stays set.
 
@@ -1706,6 +1706,8 @@ Counters are 64 bits wide, count from zero after a core reset, wrap at 2^64 and 
      - Preemptable packets aborted at gate close.
    * - 64p + 19
      - Preemption cuts.
+   * - 64p + 20
+     - Link copies with a link frame replaced after an uncorrectable replay RAM word, whose fate the link cannot know (see Copy counts).
    * - 64p + 32 + r
      - Drops of reason r (``drop_reason_e``), counted at the port given under Drop reasons.
    * - 0x2C0 + 0 to 9

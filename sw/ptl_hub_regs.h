@@ -47,7 +47,7 @@
 #define PTL_ERR_STATUS                   0x0040u
 #define PTL_ERR_ENABLE                   0x0044u
 #define PTL_ERR_SET                      0x0050u
-#define PTL_ERR_ALL_MASK                 0x00007FFEu
+#define PTL_ERR_ALL_MASK                 0x0000FFFEu
 
 #define PTL_ERR_REPLAY_LIMIT             1
 #define PTL_ERR_REPLAY_ECC               2
@@ -63,6 +63,7 @@
 #define PTL_ERR_GCL_SWAP                 12
 #define PTL_ERR_QLINK_ECC                13
 #define PTL_ERR_OWNER_ECC                14
+#define PTL_ERR_CONFIG                   15
 #define PTL_ERR_BIT(kind)           (1u << (kind))
 
 #define PTL_ERR_FIRST                    0x0048u
@@ -326,6 +327,7 @@
 #define PTL_STAT_WINDOW_MISSES           17
 #define PTL_STAT_GATE_ABORTS             18
 #define PTL_STAT_PREEMPT_CUTS            19
+#define PTL_STAT_REPLACED_COPIES         20
 
 #define PTL_STAT_BUF_CORRECTED           0
 #define PTL_STAT_BUF_FATAL               1

@@ -1929,6 +1929,8 @@ endtask
 `include "tb_hub_tests_paths.svh"
 `include "tb_hub_tests_pool.svh"
 `include "tb_hub_tests_modes.svh"
+`include "tb_hub_tests_release.svh"
+`include "tb_hub_tests_timing.svh"
 `endif
 
 // Every test and test group runs in a fork of its own. This changes nothing in the
@@ -2070,6 +2072,12 @@ task automatic run_test(input string name);
       join
       if (!found) fork
         run_modes_test(name, found);
+      join
+      if (!found) fork
+        run_release_test(name, found);
+      join
+      if (!found) fork
+        run_timing_test(name, found);
       join
 `endif
       if (!found) $fatal(1, "unknown test %s", name);

@@ -409,10 +409,11 @@ package ptl_pkg;
     ERR_PORT_DOWN     = 5'd11,
     ERR_GCL_SWAP      = 5'd12,
     ERR_QLINK_ECC     = 5'd13,
-    ERR_OWNER_ECC     = 5'd14
+    ERR_OWNER_ECC     = 5'd14,
+    ERR_CONFIG        = 5'd15
   } err_kind_e;
 
-  localparam int unsigned NUM_ERR_KINDS = 15;
+  localparam int unsigned NUM_ERR_KINDS = 16;
 
   typedef struct packed {
     err_kind_e   kind;
@@ -544,6 +545,9 @@ package ptl_pkg;
   localparam int unsigned HOST_FRAMES_IN_FLIGHT = COMMIT_PIPE_FRAMES + 2;
   localparam int unsigned HOST_HOLD_DESC = POOL_DESC_MARGIN + HOST_FRAMES_IN_FLIGHT * NUM_NET_PORTS;
   localparam int unsigned GRANT_DESC_RESERVE = 1536;
+  // Cells of one tagged frame of 1,522 bytes, the least a hold class is
+  // allowed to be granted
+  localparam int unsigned LONG_PACKET_CELLS = 24;
 
   // Statistics indices
   localparam int unsigned STATS_PORT_STRIDE = 64;
@@ -567,6 +571,7 @@ package ptl_pkg;
   localparam int unsigned STATS_WINDOW_MISSES = 17;
   localparam int unsigned STATS_GATE_ABORTS = 18;
   localparam int unsigned STATS_CUTS = 19;
+  localparam int unsigned STATS_REPLACED_COPIES = 20;
   localparam int unsigned STATS_DROP_BASE = 32;
   localparam int unsigned STATS_GLOBAL_BASE = 'h2C0;
   localparam int unsigned STATS_QLINK_CORRECTED = STATS_GLOBAL_BASE + 4;
