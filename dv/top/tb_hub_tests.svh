@@ -955,6 +955,120 @@ task automatic saturation_carried(output longint unsigned fewest, output int low
   end
 endtask
 
+// Drain of a saturation run. Its window is the longest time a port needs, at
+// its own rate, for the copies still expected out of it and the packets its
+// far end still holds when traffic stops, with 25% added. Hold classes are
+// never dropped for space, so at these loads one endpoint link can have more
+// than 2 ms of wire time queued. A port that sends nothing for 100 us while a
+// mandatory copy to it has fully entered the hub ends the drain as a hang.
+localparam real SATURATION_DRAIN_MARGIN = 1.25;
+localparam real SATURATION_STALL_NS = 100_000.0;
+
+task automatic saturation_drain();
+  real         needed_ns    [NUM_PORTS];
+  real         held_ns      [NUM_PORTS];
+  real         bound_ns;
+  int          widest;
+  tb_frame     frame_of     [int unsigned];
+  int unsigned last_seen    [NUM_PORTS];
+  realtime     quiet_since  [NUM_PORTS];
+  realtime     start;
+  realtime     checked;
+  logic [31:0] control;
+  bit          failed;
+
+  // Every gate open
+  for (int p = 0; p < NUM_NET_PORTS; p++) begin
+    reg_read(gcl_reg(p, GCL_CTRL), control);
+    if (control[0])
+      $fatal(1, "saturation drain: gating enabled on port %0d, so a stall cannot be told", p);
+  end
+
+  // Wire time still to come, by port
+  for (int p = 0; p < NUM_LINKS; p++) link_held_request[p] = 1;
+  for (int p = 0; p < NUM_LINKS; p++) while (link_held_request[p]) #10;
+  foreach (needed_ns[p]) begin
+    needed_ns[p] = 0;
+    held_ns[p]   = 0;
+    foreach (tx_queue[p][i]) held_ns[p] += projected_ns(p, tx_queue[p][i].data.size());
+  end
+  for (int p = 0; p < NUM_LINKS; p++) begin
+    held_ns[p] = 0;
+    foreach (link_held_bytes[p][i]) held_ns[p] += projected_ns(p, link_held_bytes[p][i]);
+  end
+  foreach (board.by_key[key])
+  needed_ns[board.by_key[key].out_port] += projected_ns(
+      board.by_key[key].out_port, board.by_key[key].stored_bytes
+  );
+  widest = 0;
+  foreach (needed_ns[p]) begin
+    $display("saturation drain: port %0d, %0.1f us of copies expected, %0.1f us held at its far end",
+             p, needed_ns[p] / 1000.0, held_ns[p] / 1000.0);
+    if (needed_ns[p] + held_ns[p] > needed_ns[widest] + held_ns[widest]) widest = p;
+  end
+  bound_ns = SATURATION_DRAIN_MARGIN * (needed_ns[widest] + held_ns[widest]);
+  $display("saturation drain: window %0.1f us, set by port %0d", bound_ns / 1000.0, widest);
+
+  // The watchdog must not end a drain that is still inside its window
+  if (watchdog_cycles < core_cycles + longint'((bound_ns + 500_000.0) / CORE_PERIOD_NS))
+    watchdog_cycles = core_cycles + longint'((bound_ns + 500_000.0) / CORE_PERIOD_NS);
+
+  foreach (offer_frames[i]) frame_of[offer_frames[i].id] = offer_frames[i];
+  foreach (last_seen[p]) begin
+    last_seen[p]   = egress_seen[p];
+    quiet_since[p] = $realtime;
+  end
+  start   = $realtime;
+  checked = $realtime;
+  failed  = 0;
+  while (!all_tx_idle() || board.pending() != 0) begin
+    if ($realtime - start > bound_ns) begin
+      tb_error($sformatf("saturation drain: %0d copies pending after %0.1f us", board.pending(),
+                         bound_ns / 1000.0));
+      failed = 1;
+      break;
+    end
+
+    // Stall check, every 5 us
+    if ($realtime - checked >= 5000.0) begin
+      bit waiting[NUM_PORTS];
+      checked = $realtime;
+      foreach (waiting[p]) waiting[p] = 0;
+      foreach (board.by_key[key]) begin
+        copy_c copy;
+        copy = board.by_key[key];
+        if (!copy.optional && frame_of.exists(copy.id) && frame_of[copy.id].t_last != 0)
+          waiting[copy.out_port] = 1;
+      end
+      foreach (waiting[p]) begin
+        if (egress_seen[p] != last_seen[p] || !waiting[p]) quiet_since[p] = $realtime;
+        last_seen[p] = egress_seen[p];
+        if ($realtime - quiet_since[p] >= SATURATION_STALL_NS) begin
+          tb_error($sformatf(
+                   "saturation drain: hang, port %0d has sent nothing for %0.1f us with copies in the hub",
+                   p, ($realtime - quiet_since[p]) / 1000.0));
+          failed = 1;
+        end
+      end
+      if (failed) break;
+    end
+    #1000;
+  end
+  if (failed) begin
+    board.show_pending();
+    ->link_state_dump;
+    #1;
+    show_hub_state();
+    for (int p = 0; p < NUM_PORTS; p++)
+    if (!tx_idle(p))
+      $display("saturation drain: port %0d still has %0d frames queued, %0d outstanding", p,
+               tx_queue[p].size(), p < NUM_LINKS ? link_outstanding[p] : 0);
+    $fatal(1, "saturation drain failed after %0.1f us", ($realtime - start) / 1000.0);
+  end
+  $display("saturation drain: done in %0.1f us of %0.1f us", ($realtime - start) / 1000.0,
+           bound_ns / 1000.0);
+endtask
+
 // Every port offered its full rate for 1 ms (+sat_us), classes 0 to 5 hold
 // and 6 and 7 drop, so nothing of a hold class from a link or the host may be
 // lost. Each port must send at least 99% of what an ideal port would have
@@ -1018,7 +1132,7 @@ task automatic test_saturation();
   foreach (offer_copies[i]) if (offer_copies[i].tclass >= 6) offer_copies[i].optional = 1;
   if (stop - start < real'(run_us) * 1000.0)
     tb_error($sformatf("saturation: traffic ran %0.1f us only", (stop - start) / 1000.0));
-  drain();
+  saturation_drain();
   for (int p = 0; p < NUM_PORTS; p++) begin
     real arrivals   [$];
     real lengths    [$];

@@ -1080,6 +1080,17 @@ module ptl_tb_link_bfm
     sent = 0;
   endtask
 
+  function automatic void publish_held();
+    link_held_bytes[SLOT].delete();
+    foreach (tx_queue[SLOT][i]) link_held_bytes[SLOT].push_back(tx_queue[SLOT][i].data.size());
+    foreach (express_q[i])
+    link_held_bytes[SLOT].push_back(express_q[i].data.size() - offset_of(express_q[i]));
+    foreach (preempt_q[i])
+    link_held_bytes[SLOT].push_back(preempt_q[i].data.size() - offset_of(preempt_q[i]));
+    if (current != null) link_held_bytes[SLOT].push_back(current.data.size() - offset_of(current));
+    link_held_request[SLOT] = 0;
+  endfunction
+
   // Transmit loop
   initial begin
     tx_data = {K_IDLE, K_IDLE};
@@ -1111,6 +1122,7 @@ module ptl_tb_link_bfm
       take_new_packets();
       update_outstanding();
       link_up[SLOT] = state == LS_UP;
+      if (link_held_request[SLOT]) publish_held();
 
       if (!pcs_up) begin
         state = LS_DOWN;

@@ -447,6 +447,12 @@ package ptl_tb_pkg;
   // Link clocks in which a whole packet waited for the hub's credit
   int unsigned link_credit_starved[NUM_LINKS];
 
+  // Bytes still to send of every packet an endpoint holds, whole or in part.
+  // A test sets the request and the endpoint fills the list on its next clock
+  // and clears the request.
+  bit link_held_request[NUM_SLOTS];
+  int unsigned link_held_bytes[NUM_SLOTS][$];
+
   // Counted injections, and what the hub's link counters should then read
   bit link_credit_hold[NUM_LINKS];
   int unsigned link_corrupt_frames[NUM_LINKS];
