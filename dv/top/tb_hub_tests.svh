@@ -990,11 +990,13 @@ task automatic saturation_drain();
   foreach (needed_ns[p]) begin
     needed_ns[p] = 0;
     held_ns[p]   = 0;
-    foreach (tx_queue[p][i]) held_ns[p] += projected_ns(p, tx_queue[p][i].data.size());
+    for (int i = 0; i < tx_queue[p].size(); i++)
+    held_ns[p] += projected_ns(p, tx_queue[p][i].data.size());
   end
   for (int p = 0; p < NUM_LINKS; p++) begin
     held_ns[p] = 0;
-    foreach (link_held_bytes[p][i]) held_ns[p] += projected_ns(p, link_held_bytes[p][i]);
+    for (int i = 0; i < link_held_bytes[p].size(); i++)
+    held_ns[p] += projected_ns(p, link_held_bytes[p][i]);
   end
   foreach (board.by_key[key])
   needed_ns[board.by_key[key].out_port] += projected_ns(

@@ -1,8 +1,344 @@
 // Hub top-level tests of drains, holds under replay and window starts, included into tb_hub
 
+// Gate list of one link for the hold tests, entries as gates, operation and
+// end time within the cycle, put in operation 20 us ahead
+task automatic timing_gate_list(input int link, input logic [7:0] gates[$], input int ops[$],
+                                input int unsigned ends_ns[$], input int unsigned cycle_ns);
+  logic [31:0] data;
+  logic [31:0] now_ns;
+  int          bank;
+  int unsigned begin_ns;
+  reg_read(gcl_reg(link, GCL_CTRL), data);
+  bank = data[4] ? 0 : 1;
+  begin_ns = 0;
+  foreach (gates[k]) begin
+    gcl_entry(link, bank, k, gates[k], ops[k], ends_ns[k] - begin_ns);
+    begin_ns = ends_ns[k];
+  end
+  reg_write(gcl_reg(link, GCL_ADMIN_LEN), gates.size());
+  reg_write(gcl_reg(link, GCL_ADMIN_BASE_NS), 0);
+  reg_write(gcl_reg(link, GCL_ADMIN_BASE_SEC), 0);
+  reg_write(gcl_reg(link, GCL_ADMIN_CYCLE), cycle_ns);
+  reg_write(gcl_reg(link, GCL_GUARD), 0);
+  reg_read(REG_TIME_NS, now_ns);
+  reg_write(gcl_reg(link, GCL_SWAP_NS), now_ns + 20_000);
+  reg_write(gcl_reg(link, GCL_SWAP_SEC), 0);
+  reg_write(gcl_reg(link, GCL_CTRL), 32'h3);
+  do reg_read(gcl_reg(link, GCL_CTRL), data); while (data[1]);
+endtask
+
+// Class 0 frames from the host to one link, one every spacing_ns, until the
+// given PTP time
+task automatic timing_class0_stream(input int link, input real until_ns, input int min_length,
+                                    input int max_length, input real spacing_ns);
+  while (ptp_at($realtime) < until_ns) begin
+    tb_frame frame;
+    frame = make_frame(HOST_PORT, station_mac(link, 0), rand_range(min_length, max_length), 3'd0);
+    frame.directed = 1;
+    frame.dest_mask = 1 << link;
+    frame.class_valid = 1;
+    frame.tclass = 0;
+    void'(send(frame));
+    #(spacing_ns);
+  end
+endtask
+
+// A hold 500 ns ahead of a class 7 window on link 2 and released as the
+// window closes. Preemptable class 0 frames keep the link busy, and their
+// gate is closed for the window, so a frame caught by the hold is put back.
+// In every cycle the endpoint drops one good link frame and naks it at a
+// random time up to 1.2 us before the hold's tag, so a replay meets the hold.
+//
+// From the tag to the release no preemptable start word may leave, apart
+// from an empty abort link frame, and the preemptable link frame in progress
+// must end within 224 ns and one link clock of the tag. A replayed
+// preemptable link frame may start ahead of the tag only if it ends before
+// it. No link frame may be on the wire while its gate is closed, and the
+// express frame must start within two port clocks of its window's opening or
+// be counted as DROP_LATE.
+task automatic test_hold_replay();
+  localparam int LINK = 2;
+  localparam int unsigned CYCLE_NS = 20_000;
+  localparam int unsigned HOLD_AT_NS = 8_000;
+  localparam int unsigned WINDOW_AT_NS = 8_500;
+  localparam int unsigned RELEASE_AT_NS = 9_500;
+  // Tail of a cut link frame: 64 payload bytes, CRC and terminator, 35 words
+  localparam real CUT_NS = 224.0;
+  localparam real CLOCK_NS = 6.4;
+  // Longest replayed link frame, 134 words
+  localparam real REPLAY_NS = 857.6;
+  logic            [ 7:0] gates            [$];
+  int                     ops              [$];
+  int unsigned            ends_ns          [$];
+  int unsigned            cycles;
+  real                    first_cycle;
+  real                    nak_at           [$];
+  tb_frame                express          [$];
+  longint unsigned        late_before;
+  longint unsigned        late_after;
+  int unsigned            express_seen;
+  int unsigned            express_timed;
+  int unsigned            replays_met;
+  real                    worst_stop;
+  real                    worst_start;
+
+  cycles = test_frames < 12 ? 12 : test_frames;
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h01);
+  learn_stations();
+  ptp_calibrate();
+
+  // Hold, class 7 window with class 0 closed, release
+  gates   = '{8'h7F, 8'h7F, 8'h80, 8'h7F};
+  ops     = '{0, 1, 0, 2};
+  ends_ns = '{HOLD_AT_NS, WINDOW_AT_NS, RELEASE_AT_NS, CYCLE_NS};
+  timing_gate_list(LINK, gates, ops, ends_ns, CYCLE_NS);
+  stat_read(stat_index(LINK, STAT_DROP_BASE + DROP_LATE), late_before);
+
+  first_cycle = CYCLE_NS * ($floor(ptp_at($realtime) / CYCLE_NS) + 2);
+  g_link[LINK].u_bfm.wire_log.delete();
+  g_link[LINK].u_bfm.wire_resent.delete();
+  g_link[LINK].u_bfm.wire_log_on = 1;
+  fork
+    timing_class0_stream(LINK, first_cycle + cycles * CYCLE_NS, 300, 1500, 2_500.0);
+    for (int k = 0; k < cycles; k++) begin
+      tb_frame frame;
+      #(first_cycle + k * CYCLE_NS + WINDOW_AT_NS - 2_000.0 - ptp_at($realtime));
+      frame = make_frame(HOST_PORT, station_mac(LINK, 1), 200, 3'd7);
+      frame.directed = 1;
+      frame.dest_mask = 1 << LINK;
+      frame.class_valid = 1;
+      frame.tclass = 7;
+      express.push_back(frame);
+      void'(send(frame, 1));
+    end
+    for (int k = 0; k < cycles; k++) begin
+      real at;
+      at = first_cycle + k * CYCLE_NS + HOLD_AT_NS - real'(rand_range(0, 1200));
+      #(at - ptp_at($realtime));
+      nak_at.push_back(at);
+      link_fake_naks[LINK] = 1;
+      #(first_cycle + k * CYCLE_NS + RELEASE_AT_NS - ptp_at($realtime));
+      link_fake_naks[LINK] = 0;
+    end
+  join
+  drain();
+  g_link[LINK].u_bfm.wire_log_on = 0;
+
+  // Wire times in PTP time at the launching edge. The far end samples half a
+  // clock after it.
+  replays_met   = 0;
+  express_seen  = 0;
+  express_timed = 0;
+  worst_stop    = -1e9;
+  worst_start   = -1e9;
+  for (int k = 0; k < cycles; k++) begin
+    real hold_at;
+    real window_at;
+    real release_at;
+    real last_stop;
+    real express_start;
+    bit  met;
+    hold_at       = first_cycle + k * CYCLE_NS + HOLD_AT_NS;
+    window_at     = first_cycle + k * CYCLE_NS + WINDOW_AT_NS;
+    release_at    = first_cycle + k * CYCLE_NS + RELEASE_AT_NS;
+    last_stop     = -1e9;
+    express_start = -1e9;
+    met           = 0;
+    foreach (g_link[LINK].u_bfm.wire_log[i]) begin
+      real         start;
+      real         stop;
+      bit          resent;
+      bit          empty_abort;
+      string       kind;
+      int unsigned bytes;
+      start  = ptp_at(g_link[LINK].u_bfm.wire_log[i].t_start - CLOCK_NS / 2);
+      stop   = ptp_at(g_link[LINK].u_bfm.wire_log[i].t_end - CLOCK_NS / 2);
+      resent = g_link[LINK].u_bfm.wire_resent[i];
+      bytes  = g_link[LINK].u_bfm.wire_log[i].bytes;
+      kind   = resent ? "replayed" : "new";
+      if (stop < hold_at - CYCLE_NS / 2 || start > release_at + 2_000) continue;
+
+      // Express: inside its window, first transmissions only
+      if (g_link[LINK].u_bfm.wire_log[i].hdr.express) begin
+        if (resent) continue;
+        if (start < window_at - CLOCK_NS || stop > release_at + CLOCK_NS)
+          tb_error($sformatf(
+                   "hold replay: cycle %0d, express link frame on the wire from %0.1f to %0.1f ns after its window opened, outside the window",
+                   k, start - window_at, stop - window_at));
+        if (express_start < 0) express_start = start;
+        continue;
+      end
+
+      empty_abort = g_link[LINK].u_bfm.wire_log[i].term == K_ABORT && bytes == 0;
+      if (resent && bytes != 0 && start > hold_at - REPLAY_NS && start < release_at + 1_000)
+        met = 1;
+      if (empty_abort) continue;
+
+      // No preemptable start from the tag to the release
+      if (start > hold_at + CLOCK_NS && start < release_at - CLOCK_NS)
+        tb_error($sformatf(
+                 "hold replay: cycle %0d, %s preemptable link frame of %0d bytes starts %0.1f ns after the hold",
+                 k, kind, bytes, start - hold_at));
+
+      // The link frame in progress at the tag
+      if (start <= hold_at + CLOCK_NS && stop > hold_at) begin
+        if (stop > last_stop) last_stop = stop;
+        if (stop > hold_at + CUT_NS + CLOCK_NS)
+          tb_error($sformatf(
+                   "hold replay: cycle %0d, %s preemptable link frame of %0d bytes ends %0.1f ns after the hold",
+                   k, kind, bytes, stop - hold_at));
+        else if (resent && stop > hold_at + CLOCK_NS)
+          tb_error($sformatf(
+                   "hold replay: cycle %0d, replayed preemptable link frame of %0d bytes starts %0.1f ns before the hold and ends %0.1f ns after it",
+                   k, bytes, hold_at - start, stop - hold_at));
+      end
+
+      // Class 0 gate closed for the window, replays are not gated
+      if (!resent && start < release_at - CLOCK_NS && stop > window_at + CLOCK_NS)
+        tb_error($sformatf(
+                 "hold replay: cycle %0d, preemptable link frame on the wire from %0.1f to %0.1f ns after the class 0 gate closed",
+                 k, start - window_at, stop - window_at));
+    end
+    if (met) replays_met++;
+    if (last_stop > worst_stop) worst_stop = last_stop;
+    if (express_start >= 0) begin
+      express_timed++;
+      if (express_start - window_at > worst_start) worst_start = express_start - window_at;
+      if (express_start < window_at || express_start > window_at + 2 * CLOCK_NS)
+        tb_error($sformatf("hold replay: cycle %0d, express frame starts %0.1f ns after its window",
+                           k, express_start - window_at));
+    end
+    $display(
+        "hold replay: cycle %0d, nak armed %0.0f ns before the hold, replay %s the hold, preemptable stops %0.1f ns after the hold, express %s",
+        k, hold_at - nak_at[k], met ? "meets" : "misses", last_stop > 0 ? last_stop - hold_at : 0.0,
+        express_start >= 0 ? $sformatf("starts %0.1f ns after its window", express_start - window_at) :
+        "not sent");
+  end
+
+  // Every express frame sent in its window or counted as late
+  foreach (express[i]) if (egress_start.exists({32'(LINK), express[i].id})) express_seen++;
+  stat_read(stat_index(LINK, STAT_DROP_BASE + DROP_LATE), late_after);
+  $display(
+      "hold replay: %0d cycles, %0d with a replay at the hold, %0d express frames sent and %0d counted late, naks %0d, replays seen %0d",
+      cycles, replays_met, express_seen, late_after - late_before, link_naks_sent[LINK],
+      link_resent_seen[LINK]);
+  if (express_seen != express_timed)
+    tb_error($sformatf("hold replay: %0d express frames arrived, %0d of them in a window",
+                       express_seen, express_timed));
+  if (longint'(express_seen) + longint'(late_after - late_before) != longint'(express.size()))
+    tb_error($sformatf("hold replay: %0d express frames, %0d sent and %0d counted as DROP_LATE",
+                       express.size(), express_seen, late_after - late_before));
+  if (replays_met == 0) tb_error("hold replay: no replay met a hold");
+endtask
+
+// Gate accuracy of windows whose first frame is a put-back copy. Class 0 of
+// link 3 is backlogged, a hold from 7.5 us into each 20 us cycle catches the
+// frame in progress, and the class 0 gate closes 1 us later, so the link
+// aborts that frame and puts it back. The hold is released at 10.5 us and
+// class 0 opens again at 11.5 us, where the put-back copy heads its queue.
+// It must start 0 to 2 port clocks (12.8 ns) after that opening, taken at
+// the launching edge against PTP time as in the gate accuracy test.
+task automatic test_gate_accuracy_putback();
+  localparam int LINK = 3;
+  localparam int unsigned CYCLE_NS = 20_000;
+  localparam int unsigned HOLD_AT_NS = 7_500;
+  localparam int unsigned CLOSE_AT_NS = 8_500;
+  localparam int unsigned RELEASE_AT_NS = 10_500;
+  localparam int unsigned OPEN_AT_NS = 11_500;
+  localparam real HALF_CLOCK_NS = 3.2;
+  logic        [7:0] gates        [$];
+  int                ops          [$];
+  int unsigned       ends_ns      [$];
+  int unsigned       cycles;
+  real               first_cycle;
+  tb_frame           frames       [$];
+  bit                put_back     [int unsigned];
+  int unsigned       measured;
+  int unsigned       others;
+  int unsigned       off_target;
+  real               best;
+  real               worst;
+
+  cycles = test_frames < 24 ? 24 : test_frames;
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h01);
+  learn_stations();
+  ptp_calibrate();
+
+  // Hold, class 0 close, release, class 0 open
+  gates   = '{8'h7F, 8'h7F, 8'h00, 8'h00, 8'h7F};
+  ops     = '{0, 1, 0, 2, 0};
+  ends_ns = '{HOLD_AT_NS, CLOSE_AT_NS, RELEASE_AT_NS, OPEN_AT_NS, CYCLE_NS};
+  timing_gate_list(LINK, gates, ops, ends_ns, CYCLE_NS);
+
+  first_cycle = CYCLE_NS * ($floor(ptp_at($realtime) / CYCLE_NS) + 2);
+  link_aborted_ids[LINK].delete();
+  #(first_cycle - 4_000.0 - ptp_at($realtime));
+  timing_class0_stream(LINK, first_cycle + cycles * CYCLE_NS, 600, 1500, 3_500.0);
+  drain();
+  for (int i = 0; i < link_aborted_ids[LINK].size(); i++) put_back[link_aborted_ids[LINK][i]] = 1;
+
+  // First class 0 start at or after each opening
+  measured   = 0;
+  others     = 0;
+  off_target = 0;
+  best       = 1e9;
+  worst      = -1e9;
+  for (int k = 1; k < cycles; k++) begin
+    real         opening;
+    real         first_start;
+    int unsigned first_id;
+    real         offset;
+    opening = first_cycle + k * CYCLE_NS + OPEN_AT_NS;
+    first_start = 1e18;
+    first_id = 0;
+    foreach (egress_start[key]) begin
+      real start;
+      if (key[63:32] != LINK) continue;
+      start = ptp_edge_ns + (egress_start[key] - HALF_CLOCK_NS - ptp_edge_at);
+      if (start >= opening - 100.0 && start < first_start) begin
+        first_start = start;
+        first_id = key[31:0];
+      end
+    end
+    if (first_start > opening + CYCLE_NS / 2) begin
+      tb_error($sformatf("gate accuracy putback: no class 0 frame in the window at %0.0f ns",
+                         opening));
+      continue;
+    end
+    offset = first_start - opening;
+    offset = real'($rtoi(1000.0 * offset + (offset < 0 ? -0.5 : 0.5))) / 1000.0;
+    if (!put_back.exists(first_id)) begin
+      others++;
+      $display("gate accuracy putback: window at %0.0f ns starts with frame %0d, not put back, %0.1f ns after the opening",
+               opening, first_id, offset);
+    end else begin
+      measured++;
+      if (offset < best) best = offset;
+      if (offset > worst) worst = offset;
+    end
+    if (offset < 0.0 || offset > 12.8) begin
+      off_target++;
+      $display("gate accuracy putback: window at %0.0f ns, first frame %0d starts %0.1f ns off",
+               opening, first_id, offset);
+    end
+  end
+  $display(
+      "gate accuracy putback: link %0d, put-back copies first in %0d windows, starting %0.1f to %0.1f ns after the opening, %0d windows led by another frame, %0d copies put back",
+      LINK, measured, best, worst, others, put_back.num());
+  if (off_target != 0)
+    tb_error($sformatf("gate accuracy putback: %0d first starts outside 0 to 12.8 ns", off_target
+             ));
+  if (measured < (cycles - 1) / 2)
+    tb_error($sformatf(
+             "gate accuracy putback: a put-back copy led only %0d of %0d windows", measured,
+             cycles - 1));
+endtask
+
 task automatic run_timing_test(input string name, output bit found);
   found = 1;
   case (name)
+    "hold_replay": test_hold_replay();
+    "gate_accuracy_putback": test_gate_accuracy_putback();
     default: found = 0;
   endcase
 endtask

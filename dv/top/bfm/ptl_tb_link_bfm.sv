@@ -90,6 +90,12 @@ module ptl_tb_link_bfm
   bit                 frame_log_on = 0;
   frame_note_t        frame_log      [          $];
 
+  // Every link frame with a good CRC, replays included, kept while a test
+  // asks, and whether each was a replay
+  bit                 wire_log_on = 0;
+  frame_note_t        wire_log       [          $];
+  bit                 wire_resent    [          $];
+
   // Progress of each partly sent packet, by identity
   tb_frame            progress_frame [          $];
   int                 progress_offset[          $];
@@ -534,6 +540,11 @@ module ptl_tb_link_bfm
           body.size() - 4,
           term
       );
+    if (wire_log_on) begin
+      wire_log.push_back('{start, $realtime, hdr, body.size() - 4, term});
+      wire_resent.push_back(!(seq_distance(rx_newest, hdr.seq) >= 1 &&
+                              seq_distance(rx_newest, hdr.seq) < 2048));
+    end
     if (seq_distance(rx_newest, hdr.seq) >= 1 && seq_distance(rx_newest, hdr.seq) < 2048) begin
       rx_newest = hdr.seq;
       if (frame_log_on) frame_log.push_back('{start, $realtime, hdr, body.size() - 4, term});
@@ -1082,7 +1093,8 @@ module ptl_tb_link_bfm
 
   function automatic void publish_held();
     link_held_bytes[SLOT].delete();
-    foreach (tx_queue[SLOT][i]) link_held_bytes[SLOT].push_back(tx_queue[SLOT][i].data.size());
+    for (int i = 0; i < tx_queue[SLOT].size(); i++)
+    link_held_bytes[SLOT].push_back(tx_queue[SLOT][i].data.size());
     foreach (express_q[i])
     link_held_bytes[SLOT].push_back(express_q[i].data.size() - offset_of(express_q[i]));
     foreach (preempt_q[i])
