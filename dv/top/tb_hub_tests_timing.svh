@@ -232,27 +232,27 @@ task automatic test_hold_replay();
 endtask
 
 // Gate accuracy of windows whose first frame is a put-back copy. Class 0 of
-// link 3 is backlogged, a hold from 7.5 us into each 20 us cycle catches the
-// frame in progress, and the class 0 gate closes 1 us later, so the link
-// aborts that frame and puts it back. The hold is released at 10.5 us and
-// class 0 opens again at 11.5 us, where the put-back copy heads its queue.
-// It must start 0 to 2 port clocks (12.8 ns) after that opening, taken at
-// the launching edge against PTP time as in the gate accuracy test.
+// link 3 is open for the first 12 us of every 20 us cycle, and two 1,500-byte
+// frames wait for each of its windows. An express class 7 frame from the
+// host, ungated, reaches the link about 8 us into the cycle and cuts the
+// second, which can then no longer end before its gate closes, so the link
+// aborts it and puts it back, and it heads the next window. Its start must
+// be 0 to 2 port clocks (12.8 ns) after the opening, taken at the launching
+// edge against PTP time as in the gate accuracy test.
 task automatic test_gate_accuracy_putback();
   localparam int LINK = 3;
   localparam int unsigned CYCLE_NS = 20_000;
-  localparam int unsigned HOLD_AT_NS = 7_500;
-  localparam int unsigned CLOSE_AT_NS = 8_500;
-  localparam int unsigned RELEASE_AT_NS = 10_500;
-  localparam int unsigned OPEN_AT_NS = 11_500;
+  localparam int unsigned OPEN_NS = 12_000;
+  localparam int unsigned EXPRESS_AT_NS = 6_500;
+  localparam int unsigned QUEUE_AT_NS = 14_000;
   localparam real HALF_CLOCK_NS = 3.2;
   logic        [7:0] gates        [$];
   int                ops          [$];
   int unsigned       ends_ns      [$];
   int unsigned       cycles;
   real               first_cycle;
-  tb_frame           frames       [$];
   bit                put_back     [int unsigned];
+  bit                class0       [int unsigned];
   int unsigned       measured;
   int unsigned       others;
   int unsigned       off_target;
@@ -264,16 +264,37 @@ task automatic test_gate_accuracy_putback();
   learn_stations();
   ptp_calibrate();
 
-  // Hold, class 0 close, release, class 0 open
-  gates   = '{8'h7F, 8'h7F, 8'h00, 8'h00, 8'h7F};
-  ops     = '{0, 1, 0, 2, 0};
-  ends_ns = '{HOLD_AT_NS, CLOSE_AT_NS, RELEASE_AT_NS, OPEN_AT_NS, CYCLE_NS};
+  // Class 0 open, then class 7 only
+  gates   = '{8'hFF, 8'h80};
+  ops     = '{0, 0};
+  ends_ns = '{OPEN_NS, CYCLE_NS};
   timing_gate_list(LINK, gates, ops, ends_ns, CYCLE_NS);
 
+  // One more class 0 frame queued while the gate is closed, one express
+  // frame in every window
   first_cycle = CYCLE_NS * ($floor(ptp_at($realtime) / CYCLE_NS) + 2);
   link_aborted_ids[LINK].delete();
-  #(first_cycle - 4_000.0 - ptp_at($realtime));
-  timing_class0_stream(LINK, first_cycle + cycles * CYCLE_NS, 600, 1500, 3_500.0);
+  for (int k = -1; k < int'(cycles); k++) begin
+    tb_frame frame;
+    #(first_cycle + real'(k) * CYCLE_NS + QUEUE_AT_NS - ptp_at($realtime));
+    for (int n = 0; n < (k < 0 ? 2 : 1); n++) begin
+      frame = make_frame(HOST_PORT, station_mac(LINK, 0), 1500, 3'd0);
+      frame.directed = 1;
+      frame.dest_mask = 1 << LINK;
+      frame.class_valid = 1;
+      frame.tclass = 0;
+      class0[frame.id] = 1;
+      void'(send(frame));
+    end
+    if (k + 1 >= int'(cycles)) break;
+    #(first_cycle + real'(k + 1) * CYCLE_NS + EXPRESS_AT_NS - ptp_at($realtime));
+    frame = make_frame(HOST_PORT, station_mac(LINK, 1), 1000, 3'd7);
+    frame.directed = 1;
+    frame.dest_mask = 1 << LINK;
+    frame.class_valid = 1;
+    frame.tclass = 7;
+    void'(send(frame));
+  end
   drain();
   for (int i = 0; i < link_aborted_ids[LINK].size(); i++) put_back[link_aborted_ids[LINK][i]] = 1;
 
@@ -288,12 +309,12 @@ task automatic test_gate_accuracy_putback();
     real         first_start;
     int unsigned first_id;
     real         offset;
-    opening = first_cycle + k * CYCLE_NS + OPEN_AT_NS;
+    opening = first_cycle + k * CYCLE_NS;
     first_start = 1e18;
     first_id = 0;
     foreach (egress_start[key]) begin
       real start;
-      if (key[63:32] != LINK) continue;
+      if (key[63:32] != LINK || !class0.exists(key[31:0])) continue;
       start = ptp_edge_ns + (egress_start[key] - HALF_CLOCK_NS - ptp_edge_at);
       if (start >= opening - 100.0 && start < first_start) begin
         first_start = start;
