@@ -958,9 +958,11 @@ endtask
 // Drain of a saturation run. Its window is the longest time a port needs, at
 // its own rate, for the copies still expected out of it and the packets its
 // far end still holds when traffic stops, with 25% added. Hold classes are
-// never dropped for space, so at these loads one endpoint link can have more
-// than 2 ms of wire time queued. A port that sends nothing for 100 us while a
-// mandatory copy to it has fully entered the hub ends the drain as a hang.
+// never dropped for space, so the backlog of one endpoint link at that point
+// varies with the seed and can pass 2 ms. A port that sends nothing for
+// 100 us while a mandatory copy to it has fully entered the hub ends the
+// drain as a hang. Copies still held by their endpoint do not count there,
+// because the hub cannot send them yet.
 localparam real SATURATION_DRAIN_MARGIN = 1.25;
 localparam real SATURATION_STALL_NS = 100_000.0;
 
