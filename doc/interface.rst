@@ -212,7 +212,7 @@ Each reset affects only its own domain, and the rest of the hub keeps running. N
      - Every port sends idles (links ``K_IDLE``, uplinks idle columns) and drops what it receives without counting it. A host or uplink frame cut by the reset in either direction is the exception, and it is counted once the core is up again (see Core reset on an uplink and Host port). ``s_axis_tready`` is low. ``m_axis_tvalid`` is low apart from a beat that was already presented and the flagged beat that closes a cut copy to the host. Links go down. APB reads return zero with ``apb_pslverr``, except ``STATUS``. Registers take their reset values.
      - The init sweep takes at most 8,400 core cycles and writes every state RAM, fills the free lists, clears learned FDB entries, sets every VLAN to all ports and every stream to in-order mode. ``STATUS.init_done`` then rises and the first APB access after it completes normally. Ports come up only after ``init_done``, links re-sync without state, and a frame is accepted only if it starts after its port came up. Statistics read zero, apart from the counts that the host port and the uplinks make for frames that were in flight at the reset (see Core reset on an uplink and Host port).
    * - ``link_rst_n[i]``
-     - ``link_tx_data`` is ``K_IDLE`` in both bytes with ``link_tx_k`` 11. Received words are ignored. The core sees the port down. Frames being received from it are dropped as truncated, and copies being sent to it are dropped as port-down. Its queues are flushed after its hold-off.
+     - ``link_tx_data`` is ``K_IDLE`` in both bytes with ``link_tx_k`` 11. Received words are ignored. The core sees the port down. Frames being received from it are dropped as truncated. Every copy handed to it that it has not yet counted, and every copy the egress reader drops for it meanwhile, is counted by the core as ``DROP_PORT_DOWN``, apart from the copies of a put-back that the scheduler pushes back (see Copy counts). Its queues are flushed after its hold-off.
      - The link initializes without state in epoch 1 (see Init and re-sync). Its first words are idles and then a control block start. Credit toward it is zero until the endpoint grants it.
    * - ``xgmii_rst_n[j]``
      - ``xgmii_txd`` carries idle columns (0x07 in every lane, ``txc`` all ones). Received data is ignored. The port is down as for a link.
@@ -471,7 +471,7 @@ Every copy whose metadata word reaches the preemptable context ends with exactly
 
 A link that goes down or re-syncs while it discards after a put-back goes on discarding. Every copy it takes meanwhile, also while it is down, is reported as put back and not counted, because the scheduler pushes all of them back and marks the first copy it dispatches afterwards with the resume flag. A put-back copy is therefore sent after the link is up again, or counted once as ``DROP_PORT_DOWN`` if its queue is flushed after the hold-off.
 
-A reset of the link's domain empties the crossing, so no event comes for a copy dispatched before it, and the link forgets a put-back in progress. The scheduler still pushes back a put-back it had seen start (see Put-back under Scheduling and gating). The same holds for a core reset, which empties the scheduler too.
+A reset of the link's domain empties the crossing, so no event comes for a copy dispatched before it, and the link forgets a put-back in progress. The scheduler still pushes back a put-back it had seen start (see Put-back under Scheduling and gating), and the core counts the copies of one it had not seen as port-down drops (see Copy counts). A core reset empties the scheduler too.
 
 Copy counts
 ~~~~~~~~~~~
@@ -504,6 +504,35 @@ A copy cut by the loss of the link is lost even if the link resumes with kept st
 A copy with a replaced link frame is not counted because the link cannot know its fate. If the endpoint had accepted the original frame before the replay, it discards the substitute as a duplicate and can still receive the copy whole. If it had not, the abort drops the packet there. So the copy is counted neither as sent, even when its later link frames are acknowledged, nor as a drop, and ``ERR_REPLAY_ECC`` is its only report. A re-sync without state while a later link frame of the copy, its last, is still unacknowledged counts it as ``DROP_PORT_DOWN`` as in the table.
 
 A sent copy is counted when its last ack arrives, which is a few microseconds after its last byte left. The counts reach the core as ``EVT_STAT`` events, one per kind of count. Counts of one kind that arrive while the previous event of that kind still waits for the crossing are added to it, so no count is lost however close together they come.
+
+A reset of the link's domain loses everything the link holds: the copies in its egress crossing, in progress and sent but not yet acknowledged, and the counts that still wait in the link or in the event crossing. The core therefore keeps, for each link, the number of copies handed to the link that the link has not yet accounted for. A copy is handed when its metadata word enters the crossing. It is accounted for when one of the following reaches the core, that is, when the core takes its event from the crossing.
+
+* A copy count of the link (64p + 2, 64p + 20, ``DROP_PORT_DOWN`` or ``DROP_LATE``), by the amount of the count.
+* The copy's ``EVT_PUTBACK``, which the scheduler takes as a report (see Put-back under Scheduling and gating).
+* The last word of the copy flagged as poisoned, since the core counts the copy as ``DROP_POISON`` and the link counts nothing.
+
+When the core sees the crossing in reset, it adds that number to the port's ``DROP_PORT_DOWN`` counter and starts again from zero. It leaves out the handed copies of a put-back that the scheduler pushes back, because they return to their queues and are counted when they are sent or flushed. The copies that the egress reader drops while the crossing is in reset never reach the link, and the core counts each of them as ``DROP_PORT_DOWN`` when the reader has read it out, again unless the scheduler pushes it back. So every copy handed to a link is counted exactly once at the port, by the link or by the core. The cases at the edges are settled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - At the reset of the link's domain
+     - Counted
+   * - A copy count still in the link or in the event crossing
+     - The count is lost, and the core counts the copies it stood for as ``DROP_PORT_DOWN``, even a copy that the peer has acknowledged. Counts of other kinds (naks, replays, link ups) are lost too and not made up.
+   * - A put-back whose first ``EVT_PUTBACK`` is still in the crossing
+     - The scheduler never sees it. The copy put back and every later copy handed to the context are counted as ``DROP_PORT_DOWN`` by the core, and their cells are released.
+   * - A put-back whose first ``EVT_PUTBACK`` the scheduler has taken
+     - Its copies are pushed back and not counted, whether they were handed, reported or still in the reader.
+   * - A copy whose metadata word entered the crossing and whose last word had not
+     - Handed, so it is counted as ``DROP_PORT_DOWN`` by the core at the reset.
+   * - A copy the egress reader drops whole because the crossing is in reset
+     - ``DROP_PORT_DOWN``, counted by the core. A poisoned one is counted only as ``DROP_POISON``.
+   * - A core reset
+     - Nothing. Statistics restart from zero, and the core's number of handed copies with them.
+
+For example, suppose a link holds express copy A, which the peer has acknowledged while its sent count still waits in the event crossing, express copy B, which is in progress, and preemptable copy C, whose metadata word is in the egress crossing. A reset of the link's domain then adds 3 to ``DROP_PORT_DOWN`` and nothing to 64p + 2. If the link had instead put back preemptable copy D, dispatched just before C, and the scheduler had taken that report, C would return to its queue with D and the core would add 2.
 
 Credit
 ~~~~~~
@@ -905,7 +934,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - egress
      - 
    * - ``DROP_PORT_DOWN``
-     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, uplink copy waiting to start when a fault came, copy to the host cut by a core reset, or link copy whose last link frame was unacknowledged at a re-sync without state.
+     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, uplink copy waiting to start when a fault came, copy to the host cut by a core reset, link copy whose last link frame was unacknowledged at a re-sync without state, or link copy lost in a reset of its link domain.
      - egress
      - 
    * - ``DROP_POISON``
@@ -1046,9 +1075,9 @@ The credit of a copy is consumed when it is dispatched. The link gives back the 
 
 A shaped class is charged at every dispatch. An aborted attempt has used the wire, so, as 802.1Qav charges any transmission, it is charged for the time its link frames were on the wire, which is 6.4 ns for each word that the link reports in ``EVT_PUTBACK``. When the scheduler pushes a put-back copy back to the head of its queue, the shaper gets back what the dispatch took less the charge for those words, and nothing if the words would cost more than the dispatch took. The give-back raises the credit, but not above hiCredit. A copy put back before it started, or discarded after a put-back, gets its whole charge back. The dispatch that sends a copy whole is charged as usual, so the copy costs its shaper its projected time once plus the wire time of every attempt that was aborted. For example, a 1,500-byte copy (810 words projected) that is aborted in its third link frame after 704 bytes, as in the example under Put-back of the endpoint link protocol, reports 370 words. Its push gives back 810 minus 370, which is 440 words, and the copy sent whole in the next window costs its shaper 1,180 words (7,552 ns) in all.
 
-On a link's metadata word ``seq_or_tag`` holds the resume flag and, in bits 7 to 0, the transmit timestamp tag, and never an R-tag sequence number. The scheduler keeps at most 16 copies per preemptable context and dispatches no more to it while it holds 16. When a link's port crossing is reset, the copies that were read out to it and not yet reported are released without a report, because the reset ends them unsent, and so is every copy that the egress reader drops while the port is down.
+On a link's metadata word ``seq_or_tag`` holds the resume flag and, in bits 7 to 0, the transmit timestamp tag, and never an R-tag sequence number. The scheduler keeps at most 16 copies per preemptable context and dispatches no more to it while it holds 16. When a link's port crossing is reset, the copies that were read out to it and not yet reported are released without a report, because the reset ends them unsent, and so is every copy that the egress reader drops while the port is down. The core counts them as ``DROP_PORT_DOWN`` (see Copy counts under the endpoint link protocol).
 
-A put-back that the scheduler has seen start (its first ``EVT_PUTBACK`` arrived) is not ended by a reset of the crossing. The copy put back and every copy dispatched to the context after it are pushed back as if the link had reported them put back, with no wire words, once the crossing is out of reset and the egress reader has read every one of them out. Until then the reader drops their words rather than hand them to the link that comes back up, which knows nothing of the put-back. These copies are then sent in later windows, or flushed with the port's queues after its hold-off and counted as ``DROP_PORT_DOWN``. For example, if the link puts A back, B and C follow it, and the link's domain is reset before C is reported, A, B and C all return to the heads of their queues. A loss of ``link_pcs_up`` or a re-sync leaves the crossing up, so the link reports every copy itself and the put-back ends as usual.
+A put-back that the scheduler has seen start (its first ``EVT_PUTBACK`` arrived before the core saw the crossing in reset) is not ended by a reset of the crossing. The copy put back and every copy dispatched to the context after it are pushed back as if the link had reported them put back, with no wire words, once the crossing is out of reset and the egress reader has read every one of them out. Until then the reader drops their words rather than hand them to the link that comes back up, which knows nothing of the put-back. These copies are then sent in later windows, or flushed with the port's queues after its hold-off and counted as ``DROP_PORT_DOWN``. For example, if the link puts A back, B and C follow it, and the link's domain is reset before C is reported, A, B and C all return to the heads of their queues. A put-back whose first ``EVT_PUTBACK`` was still in the crossing at the reset is lost with it. The scheduler then releases its copies like any other copies lost in the reset, and the core counts them as ``DROP_PORT_DOWN``. A loss of ``link_pcs_up`` or a re-sync leaves the crossing up, so the link reports every copy itself and the put-back ends as usual.
 
 Preemption hold and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
