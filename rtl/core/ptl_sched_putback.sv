@@ -134,8 +134,10 @@ module ptl_sched_putback
       link_stop[l] = putting_back[l] || (32'(count[l]) >= DEPTH);
 
       // The link that comes back up knows nothing of the put-back, so the
-      // reader drops what is left of these copies rather than send it
-      link_discard[l] = down_in_putback[l];
+      // reader drops what is left of these copies rather than send it. The
+      // flag rises in the cycle the reset is seen, so that the port-down
+      // count leaves out every copy pushed back.
+      link_discard[l] = down_in_putback[l] || (port_down[l] && putting_back[l]);
     end
   end
 
