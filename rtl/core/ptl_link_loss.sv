@@ -1,0 +1,201 @@
+// Port-down count of the link copies lost in a reset of a link domain. For
+// each link we keep the number of copies handed to it that it has not yet
+// accounted for by a copy count, a put-back report or a poisoned end. When
+// the crossing goes into reset, that number, less the handed copies of a
+// put-back that the scheduler carries across the reset, is added to the
+// port's DROP_PORT_DOWN counter, as is every copy the egress reader drops
+// while the crossing is in reset.
+module ptl_link_loss
+  import ptl_pkg::*;
+#(
+    parameter int unsigned HELD_W = 16,
+    parameter int unsigned KEPT_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_LINKS-1:0] port_down,
+    input logic [NUM_LINKS-1:0] putback_kept,
+
+    // Events taken from the crossing in the previous cycle
+    input logic      [NUM_LINKS-1:0] stat_valid,
+    input port_evt_t [NUM_LINKS-1:0] stat_evt,
+
+    // Reports of the preemptable contexts, as the scheduler takes them
+    input logic      [NUM_LINKS-1:0] report_valid,
+    input port_evt_t [NUM_LINKS-1:0] report_evt,
+
+    // Egress readers of the link contexts, express in 2l, preemptable in 2l+1
+    input logic [2*NUM_LINKS-1:0] egress_handed,
+    input logic [2*NUM_LINKS-1:0] egress_poisoned,
+    input logic [2*NUM_LINKS-1:0] egress_dropped,
+
+    output logic        loss_stats_count_valid,
+    output logic [15:0] loss_stats_count_index,
+    output logic [15:0] loss_stats_count_amount
+);
+
+  localparam logic [7:0] CODE_SENT = 8'(STATS_TX_FRAMES);
+  localparam logic [7:0] CODE_REPLACED = 8'(STATS_REPLACED_COPIES);
+  localparam logic [7:0] CODE_PORT_DOWN = 8'(STATS_DROP_BASE + DROP_PORT_DOWN);
+  localparam logic [7:0] CODE_LATE = 8'(STATS_DROP_BASE + DROP_LATE);
+  localparam int unsigned LINK_W = $clog2(NUM_LINKS);
+
+  typedef logic [HELD_W-1:0] held_t;
+  typedef logic [KEPT_W-1:0] kept_t;
+
+  function automatic held_t clamp(input logic [HELD_W+1:0] value);
+    if (value[HELD_W+1]) return '0;
+    if (value[HELD_W]) return '1;
+    return value[HELD_W-1:0];
+  endfunction
+
+  // Stage 1: handed count and flush at the reset edge
+  logic  [NUM_LINKS-1:0] down_q;
+  logic  [NUM_LINKS-1:0] down_edge;
+  held_t [NUM_LINKS-1:0] held;
+  kept_t [NUM_LINKS-1:0] kept;
+  held_t [NUM_LINKS-1:0] held_next;
+  kept_t [NUM_LINKS-1:0] kept_next;
+  logic  [NUM_LINKS-1:0] flush_q;
+  held_t [NUM_LINKS-1:0] flush_held_q;
+  kept_t [NUM_LINKS-1:0] flush_kept_q;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      automatic logic [HELD_W+1:0] sum;
+      automatic logic [KEPT_W+1:0] kept_sum;
+      automatic logic counted;
+      automatic logic reported;
+      automatic logic putback;
+
+      down_edge[l] = port_down[l] && !down_q[l];
+
+      counted = stat_valid[l] && (stat_evt[l].kind == EVT_STAT)
+                && (stat_evt[l].code inside {CODE_SENT, CODE_REPLACED, CODE_PORT_DOWN, CODE_LATE});
+
+      // The scheduler ignores a report that arrives with the crossing in reset
+      reported = report_valid[l] && !port_down[l]
+                 && (report_evt[l].kind inside {EVT_DONE, EVT_PUTBACK});
+      putback = reported && (report_evt[l].kind == EVT_PUTBACK);
+
+      sum = (HELD_W + 2)'(held[l]) + (HELD_W + 2)'(egress_handed[2*l])
+            + (HELD_W + 2)'(egress_handed[2*l+1]) - (HELD_W + 2)'(egress_poisoned[2*l])
+            - (HELD_W + 2)'(egress_poisoned[2*l+1]) - (HELD_W + 2)'(putback)
+            - (counted ? (HELD_W + 2)'(stat_evt[l].value[15:0]) : '0);
+      held_next[l] = clamp(sum);
+
+      // Preemptable copies handed and not yet reported
+      kept_sum = (KEPT_W + 2)'(kept[l]) + (KEPT_W + 2)'(egress_handed[2*l+1])
+                 - (KEPT_W + 2)'(reported);
+      kept_next[l] = kept_sum[KEPT_W+1] ? '0 : kept_sum[KEPT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      down_q  <= '0;
+      held    <= '0;
+      kept    <= '0;
+      flush_q <= '0;
+    end else begin
+      down_q  <= port_down;
+      flush_q <= down_edge;
+      for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+        if (down_edge[l]) begin
+          held[l] <= '0;
+          kept[l] <= '0;
+        end else begin
+          held[l] <= held_next[l];
+          kept[l] <= kept_next[l];
+        end
+      end
+    end
+  end
+
+  // A put-back carried across the reset takes its handed copies back
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      if (down_edge[l]) begin
+        flush_held_q[l] <= held_next[l];
+        flush_kept_q[l] <= putback_kept[l] ? kept_next[l] : '0;
+      end
+    end
+  end
+
+  // Stage 2: counts waiting for the statistics, one link a cycle
+  held_t [NUM_LINKS-1:0] flush_amount;
+  held_t [NUM_LINKS-1:0] waiting;
+  logic  [NUM_LINKS-1:0] waiting_valid;
+  logic  [NUM_LINKS-1:0] send;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      flush_amount[l] = flush_q[l] ?
+          clamp((HELD_W + 2)'(flush_held_q[l]) - (HELD_W + 2)'(flush_kept_q[l])) : '0;
+    end
+  end
+
+  ptl_rr_arb #(
+      .N(NUM_LINKS)
+  ) u_send_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (waiting_valid),
+      .advance(1'b1),
+      .grant  (send)
+  );
+
+  always_comb begin
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      waiting_valid[l] = (waiting[l] != '0);
+    end
+  end
+
+  // A link taken out starts again from what arrives in the same cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+        automatic logic [HELD_W+1:0] added;
+
+        added = (HELD_W + 2)'(flush_amount[l]) + (HELD_W + 2)'(egress_dropped[2*l])
+                + (HELD_W + 2)'(egress_dropped[2*l+1]);
+        if (send[l]) begin
+          waiting[l] <= clamp(added);
+        end else begin
+          waiting[l] <= clamp((HELD_W + 2)'(waiting[l]) + added);
+        end
+      end
+    end
+  end
+
+  // Count output
+  logic  send_any;
+  port_t send_port;
+
+  always_comb begin
+    send_any  = (send != '0);
+    send_port = '0;
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      if (send[l]) send_port = port_t'(l);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loss_stats_count_valid <= 1'b0;
+    end else begin
+      loss_stats_count_valid <= send_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_any) begin
+      loss_stats_count_index  <= stats_port_index(send_port, STATS_DROP_BASE + 32'(DROP_PORT_DOWN));
+      loss_stats_count_amount <= 16'(waiting[LINK_W'(send_port)]);
+    end
+  end
+
+endmodule
