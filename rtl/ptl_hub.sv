@@ -68,7 +68,7 @@ module ptl_hub
   localparam int unsigned LINK_IN_ADDR_W = 6;
   localparam int unsigned FREE_W = EG_ADDR_W + 1;
   localparam int unsigned NUM_DROP_SRC = 4;
-  localparam int unsigned NUM_COUNT_SRC = 9;
+  localparam int unsigned NUM_COUNT_SRC = 10;
   localparam int unsigned NUM_ERR_SRC = 7;
   localparam int unsigned REG_UNITS = 10;
   localparam int unsigned UNIT_IRQ = 0;
@@ -514,6 +514,13 @@ module ptl_hub
   logic                           events_stats_count_valid;
   logic      [         15:0]      events_stats_count_index;
   logic      [         15:0]      events_stats_count_amount;
+  logic                           events_stats_loss_valid;
+  logic      [         15:0]      events_stats_loss_index;
+  logic      [         15:0]      events_stats_loss_amount;
+  logic      [NUM_LINKS-1:0]      sched_egress_link_discard;
+  logic      [2*NUM_LINKS-1:0]    egress_events_handed;
+  logic      [2*NUM_LINKS-1:0]    egress_events_poisoned;
+  logic      [2*NUM_LINKS-1:0]    egress_events_dropped;
 
   ptl_port_events u_port_events (
       .clk                      (core_clk),
@@ -536,6 +543,13 @@ module ptl_hub
       .events_stats_count_valid (events_stats_count_valid),
       .events_stats_count_index (events_stats_count_index),
       .events_stats_count_amount(events_stats_count_amount),
+      .sched_events_putback_kept(sched_egress_link_discard),
+      .egress_events_handed     (egress_events_handed),
+      .egress_events_poisoned   (egress_events_poisoned),
+      .egress_events_dropped    (egress_events_dropped),
+      .events_stats_loss_valid  (events_stats_loss_valid),
+      .events_stats_loss_index  (events_stats_loss_index),
+      .events_stats_loss_amount (events_stats_loss_amount),
       .reg_req                  (regs_unit_req[UNIT_TXTS]),
       .reg_rsp                  (unit_regs_rsp[UNIT_TXTS])
   );
@@ -1002,7 +1016,6 @@ module ptl_hub
 
   logic     [NUM_LINKS-1:0] egress_sched_fetch_valid;
   logic     [NUM_LINKS-1:0] egress_sched_fetch_dropped;
-  logic     [NUM_LINKS-1:0] sched_egress_link_discard;
   logic                     sched_egress_release_valid;
   release_t                 sched_egress_release;
   logic                     egress_sched_release_ready;
@@ -1099,6 +1112,9 @@ module ptl_hub
       .egress_sched_release_ready (egress_sched_release_ready),
       .egress_sched_fetch_valid   (egress_sched_fetch_valid),
       .egress_sched_fetch_dropped (egress_sched_fetch_dropped),
+      .egress_events_handed       (egress_events_handed),
+      .egress_events_poisoned     (egress_events_poisoned),
+      .egress_events_dropped      (egress_events_dropped),
       .egress_xing_valid          (egress_xing_valid),
       .egress_xing_word           (egress_xing_word),
       .xing_egress_ready          (xing_egress_ready),
@@ -1182,6 +1198,10 @@ module ptl_hub
     count_valid[8] = credit_stats_count_valid;
     count_index[8] = credit_stats_count_index;
     count_amount[8] = credit_stats_count_amount;
+
+    count_valid[9] = events_stats_loss_valid;
+    count_index[9] = events_stats_loss_index;
+    count_amount[9] = events_stats_loss_amount;
   end
 
   ptl_stats #(

@@ -62,6 +62,12 @@ module ptl_egress
     output logic [NUM_LINKS-1:0] egress_sched_fetch_valid,
     output logic [NUM_LINKS-1:0] egress_sched_fetch_dropped,
 
+    // Link copies handed to the crossing, ended poisoned after that, or
+    // dropped whole while the port was down
+    output logic [2*NUM_LINKS-1:0] egress_events_handed,
+    output logic [2*NUM_LINKS-1:0] egress_events_poisoned,
+    output logic [2*NUM_LINKS-1:0] egress_events_dropped,
+
     // Port FIFOs
     output logic   [NUM_CTX-1:0]             egress_xing_valid,
     output xword_t [NUM_CTX-1:0]             egress_xing_word,
@@ -413,6 +419,53 @@ module ptl_egress
       egress_bufmgr_release <= sched_egress_release;
     end else if (egress_eqm_flush_ready && eqm_egress_flush_valid) begin
       egress_bufmgr_release <= eqm_egress_flush;
+    end
+  end
+
+  // Link copy accounting. A copy is handed once its metadata word enters the
+  // crossing. A poisoned copy is counted by the core, so the link counts
+  // nothing for it. A copy of a put-back that the scheduler carries across a
+  // reset goes back to its queue and is left out.
+  logic [2*NUM_LINKS-1:0] handed_now;
+  logic [2*NUM_LINKS-1:0] handed_copy;
+  logic [2*NUM_LINKS-1:0] poisoned_copy;
+  logic [2*NUM_LINKS-1:0] pushed_back;
+
+  always_comb begin
+    for (int unsigned c = 0; c < 2 * NUM_LINKS; c++) begin
+      handed_now[c]  = egress_xing_valid[c] && xing_egress_ready[c] && egress_xing_word[c].sof;
+      pushed_back[c] = PUTBACK && ((c % 2) == 1) && sched_egress_link_discard[c/2];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handed_copy            <= '0;
+      poisoned_copy          <= '0;
+      egress_events_handed   <= '0;
+      egress_events_poisoned <= '0;
+      egress_events_dropped  <= '0;
+    end else begin
+      for (int unsigned c = 0; c < 2 * NUM_LINKS; c++) begin
+        if (handed_now[c]) begin
+          handed_copy[c] <= 1'b1;
+        end else if (fetch_done[c]) begin
+          handed_copy[c] <= 1'b0;
+        end
+
+        // The last cell of the next copy can come with the last word of this one
+        if (poison_valid[c]) begin
+          poisoned_copy[c] <= 1'b1;
+        end else if (fetch_done[c]) begin
+          poisoned_copy[c] <= 1'b0;
+        end
+
+        egress_events_handed[c] <= handed_now[c];
+        egress_events_poisoned[c] <= fetch_done[c] && handed_copy[c] && !fetch_discarded[c]
+                                     && poisoned_copy[c];
+        egress_events_dropped[c] <= fetch_done[c] && !handed_copy[c] && fetch_discarded[c]
+                                    && !poisoned_copy[c] && !pushed_back[c];
+      end
     end
   end
 

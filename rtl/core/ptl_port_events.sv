@@ -40,6 +40,15 @@ module ptl_port_events
     output logic [15:0] events_stats_count_index,
     output logic [15:0] events_stats_count_amount,
 
+    // Link copies lost in a reset of the link domain
+    input  logic [  NUM_LINKS-1:0] sched_events_putback_kept,
+    input  logic [2*NUM_LINKS-1:0] egress_events_handed,
+    input  logic [2*NUM_LINKS-1:0] egress_events_poisoned,
+    input  logic [2*NUM_LINKS-1:0] egress_events_dropped,
+    output logic                   events_stats_loss_valid,
+    output logic [           15:0] events_stats_loss_index,
+    output logic [           15:0] events_stats_loss_amount,
+
     input  reg_req_t reg_req,
     output reg_rsp_t reg_rsp
 );
@@ -315,6 +324,55 @@ module ptl_port_events
       events_stats_count_amount <= shared_evt.value[15:0];
     end
   end
+
+  // Copies handed to each link that it has not counted yet
+  logic      [NUM_LINKS-1:0] stat_taken;
+  port_evt_t [NUM_LINKS-1:0] stat_taken_evt;
+  logic      [NUM_LINKS-1:0] link_down;
+  logic      [NUM_LINKS-1:0] report_valid;
+  port_evt_t [NUM_LINKS-1:0] report_evt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_taken <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_LINKS; i++) begin
+        stat_taken[i] <= xing_core_evt_valid[i] && core_xing_evt_ready[i]
+                         && (xing_core_evt[i].kind == EVT_STAT);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < NUM_LINKS; i++) begin
+      if (xing_core_evt_valid[i] && core_xing_evt_ready[i]) stat_taken_evt[i] <= xing_core_evt[i];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_LINKS; i++) begin
+      link_down[i]    = !xing_core_port_up[i];
+      report_valid[i] = events_sched_valid[2*i+1];
+      report_evt[i]   = events_sched_evt[2*i+1];
+    end
+  end
+
+  ptl_link_loss u_link_loss (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .port_down              (link_down),
+      .putback_kept           (sched_events_putback_kept),
+      .stat_valid             (stat_taken),
+      .stat_evt               (stat_taken_evt),
+      .report_valid           (report_valid),
+      .report_evt             (report_evt),
+      .egress_handed          (egress_events_handed),
+      .egress_poisoned        (egress_events_poisoned),
+      .egress_dropped         (egress_events_dropped),
+      .loss_stats_count_valid (events_stats_loss_valid),
+      .loss_stats_count_index (events_stats_loss_index),
+      .loss_stats_count_amount(events_stats_loss_amount)
+  );
 
   // Transmit timestamp FIFO. The port's compact stamp is widened with the
   // seconds of core time, because a stamp is never older than a second.

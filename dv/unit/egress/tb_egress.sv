@@ -55,6 +55,10 @@ module tb;
   logic                                  sched_release_ready;
   logic      [NUM_LINKS-1:0]             fetched_valid;
   logic      [NUM_LINKS-1:0]             fetched_discarded;
+  logic      [NUM_LINKS-1:0]             link_discard;
+  logic      [2*NUM_LINKS-1:0]           events_handed;
+  logic      [2*NUM_LINKS-1:0]           events_poisoned;
+  logic      [2*NUM_LINKS-1:0]           events_dropped;
 
   // Reads ahead as in the hub, which suits the cell latency of the model
   ptl_egress #(
@@ -64,7 +68,7 @@ module tb;
       .clk                        (clk),
       .rst_n                      (rst_n),
       .core_egress_port_down      (port_down),
-      .sched_egress_link_discard  ('0),
+      .sched_egress_link_discard  (link_discard),
       .sched_egress_dispatch_valid(dispatch_valid),
       .sched_egress_dispatch      (dispatch),
       .egress_sched_dispatch_ready(dispatch_ready),
@@ -93,6 +97,9 @@ module tb;
       .egress_sched_release_ready (sched_release_ready),
       .egress_sched_fetch_valid   (fetched_valid),
       .egress_sched_fetch_dropped (fetched_discarded),
+      .egress_events_handed       (events_handed),
+      .egress_events_poisoned     (events_poisoned),
+      .egress_events_dropped      (events_dropped),
       .egress_xing_valid          (xing_valid),
       .egress_xing_word           (xing_word),
       .xing_egress_ready          (xing_ready),
@@ -641,6 +648,75 @@ module tb;
     if (sink_eof[c].pop_front()) wire_busy[c] = 1'b0;
   endtask
 
+  // Link copy accounting, counted per link context from the stimulus, the
+  // crossing and the outputs
+  int unsigned acct_dispatched[UPLINK_CTX_BASE];
+  int unsigned acct_poison[UPLINK_CTX_BASE];
+  int unsigned acct_sof[UPLINK_CTX_BASE];
+  int unsigned acct_handed[UPLINK_CTX_BASE];
+  int unsigned acct_dropped[UPLINK_CTX_BASE];
+  int unsigned acct_poisoned[UPLINK_CTX_BASE];
+  int unsigned acct_base[6][UPLINK_CTX_BASE];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < UPLINK_CTX_BASE; c++) begin
+        if (dispatch_valid && dispatch_ready && (dispatch.ctx == ctx_t'(c))) begin
+          acct_dispatched[c]++;
+          if (chain_poisoned(dispatch.entry)) acct_poison[c]++;
+        end
+        if (xing_valid[c] && xing_ready[c] && xing_word[c].sof) acct_sof[c]++;
+        if (events_handed[c]) acct_handed[c]++;
+        if (events_dropped[c]) acct_dropped[c]++;
+        if (events_poisoned[c]) acct_poisoned[c]++;
+      end
+    end
+  end
+
+  task automatic acct_mark();
+    for (int c = 0; c < UPLINK_CTX_BASE; c++) begin
+      acct_base[0][c] = acct_dispatched[c];
+      acct_base[1][c] = acct_poison[c];
+      acct_base[2][c] = acct_sof[c];
+      acct_base[3][c] = acct_handed[c];
+      acct_base[4][c] = acct_dropped[c];
+      acct_base[5][c] = acct_poisoned[c];
+    end
+  endtask
+
+  // After a drain: a context whose port was down for the whole phase hands
+  // nothing and drops every unpoisoned copy, unless it is pushed back, and
+  // any other context hands every copy
+  task automatic acct_check(input string label, input bit [UPLINK_CTX_BASE-1:0] down_ctx,
+                            input bit [UPLINK_CTX_BASE-1:0] pushed_ctx);
+    for (int c = 0; c < UPLINK_CTX_BASE; c++) begin
+      automatic int unsigned dispatched = acct_dispatched[c] - acct_base[0][c];
+      automatic int unsigned poison = acct_poison[c] - acct_base[1][c];
+      automatic int unsigned sof = acct_sof[c] - acct_base[2][c];
+      automatic int unsigned handed = acct_handed[c] - acct_base[3][c];
+      automatic int unsigned dropped = acct_dropped[c] - acct_base[4][c];
+      automatic int unsigned poisoned = acct_poisoned[c] - acct_base[5][c];
+      automatic int unsigned want_handed = down_ctx[c] ? 0 : dispatched;
+      automatic int unsigned want_dropped = (down_ctx[c] && !pushed_ctx[c]) ? dispatched - poison : 0;
+      automatic int unsigned want_poisoned = down_ctx[c] ? 0 : poison;
+      if (handed != sof || handed != want_handed || dropped != want_dropped
+          || poisoned != want_poisoned) begin
+        fail($sformatf(
+             "%s: context %0d handed %0d (%0d starts) dropped %0d poisoned %0d, expected %0d %0d %0d",
+             label,
+             c,
+             handed,
+             sof,
+             dropped,
+             poisoned,
+             want_handed,
+             want_dropped,
+             want_poisoned
+             ));
+      end
+    end
+  endtask
+
   // One dispatch to a chosen context, once the port and the context take it
   task automatic dispatch_to(input int c, input int unsigned len);
     forever begin
@@ -747,6 +823,15 @@ module tb;
 
   initial begin
     port_down = '0;
+    link_discard = '0;
+    for (int c = 0; c < UPLINK_CTX_BASE; c++) begin
+      acct_dispatched[c] = 0;
+      acct_poison[c] = 0;
+      acct_sof[c] = 0;
+      acct_handed[c] = 0;
+      acct_dropped[c] = 0;
+      acct_poisoned[c] = 0;
+    end
     dispatch_valid = 1'b0;
     dispatch = '0;
     flush_valid = 1'b0;
@@ -795,23 +880,42 @@ module tb;
     drain();
 
     // Poison, descriptor errors and full speed sinks
+    acct_mark();
     fatal_percent = 20;
     desc_fatal_percent = 10;
     dispatch_percent = 60;
     sink_percent = 100;
     run(20000);
     drain();
+    acct_check("poison", '0, '0);
     fatal_percent = 0;
     desc_fatal_percent = 0;
 
     // Port down: copies are read and released without words
+    acct_mark();
     port_down[8] = 1'b1;
     port_down[3] = 1'b1;
     dispatch_percent = 50;
     run(5000);
     drain();
+    acct_check("port down", 16'h00C0, '0);
     run(50);
     port_down = '0;
+
+    // Port down during a put-back that the scheduler carries across the
+    // reset: the preemptable copies go back to their queues uncounted
+    acct_mark();
+    port_down[2] = 1'b1;
+    link_discard[2] = 1'b1;
+    dispatch_percent = 50;
+    run(3000);
+    drain();
+    acct_check("put-back across a reset", 16'h0030, 16'h0020);
+    $display("put-back across a reset: %0d express copies dropped, %0d preemptable pushed back",
+             acct_dropped[4] - acct_base[4][4], acct_dispatched[5] - acct_base[0][5]);
+    run(50);
+    port_down = '0;
+    link_discard = '0;
 
     // One uplink context at full speed: words per cycle
     begin
@@ -849,7 +953,8 @@ module tb;
 
     // Port down for a few cycles in mid-frame, words back to back. The rest
     // of the copy must be dropped, and the next frame, queued as soon as the
-    // port is back, must arrive whole.
+    // port is back, must arrive whole. A cut copy was handed.
+    acct_mark();
     begin
       automatic int cut_contexts[3] = '{4, 5, UPLINK_CTX_BASE};
       automatic int unsigned pulses = 0;
@@ -892,6 +997,7 @@ module tb;
         dispatch_percent = 0;
         drain();
       end
+      acct_check("port down in mid-frame", '0, '0);
       $display("port down in mid-frame: %0d copies cut", copies_cut - cut_before);
       if (copies_cut - cut_before != pulses) begin
         fail($sformatf("%0d copies cut by %0d port-down pulses", copies_cut - cut_before, pulses));
