@@ -505,11 +505,11 @@ A copy with a replaced link frame is not counted because the link cannot know it
 
 A sent copy is counted when its last ack arrives, which is a few microseconds after its last byte left. The counts reach the core as ``EVT_STAT`` events, one per kind of count. Counts of one kind that arrive while the previous event of that kind still waits for the crossing are added to it, so no count is lost however close together they come.
 
-A reset of the link's domain loses everything the link holds: the copies in its egress crossing, in progress and sent but not yet acknowledged, and the counts that still wait in the link or in the event crossing. The core therefore keeps, for each link, the number of copies handed to the link that the link has not yet accounted for. A copy is handed when its metadata word enters the crossing. It is accounted for when one of the following reaches the core, that is, when the core takes its event from the crossing.
+A reset of the link's domain loses everything the link holds: the copies in its egress crossing, in progress and sent but not yet acknowledged, and the counts that still wait in the link or in the event crossing. The core therefore keeps, for each link, the number of copies handed to the link that the link has not yet accounted for. A copy is handed when its metadata word enters the crossing. It is accounted for by the first of the following.
 
-* A copy count of the link (64p + 2, 64p + 20, ``DROP_PORT_DOWN`` or ``DROP_LATE``), by the amount of the count.
-* The copy's ``EVT_PUTBACK``, which the scheduler takes as a report (see Put-back under Scheduling and gating).
-* The last word of the copy flagged as poisoned, since the core counts the copy as ``DROP_POISON`` and the link counts nothing.
+* The core takes a copy count of the link (64p + 2, 64p + 20, ``DROP_PORT_DOWN`` or ``DROP_LATE``) from the event crossing. The count accounts for as many copies as its amount.
+* The scheduler takes the copy's ``EVT_PUTBACK`` as a report (see Put-back under Scheduling and gating).
+* The egress reader finds a cell of the copy uncorrectable. The core then counts the copy as ``DROP_POISON``, and the link counts nothing for it.
 
 When the core sees the crossing in reset, it adds that number to the port's ``DROP_PORT_DOWN`` counter and starts again from zero. It leaves out the handed copies of a put-back that the scheduler pushes back, because they return to their queues and are counted when they are sent or flushed. The copies that the egress reader drops while the crossing is in reset never reach the link, and the core counts each of them as ``DROP_PORT_DOWN`` when the reader has read it out, again unless the scheduler pushes it back. So every copy handed to a link is counted exactly once at the port, by the link or by the core. The cases at the edges are settled as follows.
 
@@ -526,7 +526,7 @@ When the core sees the crossing in reset, it adds that number to the port's ``DR
    * - A put-back whose first ``EVT_PUTBACK`` the scheduler has taken
      - Its copies are pushed back and not counted, whether they were handed, reported or still in the reader.
    * - A copy whose metadata word entered the crossing and whose last word had not
-     - Handed, so it is counted as ``DROP_PORT_DOWN`` by the core at the reset.
+     - Handed, so it is counted as ``DROP_PORT_DOWN`` by the core at the reset, unless the reader had already counted it as ``DROP_POISON``. A poisoned cell that the reader finds after the reset no longer counts.
    * - A copy the egress reader drops whole because the crossing is in reset
      - ``DROP_PORT_DOWN``, counted by the core. A poisoned one is counted only as ``DROP_POISON``.
    * - A core reset

@@ -521,6 +521,7 @@ module ptl_hub
   logic      [2*NUM_LINKS-1:0]    egress_events_handed;
   logic      [2*NUM_LINKS-1:0]    egress_events_poisoned;
   logic      [2*NUM_LINKS-1:0]    egress_events_dropped;
+  logic      [2*NUM_LINKS-1:0]    egress_events_poison_open;
 
   ptl_port_events u_port_events (
       .clk                      (core_clk),
@@ -547,6 +548,7 @@ module ptl_hub
       .egress_events_handed     (egress_events_handed),
       .egress_events_poisoned   (egress_events_poisoned),
       .egress_events_dropped    (egress_events_dropped),
+      .egress_events_poison_open(egress_events_poison_open),
       .events_stats_loss_valid  (events_stats_loss_valid),
       .events_stats_loss_index  (events_stats_loss_index),
       .events_stats_loss_amount (events_stats_loss_amount),
@@ -1115,6 +1117,7 @@ module ptl_hub
       .egress_events_handed       (egress_events_handed),
       .egress_events_poisoned     (egress_events_poisoned),
       .egress_events_dropped      (egress_events_dropped),
+      .egress_events_poison_open  (egress_events_poison_open),
       .egress_xing_valid          (egress_xing_valid),
       .egress_xing_word           (egress_xing_word),
       .xing_egress_ready          (xing_egress_ready),

@@ -67,6 +67,7 @@ module ptl_egress
     output logic [2*NUM_LINKS-1:0] egress_events_handed,
     output logic [2*NUM_LINKS-1:0] egress_events_poisoned,
     output logic [2*NUM_LINKS-1:0] egress_events_dropped,
+    output logic [2*NUM_LINKS-1:0] egress_events_poison_open,
 
     // Port FIFOs
     output logic   [NUM_CTX-1:0]             egress_xing_valid,
@@ -430,13 +431,23 @@ module ptl_egress
   logic [2*NUM_LINKS-1:0] handed_copy;
   logic [2*NUM_LINKS-1:0] poisoned_copy;
   logic [2*NUM_LINKS-1:0] pushed_back;
+  logic [  NUM_CTX-1:0] poison_counted;
 
   always_comb begin
     for (int unsigned c = 0; c < 2 * NUM_LINKS; c++) begin
       handed_now[c]  = egress_xing_valid[c] && xing_egress_ready[c] && egress_xing_word[c].sof;
       pushed_back[c] = PUTBACK && ((c % 2) == 1) && sched_egress_link_discard[c/2];
     end
+
+    // A handed copy cut by a reset is already a port-down drop
+    poison_counted = poison_valid;
+    for (int unsigned c = 0; c < 2 * NUM_LINKS; c++) begin
+      if (handed_copy[c] && fetch_discarded[c]) poison_counted[c] = 1'b0;
+    end
   end
+
+  // A handed copy known to be poisoned is left out of the port-down count
+  assign egress_events_poison_open = handed_copy & poisoned_copy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -483,7 +494,7 @@ module ptl_egress
     cell_error_cell = '0;
     cell_error_port = '0;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      if (poison_valid[c]) begin
+      if (poison_counted[c]) begin
         poison_any  = 1'b1;
         poison_port = port_of_ctx(c);
       end

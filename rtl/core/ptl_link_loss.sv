@@ -2,9 +2,9 @@
 // each link we keep the number of copies handed to it that it has not yet
 // accounted for by a copy count, a put-back report or a poisoned end. When
 // the crossing goes into reset, that number, less the handed copies of a
-// put-back that the scheduler carries across the reset, is added to the
-// port's DROP_PORT_DOWN counter, as is every copy the egress reader drops
-// while the crossing is in reset.
+// put-back that the scheduler carries across the reset and those already
+// counted as poisoned, is added to the port's DROP_PORT_DOWN counter, as is
+// every copy the egress reader drops while the crossing is in reset.
 module ptl_link_loss
   import ptl_pkg::*;
 #(
@@ -29,6 +29,7 @@ module ptl_link_loss
     input logic [2*NUM_LINKS-1:0] egress_handed,
     input logic [2*NUM_LINKS-1:0] egress_poisoned,
     input logic [2*NUM_LINKS-1:0] egress_dropped,
+    input logic [2*NUM_LINKS-1:0] egress_poison_open,
 
     output logic        loss_stats_count_valid,
     output logic [15:0] loss_stats_count_index,
@@ -113,12 +114,14 @@ module ptl_link_loss
     end
   end
 
-  // A put-back carried across the reset takes its handed copies back
+  // A put-back carried across the reset takes its handed copies back, and a
+  // copy in progress already counted as poisoned is left out
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
       if (down_edge[l]) begin
         flush_held_q[l] <= held_next[l];
-        flush_kept_q[l] <= putback_kept[l] ? kept_next[l] : '0;
+        flush_kept_q[l] <= (putback_kept[l] ? kept_next[l] : kept_t'(egress_poison_open[2*l+1]))
+                           + kept_t'(egress_poison_open[2*l]);
       end
     end
   end

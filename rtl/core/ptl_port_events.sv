@@ -45,6 +45,7 @@ module ptl_port_events
     input  logic [2*NUM_LINKS-1:0] egress_events_handed,
     input  logic [2*NUM_LINKS-1:0] egress_events_poisoned,
     input  logic [2*NUM_LINKS-1:0] egress_events_dropped,
+    input  logic [2*NUM_LINKS-1:0] egress_events_poison_open,
     output logic                   events_stats_loss_valid,
     output logic [           15:0] events_stats_loss_index,
     output logic [           15:0] events_stats_loss_amount,
@@ -369,6 +370,7 @@ module ptl_port_events
       .egress_handed          (egress_events_handed),
       .egress_poisoned        (egress_events_poisoned),
       .egress_dropped         (egress_events_dropped),
+      .egress_poison_open     (egress_events_poison_open),
       .loss_stats_count_valid (events_stats_loss_valid),
       .loss_stats_count_index (events_stats_loss_index),
       .loss_stats_count_amount(events_stats_loss_amount)

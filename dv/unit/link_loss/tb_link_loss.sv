@@ -25,6 +25,7 @@ module tb;
   logic      [    2*NUM_LINKS-1:0] egress_handed;
   logic      [    2*NUM_LINKS-1:0] egress_poisoned;
   logic      [    2*NUM_LINKS-1:0] egress_dropped;
+  logic      [    2*NUM_LINKS-1:0] egress_poison_open;
   logic                              count_valid;
   logic      [               15:0] count_index;
   logic      [               15:0] count_amount;
@@ -41,6 +42,7 @@ module tb;
       .egress_handed          (egress_handed),
       .egress_poisoned        (egress_poisoned),
       .egress_dropped         (egress_dropped),
+      .egress_poison_open     (egress_poison_open),
       .loss_stats_count_valid (count_valid),
       .loss_stats_count_index (count_index),
       .loss_stats_count_amount(count_amount)
@@ -180,6 +182,7 @@ module tb;
     rst_n        = 1'b0;
     port_down    = '0;
     putback_kept = '0;
+    egress_poison_open = '0;
     idle();
     for (int l = 0; l < NUM_LINKS; l++) begin
       express_open[l]   = 0;
@@ -267,6 +270,24 @@ module tb;
     step();
     reset_link(3, 6);
     compare("other counts and poison");
+
+    // A handed copy in progress already counted as poisoned is left out,
+    // also beside a put-back carried across the reset
+    hand(6, 1'b1);
+    step();
+    hand(6, 1'b0);
+    step();
+    hand(6, 1'b0);
+    step();
+    repeat (3) step();
+    report(6, 1'b1);
+    step();
+    egress_poison_open[12] = 1'b1;
+    egress_poison_open[13] = 1'b1;
+    express_open[6]--;
+    reset_link(6, 6);
+    egress_poison_open = '0;
+    compare("poisoned in progress");
 
     // Reader drops count at once, on several links in one cycle
     egress_dropped[8] = 1'b1;
