@@ -5,22 +5,22 @@ module ptl_link_loss_chk
     parameter int unsigned HELD_W = 16,
     parameter int unsigned KEPT_W = 6
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic      [        NUM_LINKS-1:0]           port_down,
-    input logic      [        NUM_LINKS-1:0]           down_q,
-    input logic      [        NUM_LINKS-1:0]           down_edge,
-    input logic      [        NUM_LINKS-1:0]           flush_q,
-    input logic      [        NUM_LINKS-1:0]           report_valid,
-    input port_evt_t [        NUM_LINKS-1:0]           report_evt,
-    input logic      [      2*NUM_LINKS-1:0]           egress_handed,
-    input logic      [      2*NUM_LINKS-1:0]           egress_poisoned,
-    input logic      [NUM_LINKS-1:0][HELD_W-1:0]       held,
-    input logic      [NUM_LINKS-1:0][KEPT_W-1:0]       kept,
-    input logic      [NUM_LINKS-1:0][HELD_W-1:0]       waiting,
-    input logic                                        loss_stats_count_valid,
-    input logic      [                 15:0]           loss_stats_count_index,
-    input logic      [                 15:0]           loss_stats_count_amount
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic      [  NUM_LINKS-1:0]             port_down,
+    input logic      [  NUM_LINKS-1:0]             down_q,
+    input logic      [  NUM_LINKS-1:0]             down_edge,
+    input logic      [  NUM_LINKS-1:0]             flush_q,
+    input logic      [  NUM_LINKS-1:0]             report_valid,
+    input port_evt_t [  NUM_LINKS-1:0]             report_evt,
+    input logic      [2*NUM_LINKS-1:0]             egress_handed,
+    input logic      [2*NUM_LINKS-1:0]             egress_poisoned,
+    input logic      [  NUM_LINKS-1:0][HELD_W-1:0] held,
+    input logic      [  NUM_LINKS-1:0][KEPT_W-1:0] kept,
+    input logic      [  NUM_LINKS-1:0][HELD_W-1:0] waiting,
+    input logic                                    loss_stats_count_valid,
+    input logic      [           15:0]             loss_stats_count_index,
+    input logic      [           15:0]             loss_stats_count_amount
 );
 
   default clocking cb @(posedge clk);
@@ -33,8 +33,12 @@ module ptl_link_loss_chk
                    (loss_stats_count_index[5:0] == 6'(STATS_DROP_BASE + 32'(DROP_PORT_DOWN)))
                    && (32'(loss_stats_count_index[15:6]) < NUM_LINKS)
                    && (loss_stats_count_amount != '0))
-  else $error("ptl_link_loss_chk: count %0d of %0d to a wrong counter", loss_stats_count_amount,
-              loss_stats_count_index);
+  else
+    $error(
+        "ptl_link_loss_chk: count %0d of %0d to a wrong counter",
+        loss_stats_count_amount,
+        loss_stats_count_index
+    );
 
   for (genvar l = 0; l < NUM_LINKS; l++) begin : g_link
     // A copy enters the crossing only while it is up

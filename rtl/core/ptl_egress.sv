@@ -429,6 +429,7 @@ module ptl_egress
   // reset goes back to its queue and is left out.
   logic [2*NUM_LINKS-1:0] handed_now;
   logic [2*NUM_LINKS-1:0] handed_copy;
+  logic [2*NUM_LINKS-1:0] handed_any;
   logic [2*NUM_LINKS-1:0] poisoned_copy;
   logic [2*NUM_LINKS-1:0] pushed_back;
   logic [  NUM_CTX-1:0] poison_counted;
@@ -436,13 +437,15 @@ module ptl_egress
   always_comb begin
     for (int unsigned c = 0; c < 2 * NUM_LINKS; c++) begin
       handed_now[c]  = egress_xing_valid[c] && xing_egress_ready[c] && egress_xing_word[c].sof;
+      // A copy of one word can be handed as its last word is read out
+      handed_any[c]  = handed_copy[c] || handed_now[c];
       pushed_back[c] = PUTBACK && ((c % 2) == 1) && sched_egress_link_discard[c/2];
     end
 
     // A handed copy cut by a reset is already a port-down drop
     poison_counted = poison_valid;
     for (int unsigned c = 0; c < 2 * NUM_LINKS; c++) begin
-      if (handed_copy[c] && fetch_discarded[c]) poison_counted[c] = 1'b0;
+      if (handed_any[c] && fetch_discarded[c]) poison_counted[c] = 1'b0;
     end
   end
 
@@ -458,10 +461,10 @@ module ptl_egress
       egress_events_dropped  <= '0;
     end else begin
       for (int unsigned c = 0; c < 2 * NUM_LINKS; c++) begin
-        if (handed_now[c]) begin
-          handed_copy[c] <= 1'b1;
-        end else if (fetch_done[c]) begin
+        if (fetch_done[c]) begin
           handed_copy[c] <= 1'b0;
+        end else if (handed_now[c]) begin
+          handed_copy[c] <= 1'b1;
         end
 
         // The last cell of the next copy can come with the last word of this one
@@ -472,9 +475,9 @@ module ptl_egress
         end
 
         egress_events_handed[c] <= handed_now[c];
-        egress_events_poisoned[c] <= fetch_done[c] && handed_copy[c] && !fetch_discarded[c]
+        egress_events_poisoned[c] <= fetch_done[c] && handed_any[c] && !fetch_discarded[c]
                                      && poisoned_copy[c];
-        egress_events_dropped[c] <= fetch_done[c] && !handed_copy[c] && fetch_discarded[c]
+        egress_events_dropped[c] <= fetch_done[c] && !handed_any[c] && fetch_discarded[c]
                                     && !poisoned_copy[c] && !pushed_back[c];
       end
     end

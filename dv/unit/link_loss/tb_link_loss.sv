@@ -14,21 +14,21 @@ module tb;
   localparam logic [7:0] CODE_PORT_DOWN = 8'(STATS_DROP_BASE + DROP_PORT_DOWN);
   localparam logic [7:0] CODE_LATE = 8'(STATS_DROP_BASE + DROP_LATE);
 
-  logic                              clk;
-  logic                              rst_n;
-  logic      [      NUM_LINKS-1:0] port_down;
-  logic      [      NUM_LINKS-1:0] putback_kept;
-  logic      [      NUM_LINKS-1:0] stat_valid;
-  port_evt_t [      NUM_LINKS-1:0] stat_evt;
-  logic      [      NUM_LINKS-1:0] report_valid;
-  port_evt_t [      NUM_LINKS-1:0] report_evt;
-  logic      [    2*NUM_LINKS-1:0] egress_handed;
-  logic      [    2*NUM_LINKS-1:0] egress_poisoned;
-  logic      [    2*NUM_LINKS-1:0] egress_dropped;
-  logic      [    2*NUM_LINKS-1:0] egress_poison_open;
-  logic                              count_valid;
-  logic      [               15:0] count_index;
-  logic      [               15:0] count_amount;
+  logic                        clk;
+  logic                        rst_n;
+  logic      [  NUM_LINKS-1:0] port_down;
+  logic      [  NUM_LINKS-1:0] putback_kept;
+  logic      [  NUM_LINKS-1:0] stat_valid;
+  port_evt_t [  NUM_LINKS-1:0] stat_evt;
+  logic      [  NUM_LINKS-1:0] report_valid;
+  port_evt_t [  NUM_LINKS-1:0] report_evt;
+  logic      [2*NUM_LINKS-1:0] egress_handed;
+  logic      [2*NUM_LINKS-1:0] egress_poisoned;
+  logic      [2*NUM_LINKS-1:0] egress_dropped;
+  logic      [2*NUM_LINKS-1:0] egress_poison_open;
+  logic                        count_valid;
+  logic      [           15:0] count_index;
+  logic      [           15:0] count_amount;
 
   ptl_link_loss dut (
       .clk                    (clk),
@@ -56,14 +56,14 @@ module tb;
   // Model of one link. Express copies wait for the link's count, preemptable
   // ones first for their report. The link adds counted copies to a lane and
   // sends the lane as one count event.
-  int          errors;
-  int          express_open     [NUM_LINKS];
-  int          pre_unreported   [NUM_LINKS];
-  int          uncounted        [NUM_LINKS];
-  int          lane             [NUM_LINKS];
-  bit          episode          [NUM_LINKS];
-  longint      expected         [NUM_LINKS];
-  longint      counted          [NUM_LINKS];
+  int     errors;
+  int     express_open  [NUM_LINKS];
+  int     pre_unreported[NUM_LINKS];
+  int     uncounted     [NUM_LINKS];
+  int     lane          [NUM_LINKS];
+  bit     episode       [NUM_LINKS];
+  longint expected      [NUM_LINKS];
+  longint counted       [NUM_LINKS];
 
   // Port-down counts seen at the output
   always @(posedge clk) begin
@@ -177,11 +177,11 @@ module tb;
   int down_left[NUM_LINKS];
 
   initial begin
-    errors       = 0;
-    resets       = 0;
-    rst_n        = 1'b0;
-    port_down    = '0;
-    putback_kept = '0;
+    errors             = 0;
+    resets             = 0;
+    rst_n              = 1'b0;
+    port_down          = '0;
+    putback_kept       = '0;
     egress_poison_open = '0;
     idle();
     for (int l = 0; l < NUM_LINKS; l++) begin
@@ -259,10 +259,10 @@ module tb;
     stat_evt[3].code  = CODE_NAKS;
     stat_evt[3].value = 32'd5;
     step();
-    stat_valid[3]     = 1'b1;
-    stat_evt[3].kind  = EVT_STAT;
-    stat_evt[3].code  = CODE_BYTES;
-    stat_evt[3].value = 32'd1500;
+    stat_valid[3]      = 1'b1;
+    stat_evt[3].kind   = EVT_STAT;
+    stat_evt[3].code   = CODE_BYTES;
+    stat_evt[3].value  = 32'd1500;
     egress_poisoned[6] = 1'b1;
     express_open[3]--;
     step();
@@ -290,8 +290,8 @@ module tb;
     compare("poisoned in progress");
 
     // Reader drops count at once, on several links in one cycle
-    egress_dropped[8] = 1'b1;
-    egress_dropped[9] = 1'b1;
+    egress_dropped[8]  = 1'b1;
+    egress_dropped[9]  = 1'b1;
     egress_dropped[11] = 1'b1;
     expected[4] += 2;
     expected[5] += 1;
@@ -324,7 +324,9 @@ module tb;
         end else if (choice < 200) begin
           link_counts(l);
         end else if (choice < 260 && lane[l] > 0) begin
-          case ($urandom_range(3))
+          case ($urandom_range(
+              3
+          ))
             0: send_lane(l, CODE_SENT);
             1: send_lane(l, CODE_PORT_DOWN);
             2: send_lane(l, CODE_LATE);
