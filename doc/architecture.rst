@@ -488,39 +488,50 @@ The window of a copy opens at the latest of its projection, its gate's
 opening and a fetch floor of 160 ns after the dispatch, and a gated copy's
 window has a finite span.
 
-A link starts a gated frame on the first clock inside its window, which can be
-up to a clock after the window opens. The scheduler used to cover that by
-projecting every gated link frame from one clock after its window opened, so
-each frame of a run cost one idle link clock, and a start later than that was
-passed on to the frames behind it until the start report moved the projection.
-With a hold class of short frames, as in ``hub_putback_windows`` on list seed
-3, 116 of 147 frames started one or two clocks after the end of the one
-before, about 100 ns a window, and the last frame of a window no longer
-fitted. Now only a frame that waits for its gate or its fetch gets the extra
-clock. A frame behind another is projected from that one's projected end, and
-the link keeps it from starting early instead: it counts the projected words
-of the packet before from that packet's start and holds the next packet until
-they have passed. Until a few clocks past that projected end the link also
-compares windows with the copy taken at the packet's start plus 6.4 ns a
-clock, so a reload of the copy does not make it miss a clock. Outside a run it
-uses the copy as before, which keeps the first frame after a gate opens as
-accurate as it was. On list seed 3 almost every frame of a run now starts back
-to back with the one before, the second of each window one clock later, and
-class 0 sends 98.96% of what its windows allow. In a trace of this run the
-frames of a window start 16 to 28 ns after the test's ideal, which starts at
-the gate's opening, and where the ideal fits the last frame of a window with
-less slack than that plus the fit check's 32 ns margin (see below), the hub
-leaves it for the next window.
+A port starts a gated frame on its first clock inside the window, up to a
+clock after the window opens. The scheduler projects a frame that waits for
+its gate or its fetch from the opening itself and a frame behind another from
+that one's projected end, and the link keeps the next packet of a run from
+starting before the one ahead has had its projected time in whole clocks. So
+frames queued back to back go out back to back, each up to one clock after
+its projection, and a start that was late by part of a clock is not passed
+on. Until a few clocks past the projected end of a packet the link also
+compares windows with the copy of local time taken at that packet's start
+plus 6.4 ns a clock, so a reload of the copy does not make it miss a clock.
 
-The span travels in the metadata word in 10 bits of 8 ns (``WIN_UNIT_NS``),
-which covers 8,176 ns and so the whole look-ahead horizon. The scheduler
-rounds the span down, so a port never starts a frame after its latest start.
-The fit check in ``ptl_gate`` therefore asks for the frame's projected time
-plus 16 ns of start latency margin (``CLOSE_MARGIN_NS``) plus two window units
-(``WINDOW_SLACK_NS``), one lost to the rounding and one for the port to find
-its start clock. For example, a 60-byte express packet (256 ns on a link,
-257 ns as the check rounds it) fits an opening of 289 ns or more when it
-waits for the gate.
+We used to project the first frame of a window from one clock after the
+opening, as the latest clock the link could start it on. The second frame's
+window then opened a clock after the first one's earliest end, and the link
+waited for it. On list seed 3 of ``hub_putback_windows`` we traced where the
+frames of a window lost 16 to 28 ns against the test's ideal, which starts
+at the gate's opening counted on the simulation clock from the core reset
+release. PTP time starts about 12 ns after that release, the link model
+samples the start word 3.2 ns after the edge that launches it, and the first
+start comes up to a clock after the opening, none of which the scheduler can
+change. The clock more that every frame after the first lost came from this
+projection. The rest of the loss was at the end of the window, where the fit
+check asked for 32 ns of margin and the 8 ns units of the span lost up to 8
+more.
+
+The span travels in the metadata word in 11 bits of 4 ns (``WIN_UNIT_NS``),
+which covers 8,184 ns and so the whole look-ahead horizon, in the bit the
+word used to spend on an express flag that the crossing word already
+carries. The scheduler rounds the span down, so a port never starts a frame
+after its latest start. The fit check in ``ptl_gate`` then asks for the
+frame's projected time, its guard band and 14 ns on a link
+(``LINK_FIT_NS``). Of these, 7 ns let a link start a frame that waits for its
+gate on its first clock in the window, or one that follows another up to
+6.6 ns after its projection. Up to 3 ns go to the units of the span, 2 ns to
+the one-nanosecond lag roundings of the open and latest start, and 2 ns to
+the rounding of the projection. An uplink start can move by three bytes of
+deficit idle and half a column on top, so an uplink asks for 22 ns
+(``UPLINK_FIT_NS``). The window's latest start is the gate close less the
+frame's time and guard band, with no margin of its own, because the ports
+compare the window with the time at which the start reaches the pins. For
+example, a 60-byte express packet (256 ns on a link, 257 ns as the check
+rounds it) fits an opening of 271 ns or more when it waits for the gate. With
+these figures class 0 of port 3 sends 99.98%, 100.57% and 99.98% of what
+its windows allow on list seeds 3, 5 and 7.
 
 A frame longer than every open interval of its class is dropped as late
 instead of waiting for good. Each walker keeps, per class, the longest span
@@ -548,7 +559,7 @@ sees the cells. Releases wait in a four-entry FIFO that shares the
 scheduler's release port with the put-back store, which goes first, and the
 scheduler counts each drop through a fourth drop source of the statistics.
 For example, a 60-byte class 7 packet on a link whose class 7 opens for
-276 ns needs 257 + 32 ns at the check, so two cycles after the list starts
+270 ns needs 257 + 14 ns at the check, so two cycles after the list starts
 every such packet is dropped within a few cycles of reaching the head.
 
 A context is skipped for 10 cycles after a

@@ -140,13 +140,15 @@ package ptl_pkg;
 
   // Egress metadata word. The frame may start once the port time reaches
   // win_open (seconds bit 0 and nanoseconds), and no later than win_open plus
-  // win_span units of 8 ns. A span of all ones has no close. For uplinks
-  // seq_or_tag is the R-tag sequence to insert. For transmit timestamps it is
-  // {8'b0, ts_tag}. Links insert no R-tag, so on a link bit META_RESUME_BIT
-  // of seq_or_tag marks the first copy dispatched to a preemptable context
-  // after a put-back.
-  localparam int unsigned WIN_SPAN_W = 10;
-  localparam int unsigned WIN_UNIT_SHIFT = 3;
+  // win_span units of 4 ns. A span of all ones has no close. The unit is
+  // below one port clock, so a port loses less than a clock of its window to
+  // the rounding. For uplinks seq_or_tag is the R-tag sequence to insert. For
+  // transmit timestamps it is {8'b0, ts_tag}. Links insert no R-tag, so on a
+  // link bit META_RESUME_BIT of seq_or_tag marks the first copy dispatched to
+  // a preemptable context after a put-back. The context kind travels in the
+  // crossing word's own express flag.
+  localparam int unsigned WIN_SPAN_W = 11;
+  localparam int unsigned WIN_UNIT_SHIFT = 2;
   localparam int unsigned WIN_UNIT_NS = 1 << WIN_UNIT_SHIFT;
   localparam int unsigned META_RESUME_BIT = 15;
 
@@ -155,7 +157,6 @@ package ptl_pkg;
     logic [NS_W:0]         win_open;
     logic [WIN_SPAN_W-1:0] win_span;
     class_t                tclass;
-    logic                  express;
     logic                  rtag_valid;
     logic                  ts_req;
     logic [15:0]           seq_or_tag;

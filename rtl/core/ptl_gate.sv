@@ -83,17 +83,20 @@ module ptl_gate
   localparam logic [REG_ADDR_W-1:0] LIST_BASE = 16'h1140;
   localparam logic [REG_ADDR_W-1:0] SHAPER_BASE = 16'h1180;
   // The port views are two cycles behind the projected starts they are
-  // checked against, so starts are taken this much later and closes this
-  // much earlier.
+  // checked against, so starts are taken this much later.
   localparam int unsigned START_MARGIN_NS = 8;
   // An idle port cannot start a frame before its descriptor and first cell
   // have been fetched and crossed, so no start is checked earlier than this.
   localparam rel_t START_FLOOR_NS = rel_t'(160);
-  localparam int unsigned CLOSE_MARGIN_NS = 16;
-  // A frame is let through only with two window units to spare, because the
-  // span is rounded down to whole units and the port needs at least one unit
-  // to find its start clock inside the window.
-  localparam int unsigned WINDOW_SLACK_NS = 2 * WIN_UNIT_NS;
+  // Room a frame needs in its interval beyond its wire time and guard band.
+  // A link starts a frame up to 6.6 ns after its projection, on its first
+  // clock inside the window or back to back behind the one before, so the
+  // window must reach 7 ns past the projection. The span loses up to 3 ns to
+  // its units and the open and latest start 1 ns each to the lag of the gate
+  // view, and we keep 2 ns for the rounding of the projection. An uplink
+  // start also moves by up to 3 bytes of deficit idle and half a column.
+  localparam int unsigned LINK_FIT_NS = 14;
+  localparam int unsigned UPLINK_FIT_NS = 22;
   localparam logic [NS_W+1:0] NS_WRAP = NS_PER_SEC;
   // Nothing longer than this can be fitted, since a window must open within
   // the fetch lead and its close be known within the horizon
@@ -447,16 +450,21 @@ module ptl_gate
     end
   end
 
+  function automatic int unsigned fit_ns_of(input int unsigned p);
+    return (p < NUM_LINKS) ? LINK_FIT_NS : UPLINK_FIT_NS;
+  endfunction
+
   // Fit check against both intervals, where an endless interval fits like
   // any other up to the walker's reach
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic fits(input gate_span_t span, input rel_t start, input rel_t need);
+  function automatic logic fits(input gate_span_t span, input rel_t start, input rel_t need,
+                                input int unsigned p);
   /* verilator lint_on UNUSEDSIGNAL */
     logic [REL_W+1:0] begin_at;
     logic [REL_W+1:0] end_at;
     if (!span.valid || (span.open > rel_t'(FETCH_LEAD_NS))) return 1'b0;
     begin_at = (span.open > start) ? (REL_W + 2)'(span.open) : (REL_W + 2)'(start);
-    end_at   = begin_at + (REL_W + 2)'(need) + (REL_W + 2)'(CLOSE_MARGIN_NS + WINDOW_SLACK_NS);
+    end_at   = begin_at + (REL_W + 2)'(need) + (REL_W + 2)'(fit_ns_of(p));
     return end_at <= (REL_W + 2)'(span.close);
   endfunction
 
@@ -475,13 +483,13 @@ module ptl_gate
         automatic int unsigned p = q / NUM_CLASSES;
         automatic class_win_t win = class_win[p][q%NUM_CLASSES];
         automatic rel_t need = wire_ns[q] + rel_t'(guard[p]);
-        automatic logic fit_first = fits(win.first, start_ns[q], need);
-        automatic logic fit_second = fits(win.second, start_ns[q], need);
+        automatic logic fit_first = fits(win.first, start_ns[q], need, p);
+        automatic logic fit_second = fits(win.second, start_ns[q], need, p);
         automatic rel_t longest = class_longest[p][q%NUM_CLASSES];
         automatic logic [REL_W+1:0] need_total = (REL_W + 2)'(wire_ns[q]) + (REL_W + 2)'(guard[p])
-            + (REL_W + 2)'(CLOSE_MARGIN_NS + WINDOW_SLACK_NS);
+            + (REL_W + 2)'(fit_ns_of(p));
         automatic logic [REL_W+1:0] guard_total = (REL_W + 2)'(guard[p])
-            + (REL_W + 2)'(CLOSE_MARGIN_NS + WINDOW_SLACK_NS);
+            + (REL_W + 2)'(fit_ns_of(p));
         automatic logic too_long = port_gated[p] && longest_known[p]
             && ((REL_W + 2)'(longest) > guard_total) && (need_total > (REL_W + 2)'(longest));
         gate_sched_eligible[q] <= cbs_ok[q] && (!port_gated[p] || fit_first || fit_second);
@@ -494,11 +502,11 @@ module ptl_gate
     for (int unsigned q = 0; q < NET_QUEUES; q++) begin
       automatic int unsigned p = q / NUM_CLASSES;
       automatic class_win_t win = class_win[p][q%NUM_CLASSES];
-      automatic rel_t need = wire_ns[q] + rel_t'(guard[p]) + rel_t'(CLOSE_MARGIN_NS);
+      automatic rel_t need = wire_ns[q] + rel_t'(guard[p]);
       automatic rel_t chosen_open;
       automatic rel_t chosen_close;
       automatic logic chosen_endless;
-      if (fits(win.first, start_ns[q], wire_ns[q] + rel_t'(guard[p]))) begin
+      if (fits(win.first, start_ns[q], need, p)) begin
         chosen_open    = win.first.open;
         chosen_close   = win.first.close;
         chosen_endless = win.first.endless;

@@ -120,11 +120,6 @@ module ptl_sched
   localparam rel_t OPEN_LAG_NS = rel_t'(12);
   localparam rel_t LATEST_LAG_NS = rel_t'(13);
   localparam logic [WIN_SPAN_W-1:0] SPAN_LONGEST = '1 - 1'b1;
-  // A link frame that waits for its gate or its fetch is projected to start
-  // one port clock (6.4 ns) after the opening, the latest clock on which the
-  // link starts it. A frame behind another needs no such clock, because the
-  // link holds it until the one before has had its projected time.
-  localparam logic [BACKLOG_W:0] OPEN_START_UNITS = (BACKLOG_W + 1)'(512);
   // A gated frame on an idle context is projected to start no earlier than
   // its fetch allows, as the gate check assumes
   localparam logic [NS_W-1:0] START_FLOOR_NS = NS_W'(160);
@@ -421,7 +416,6 @@ module ptl_sched
   logic                   serve_ready;
   len_t                   serve_len;
   backlog_t               serve_backlog;
-  logic                   serve_class_express;
   logic                   serve_gated;
   rel_t                   serve_open;
   rel_t                   serve_latest;
@@ -461,7 +455,6 @@ module ptl_sched
   logic [NUM_CTX-1:0] head_avail;
   logic [NUM_CTX-1:0] head_ready;
   len_t [NUM_CTX-1:0] head_len;
-  logic [NUM_CTX-1:0] head_express;
   logic [NUM_CTX-1:0] head_gated;
   rel_t [NUM_CTX-1:0] head_open;
   rel_t [NUM_CTX-1:0] head_latest;
@@ -472,7 +465,6 @@ module ptl_sched
       head_avail[c]    = 1'b0;
       head_ready[c]    = 1'b0;
       head_len[c]      = '0;
-      head_express[c]  = 1'b0;
       head_gated[c]    = 1'b0;
       head_open[c]     = '0;
       head_latest[c]   = '0;
@@ -487,7 +479,6 @@ module ptl_sched
           head_avail[c]   = eqm_sched_nonempty[q] && !eqm_sched_busy[q];
           head_ready[c]   = head_avail[c] && queue_eligible[q];
           head_len[c]     = eqm_sched_head_len[q];
-          head_express[c] = cfg_sched_port[port_of_ctx(c)].express_classes[k];
           if (q < NET_QUEUES) begin
             head_open[c]     = gate_open[q];
             head_latest[c]   = gate_latest[q];
@@ -508,7 +499,6 @@ module ptl_sched
     serve_picked_late   = 1'b0;
     serve_len           = '0;
     serve_backlog       = '0;
-    serve_class_express = 1'b0;
     serve_gated         = 1'b0;
     serve_open          = '0;
     serve_latest        = '0;
@@ -524,7 +514,6 @@ module ptl_sched
         serve_picked_late   = pick_late_s1[c];
         serve_len           = head_len[c];
         serve_backlog       = ctx_backlog[c];
-        serve_class_express = head_express[c];
         serve_gated         = head_gated[c];
         serve_open          = head_open[c];
         serve_latest        = head_latest[c];
@@ -567,7 +556,6 @@ module ptl_sched
   class_t              class_s2;
   len_t                len_s2;
   backlog_t            backlog_s2;
-  logic                express_s2;
   logic                sec_s2;
   logic     [NS_W-1:0] ns_s2;
   logic                gated_s2;
@@ -597,11 +585,6 @@ module ptl_sched
       open_s2     <= serve_open;
       latest_s2   <= serve_latest;
       no_close_s2 <= serve_no_close;
-      if (kind_of_ctx(serve_ctx) == KIND_LINK) begin
-        express_s2 <= !serve_ctx[0];
-      end else begin
-        express_s2 <= serve_class_express;
-      end
     end
   end
 
@@ -635,7 +618,6 @@ module ptl_sched
   // Stage 3: wire time and window open
   class_t                 class_s3;
   queue_t                 queue_s3;
-  logic                   express_s3;
   logic      [UNIT_W-1:0] wire_count_s3;
   ctx_kind_e              kind_s3;
   logic      [  NS_W-1:0] ns_s3;
@@ -659,7 +641,6 @@ module ptl_sched
     if (dispatch_valid_s2) begin
       ctx_s3        <= ctx_s2;
       class_s3      <= class_s2;
-      express_s3    <= express_s2;
       wire_count_s3 <= wire_count;
       kind_s3       <= kind_of_ctx(ctx_s2);
       ns_s3         <= ns_s2;
@@ -748,7 +729,6 @@ module ptl_sched
     dispatch_s3.meta.win_open = open_wrapped;
     dispatch_s3.meta.win_span = span;
     dispatch_s3.meta.tclass   = class_s3;
-    dispatch_s3.meta.express  = express_s3;
     if ((kind_s3 == KIND_LINK) && ctx_s3[0]) begin
       dispatch_s3.meta.seq_or_tag[META_RESUME_BIT] = putback_resume[ctx_s3[LINK_IDX_W:1]];
     end
@@ -960,10 +940,6 @@ module ptl_sched
   logic     [BACKLOG_W:0] charge_open_s4;
   logic                   charge_gated_s4;
   logic     [BACKLOG_W:0] charge_start;
-  logic     [BACKLOG_W:0] open_start_units;
-
-  assign open_start_units = ((kind_s3 == KIND_LINK) && (open_offset != backlog_ns_s3)) ?
-                            OPEN_START_UNITS : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -978,7 +954,7 @@ module ptl_sched
       charge_ctx_s4   <= ctx_s3;
       charge_units_s4 <= wire_units;
       charge_base_s4  <= {1'b0, backlog_s3} - CHARGE_DRAIN;
-      charge_open_s4  <= (BACKLOG_W + 1)'(open_offset) * 80 + open_start_units - CHARGE_DRAIN;
+      charge_open_s4  <= (BACKLOG_W + 1)'(open_offset) * 80 - CHARGE_DRAIN;
       charge_gated_s4 <= gated_s3;
     end
   end

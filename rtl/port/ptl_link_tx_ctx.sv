@@ -68,7 +68,9 @@ module ptl_link_tx_ctx
   localparam int unsigned NS_PER_2SEC = 2 * NS_PER_SEC;
   // Start word reaches the PCS three link clocks after the start decision
   localparam int unsigned START_LEAD_NS = 19;
-  // A block started this close before a window opens would delay the frame
+  // A block started this close before a window opens would delay the frame,
+  // and so would one started while the frame's window is open and it waits
+  // for the packet ahead to have had its projected time
   localparam int unsigned BLOCK_GUARD_NS = 32;
   // Projected progress in units of 0.2 ns: 3.2 ns a byte, 64 ns a link frame
   localparam int unsigned UNIT_PER_NS = 5;
@@ -115,7 +117,7 @@ module ptl_link_tx_ctx
   logic                      normal_end;
   logic                      follow_hold;
   logic     [     LEN_W-1:0] progress_end;
-  // R-tag and express flags of the metadata word do not apply to a link
+  // The R-tag flag of the metadata word does not apply to a link
   /* verilator lint_off UNUSEDSIGNAL */
   eg_meta_t                  head_meta;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -247,7 +249,8 @@ module ptl_link_tx_ctx
       window_missed <= gated && active && !started && (win_span != '1) &&
                        (delta >= span_ns) && (delta < linear_t'(NS_PER_SEC));
       window_soon <= gated && active && !started &&
-                     (delta >= linear_t'(NS_PER_2SEC - BLOCK_GUARD_NS));
+                     ((delta >= linear_t'(NS_PER_2SEC - BLOCK_GUARD_NS)) ||
+                      (follow_hold && (delta < linear_t'(NS_PER_SEC))));
     end
   end
 

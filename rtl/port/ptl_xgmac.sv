@@ -148,7 +148,7 @@ module ptl_xgmac
   logic                     fcs_next_valid;
   logic                     fcs_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Events carry only the class, express flag and timestamp tag
+  // Events carry only the class and timestamp tag
   eg_meta_t                 tx_meta;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     tx_started;
@@ -396,7 +396,6 @@ module ptl_xgmac
     discard_evt.value  = 32'(discard_count);
     frame_evt          = '0;
     frame_evt.tclass   = tx_meta.tclass;
-    frame_evt.express  = tx_meta.express;
     frame_evt.value    = xing_port_ctime;
   end
 

@@ -583,7 +583,6 @@ module tb;
           dispatch.meta.win_open = 31'($urandom());
           dispatch.meta.win_span = '1;
           dispatch.meta.tclass = dispatch.qid[CLASS_W-1:0];
-          dispatch.meta.express = (c < UPLINK_CTX_BASE && c % 2 == 0);
           if (held_ctx(c)) dispatch.meta.seq_or_tag[META_RESUME_BIT] = ($urandom_range(9) == 0);
           dispatch_valid = 1'b1;
         end
@@ -654,7 +653,6 @@ module tb;
     dispatch.meta.win_open = 31'($urandom());
     dispatch.meta.win_span = '1;
     dispatch.meta.tclass = dispatch.qid[CLASS_W-1:0];
-    dispatch.meta.express = (c < UPLINK_CTX_BASE && c % 2 == 0);
     dispatch_valid = 1'b1;
   endtask
 

@@ -296,7 +296,6 @@ module tb;
     if (w == 0) begin
       meta = '0;
       meta.tclass = pkt_class[dir][kind][id];
-      meta.express = (kind == 0);
       meta.gated = pkt_gated[dir][kind][id];
       meta.win_open = {
         1'(pkt_open[dir][kind][id] / NS_PER_SEC), NS_W'(pkt_open[dir][kind][id] % NS_PER_SEC)

@@ -377,10 +377,6 @@ module tb;
               || dispatch.meta.tclass !== class_t'(e.qid % NUM_CLASSES)) begin
             fail("dispatch metadata fields");
           end
-          if (dispatch.meta.express !== ((e.ctx < UPLINK_CTX_BASE) ? (e.ctx % 2 == 0) :
-                                         port_cfg[e.qid/NUM_CLASSES].express_classes[e.qid%NUM_CLASSES])) begin
-            fail("dispatch express flag");
-          end
           if (diff > 2 || diff < -2) begin
             fail($sformatf(
                  "window opens at %0d, projection gives %0d", dispatch.meta.win_open, e.window));
