@@ -482,7 +482,10 @@ operating gate list 8 us ahead of PTP time and turns it into open intervals
 per class, and both the scheduler's fit check and the present gate state come
 from these intervals. A base or swap time more than about 1 s ahead is
 retried every 0.5 s. A hold or release reaches the link as ``EVT_HOLD`` with
-code[0] the hold and value the local time tag at which it applies.
+code[0] the hold and value the local time tag at which it applies. Each
+port's ``ptl_gate_port`` holds its registers, list RAM, start and swap jobs
+and hold state, and its ``ptl_gate_walk`` the walker itself, the interval
+queue of each class, the present gate states and the longest interval figure.
 
 The window of a copy opens at the latest of its projection, its gate's
 opening and a fetch floor of 160 ns after the dispatch, and a gated copy's

@@ -49,6 +49,7 @@ core/ptl_eqm.sv
 core/ptl_gate_pkg.sv
 core/ptl_gate_phase.sv
 core/ptl_gate_window.sv
+core/ptl_gate_walk.sv
 core/ptl_gate_port.sv
 core/ptl_gate_track.sv
 core/ptl_cbs.sv

@@ -10,5 +10,5 @@
 ../../checkers/ptl_sched_chk.sv
 ../../checkers/ptl_sched_putback_chk.sv
 ../../checkers/ptl_gate_chk.sv
-../../checkers/ptl_gate_port_chk.sv
+../../checkers/ptl_gate_walk_chk.sv
 tb_gate.sv

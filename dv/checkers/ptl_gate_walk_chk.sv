@@ -1,5 +1,5 @@
-// Checker for the look-ahead walker of ptl_gate_port
-module ptl_gate_port_chk (
+// Checker for the look-ahead walker of a port gate unit
+module ptl_gate_walk_chk (
     input logic clk,
     input logic rst_n,
     input logic walk_advance,
@@ -20,16 +20,16 @@ module ptl_gate_port_chk (
   assert property (walk_advance && walk_cut |-> swap_armed && (walk_bank == oper_bank))
   else
     $error(
-        "ptl_gate_port_chk: swap cut taken on bank %0d, operating bank %0d", walk_bank, oper_bank
+        "ptl_gate_walk_chk: swap cut taken on bank %0d, operating bank %0d", walk_bank, oper_bank
     );
 
   single_cut_per_swap :
   assert property (walk_advance && walk_cut |-> !walk_swapped)
-  else $error("ptl_gate_port_chk: walker cut twice for one swap");
+  else $error("ptl_gate_walk_chk: walker cut twice for one swap");
 
 endmodule
 
-bind ptl_gate_port ptl_gate_port_chk gate_port_chk (
+bind ptl_gate_walk ptl_gate_walk_chk gate_walk_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .walk_advance(walk_advance),
