@@ -491,6 +491,14 @@ The window of a copy opens at the latest of its projection, its gate's
 opening and a fetch floor of 160 ns after the dispatch, and a gated copy's
 window has a finite span.
 
+The pick and serve stages of the scheduler stay in ``ptl_sched``. Stages 2
+and 3, which give a dequeued frame its wire time, its window and its shaper
+charge, are in ``ptl_sched_window``, the projections of the contexts and
+their dispatch holds in ``ptl_sched_backlog``, and the release of late drops
+in ``ptl_sched_late``, beside the put-back store ``ptl_sched_putback``. The
+equivalence proof of the scheduler in parts keeps its three parts, the gate
+unit, the shapers and the rest, and the new sub-units fall in the rest.
+
 A port starts a gated frame on its first clock inside the window, up to a
 clock after the window opens. The scheduler projects a frame that waits for
 its gate or its fetch from the opening itself and a frame behind another from

@@ -55,6 +55,9 @@ core/ptl_gate_track.sv
 core/ptl_cbs.sv
 core/ptl_gate.sv
 core/ptl_sched_putback.sv
+core/ptl_sched_window.sv
+core/ptl_sched_backlog.sv
+core/ptl_sched_late.sv
 core/ptl_sched.sv
 core/ptl_egress_reader.sv
 core/ptl_egress.sv

@@ -179,4 +179,7 @@ module ptl_sched_chk
 
 endmodule
 
-bind ptl_sched ptl_sched_chk #(.PUTBACK(PUTBACK)) sched_chk (.*);
+bind ptl_sched ptl_sched_chk #(.PUTBACK(PUTBACK)) sched_chk (
+    .*,
+    .ctx_s2(u_window.ctx_s2)
+);

@@ -102,45 +102,14 @@ module ptl_sched
 
   localparam int unsigned BACKLOG_W = 24;
   localparam int unsigned UNITS_PER_NS = 80;
-  localparam logic [NS_W+1:0] NS_WRAP = NS_PER_SEC;
   localparam int unsigned LINK_IDX_W = $clog2(NUM_LINKS);
-  // Units to ns by a multiply, x * 52429 / 2^22, within 1 ns below 2^24
-  localparam int unsigned NS_SCALE = 52429;
-  localparam int unsigned NS_SHIFT = 22;
-  localparam int unsigned UNIT_W = 13;
-  // Header, CRC and terminator bytes of a link frame, plus one to round up
-  localparam logic [UNIT_W-1:0] LINK_TAIL_BYTES = 10;
   localparam int unsigned HOLD_W = 4;
-  // A context is skipped for this many cycles after a dispatch, until its
-  // backlog includes the frame and the gate check and pick stage have seen it.
-  localparam logic [HOLD_W-1:0] HOLD_CYCLES = 4'd10;
   localparam int unsigned NET_QUEUES = NUM_NET_PORTS * NUM_CLASSES;
-  // Gate offsets are taken four cycles before the dequeue's time sample, so
-  // opens are moved earlier by 12 ns and latest starts by 13 ns.
-  localparam rel_t OPEN_LAG_NS = rel_t'(12);
-  localparam rel_t LATEST_LAG_NS = rel_t'(13);
-  localparam logic [WIN_SPAN_W-1:0] SPAN_LONGEST = '1 - 1'b1;
-  // A gated frame on an idle context is projected to start no earlier than
-  // its fetch allows, as the gate check assumes
-  localparam logic [NS_W-1:0] START_FLOOR_NS = NS_W'(160);
-  // A dispatch's charge lands in the backlog by the time its hold is down to
-  // this
-  localparam logic [HOLD_W-1:0] SHIFT_HOLD = 4'd5;
   localparam logic [BACKLOG_W-1:0] LEAD_UNITS = BACKLOG_W'(FETCH_LEAD_NS * UNITS_PER_NS);
-  localparam logic [BACKLOG_W-1:0] PERIOD_UNITS = BACKLOG_W'(CORE_PERIOD_UNITS);
-  // The charge lands four cycles after the dequeue, so the frame's start
-  // is taken from the backlog at the dequeue less four periods.
-  localparam logic [BACKLOG_W:0] CHARGE_DRAIN = (BACKLOG_W + 1)'(4 * CORE_PERIOD_UNITS);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned LATE_DEPTH = 4;
   localparam int unsigned LATE_COUNT_W = $clog2(LATE_DEPTH + 1);
   localparam int unsigned PUTBACK_WORDS_W = 10;
-
-  typedef enum logic [1:0] {
-    KIND_LINK   = 2'd0,
-    KIND_UPLINK = 2'd1,
-    KIND_HOST   = 2'd2
-  } ctx_kind_e;
 
   typedef logic [BACKLOG_W-1:0] backlog_t;
 
@@ -150,16 +119,6 @@ module ptl_sched
       return port_t'(c / 2);
     end
     return port_t'(c - UPLINK_CTX_BASE + NUM_LINKS);
-  endfunction
-
-  function automatic ctx_kind_e kind_of_ctx(input ctx_t c);
-    if (c < ctx_t'(UPLINK_CTX_BASE)) begin
-      return KIND_LINK;
-    end
-    if (c < ctx_t'(HOST_CTX)) begin
-      return KIND_UPLINK;
-    end
-    return KIND_HOST;
   endfunction
 
   // Per-context state
@@ -229,8 +188,14 @@ module ptl_sched
   // Stage 3 of the dispatch pipeline, recorded by the gate unit
   logic                                             dispatch_valid_s3;
   ctx_t                                             ctx_s3;
+  queue_t                                           queue_s3;
+  qentry_t                                          entry_s3;
   logic                                             gated_s3;
   logic                                             late_s3;
+  backlog_t                                         backlog_s3;
+  backlog_t                                         wire_units;
+  logic        [                 NS_W-1:0]          open_offset;
+  dispatch_t                                        dispatch_s3;
   logic                                             serve_late;
 
   // Queues that held an entry two clocks ago or earlier. The gate unit takes
@@ -263,21 +228,6 @@ module ptl_sched
   assign link_hold = gate_hold;
   assign sched_link_hold = gate_hold;
 
-  // Projected start of each context in ns, rounded up
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_start <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NUM_CTX; c++) begin
-        automatic logic [BACKLOG_W+7:0] scaled = (BACKLOG_W + 8)'(ctx_backlog[c]) * 205;
-        if ((scaled >> 14) >= (BACKLOG_W + 8)'(REL_MAX)) begin
-          ctx_start[c] <= REL_MAX;
-        end else begin
-          ctx_start[c] <= rel_t'(scaled >> 14) + 1'b1;
-        end
-      end
-    end
-  end
 
   ptl_gate #(
       .HORIZON_NS   (HORIZON_NS),
@@ -551,241 +501,58 @@ module ptl_sched
   assign sched_credit_deq_late = serve_late;
   assign deq_fire = sched_eqm_deq_valid && eqm_sched_deq_ready;
 
-  // Stage 2: wire size and window base
-  ctx_t                ctx_s2;
-  class_t              class_s2;
-  len_t                len_s2;
-  backlog_t            backlog_s2;
-  logic                sec_s2;
-  logic     [NS_W-1:0] ns_s2;
-  logic                gated_s2;
-  rel_t                open_s2;
-  rel_t                latest_s2;
-  logic                no_close_s2;
-  logic                late_s2;
+  // Stages 2 and 3: wire time and window
+  ptl_sched_window #(
+      .LINK_WORD_UNITS       (LINK_WORD_UNITS),
+      .UPLINK_BYTE_UNITS     (UPLINK_BYTE_UNITS),
+      .HOST_WORD_UNITS       (HOST_WORD_UNITS),
+      .LINK_FULL_FRAME_WORDS (LINK_FULL_FRAME_WORDS),
+      .LINK_FRAME_FIXED_WORDS(LINK_FRAME_FIXED_WORDS),
+      .UPLINK_FRAME_OVERHEAD (UPLINK_FRAME_OVERHEAD),
+      .BACKLOG_W             (BACKLOG_W),
+      .PUTBACK_WORDS_W       (PUTBACK_WORDS_W)
+  ) u_window (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .deq_fire         (deq_fire),
+      .serve_ctx        (serve_ctx),
+      .serve_class      (serve_class),
+      .serve_late       (serve_late),
+      .serve_len        (serve_len),
+      .serve_backlog    (serve_backlog),
+      .serve_gated      (serve_gated),
+      .serve_open       (serve_open),
+      .serve_latest     (serve_latest),
+      .serve_no_close   (serve_no_close),
+      .now_sec          (timebase_sched_time.sec[0]),
+      .now_ns           (timebase_sched_time.ns),
+      .entry_valid      (eqm_sched_entry_valid),
+      .entry            (eqm_sched_entry),
+      .entry_queue      (eqm_sched_entry_queue),
+      .putback_resume   (putback_resume),
+      .dispatch_valid_s2(dispatch_valid_s2),
+      .dispatch_valid_s3(dispatch_valid_s3),
+      .ctx_s3           (ctx_s3),
+      .queue_s3         (queue_s3),
+      .entry_s3         (entry_s3),
+      .gated_s3         (gated_s3),
+      .late_s3          (late_s3),
+      .backlog_s3       (backlog_s3),
+      .wire_units       (wire_units),
+      .open_offset      (open_offset),
+      .dispatch_s3      (dispatch_s3),
+      .charge_valid     (charge_valid),
+      .charge           (charge),
+      .push_valid       (sched_eqm_push_valid),
+      .push_ready       (eqm_sched_push_ready),
+      .push_queue       (sched_eqm_push_queue),
+      .push_len         (sched_eqm_push_entry.len),
+      .push_words       (push_words),
+      .refund_valid_s3  (refund_valid_s3),
+      .refund_queue_s3  (refund_queue_s3),
+      .refund_bits_s3   (refund_bits_s3)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dispatch_valid_s2 <= 1'b0;
-    end else begin
-      dispatch_valid_s2 <= deq_fire;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (deq_fire) begin
-      ctx_s2      <= serve_ctx;
-      class_s2    <= serve_class;
-      late_s2     <= serve_late;
-      len_s2      <= serve_len;
-      backlog_s2  <= serve_backlog;
-      sec_s2      <= timebase_sched_time.sec[0];
-      ns_s2       <= timebase_sched_time.ns;
-      gated_s2    <= serve_gated;
-      open_s2     <= serve_open;
-      latest_s2   <= serve_latest;
-      no_close_s2 <= serve_no_close;
-    end
-  end
-
-  // Wire size in link words, uplink bytes or host words. A link frame of P
-  // payload bytes takes 1 + ceil((P + 9) / 2) words, and a control block slot
-  // of 4 words is counted ahead of every link frame whether or not it is used.
-  function automatic logic [UNIT_W-1:0] link_words_of(input len_t len);
-    logic [UNIT_W-1:0] frames;
-    logic [UNIT_W-1:0] last_payload;
-    frames = UNIT_W'((32'(len) + LINK_MAX_PAYLOAD - 1) >> $clog2(LINK_MAX_PAYLOAD));
-    last_payload = UNIT_W'((32'(len) - 1) & (LINK_MAX_PAYLOAD - 1)) + 1'b1;
-    return (frames - 1'b1) * UNIT_W'(LINK_FULL_FRAME_WORDS) + UNIT_W'(LINK_FRAME_FIXED_WORDS)
-           + ((last_payload + LINK_TAIL_BYTES) >> 1);
-  endfunction
-
-  logic [UNIT_W-1:0] wire_count;
-  logic [UNIT_W-1:0] padded_len;
-
-  always_comb begin
-    padded_len = (len_s2 < len_t'(MIN_FRAME_BYTES)) ? UNIT_W'(MIN_FRAME_BYTES) : UNIT_W'(len_s2);
-    case (kind_of_ctx(
-        ctx_s2
-    ))
-      KIND_LINK:   wire_count = link_words_of(len_s2);
-      KIND_UPLINK: wire_count = padded_len + UNIT_W'(UPLINK_FRAME_OVERHEAD);
-      KIND_HOST:   wire_count = UNIT_W'((32'(len_s2) + 7) >> 3);
-      default:     wire_count = UNIT_W'((32'(len_s2) + 7) >> 3);
-    endcase
-  end
-
-  // Stage 3: wire time and window open
-  class_t                 class_s3;
-  queue_t                 queue_s3;
-  logic      [UNIT_W-1:0] wire_count_s3;
-  ctx_kind_e              kind_s3;
-  logic      [  NS_W-1:0] ns_s3;
-  logic                   sec_s3;
-  logic      [  NS_W-1:0] backlog_ns_s3;
-  backlog_t               backlog_s3;
-  qentry_t                entry_s3;
-  rel_t                   open_s3;
-  rel_t                   latest_s3;
-  logic                   no_close_s3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dispatch_valid_s3 <= 1'b0;
-    end else begin
-      dispatch_valid_s3 <= dispatch_valid_s2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dispatch_valid_s2) begin
-      ctx_s3        <= ctx_s2;
-      class_s3      <= class_s2;
-      wire_count_s3 <= wire_count;
-      kind_s3       <= kind_of_ctx(ctx_s2);
-      ns_s3         <= ns_s2;
-      sec_s3        <= sec_s2;
-      backlog_ns_s3 <= NS_W'((48'(backlog_s2) * 48'(NS_SCALE)) >> NS_SHIFT);
-      backlog_s3    <= backlog_s2;
-      gated_s3      <= gated_s2;
-      open_s3       <= open_s2;
-      latest_s3     <= latest_s2;
-      no_close_s3   <= no_close_s2;
-      late_s3       <= late_s2;
-    end
-  end
-
-  // The dequeued entry arrives one cycle after the dequeue, with stage 2
-  always_ff @(posedge clk) begin
-    if (eqm_sched_entry_valid) begin
-      queue_s3 <= eqm_sched_entry_queue;
-      entry_s3 <= eqm_sched_entry;
-    end
-  end
-
-  logic [BACKLOG_W-1:0] wire_units;
-  logic [   UNIT_W-1:0] unit_time;
-  logic [       NS_W:0] open_wrapped;
-  logic [     NS_W-1:0] open_sum;
-  logic [     NS_W+1:0] open_sum_wrapped;
-
-  always_comb begin
-    case (kind_s3)
-      KIND_LINK:   unit_time = UNIT_W'(LINK_WORD_UNITS);
-      KIND_UPLINK: unit_time = UNIT_W'(UPLINK_BYTE_UNITS);
-      KIND_HOST:   unit_time = UNIT_W'(HOST_WORD_UNITS);
-      default:     unit_time = UNIT_W'(HOST_WORD_UNITS);
-    endcase
-    wire_units = BACKLOG_W'(wire_count_s3) * BACKLOG_W'(unit_time);
-  end
-
-  // A gated frame waits for its gate when that opens after the projection
-  logic [      NS_W-1:0] open_offset;
-  rel_t                  open_lagged;
-  rel_t                  latest_lagged;
-  logic [WIN_SPAN_W-1:0] span;
-
-  always_comb begin
-    open_lagged   = (open_s3 > OPEN_LAG_NS) ? open_s3 - OPEN_LAG_NS : '0;
-    latest_lagged = (latest_s3 > LATEST_LAG_NS) ? latest_s3 - LATEST_LAG_NS : '0;
-    open_offset   = backlog_ns_s3;
-    if (gated_s3 && (open_offset < START_FLOOR_NS)) begin
-      open_offset = START_FLOOR_NS;
-    end
-    if (gated_s3 && (NS_W'(open_lagged) > open_offset)) begin
-      open_offset = NS_W'(open_lagged);
-    end
-    if (!gated_s3 || no_close_s3) begin
-      span = '1;
-    end else if (NS_W'(latest_lagged) <= open_offset) begin
-      span = '0;
-    end else if (((NS_W'(latest_lagged) - open_offset) >> WIN_UNIT_SHIFT) >=
-                 NS_W'(SPAN_LONGEST)) begin
-      span = SPAN_LONGEST;
-    end else begin
-      span = WIN_SPAN_W'((NS_W'(latest_lagged) - open_offset) >> WIN_UNIT_SHIFT);
-    end
-  end
-
-  // Nanoseconds wrap at one second, and the seconds bit follows
-  always_comb begin
-    open_sum         = ns_s3 + open_offset;
-    open_sum_wrapped = {2'b0, ns_s3} + {2'b0, open_offset} - NS_WRAP;
-    if (open_sum_wrapped[NS_W+1]) begin
-      open_wrapped = {sec_s3, open_sum};
-    end else begin
-      open_wrapped = {!sec_s3, open_sum_wrapped[NS_W-1:0]};
-    end
-  end
-
-  dispatch_t dispatch_s3;
-
-  always_comb begin
-    dispatch_s3               = '0;
-    dispatch_s3.ctx           = ctx_s3;
-    dispatch_s3.qid           = queue_s3;
-    dispatch_s3.entry         = entry_s3;
-    dispatch_s3.meta.gated    = gated_s3;
-    dispatch_s3.meta.win_open = open_wrapped;
-    dispatch_s3.meta.win_span = span;
-    dispatch_s3.meta.tclass   = class_s3;
-    if ((kind_s3 == KIND_LINK) && ctx_s3[0]) begin
-      dispatch_s3.meta.seq_or_tag[META_RESUME_BIT] = putback_resume[ctx_s3[LINK_IDX_W:1]];
-    end
-  end
-
-  // Shaper charge: bits on the wire, the wire time
-  assign charge_valid = dispatch_valid_s3 && !late_s3;
-
-  // and its projected start, 6.4 ns a link word and 0.8 ns an uplink byte
-  always_comb begin
-    charge          = '0;
-    charge.qid      = queue_s3;
-    charge.start_ns = (open_offset > NS_W'(16'hFFFF)) ? 16'hFFFF : 16'(open_offset);
-    if (kind_s3 == KIND_LINK) begin
-      charge.wire_bits = 16'(wire_count_s3) << 4;
-      charge.wire_ns   = 16'((32'(wire_count_s3) * 205) >> 5);
-    end else begin
-      charge.wire_bits = 16'(wire_count_s3) << 3;
-      charge.wire_ns   = 16'((32'(wire_count_s3) * 205) >> 8);
-    end
-  end
-
-  // Shaper give-back of a copy pushed back to its queue head, less the wire
-  // words of its aborted attempt. A push takes the cycle from the dequeue, so
-  // the give-back never meets a charge.
-  logic                         refund_valid_s2;
-  queue_t                       refund_queue_s2;
-  len_t                         refund_len_s2;
-  logic   [PUTBACK_WORDS_W-1:0] refund_words_s2;
-  logic   [         UNIT_W-1:0] refund_charged;
-  logic   [         UNIT_W-1:0] refund_spent;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refund_valid_s2 <= 1'b0;
-      refund_valid_s3 <= 1'b0;
-    end else begin
-      refund_valid_s2 <= sched_eqm_push_valid && eqm_sched_push_ready;
-      refund_valid_s3 <= refund_valid_s2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sched_eqm_push_valid) begin
-      refund_queue_s2 <= sched_eqm_push_queue;
-      refund_len_s2   <= sched_eqm_push_entry.len;
-      refund_words_s2 <= push_words;
-    end
-    if (refund_valid_s2) begin
-      refund_queue_s3 <= refund_queue_s2;
-      refund_bits_s3  <= (refund_charged > refund_spent) ?
-          16'(refund_charged - refund_spent) << 4 : '0;
-    end
-  end
-
-  assign refund_charged = link_words_of(refund_len_s2);
-  assign refund_spent   = UNIT_W'(refund_words_s2);
 
   // Room is checked against the count before each dequeue
   /* verilator lint_off UNUSEDSIGNAL */
@@ -812,57 +579,24 @@ module ptl_sched
   // Late drops are released beside the put-back store, which goes first
   logic     putback_release_valid;
   release_t putback_release;
-  release_t late_release;
-  logic     late_empty;
-  release_t late_head;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire      late_full;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    late_release         = '0;
-    late_release.desc    = entry_s3.desc;
-    late_release.head    = entry_s3.head;
-    late_release.eg_port = port_t'(queue_s3[QUEUE_W-1:CLASS_W]);
-    late_release.tclass  = queue_s3[CLASS_W-1:0];
-    late_release.cells   = cells_of(entry_s3.len);
-    late_release.flushed = 1'b1;
-  end
-
-  ptl_fifo #(
-      .WIDTH($bits(release_t)),
+  ptl_sched_late #(
       .DEPTH(LATE_DEPTH)
-  ) u_late_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (dispatch_valid_s3 && late_s3),
-      .push_data(late_release),
-      .full     (late_full),
-      .pop      (egress_sched_release_ready && !putback_release_valid && !late_empty),
-      .pop_data (late_head),
-      .empty    (late_empty),
-      .count    (late_count)
+  ) u_late (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .drop_valid            (dispatch_valid_s3 && late_s3),
+      .drop_queue            (queue_s3),
+      .drop_entry            (entry_s3),
+      .count                 (late_count),
+      .putback_release_valid (putback_release_valid),
+      .putback_release       (putback_release),
+      .release_valid         (sched_egress_release_valid),
+      .release_copy          (sched_egress_release),
+      .release_ready         (egress_sched_release_ready),
+      .sched_stats_drop_valid(sched_stats_drop_valid),
+      .sched_stats_drop      (sched_stats_drop)
   );
-
-  assign sched_egress_release_valid = putback_release_valid || !late_empty;
-  assign sched_egress_release = putback_release_valid ? putback_release : late_head;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sched_stats_drop_valid <= 1'b0;
-    end else begin
-      sched_stats_drop_valid <= dispatch_valid_s3 && late_s3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dispatch_valid_s3 && late_s3) begin
-      sched_stats_drop.reason       <= DROP_LATE;
-      sched_stats_drop.port         <= port_t'(queue_s3[QUEUE_W-1:CLASS_W]);
-      sched_stats_drop.stream_valid <= 1'b0;
-      sched_stats_drop.stream       <= '0;
-    end
-  end
 
   // Put-back store, fed at stage 3. A context's dequeue has reached the store
   // once its hold is down.
@@ -886,7 +620,8 @@ module ptl_sched
         .clk              (clk),
         .rst_n            (rst_n),
         .port_down        (core_sched_port_down),
-        .record_valid     (dispatch_valid_s3 && !late_s3 && (kind_s3 == KIND_LINK) && ctx_s3[0]),
+        .record_valid     (dispatch_valid_s3 && !late_s3 && (ctx_s3 < ctx_t'(UPLINK_CTX_BASE))
+                           && ctx_s3[0]),
         .record_link      (ctx_s3[LINK_IDX_W:1]),
         .record_queue     (queue_s3),
         .record_entry     (entry_s3),
@@ -930,87 +665,31 @@ module ptl_sched
     assign push_words = '0;
   end
 
-  // Stage 4: backlog charge
-  logic                   charge_valid_s4;
-  ctx_t                   charge_ctx_s4;
-  backlog_t               charge_units_s4;
-  logic     [BACKLOG_W:0] charge_base_s4;
-  logic     [BACKLOG_W:0] charge_sum;
-  backlog_t               charged_backlog;
-  logic     [BACKLOG_W:0] charge_open_s4;
-  logic                   charge_gated_s4;
-  logic     [BACKLOG_W:0] charge_start;
+  // Stage 4: projections
+  ptl_sched_backlog #(
+      .CORE_PERIOD_UNITS(CORE_PERIOD_UNITS),
+      .BACKLOG_W        (BACKLOG_W),
+      .HOLD_W           (HOLD_W)
+  ) u_backlog (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .serve_fire       (deq_fire),
+      .serve_ctx        (serve_ctx),
+      .dispatch_valid_s3(dispatch_valid_s3),
+      .late_s3          (late_s3),
+      .ctx_s3           (ctx_s3),
+      .gated_s3         (gated_s3),
+      .backlog_s3       (backlog_s3),
+      .wire_units       (wire_units),
+      .open_offset      (open_offset),
+      .restored         (putback_restored),
+      .shift_valid      (shift_valid),
+      .shift_ns         (shift_ns),
+      .shift_taken      (shift_taken),
+      .ctx_backlog      (ctx_backlog),
+      .ctx_hold         (ctx_hold),
+      .ctx_start        (ctx_start)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      charge_valid_s4 <= 1'b0;
-    end else begin
-      charge_valid_s4 <= dispatch_valid_s3 && !late_s3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dispatch_valid_s3) begin
-      charge_ctx_s4   <= ctx_s3;
-      charge_units_s4 <= wire_units;
-      charge_base_s4  <= {1'b0, backlog_s3} - CHARGE_DRAIN;
-      charge_open_s4  <= (BACKLOG_W + 1)'(open_offset) * 80 - CHARGE_DRAIN;
-      charge_gated_s4 <= gated_s3;
-    end
-  end
-
-  // A gated frame that waits for its gate starts at the opening
-  always_comb begin
-    charge_start = charge_base_s4;
-    if (charge_gated_s4 && ($signed(charge_open_s4) > $signed(charge_base_s4))) begin
-      charge_start = charge_open_s4;
-    end
-  end
-
-  // A negative sum means the frame ends before the charge lands
-  assign charge_sum      = charge_start + {1'b0, charge_units_s4};
-  assign charged_backlog = charge_sum[BACKLOG_W] ? '0 : charge_sum[BACKLOG_W-1:0];
-
-  // Port reports shift the projection once the last dispatch's charge has
-  // landed, so the charge cannot overwrite them
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      shift_taken[c] = shift_valid[c] && (ctx_hold[c] <= SHIFT_HOLD)
-                       && !(charge_valid_s4 && (charge_ctx_s4 == ctx_t'(c)));
-    end
-  end
-
-  function automatic backlog_t shifted(input backlog_t backlog, input ltime_t shift);
-    logic signed [BACKLOG_W+9:0] sum;
-    sum = $signed({10'b0, backlog}) + $signed(shift) * 80 - $signed({10'b0, PERIOD_UNITS});
-    if (sum < 0) return '0;
-    if (sum > $signed({10'b0, {BACKLOG_W{1'b1}}})) return '1;
-    return backlog_t'(sum);
-  endfunction
-
-  // Backlog drains by one core period a cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_backlog <= '0;
-      ctx_hold    <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NUM_CTX; c++) begin
-        if (charge_valid_s4 && (charge_ctx_s4 == ctx_t'(c))) begin
-          ctx_backlog[c] <= charged_backlog;
-        end else if ((c < UPLINK_CTX_BASE) && ((c % 2) == 1) && putback_restored[c/2]) begin
-          ctx_backlog[c] <= '0;
-        end else if (shift_taken[c]) begin
-          ctx_backlog[c] <= shifted(ctx_backlog[c], shift_ns[c]);
-        end else begin
-          ctx_backlog[c] <= (ctx_backlog[c] > PERIOD_UNITS) ? (ctx_backlog[c] - PERIOD_UNITS) : '0;
-        end
-        if (deq_fire && (serve_ctx == ctx_t'(c))) begin
-          ctx_hold[c] <= HOLD_CYCLES;
-        end else if (ctx_hold[c] != '0) begin
-          ctx_hold[c] <= ctx_hold[c] - 1'b1;
-        end
-      end
-    end
-  end
 
 endmodule

@@ -3,6 +3,9 @@
 ../../../rtl/core/ptl_eqm.sv
 -F ../../../rtl/core/gate.f
 ../../../rtl/core/ptl_sched_putback.sv
+../../../rtl/core/ptl_sched_window.sv
+../../../rtl/core/ptl_sched_backlog.sv
+../../../rtl/core/ptl_sched_late.sv
 ../../../rtl/core/ptl_sched.sv
 -F ../../checkers/common_chk.f
 ../../checkers/ptl_eqm_chk.sv

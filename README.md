@@ -142,7 +142,7 @@ the sign-off document), unless the row names another run.
 | Layout, unit by unit | 24 blocks routed to GDS with no router DRC violation and no negative slack at either corner, each whole or, for the FDB, statistics, buffer manager and queue manager, at the reduced sizes of the sign-off document. The scheduler was laid out whole on the first tree of the last fixes (468,651 cells, setup slack 60.8 ps at the slow corner, hold slack 10.6 ps at the fast corner, 2.6 ps of setup slack after the clock tree), and not on their final tree. The MAC and the host port changed in the last fixes and their latest layouts are of earlier RTL (see Known issues). The sign-off document names the commit of each layout | no violation at 320 and 156.25 MHz | `make pnr` |
 | Equivalence of routed netlists | 22 blocks proved with the x of the reference matched, among them the queue manager and egress on the final tree of the last fixes. The credit manager's routed netlist gives no answer in 30 minutes, and the proof of the scheduler's latest layout was not run | every block | `make pnr` |
 | Equivalence of synthesized netlists, current RTL | queue manager (`DESC_DEPTH=1024`) proved with x matched in 110 s, egress in 51 s, with no read past the end of an array left in either | every block | `make eqcheck-synth PNR_BLOCKS="eqm egress"` |
-| Equivalence of the scheduler in parts, current RTL | the gate unit with its shapers as a black box, the shapers, and the rest with the gate unit as a black box, every part at full size and proved with x matched, the longest (the gate unit) in 1,344 s, 28.8 minutes in all with synthesis. The whole scheduler gave no answer in 60 minutes | every block | `make eqcheck-split PNR_BLOCKS=sched` |
+| Equivalence of the scheduler in parts | the gate unit with its shapers as a black box, the shapers, and the rest with the gate unit as a black box, every part at full size and proved with x matched, the longest (the gate unit) in 1,344 s, 28.8 minutes in all with synthesis. The whole scheduler gave no answer in 60 minutes. Not rerun since the window fit changed and the scheduler and the gate port were split into sub-units, which fall inside the same three parts | every block | `make eqcheck-split PNR_BLOCKS=sched` |
 | Equivalence of the credit manager in parts | its three sub-units proved alone and the rest with them as black boxes, every part with x matched, the longest (`ptl_credit_tx`) in 209 s, 6.3 minutes in all with synthesis | every block | `make eqcheck-split PNR_BLOCKS=credit` |
 | Netlist simulation from X | the whole hub netlist (1,700,987 cells, each unit synthesized once per parameter set) passes `hub_smoke` (seed 1) and `hub_fcs_errors` (seed 8) with every control output known after reset, on the release tree `e3b2422` with the FRER input change and the banked link crossing FIFO of `01b2602` | the whole hub | `make gatesim` (settings in `tools/README.rst`) |
 | Mutants | 30 of 30 rows killed by their catching tests, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
