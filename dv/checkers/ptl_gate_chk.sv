@@ -135,7 +135,7 @@ bind ptl_sched ptl_gate_chk gate_chk (
     .dispatch_valid_s3     (dispatch_valid_s3),
     .gated_s3              (gated_s3),
     .no_close_s3           (u_window.no_close_s3),
-    .open_offset           (open_offset),
+    .open_offset           (u_window.open_offset),
     .open_lagged           (u_window.open_lagged),
     .latest_lagged         (u_window.latest_lagged),
     .span                  (u_window.span),

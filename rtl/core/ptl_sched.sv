@@ -194,7 +194,7 @@ module ptl_sched
   logic                                             late_s3;
   backlog_t                                         backlog_s3;
   backlog_t                                         wire_units;
-  logic        [                 NS_W-1:0]          open_offset;
+  logic        [              BACKLOG_W:0]          open_units;
   dispatch_t                                        dispatch_s3;
   logic                                             serve_late;
 
@@ -539,7 +539,7 @@ module ptl_sched
       .late_s3          (late_s3),
       .backlog_s3       (backlog_s3),
       .wire_units       (wire_units),
-      .open_offset      (open_offset),
+      .open_units       (open_units),
       .dispatch_s3      (dispatch_s3),
       .charge_valid     (charge_valid),
       .charge           (charge),
@@ -681,7 +681,7 @@ module ptl_sched
       .gated_s3         (gated_s3),
       .backlog_s3       (backlog_s3),
       .wire_units       (wire_units),
-      .open_offset      (open_offset),
+      .open_units       (open_units),
       .restored         (putback_restored),
       .shift_valid      (shift_valid),
       .shift_ns         (shift_ns),

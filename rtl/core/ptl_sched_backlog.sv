@@ -25,7 +25,7 @@ module ptl_sched_backlog
     input logic                 gated_s3,
     input logic [BACKLOG_W-1:0] backlog_s3,
     input logic [BACKLOG_W-1:0] wire_units,
-    input logic [     NS_W-1:0] open_offset,
+    input logic [  BACKLOG_W:0] open_units,
 
     // Put-back of a preemptable link context
     input logic [NUM_LINKS-1:0] restored,
@@ -94,7 +94,7 @@ module ptl_sched_backlog
       charge_ctx_s4   <= ctx_s3;
       charge_units_s4 <= wire_units;
       charge_base_s4  <= {1'b0, backlog_s3} - CHARGE_DRAIN;
-      charge_open_s4  <= (BACKLOG_W + 1)'(open_offset) * 80 - CHARGE_DRAIN;
+      charge_open_s4  <= open_units - CHARGE_DRAIN;
       charge_gated_s4 <= gated_s3;
     end
   end

@@ -50,7 +50,7 @@ module ptl_sched_window
     output logic                      late_s3,
     output logic      [BACKLOG_W-1:0] backlog_s3,
     output logic      [BACKLOG_W-1:0] wire_units,
-    output logic      [     NS_W-1:0] open_offset,
+    output logic      [  BACKLOG_W:0] open_units,
     output dispatch_t                 dispatch_s3,
 
     // Shaper charge and give-back
@@ -227,6 +227,7 @@ module ptl_sched_window
   end
 
   // A gated frame waits for its gate when that opens after the projection
+  logic [      NS_W-1:0] open_offset;
   rel_t                  open_lagged;
   rel_t                  latest_lagged;
   logic [WIN_SPAN_W-1:0] span;
@@ -252,6 +253,9 @@ module ptl_sched_window
       span = WIN_SPAN_W'((NS_W'(latest_lagged) - open_offset) >> WIN_UNIT_SHIFT);
     end
   end
+
+  // The window opens within the horizon, so its offset fits the backlog
+  assign open_units = (BACKLOG_W + 1)'(open_offset) * 80;
 
   // Nanoseconds wrap at one second, and the seconds bit follows
   always_comb begin

@@ -165,6 +165,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 |---|---|
 | `hub_pool_thresh_live` | A hang. The test rewrites ingress reservations of random pairs to random values (0 to 2,000 cells, exponent 0 to 15) under traffic. On list seed 83 the reservations of all classes come to more than the buffer, so the shared pool left after the unused reservations is empty and link 4 class 2 may grow only to its own reservation of 11 cells. Its endpoint sends a packet only with credit for every cell, and its head packet of 1,399 bytes needs 22, so it waits for good with every cell of the buffer free, and 8 frames of link 4 are never sent. A floor of 24 cells (one tagged frame of 1,522 bytes) on what a hold class may be granted ends the wait, and was tried, but it was not taken in because the credit unit tests' own model and directed cases expect the grant to stop at the reservation plus the share and need the same rule first. The same wait can follow from a fan-out so high that a class's descriptor share is below one long packet. |
 | `hub_saturation_2`, `hub_saturation_pool_2`, `hub_saturation_6`, `hub_saturation_10` | The drain at the end of these saturation runs (seeds 38, 38, 42 and 46) does not finish in the test's 2 ms window. No unit holds a queue. A trace of seed 38 showed endpoint link 5 sending back to back for the whole drain, 771 copies and 2,071.5 us of projected wire time in 2,068.7 us from 1.10 ms to 3.17 ms, with class 0 served last by strict priority, so about 2.07 ms of this one 2.5 Gb/s link's wire time was queued when traffic stopped. Hold classes are never dropped for space at egress, and the endpoints of the test keep sending what they were offered after traffic stops, so the window is shorter than the backlog that the specification allows at these loads. The scheduler's service and report bounds held in every traced run. The pool check of `hub_saturation_pool_2` held in every cycle (lowest 115 cells and 2,999 descriptors unpromised). Seed 42 was not traced. Seed 46 passed on commit 49b2329 and stays listed. The drain window was not changed. |
+| `hub_late_swap` | Fails and is not in `dv/known_failures.txt`. Its list opens class 7 of link 0 for 276 ns, which was too short for a 60-byte packet while the fit check asked for its projected time plus 32 ns (257 + 32 ns at the check). The check now asks for 14 ns on a link, so the packet fits a 276 ns window, is sent instead of being dropped as late, and the test reports it as leaving through that window and the queued packets behind it as leaving before the swap. The test's window is unchanged. |
 | `hub_reset_core`, `hub_recovery` | Listed because they failed in an earlier Verilator run of `make coverage`. The causes found were fixed (`hub_reset_core` took grants and syncs of a link that is down after a core reset, and the copy that `hub_recovery` saw waiting at the cut uplink now counts as `DROP_PORT_DOWN`, as the specification says), and both pass in the simulator. Neither was rerun in Verilator on the current tree, and an entry leaves the list only when both simulators pass it. |
 | Coverage not measured on the release tree | `make coverage` stays outside CI, because the rest of CI took 22 minutes on an idle 8-core machine and coverage adds an estimated 25 to 30 minutes there and about 80 on a 2-core machine, against the 120 minutes of a CI run. Its run on commit bd98269 took 107 minutes on 8 cores at a load average of 73 and gave no usable result: the hub testbench did not build in Verilator (a method call on an array slice in the pool tests, fixed since), so no top-level test ran, none of the 95 cover bins has data, and the 97.9% of lines and 96.3% of branches it printed leave out every file that only the hub instantiates. `gate_x`, `sched` and the three ring tests hit its 1,800 s wall-clock limit under that load. The last complete run, on a tree from before this release's changes, gave 98.6% of the lines and 97.1% of the branches and hit 57 of the 95 bins. No coverage figure stands for the release tree. |
 | Cover points | The uplink FIFO overflow bins (`uplink_fifo_overflow`, `drops.fifo_overflow`, `error_kinds.fifo_overflow`) and `ERR_LEAK` (`error_kinds.leak`) cannot be reached from the ports, and the cover module gives the reason next to each. A FRER reset by a frame and one by the sweep can both happen, but no test can aim at either. Every other bin can be reached from the ports, and tests were written for most of the bins that the last complete run missed, but no coverage run has counted them. |
