@@ -518,9 +518,11 @@ endtask
 // window.
 localparam int unsigned WIDE_WINDOW_NS = 1_000;
 
+// With +late_window_ns the narrow window takes that length instead.
 task automatic test_late_swap();
   logic            [7:0] gates      [] = '{8'h7F, 8'hFF};
-  int unsigned           narrow     [] = '{LATE_CYCLE_NS - LATE_WINDOW_NS, LATE_WINDOW_NS};
+  int unsigned           narrow_ns;
+  int unsigned           narrow     [];
   int unsigned           wide       [] = '{LATE_CYCLE_NS - WIDE_WINDOW_NS, WIDE_WINDOW_NS};
   longint unsigned       late_before;
   longint unsigned       late_narrow;
@@ -530,6 +532,8 @@ task automatic test_late_swap();
   tb_frame               kept       [$];
   tb_frame               frame;
 
+  if (!$value$plusargs("late_window_ns=%d", narrow_ns)) narrow_ns = LATE_WINDOW_NS;
+  narrow = '{LATE_CYCLE_NS - narrow_ns, narrow_ns};
   for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h00);
   learn_stations();
   gate_load(0, gates, narrow, LATE_CYCLE_NS, 0, 0);
@@ -549,7 +553,8 @@ task automatic test_late_swap();
   drop_count(0, DROP_LATE, late_narrow);
   foreach (dropped[i])
     if (egress_start.exists({32'(0), dropped[i].id}))
-      tb_error($sformatf("link 0: frame %0d left through a 276 ns window", dropped[i].id));
+      tb_error($sformatf("link 0: frame %0d left through a %0d ns window", dropped[i].id,
+                         narrow_ns));
   if (late_narrow - late_before != longint'(dropped.size()))
     tb_error($sformatf("link 0: %0d of %0d packets longer than their window counted late",
                        late_narrow - late_before, dropped.size()));
@@ -593,8 +598,9 @@ task automatic test_late_swap();
       tb_error($sformatf("link 0: frame %0d starts %0.1f ns into the cycle, gate opens at %0d",
                          kept[i].id, phase, LATE_CYCLE_NS - WIDE_WINDOW_NS));
   end
-  $display("late swap: %0d of %0d dropped under the 276 ns window, %0d more after the swap was armed, %0d sent",
-           late_narrow - late_before, dropped.size(), late_after - late_narrow, kept.size());
+  $display("late swap: %0d of %0d dropped under the %0d ns window, %0d more after the swap was armed, %0d sent",
+           late_narrow - late_before, dropped.size(), narrow_ns, late_after - late_narrow,
+           kept.size());
   if (late_after != late_narrow) tb_error("link 0: packets dropped late after the swap was armed");
   reg_write(gcl_reg(0, GCL_CTRL), 0);
 endtask
