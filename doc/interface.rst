@@ -770,8 +770,8 @@ Flow control and admission
 Each class of each port is a drop class or a hold class (``hold_classes``). A copy to a drop class is dropped for space (``DROP_NO_SPACE``) when its egress queue uses more cells than its egress reservation plus alpha times the free cells that are not promised. A hold class is never dropped for space at egress. It is held at ingress instead:
 
 * An endpoint link holds a class by credit. The hub grants credit to a hold class of endpoint p only while the cells of (p, class) in use plus the credit outstanding stay below its ingress reservation plus alpha times the unpromised free cells. Every grant promises its cells, and its descriptors at the port's fan-out, to that class, and drop classes and uplinks see only unpromised cells and descriptors. A drop class of an endpoint is granted its credit window (credit window, DATA3) whenever the cells come in, and its frames may be dropped for space.
-  The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. A hold class is granted up to its ingress reservation plus alpha times the pool that is left after the unused reservations of all classes, less the cells it has in use and outstanding. The pool here is the unpromised cells less the 128-cell margin. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so the host, the uplinks and the drop classes find cells and descriptors even when every endpoint holds its credit (see Unpromised pool). A drop class is granted up to its credit window.
-  The descriptors a hold class promises (see Unpromised pool) stay within the unpromised descriptors less 1,536, and within an equal share of the free descriptors less 1,536, promised or not, divided by the number of hold classes of all endpoint links rounded up to a power of two. For example, with 8,192 free descriptors and 48 hold classes the share is 6,656 / 64 = 104 descriptors, so a class at fan-out 2 holds at most 52 cells of credit. The shares together never exceed the descriptors the grants may promise, so a class visited late in the scan still finds its share of descriptors while earlier classes hold theirs. The ingress reservations of the hold classes are kept in cells but not in descriptors.
+  The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. Every hold class has a floor E, which is its ingress reservation or 24 cells (``LONG_PACKET_CELLS``, one tagged 1,522-byte frame), whichever is more. A hold class is granted up to E plus alpha times the shared pool, less the cells it has in use and outstanding. The shared pool is the unpromised cells less the 128-cell margin, less the unused floors of all hold classes, where the unused floor of a class is E less its cells in use and outstanding when that is positive. A grant takes a class past its own floor only by what the shared pool holds above 136 cells (the floor guard), so credit above the floors never uses the unused floors of other classes, however large alpha is. The floor guard covers what can take unpromised cells after the grant is decided or what the counts of the decision do not yet show: the head cells of the 19 ingress contexts, the 112 credited cells between a link's check and its contexts (see Unpromised pool), and 5 cells for the age of the counts. Every grant also stays within the unpromised cells less 128. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so the host, the uplinks and the drop classes find cells and descriptors even when every endpoint holds its credit (see Unpromised pool). A drop class is granted up to its credit window.
+  Every hold class also has a descriptor floor F of 24 cells times its fan-out (``PORT_FANOUT``). The descriptors a hold class promises (see Unpromised pool) stay within F plus an equal share of what the floors leave, and within the unpromised descriptors less 1,536. The share is the free descriptors less 1,536, promised or not, less the sum of F over the hold classes of all endpoint links, divided by the number of those hold classes rounded up to a power of two, and it is zero when the floors take it all. A grant is the largest number of cells whose descriptors at the class's exact fan-out fit both limits. For example, with 8,192 free descriptors and 48 hold classes at fan-out 2, the floors take 48 x 48 = 2,304 descriptors, the share is (6,656 - 2,304) / 64 = 68, and a class holds at most (48 + 68) / 2 = 58 cells of credit. At fan-out 10 a class with 250 descriptors of room can hold 25 cells of credit, where a fan-out rounded up to 16 would give it 15. The floors and shares together never exceed the descriptors the grants may promise when the floors fit, so a class visited late in the scan still finds them while earlier classes hold theirs. The ingress reservations of the hold classes are kept in cells but not in descriptors.
   A window written below the credit outstanding of a drop class takes nothing back. The class is granted again once its outstanding credit is below the new window. One grant of the link decided before the write command may still reach the link after it.
 * The host port holds by lowering ``s_axis_tready``, also inside a frame. The host has no credit, so its frames may use only unpromised cells and descriptors. Its context takes cells under the rule for takes without credit (see Unpromised pool), and it takes no new cell while 1,288 or fewer free descriptors are unpromised. The host then waits until egress has freed more. A host frame is never cut for space.
   Descriptors are taken only when admission hands out the copies, so the host's descriptor hold must cover every host frame that already has its cells when the hold is raised, on top of the descriptor margin (1,088) below which no copy without credit is admitted. Up to 20 such frames can be on their way (two in the host context, eight in the stream filter, eight in the recovery queue, one in admission and one whose counts are still a cycle old), each with at most 10 copies, which gives 1,088 + 200 = 1,288.
@@ -779,6 +779,30 @@ Each class of each port is a drop class or a hold class (``hold_classes``). A co
 * The uplinks have no flow control. Their frames take cells from the unpromised pool while they are received and are cut and dropped for space when the pool is at its margin. At admission they are checked against their ingress reservation and dropped for space when it is used up.
 
 The reservations of the uplinks, the host and the drop classes are threshold floors only. They are not set aside from what the grants may promise, and a frame within its reservation is still cut when the unpromised pool is at its margin. Setting them aside would take most of the buffer at the reset values (88 egress pairs of 64 cells and 16 uplink pairs of 128 cells come to 7,680 cells). The unused reservations of the hold classes are kept out of the dynamic share of the grants, as described above, but the grants do not set them aside either.
+
+Every hold class with a packet of up to 1,522 bytes waiting is granted credit for the whole packet once the hub's other traffic has left, whatever the other classes hold as idle credit, if the settings of all endpoint links keep both sums below within their limits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Sum over the hold classes of all endpoint links
+     - Limit
+     - Reason
+   * - Cell floors E
+     - 8,045 cells
+     - 8,192 cells less the 128-cell margin and less the head cells that the 19 ingress contexts hold while idle
+   * - Descriptor floors F
+     - 6,656 descriptors
+     - 8,192 descriptors less the 1,536 the grants never promise
+
+Below a class's floor a grant takes unpromised cells and unused floor alike, so the unpromised cells less the margin never fall further below the sum of the unused floors than they were. Above the floors a grant leaves the floor guard in the shared pool. When the hub is idle, the unpromised cells less the margin are therefore at least the sum of the unused floors, which covers the 24 cells of each waiting class. In descriptors, every class holds at most F plus its share, and these come to at most the 6,656 descriptors that are free at idle less 1,536. For example, 64 hold classes with reservations up to 24 cells (1,536 cells) at fan-out 4 (64 x 96 = 6,144 descriptors) are within both limits. At the reset reservation of 128 cells at most 62 hold classes fit (7,936 cells), and at fan-out 10 only 27 hold classes do (6,480 descriptors).
+
+The grant scan adds up both sums over each pass of all 64 pairs (128 core cycles) and checks them at its end. A pass whose sums are past either limit raises ``ERR_CONFIG`` (``ERR_STATUS`` bit 15, with first-error capture, see Interrupts and first error). Every such pass raises it, so the bit is set again after a clear while the settings stay outside. A setting written during a pass is seen in full by the next pass, so the error follows within 256 core cycles. Outside the limits the hub still grants every hold class up to its floor whenever the unpromised cells less 128 and the unpromised descriptors less 1,536 have room for it. A waiting packet is then sent once traffic stops, unless idle credit of other classes holds what it needs.
+
+The guarantee covers credit granted under settings within the limits. The hub never takes back credit, so a write that raises a reservation or makes a drop class a hold class while other classes hold credit above their floors can leave the new floor short. The guarantee holds again once that credit has been used or its link re-synced without state. A fan-out lowered under traffic likewise keeps the descriptors promised at the old fan-out until the credit comes back.
+
+The unused floors are summed over two register stages, so a decision sees them two cycles old. The sum of the descriptor floors used for the share is the one of the last complete pass, so it is up to 256 core cycles old.
 
 Unpromised pool
 ~~~~~~~~~~~~~~~
@@ -1298,6 +1322,8 @@ Interrupts and first error
 Every error event sets the sticky bit of its kind in ``ERR_STATUS``. ``irq`` is high while any bit of ``ERR_STATUS`` that is also set in ``ERR_ENABLE`` is set. It is a level output in the APB clock domain. The first error after the capture was cleared fills ``ERR_FIRST`` and ``ERR_FIRST_INDEX``, which then hold until software writes 1 to ``ERR_FIRST.valid``. Bit k of ``ERR_STATUS`` belongs to the error kind with code k in ``err_kind_e``.
 
 A port raises ``ERR_PORT_DOWN`` each time bit 0 (up) of its ``PORT_STATUS`` falls, whatever the cause: loss of the PCS or PHY, a port reset, a re-sync of an endpoint link or a fault on an uplink. The error carries the port, and ``ERR_FIRST_INDEX`` reads 0 for it. Ports that go down together raise one error each, lowest port first, and a port that goes down again before its error is raised raises it once. A core reset raises nothing.
+
+The credit manager raises ``ERR_CONFIG`` at the end of every grant pass whose sums of floors are past their limits (see Flow control and admission). The error carries port 0, and ``ERR_FIRST_INDEX`` reads bit 0 set when the cell floors are past 8,045 cells and bit 1 set when the descriptor floors are past 6,656 descriptors.
 
 .. list-table::
    :header-rows: 1
