@@ -770,44 +770,46 @@ Flow control and admission
 Each class of each port is a drop class or a hold class (``hold_classes``). A copy to a drop class is dropped for space (``DROP_NO_SPACE``) when its egress queue uses more cells than its egress reservation plus alpha times the free cells that are not promised. A hold class is never dropped for space at egress. It is held at ingress instead:
 
 * An endpoint link holds a class by credit. The hub grants credit to a hold class of endpoint p only while the cells of (p, class) in use plus the credit outstanding stay below its ingress reservation plus alpha times the unpromised free cells. Every grant promises its cells, and its descriptors at the port's fan-out, to that class, and drop classes and uplinks see only unpromised cells and descriptors. A drop class of an endpoint is granted its credit window (credit window, DATA3) whenever the cells come in, and its frames may be dropped for space.
-  The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. Every hold class has a floor E, which is its ingress reservation or 24 cells (``LONG_PACKET_CELLS``, one tagged 1,522-byte frame), whichever is more. A hold class is granted up to E plus alpha times the shared pool, less the cells it has in use and outstanding. The shared pool is the unpromised cells less the 128-cell margin, less the unused floors of all hold classes, where the unused floor of a class is E less its cells in use and outstanding when that is positive. A grant takes a class past its own floor only by what the shared pool holds above 136 cells (the floor guard), so credit above the floors never uses the unused floors of other classes, however large alpha is. The floor guard covers what can take unpromised cells after the grant is decided or what the counts of the decision do not yet show: the head cells of the 19 ingress contexts, the 112 credited cells between a link's check and its contexts (see Unpromised pool), and 5 cells for the age of the counts. Every grant also stays within the unpromised cells less 128. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so the host, the uplinks and the drop classes find cells and descriptors even when every endpoint holds its credit (see Unpromised pool). A drop class is granted up to its credit window.
-  Every hold class also has a descriptor floor F of 24 cells times its fan-out (``PORT_FANOUT``). The descriptors a hold class promises (see Unpromised pool) stay within F plus an equal share of what the floors leave, and within the unpromised descriptors less 1,536. The share is the free descriptors less 1,536, promised or not, less the sum of F over the hold classes of all endpoint links, divided by the number of those hold classes rounded up to a power of two, and it is zero when the floors take it all. A grant is the largest number of cells whose descriptors at the class's exact fan-out fit both limits. For example, with 8,192 free descriptors and 48 hold classes at fan-out 2, the floors take 48 x 48 = 2,304 descriptors, the share is (6,656 - 2,304) / 64 = 68, and a class holds at most (48 + 68) / 2 = 58 cells of credit. At fan-out 10 a class with 250 descriptors of room can hold 25 cells of credit, where a fan-out rounded up to 16 would give it 15. The floors and shares together never exceed the descriptors the grants may promise when the floors fit, so a class visited late in the scan still finds them while earlier classes hold theirs. The ingress reservations of the hold classes are kept in cells but not in descriptors.
+  The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. Every hold class has a floor E, which is its ingress reservation or 24 cells (``LONG_PACKET_CELLS``, one tagged 1,522-byte frame), whichever is more. A hold class is granted up to E plus alpha times the shared pool, less the cells it has in use and outstanding. The shared pool is the unpromised cells less the 128-cell margin, less the unused floors of all hold classes, where the unused floor of a class is E less its cells in use and outstanding when that is positive. A grant takes a class past its own floor only by what the shared pool holds above 150 cells (the floor guard), so credit above the floors never uses the unused floors of other classes, however large alpha is. The floor guard covers cells that the counts of a decision show as free too early: the 112 credited cells between a link's check and its contexts (see Unpromised pool), the 30 cells of the longest frame, which are back on the free list before its free reaches the cells in use, and 8 cells that return to the free list while the unused floors are summed. The shared pool and the share are zero when the difference is negative. Every grant also stays within the unpromised cells less 128. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so the host, the uplinks and the drop classes find cells and descriptors even when every endpoint holds its credit (see Unpromised pool). A drop class is granted up to its credit window.
+  Every hold class also has a descriptor floor F of 24 cells times its fan-out (``PORT_FANOUT``). The descriptors a hold class promises (see Unpromised pool) stay within F plus an equal share of what the floors leave, and within the unpromised descriptors less 1,536. The share is the free descriptors less 1,536, promised or not, less the sum of F over the hold classes of all endpoint links, divided by the number of those hold classes rounded up to a power of two. When traffic leaves fewer free descriptors than the floors need, the floors are set aside and each class gets the free descriptors less 1,536 divided in the same way, so that a class visited late in the scan still finds some while earlier classes hold theirs. The floors fit again once the traffic has left. When the sum of F is past 6,656, so that the floors cannot fit even then, a class that has its share may also be granted the rest of its floor whenever the unpromised descriptors less 1,536 hold all of it. A hold class must have a fan-out of at least 1, because at fan-out 0 it promises no descriptors and nothing then keeps its credit from the cells the host and the uplinks need. A grant is the largest number of cells whose descriptors at the class's exact fan-out fit both limits. For example, with 8,192 free descriptors and 48 hold classes at fan-out 2, the floors take 48 x 48 = 2,304 descriptors, the share is (6,656 - 2,304) / 64 = 68, and a class holds at most (48 + 68) / 2 = 58 cells of credit. At fan-out 10 a class with 250 descriptors of room can hold 25 cells of credit, where a fan-out rounded up to 16 would give it 15. The floors and shares together never exceed the descriptors the grants may promise, so a class visited late in the scan still finds them while earlier classes hold theirs. The ingress reservations of the hold classes are kept in cells but not in descriptors.
   A window written below the credit outstanding of a drop class takes nothing back. The class is granted again once its outstanding credit is below the new window. One grant of the link decided before the write command may still reach the link after it.
 * The host port holds by lowering ``s_axis_tready``, also inside a frame. The host has no credit, so its frames may use only unpromised cells and descriptors. Its context takes cells under the rule for takes without credit (see Unpromised pool), and it takes no new cell while 1,288 or fewer free descriptors are unpromised. The host then waits until egress has freed more. A host frame is never cut for space.
   Descriptors are taken only when admission hands out the copies, so the host's descriptor hold must cover every host frame that already has its cells when the hold is raised, on top of the descriptor margin (1,088) below which no copy without credit is admitted. Up to 20 such frames can be on their way (two in the host context, eight in the stream filter, eight in the recovery queue, one in admission and one whose counts are still a cycle old), each with at most 10 copies, which gives 1,088 + 200 = 1,288.
-  The descriptors the grants keep back must exceed the host hold plus one grant (160 descriptors at 10 copies), or the host is held for good once every endpoint holds its credit. The 1,536 descriptors meet this (1,288 + 160 = 1,448).
+  The descriptors the grants keep back must exceed the host hold plus one grant (240 descriptors at fan-out 15), or the host is held for good once every endpoint holds its credit. The 1,536 descriptors meet this (1,288 + 240 = 1,528).
 * The uplinks have no flow control. Their frames take cells from the unpromised pool while they are received and are cut and dropped for space when the pool is at its margin. At admission they are checked against their ingress reservation and dropped for space when it is used up.
 
 The reservations of the uplinks, the host and the drop classes are threshold floors only. They are not set aside from what the grants may promise, and a frame within its reservation is still cut when the unpromised pool is at its margin. Setting them aside would take most of the buffer at the reset values (88 egress pairs of 64 cells and 16 uplink pairs of 128 cells come to 7,680 cells). The unused reservations of the hold classes are kept out of the dynamic share of the grants, as described above, but the grants do not set them aside either.
 
-Every hold class with a packet of up to 1,522 bytes waiting is granted credit for the whole packet once the hub's other traffic has left, whatever the other classes hold as idle credit, if the settings of all endpoint links keep both sums below within their limits.
+Every hold class with a packet of up to 1,522 bytes waiting is granted credit for the whole packet once the hub's other traffic has left and the ingress contexts have given back their spares (1 µs), whatever the other classes hold as idle credit, while both commitments below stay within their limits and every hold class has a fan-out of at least 1. The commitment of a hold class is its floor or its cells in use and outstanding, whichever is more, in cells, and its descriptor floor or its promised descriptors, whichever is more, in descriptors. A class that is no longer a hold class adds the cells and descriptors it still has promised.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 18 52
 
-   * - Sum over the hold classes of all endpoint links
+   * - Sum over all (link, class) pairs
      - Limit
      - Reason
-   * - Cell floors E
-     - 8,045 cells
-     - 8,192 cells less the 128-cell margin and less the head cells that the 19 ingress contexts hold while idle
-   * - Descriptor floors F
+   * - Cell commitments
+     - 8,064 cells
+     - 8,192 cells less the 128-cell margin
+   * - Descriptor commitments
      - 6,656 descriptors
      - 8,192 descriptors less the 1,536 the grants never promise
 
-Below a class's floor a grant takes unpromised cells and unused floor alike, so the unpromised cells less the margin never fall further below the sum of the unused floors than they were. Above the floors a grant leaves the floor guard in the shared pool. When the hub is idle, the unpromised cells less the margin are therefore at least the sum of the unused floors, which covers the 24 cells of each waiting class. In descriptors, every class holds at most F plus its share, and these come to at most the 6,656 descriptors that are free at idle less 1,536. For example, 64 hold classes with reservations up to 24 cells (1,536 cells) at fan-out 4 (64 x 96 = 6,144 descriptors) are within both limits. At the reset reservation of 128 cells at most 62 hold classes fit (7,936 cells), and at fan-out 10 only 27 hold classes do (6,480 descriptors).
+With no other traffic the cell commitments are 8,064 less the shared pool, so a waiting class finds its unused floor unpromised exactly when the shared pool is zero or more. Grants below a floor take unpromised cells and unused floor alike, and grants above the floors leave the floor guard in the shared pool, so grants never take the commitments past 8,064. The descriptor ceilings of the hold classes add up to at most the free descriptors less 1,536, so the grants never take the descriptor commitments past 6,656 either. Only writes raise the commitments past their limits: a raised reservation or fan-out, a new hold class, or a hold class made a drop class while it still holds a promise. The hub never takes back credit it has granted, so such a state lasts until the endpoints use their credit or their links re-sync without state.
 
-The grant scan adds up both sums over each pass of all 64 pairs (128 core cycles) and checks them at its end. A pass whose sums are past either limit raises ``ERR_CONFIG`` (``ERR_STATUS`` bit 15, with first-error capture, see Interrupts and first error). Every such pass raises it, so the bit is set again after a clear while the settings stay outside. A setting written during a pass is seen in full by the next pass, so the error follows within 256 core cycles. Outside the limits the hub still grants every hold class up to its floor whenever the unpromised cells less 128 and the unpromised descriptors less 1,536 have room for it. A waiting packet is then sent once traffic stops, unless idle credit of other classes holds what it needs.
+For example, 64 hold classes reserved at up to 24 cells (1,536 cells) and at fan-out 4 (64 x 96 = 6,144 descriptors) are within both limits. At the reset reservation of 128 cells at most 63 hold classes fit (8,064 cells), and at fan-out 10 only 27 hold classes do (6,480 descriptors). Software should therefore write reservations and fan-outs before it sets ``hold_classes``, and lower values before it raises others. Reservations and fan-outs may be written in the other order only while no commitment can pass its limit.
 
-The guarantee covers credit granted under settings within the limits. The hub never takes back credit, so a write that raises a reservation or makes a drop class a hold class while other classes hold credit above their floors can leave the new floor short. The guarantee holds again once that credit has been used or its link re-synced without state. A fan-out lowered under traffic likewise keeps the descriptors promised at the old fan-out until the credit comes back.
+The credit manager sums both commitments and the descriptor floors of the hold classes in two register stages, every cycle, and checks for a hold class at fan-out 0. It raises ``ERR_CONFIG`` (``ERR_STATUS`` bit 15, with first-error capture, see Interrupts and first error) in the cycle a sum passes its limit or a hold class at fan-out 0 appears, and again only after that condition has ended. Outside the limits the hub still grants every hold class up to its floor whenever the unpromised cells less 128 and the unpromised descriptors less 1,536 have room for the rest of it. A waiting packet is then sent once traffic stops, unless idle credit of other classes holds what it needs. For example, 64 hold classes at fan-out 10 each get 104 descriptors (10 cells) of the 6,656, and the one class that then finds 140 of the remaining 256 descriptors unpromised is granted the rest of its floor.
 
-The unused floors are summed over two register stages, so a decision sees them two cycles old. The sum of the descriptor floors used for the share is the one of the last complete pass, so it is up to 256 core cycles old.
+The guarantee has two conditions that the hub cannot see. The endpoint's receive space for a hold class must be at least 24 cells, or the endpoint clamps the grants and never sends a long packet. A hold class that takes packets longer than 1,522 bytes (``MAX_FRAME`` raised) needs a reservation of at least their cells, and at a fan-out above 0 such a packet also needs its descriptors from the share, because the descriptor floor covers 24 cells only.
+
+The sums that the grants and the check use are two cycles old, and the promised descriptors of a pair are cut to its promised cells times its present fan-out at each visit of the scan.
 
 Unpromised pool
 ~~~~~~~~~~~~~~~
 
-The promised cells are counted per (link, class). A grant adds its cells when the class is a hold class at the time of the grant, and the link's reports of cells received for that class take them away again, down to zero. The promised descriptors are counted in the same way: a grant adds its cells times the class's fan-out at the time of the grant, a report takes away its cells times the fan-out at the time of the report, and a class whose promised cells reach zero has no promised descriptors left either. A re-sync without state clears both counts of the link. So a write of ``hold_classes`` or ``PORT_FANOUT`` changes later grants and reports only, never a promise already made. For example, a drop class that becomes a hold class brings none of its outstanding credit into the promise, and a class whose fan-out is raised from 2 to 4 keeps the descriptors it promised at 2 and gives them back as its credit comes back. The unpromised cells are the free cells less the promised cells, and the unpromised descriptors are the free descriptors less the promised descriptors. From ``init_done`` on, in every core cycle and under any traffic, the free cells are at least the promised cells and the free descriptors at least the promised descriptors.
+The promised cells are counted per (link, class). A grant adds its cells when the class is a hold class at the time of the grant, and the link's reports of cells received for that class take them away again, down to zero. The promised descriptors are counted in the same way: a grant adds its cells times the class's fan-out at the time of the grant, a report takes away its cells times the fan-out at the time of the report, and a class whose promised cells reach zero has no promised descriptors left either. A re-sync without state clears both counts of the link. So a write of ``hold_classes`` or ``PORT_FANOUT`` changes later grants and reports only, and it never raises a promise already made. For example, a drop class that becomes a hold class brings none of its outstanding credit into the promise, and a class whose fan-out is raised from 2 to 4 keeps the descriptors it promised at 2 and gives them back as its credit comes back. A lowered fan-out cuts the promised descriptors of the pair to its promised cells times the new fan-out at the next visit of the grant scan, when no report of the pair lands in that visit. A class whose fan-out is lowered from 10 to 2 with 55 cells promised thus keeps 110 descriptors and not 550. The unpromised cells are the free cells less the promised cells, and the unpromised descriptors are the free descriptors less the promised descriptors. From ``init_done`` on, in every core cycle and under any traffic, the free cells are at least the promised cells and the free descriptors at least the promised descriptors.
 
 Cells leave the free list while a frame is received, one ahead of the data: each ingress context holds the cell it fills and, while a frame is open, the one after it. A context also holds a head cell for its next frame while it is idle. Every cell is taken against the unpromised cells at the moment it is taken, as follows.
 
@@ -1323,7 +1325,7 @@ Every error event sets the sticky bit of its kind in ``ERR_STATUS``. ``irq`` is 
 
 A port raises ``ERR_PORT_DOWN`` each time bit 0 (up) of its ``PORT_STATUS`` falls, whatever the cause: loss of the PCS or PHY, a port reset, a re-sync of an endpoint link or a fault on an uplink. The error carries the port, and ``ERR_FIRST_INDEX`` reads 0 for it. Ports that go down together raise one error each, lowest port first, and a port that goes down again before its error is raised raises it once. A core reset raises nothing.
 
-The credit manager raises ``ERR_CONFIG`` at the end of every grant pass whose sums of floors are past their limits (see Flow control and admission). The error carries port 0, and ``ERR_FIRST_INDEX`` reads bit 0 set when the cell floors are past 8,045 cells and bit 1 set when the descriptor floors are past 6,656 descriptors.
+The credit manager raises ``ERR_CONFIG`` when the credit commitments pass their limits (see Flow control and admission). The error carries port 0. ``ERR_FIRST_INDEX`` reads bit 0 set when the cell commitments are past 8,064 cells, bit 1 set when the descriptor commitments are past 6,656 descriptors and bit 2 set when a hold class has fan-out 0.
 
 .. list-table::
    :header-rows: 1
