@@ -65,6 +65,7 @@ core/ptl_stats.sv
 core/ptl_credit_pkg.sv
 core/ptl_credit_window.sv
 core/ptl_credit_tx.sv
+core/ptl_credit_sums.sv
 core/ptl_credit_grant.sv
 core/ptl_credit.sv
 core/ptl_port_events.sv

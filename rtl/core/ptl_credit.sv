@@ -232,14 +232,16 @@ module ptl_credit
 
   // Hub grants toward the endpoints, and the restart marker that ends the
   // link's drop of copies charged before a re-sync without state
-  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0]      cfg_hold;
-  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0][3:0] cfg_fanout;
+  logic    [NUM_LINKS-1:0][NUM_CLASSES-1:0] cfg_hold;
+  fanout_t [NUM_LINKS-1:0][NUM_CLASSES-1:0] cfg_fanout;
+  logic                                     config_err_valid;
+  config_flags_t                            config_err_flags;
 
   always_comb begin
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
       cfg_hold[l] = cfg_credit_port[l].hold_classes;
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        cfg_fanout[l][c] = cfg_credit_fanout[l][4*c+:4];
+        cfg_fanout[l][c] = cfg_credit_fanout[l][FANOUT_W*c+:FANOUT_W];
       end
     end
   end
@@ -270,22 +272,29 @@ module ptl_credit
       .grant_evt      (credit_xing_evt),
       .grant_evt_ready(xing_credit_evt_ready),
       .hub_granted    (hub_granted),
-      .promised_cells (credit_admit_promised_cells),
-      .promised_desc  (credit_admit_promised_desc)
+      .promised_cells  (credit_admit_promised_cells),
+      .promised_desc   (credit_admit_promised_desc),
+      .config_err_valid(config_err_valid),
+      .config_err_flags(config_err_flags)
   );
 
   // Error reports. The first error of a link waits for its turn and later
-  // ones only count, since the status bit is sticky anyway.
-  logic      [NUM_LINKS-1:0]                err_pending;
-  err_kind_e [NUM_LINKS-1:0]                err_kind;
-  class_t    [NUM_LINKS-1:0]                err_class;
-  logic      [NUM_LINKS-1:0]                err_grant;
+  // ones only count, since the status bit is sticky anyway. The
+  // configuration error takes the last requester of the arbiter.
+  localparam int unsigned ERR_SOURCES = NUM_LINKS + 1;
+  localparam int unsigned CONFIG_SOURCE = NUM_LINKS;
+
+  logic          [ERR_SOURCES-1:0]                err_pending;
+  err_kind_e     [  NUM_LINKS-1:0]                err_kind;
+  class_t        [  NUM_LINKS-1:0]                err_class;
+  logic          [ERR_SOURCES-1:0]                err_grant;
+  config_flags_t                                  config_pending_flags;
   logic      [NUM_LINKS-1:0][PENDING_W-1:0] count_pending;
   logic      [NUM_LINKS-1:0]                count_request;
   logic      [NUM_LINKS-1:0]                count_grant;
 
   ptl_rr_arb #(
-      .N(NUM_LINKS)
+      .N(ERR_SOURCES)
   ) u_err_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -305,6 +314,21 @@ module ptl_credit
           err_pending[l] <= 1'b1;
         end
       end
+      if (config_err_valid) begin
+        err_pending[CONFIG_SOURCE] <= 1'b1;
+      end else if (err_grant[CONFIG_SOURCE]) begin
+        err_pending[CONFIG_SOURCE] <= 1'b0;
+      end
+    end
+  end
+
+  // A configuration error that meets a waiting one reports the flags of both
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      config_pending_flags <= '0;
+    end else if (config_err_valid) begin
+      config_pending_flags <= err_pending[CONFIG_SOURCE] && !err_grant[CONFIG_SOURCE] ?
+          config_pending_flags | config_err_flags : config_err_flags;
     end
   end
 
@@ -327,6 +351,9 @@ module ptl_credit
         if (err_grant[l]) begin
           credit_irq_err <= '{kind: err_kind[l], port: port_t'(l), index: 16'(err_class[l])};
         end
+      end
+      if (err_grant[CONFIG_SOURCE]) begin
+        credit_irq_err <= '{kind: ERR_CONFIG, port: '0, index: 16'(config_pending_flags)};
       end
     end
   end

@@ -1,15 +1,15 @@
 // Hub grants toward the endpoints. Each (link, class) pair keeps the hub's
 // cumulative grant count H and the credit still outstanding at the endpoint,
 // and a scan grants one pair every two cycles, at most a quantum at a time.
-// Hold classes get credit up to their reservation plus a dynamic share of the
-// pool left after the unused reservations, never beyond the unpromised free
-// cells less their margin, and drop classes up to a fixed window. The descriptors a hold class
-// promises at its fan-out stay within the unpromised descriptors and within
-// an equal part of the free descriptors for every hold class, so a class
-// visited late is never starved by the ones visited before it. Each grant
-// goes to the link as an increment and then a sync of the new total. The
-// cells and descriptors each hold-class grant promised are kept per pair,
-// taken back by the link's returns and reported to admission as promised.
+// Hold classes get credit up to their floor (reservation, at least one long
+// packet) plus a dynamic share of the pool left after the unused floors,
+// never beyond the unpromised free cells less their margin, and drop classes
+// up to a fixed window. The descriptors a hold class promises at its fan-out
+// stay within the unpromised descriptors and within its descriptor floor plus
+// an equal part of what the floors of all hold classes leave. Each grant goes
+// to the link as an increment and then a sync of the new total. The cells and
+// descriptors each hold-class grant promised are kept per pair, taken back by
+// the link's returns and reported to admission as promised.
 module ptl_credit_grant
   import ptl_pkg::*;
   import ptl_credit_pkg::*;
@@ -51,7 +51,7 @@ module ptl_credit_grant
 
     // Policy
     input logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] cfg_hold,
-    input logic [NUM_LINKS-1:0][NUM_CLASSES-1:0][3:0] cfg_fanout,
+    input fanout_t [NUM_LINKS-1:0][NUM_CLASSES-1:0] cfg_fanout,
     input threshold_t [NUM_PAIRS-1:0] cfg_threshold,
     input logic [NUM_PAIRS-1:0][WINDOW_W-1:0] cfg_window,
     input logic [CELL_W:0] free_cells,
@@ -64,7 +64,11 @@ module ptl_credit_grant
 
     output credit_t [NUM_PAIRS-1:0] hub_granted,
     output logic    [   CELL_W:0]   promised_cells,
-    output logic    [   DESC_W:0]   promised_desc
+    output logic    [   DESC_W:0]   promised_desc,
+
+    // Credit commitments past their limits, once on entry
+    output logic          config_err_valid,
+    output config_flags_t config_err_flags
 );
 
   localparam int unsigned ROOM_W = CREDIT_W + 8;
@@ -72,26 +76,24 @@ module ptl_credit_grant
   localparam int unsigned SHIFT_W = USE_W + 16;
   localparam int unsigned POOL_W = CELL_W + 9;
   localparam int unsigned DESC_POOL_W = DESC_W + 9;
-  localparam int unsigned FANOUT_SHIFT_W = 3;
   localparam int unsigned GRANT_W = WINDOW_W;
-  localparam int unsigned LINK_SUM_W = CREDIT_W + CLASS_W + 4;
-  localparam int unsigned TOTAL_W = LINK_SUM_W + LINK_W;
+  localparam int unsigned TOTAL_W = TOTAL_SUM_W;
+  localparam int unsigned QUANTUM_W = $clog2(QUANTUM + 1);
 
   typedef logic signed [ROOM_W-1:0] room_t;
+  typedef logic [QUANTUM_W-1:0] quantum_t;
 
-  // Cells whose descriptors at a fan-out fit in a given count, rounded down
-  // by dividing by the next power of two at or above the fan-out
-  function automatic logic [FANOUT_SHIFT_W-1:0] fanout_shift(input logic [3:0] fanout);
-    if (fanout > 4'd8) return 3'd4;
-    else if (fanout > 4'd4) return 3'd3;
-    else if (fanout > 4'd2) return 3'd2;
-    else if (fanout > 4'd1) return 3'd1;
-    else return 3'd0;
+  // Most cells, up to a quantum, whose descriptors at the exact fan-out fit
+  // in a room. The products are constants times the fan-out, so this is a
+  // row of comparators and not a divide.
+  function automatic quantum_t cells_within(input room_t room, input fanout_t fanout);
+    quantum_t count;
+    count = '0;
+    for (int unsigned j = 1; j <= QUANTUM; j++) begin
+      if (room >= room_t'(j) * room_t'(fanout)) count = quantum_t'(j);
+    end
+    return count;
   endfunction
-
-  localparam int unsigned PROMISE_DESC_W = CREDIT_W + 4;
-
-  typedef logic [PROMISE_DESC_W-1:0] promise_desc_t;
 
   // Per-pair state
   credit_t       [  NUM_PAIRS-1:0]            outstanding;
@@ -100,32 +102,42 @@ module ptl_credit_grant
   logic          [  NUM_PAIRS-1:0][USE_W-1:0] in_use;
   logic          [  NUM_PAIRS-1:0]            sync_dirty;
 
-  // Unpromised pool and the part of it not set aside for reservations
+  // Unpromised pool and the part of it not set aside for floors
   logic signed   [     POOL_W-1:0]            pool;
   logic signed   [     POOL_W-1:0]            grant_pool;
   logic signed   [     POOL_W-1:0]            shared_pool;
-  logic          [    TOTAL_W-1:0]            reserve_unused_s2;
+  logic signed   [     POOL_W-1:0]            spare_pool;
+  logic          [    TOTAL_W-1:0]            unused_total_s2;
+  logic          [    TOTAL_W-1:0]            floor_desc_total_s2;
   logic signed   [DESC_POOL_W-1:0]            desc_pool;
   logic          [    SHARE_W-1:0]            desc_share;
 
   assign pool = POOL_W'(free_cells) - POOL_W'(promised_cells);
   assign grant_pool = pool - POOL_W'(CELL_RESERVE);
-  assign shared_pool = grant_pool - POOL_W'(reserve_unused_s2);
+  assign shared_pool = grant_pool - POOL_W'(unused_total_s2);
+  assign spare_pool = shared_pool - POOL_W'(FLOOR_GUARD);
   assign desc_pool = DESC_POOL_W'(free_desc) - DESC_POOL_W'(promised_desc)
       - DESC_POOL_W'(DESC_RESERVE);
 
   // Equal descriptor share of every hold class: the free descriptors the
-  // grants may promise, promised or not, over the hold classes rounded up to
-  // a power of two. The shares together then never exceed what the grants
-  // may promise, so each class finds its own share unpromised.
+  // grants may promise, promised or not, less the descriptor floors of all
+  // hold classes, over the hold classes rounded up to a power of two. Floors
+  // and shares together then never exceed what the grants may promise, so
+  // each class finds its own unpromised. When traffic leaves fewer free
+  // descriptors than the floors need, the floors are dropped and the classes
+  // share all of them, so that a class late in the scan still gets some.
   localparam int unsigned HOLD_COUNT_W = PAIR_W + 1;
   localparam int unsigned HOLD_SHIFT_W = $clog2(PAIR_W + 1);
 
-  logic signed [ DESC_POOL_W-1:0] desc_grantable;
+  logic signed [     TOTAL_W:0] desc_grantable;
+  logic signed [     TOTAL_W:0] desc_above_floors;
+  logic                         desc_floors_fit;
+  logic                         desc_floors_past;
   logic        [HOLD_COUNT_W-1:0] hold_count;
   logic        [HOLD_SHIFT_W-1:0] hold_shift;
 
-  assign desc_grantable = DESC_POOL_W'(free_desc) - DESC_POOL_W'(DESC_RESERVE);
+  assign desc_grantable = (TOTAL_W + 1)'(free_desc) - (TOTAL_W + 1)'(DESC_RESERVE);
+  assign desc_above_floors = desc_grantable - (TOTAL_W + 1)'(floor_desc_total_s2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,9 +156,19 @@ module ptl_credit_grant
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_share <= '0;
+      desc_share       <= '0;
+      desc_floors_fit  <= 1'b0;
+      desc_floors_past <= 1'b0;
     end else begin
-      desc_share <= desc_grantable[DESC_POOL_W-1] ? '0 : SHARE_W'(desc_grantable >>> hold_shift);
+      desc_floors_fit  <= !desc_above_floors[TOTAL_W];
+      desc_floors_past <= floor_desc_total_s2 > TOTAL_W'(DESC_COMMIT_LIMIT);
+      if (!desc_above_floors[TOTAL_W]) begin
+        desc_share <= SHARE_W'(desc_above_floors >>> hold_shift);
+      end else if (!desc_grantable[TOTAL_W]) begin
+        desc_share <= SHARE_W'(desc_grantable >>> hold_shift);
+      end else begin
+        desc_share <= '0;
+      end
     end
   end
 
@@ -173,65 +195,103 @@ module ptl_credit_grant
     end
   end
 
-  // Reservation and dynamic share of the next pair, fetched in the cycle
-  // before its visit. Both come from one read of the entry, so a window
-  // write in between cannot pair an old reservation with a new alpha.
-  logic [  USE_W-1:0] scan_reserve;
+  // Floor and dynamic share of the next pair, fetched in the cycle before
+  // its visit. Both come from one read of the entry, so a window write in
+  // between cannot pair an old reservation with a new alpha. The spare is
+  // what a grant may take past the floor without touching the unused floors
+  // of other classes.
+  logic [  USE_W-1:0] scan_floor;
   logic [SHARE_W-1:0] scan_share;
+  logic [SHARE_W-1:0] scan_spare;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_reserve <= '0;
-      scan_share   <= '0;
+      scan_floor <= '0;
+      scan_share <= '0;
+      scan_spare <= '0;
     end else if (scan[0]) begin
       logic [SHIFT_W-1:0] scaled;
       scaled = (SHIFT_W'(shared_pool[POOL_W-1] ? '0 : shared_pool) << cfg_threshold[ahead_pair].alpha)
                >> ALPHA_EXP_ONE;
-      scan_reserve <= cfg_threshold[ahead_pair].reserve;
-      scan_share   <= (scaled >= SHIFT_W'({SHARE_W{1'b1}})) ? '1 : SHARE_W'(scaled);
+      scan_floor <= floor_cells(cfg_threshold[ahead_pair].reserve);
+      scan_share <= (scaled >= SHIFT_W'({SHARE_W{1'b1}})) ? '1 : SHARE_W'(scaled);
+      if (spare_pool[POOL_W-1]) begin
+        scan_spare <= '0;
+      end else if (spare_pool >= POOL_W'({SHARE_W{1'b1}})) begin
+        scan_spare <= '1;
+      end else begin
+        scan_spare <= SHARE_W'(spare_pool);
+      end
     end
   end
 
   // Stage 1: room of the pair from its counts, which may be two cycles old.
   // Returns only lower the outstanding count, so old counts grant less.
-  logic                       room_valid_s1;
-  pair_t                      room_pair_s1;
-  logic                       room_hold_s1;
-  room_t                      room_s1;
-  logic                       room_desc_limit_s1;
-  room_t                      room_desc_s1;
-  logic  [FANOUT_SHIFT_W-1:0] room_shift_s1;
-  logic                       scan_hold;
-  room_t                      scan_room;
-  logic  [               3:0] scan_fanout;
-  room_t                      scan_desc_room;
+  logic          room_valid_s1;
+  pair_t         room_pair_s1;
+  logic          room_hold_s1;
+  room_t         room_s1;
+  logic          room_desc_limit_s1;
+  quantum_t      room_desc_cells_s1;
+  quantum_t      room_floor_cells_s1;
+  room_t         room_floor_rest_s1;
+  fanout_t       room_fanout_s1;
+  logic          room_trim_valid_s1;
+  promise_desc_t room_trim_s1;
+  logic          scan_hold;
+  fanout_t       scan_fanout;
+  logic          scan_returned;
+  room_t         scan_used;
+  room_t         scan_room;
+  room_t         scan_desc_room;
+  room_t         scan_floor_rest;
+  promise_desc_t scan_trim;
 
   assign scan_hold = cfg_hold[scan_link][scan_class];
   assign scan_fanout = cfg_fanout[scan_link][scan_class];
+  assign scan_returned = return_valid[scan_link] && (return_class[scan_link] == scan_class);
+  assign scan_used = room_t'(in_use[scan_pair]) + room_t'(outstanding[scan_pair]);
 
-  // Descriptor room of a hold class in cells. Its fan-out times the credit
-  // outstanding must stay within its share, and the decision below keeps it
-  // within the unpromised descriptors. Without these the pairs together
-  // promise more descriptors than exist at fan-outs above one, and every
-  // copy from an uplink or the host finds none.
-  assign scan_desc_room = (room_t'(desc_share) - room_t'(promise_desc[scan_pair])) >>> fanout_shift(
-      scan_fanout
-  );
+  // A hold class grows to its floor plus its share, and past its floor by
+  // no more than the spare. A drop class grows to its window.
+  room_t scan_cap;
 
   always_comb begin
+    scan_cap = (room_t'(scan_floor) > scan_used) ? room_t'(scan_floor) - scan_used : '0;
+    scan_cap = scan_cap + room_t'(scan_spare);
     if (scan_hold) begin
-      scan_room = room_t'(scan_reserve) + room_t'(scan_share)
-                  - room_t'(in_use[scan_pair]) - room_t'(outstanding[scan_pair]);
+      scan_room = room_t'(scan_floor) + room_t'(scan_share) - scan_used;
+      if (scan_cap < scan_room) scan_room = scan_cap;
     end else begin
       scan_room = room_t'(cfg_window[scan_pair]) - room_t'(outstanding[scan_pair]);
     end
   end
 
+  // Descriptor room of a hold class, its floor and share less what it has
+  // promised. Without it the pairs together promise more descriptors than
+  // exist at fan-outs above one, and every copy from an uplink or the host
+  // finds none.
+  assign scan_desc_room = (desc_floors_fit ? room_t'(floor_desc(scan_fanout)) : '0)
+      + room_t'(desc_share) - room_t'(promise_desc[scan_pair]);
+
+  // Rest of the descriptor floor. Where the floors could not fit even in an
+  // idle hub, a class that has its share may still be granted the rest
+  // whenever the unpromised descriptors hold all of it. Asking for all of it
+  // keeps several classes from each taking part of what is left.
+  assign scan_floor_rest = room_t'(floor_desc(scan_fanout)) - room_t'(promise_desc[scan_pair]);
+
+  // Promised descriptors cut to the promised cells at the fan-out of now, so
+  // a lowered fan-out gives back what it no longer needs. A pair with a
+  // return in this cycle or the next keeps its count until its next visit.
+  assign scan_trim = PROMISE_DESC_W'(promise_cells[scan_pair]) * PROMISE_DESC_W'(scan_fanout);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      room_valid_s1 <= 1'b0;
+      room_valid_s1      <= 1'b0;
+      room_trim_valid_s1 <= 1'b0;
     end else begin
-      room_valid_s1 <= !scan[0] && !link_restart[scan_link];
+      room_valid_s1      <= !scan[0] && !link_restart[scan_link];
+      room_trim_valid_s1 <= !scan[0] && !link_restart[scan_link] && !scan_returned;
     end
   end
 
@@ -241,8 +301,12 @@ module ptl_credit_grant
       room_hold_s1       <= scan_hold;
       room_s1            <= scan_room;
       room_desc_limit_s1 <= scan_hold && (scan_fanout != '0);
-      room_desc_s1       <= scan_desc_room;
-      room_shift_s1      <= fanout_shift(scan_fanout);
+      room_desc_cells_s1 <= cells_within(scan_desc_room, scan_fanout);
+      room_floor_cells_s1 <= cells_within(scan_floor_rest, scan_fanout);
+      room_floor_rest_s1 <= scan_floor_rest;
+      room_fanout_s1     <= scan_fanout;
+      room_trim_s1       <= (scan_trim < promise_desc[scan_pair]) ? scan_trim :
+          promise_desc[scan_pair];
     end
   end
 
@@ -261,21 +325,27 @@ module ptl_credit_grant
   assign decide_link  = room_pair_s1[PAIR_W-1:CLASS_W];
   assign decide_class = room_pair_s1[CLASS_W-1:0];
 
+  quantum_t desc_pool_cells;
+  quantum_t desc_share_cells;
+  quantum_t desc_cells;
+  logic     desc_floor_room;
+
+  assign desc_pool_cells = cells_within(room_t'(desc_pool), room_fanout_s1);
+  assign desc_floor_room = desc_floors_past && (room_t'(desc_pool) >= room_floor_rest_s1);
+  assign desc_share_cells = (desc_floor_room && (room_desc_cells_s1 == '0)) ? room_floor_cells_s1 :
+      room_desc_cells_s1;
+  assign desc_cells = (desc_pool_cells < desc_share_cells) ? desc_pool_cells : desc_share_cells;
+
   always_comb begin
     decide_room = room_s1;
+    if (decide_room > room_t'(QUANTUM)) begin
+      decide_room = room_t'(QUANTUM);
+    end
     if (room_hold_s1 && (room_t'(grant_pool) < decide_room)) begin
       decide_room = room_t'(grant_pool);
     end
-    if (room_desc_limit_s1) begin
-      if (room_desc_s1 < decide_room) begin
-        decide_room = room_desc_s1;
-      end
-      if ((room_t'(desc_pool) >>> room_shift_s1) < decide_room) begin
-        decide_room = room_t'(desc_pool) >>> room_shift_s1;
-      end
-    end
-    if (decide_room > room_t'(QUANTUM)) begin
-      decide_room = room_t'(QUANTUM);
+    if (room_desc_limit_s1 && (room_t'(desc_cells) < decide_room)) begin
+      decide_room = room_t'(desc_cells);
     end
     decide = room_valid_s1 && (decide_room > 0) && link_up[decide_link]
              && !link_restart[decide_link] && !hold_valid[decide_link];
@@ -313,8 +383,7 @@ module ptl_credit_grant
   promise_desc_t decide_desc;
 
   assign granted_sum = hub_granted[room_pair_s1] + credit_t'(decide_cells);
-  assign decide_desc = PROMISE_DESC_W'(decide_cells) * PROMISE_DESC_W'(
-      cfg_fanout[decide_link][decide_class]);
+  assign decide_desc = PROMISE_DESC_W'(decide_cells) * PROMISE_DESC_W'(room_fanout_s1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,7 +420,8 @@ module ptl_credit_grant
 
   // Promise of each pair. A return takes back its cells at the fan-out of
   // the moment, and the descriptors go with the last promised cell, so a
-  // fan-out written between grant and return leaves nothing behind.
+  // fan-out written between grant and return leaves nothing behind. The
+  // visit's cut applies only when no return met it.
   promise_desc_t [NUM_LINKS-1:0] return_desc;
 
   always_comb begin
@@ -377,7 +447,11 @@ module ptl_credit_grant
         granted = decide && room_hold_s1 && (room_pair_s1 == pair_t'(k));
         returned = return_valid[link] && (return_class[link] == class_t'(k));
         cells_next = (CREDIT_W + 2)'(promise_cells[k]);
-        desc_next = (PROMISE_DESC_W + 2)'(promise_desc[k]);
+        if (room_trim_valid_s1 && !returned && (room_pair_s1 == pair_t'(k))) begin
+          desc_next = (PROMISE_DESC_W + 2)'(room_trim_s1);
+        end else begin
+          desc_next = (PROMISE_DESC_W + 2)'(promise_desc[k]);
+        end
         if (granted) begin
           cells_next = cells_next + (CREDIT_W + 2)'(decide_cells);
           desc_next  = desc_next + (PROMISE_DESC_W + 2)'(decide_desc);
@@ -531,60 +605,40 @@ module ptl_credit_grant
 
   // Promise, summed per link and then over links. Recent grants are added on
   // top until the sums include them.
-  logic [NUM_LINKS-1:0][LINK_SUM_W-1:0] link_cells_s1;
-  logic [NUM_LINKS-1:0][LINK_SUM_W-1:0] link_desc_s1;
-  logic [NUM_LINKS-1:0][LINK_SUM_W-1:0] link_reserve_s1;
-  logic [  TOTAL_W-1:0]                 total_cells_s2;
-  logic [  TOTAL_W-1:0]                 total_desc_s2;
-  logic [   RECENT-1:0][   GRANT_W-1:0] recent_cells;
-  logic [   RECENT-1:0][   GRANT_W+3:0] recent_desc;
+  logic [TOTAL_W-1:0]               total_cells_s2;
+  logic [TOTAL_W-1:0]               total_desc_s2;
+  config_flags_t                    config_flags_s3;
+  config_flags_t                    config_flags_q;
+  logic [ RECENT-1:0][GRANT_W-1:0]  recent_cells;
+  logic [ RECENT-1:0][GRANT_W+3:0]  recent_desc;
 
+  ptl_credit_sums u_sums (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_hold           (cfg_hold),
+      .cfg_fanout         (cfg_fanout),
+      .cfg_threshold      (cfg_threshold),
+      .in_use             (in_use),
+      .outstanding        (outstanding),
+      .promise_cells      (promise_cells),
+      .promise_desc       (promise_desc),
+      .cells_total_s2     (total_cells_s2),
+      .desc_total_s2      (total_desc_s2),
+      .unused_total_s2    (unused_total_s2),
+      .floor_desc_total_s2(floor_desc_total_s2),
+      .config_flags_s3    (config_flags_s3)
+  );
+
+  // Configuration error on entry into each condition
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_cells_s1     <= '0;
-      link_desc_s1      <= '0;
-      link_reserve_s1   <= '0;
-      total_cells_s2    <= '0;
-      total_desc_s2     <= '0;
-      reserve_unused_s2 <= '0;
+      config_flags_q   <= '0;
+      config_err_valid <= 1'b0;
+      config_err_flags <= '0;
     end else begin
-      for (int unsigned l = 0; l < NUM_LINKS; l++) begin
-        logic [LINK_SUM_W-1:0] cells_sum;
-        logic [LINK_SUM_W-1:0] desc_sum;
-        logic [LINK_SUM_W-1:0] reserve_sum;
-        cells_sum   = '0;
-        desc_sum    = '0;
-        reserve_sum = '0;
-        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-          if (cfg_hold[l][c]) begin
-            room_t unused;
-            unused = room_t'(cfg_threshold[l*NUM_CLASSES+c].reserve) - room_t'(in_use[l*NUM_CLASSES+c])
-                     - room_t'(outstanding[l*NUM_CLASSES+c]);
-            if (unused > 0) reserve_sum = reserve_sum + LINK_SUM_W'(unused);
-          end
-          cells_sum = cells_sum + LINK_SUM_W'(promise_cells[l*NUM_CLASSES+c]);
-          desc_sum  = desc_sum + LINK_SUM_W'(promise_desc[l*NUM_CLASSES+c]);
-        end
-        link_cells_s1[l]   <= cells_sum;
-        link_desc_s1[l]    <= desc_sum;
-        link_reserve_s1[l] <= reserve_sum;
-      end
-      begin
-        logic [TOTAL_W-1:0] cells_total;
-        logic [TOTAL_W-1:0] desc_total;
-        logic [TOTAL_W-1:0] reserve_total;
-        cells_total   = '0;
-        desc_total    = '0;
-        reserve_total = '0;
-        for (int unsigned l = 0; l < NUM_LINKS; l++) begin
-          cells_total   = cells_total + TOTAL_W'(link_cells_s1[l]);
-          desc_total    = desc_total + TOTAL_W'(link_desc_s1[l]);
-          reserve_total = reserve_total + TOTAL_W'(link_reserve_s1[l]);
-        end
-        total_cells_s2    <= cells_total;
-        total_desc_s2     <= desc_total;
-        reserve_unused_s2 <= reserve_total;
-      end
+      config_flags_q   <= config_flags_s3;
+      config_err_valid <= (config_flags_s3 & ~config_flags_q) != '0;
+      config_err_flags <= config_flags_s3;
     end
   end
 

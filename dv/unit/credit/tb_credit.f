@@ -3,6 +3,7 @@
 ../../../rtl/core/ptl_credit_pkg.sv
 ../../../rtl/core/ptl_credit_window.sv
 ../../../rtl/core/ptl_credit_tx.sv
+../../../rtl/core/ptl_credit_sums.sv
 ../../../rtl/core/ptl_credit_grant.sv
 ../../../rtl/core/ptl_credit.sv
 ../../checkers/ptl_credit_chk.sv

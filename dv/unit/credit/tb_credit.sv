@@ -25,6 +25,14 @@ module tb;
   localparam int HUB_SYNC_PERIOD_NS = 3000;
   localparam int DEQ_SPACING = 5;
   localparam int MAX_ERRORS = 20;
+  localparam int fit_fanout[2] = '{10, 8};
+  // Floors of one long packet and the limits of their sums
+  localparam int FLOOR_CELLS = LONG_PACKET_CELLS;
+  localparam int CELL_FLOOR_LIMIT = NUM_CELLS - POOL_CELL_MARGIN;
+  localparam int DESC_FLOOR_LIMIT = NUM_DESC - GRANT_DESC_RESERVE;
+  localparam int FLOOR_GUARD = 150;
+  // Cycles from a changed setting to its error
+  localparam int CONFIG_SETTLE = 40;
 
   // Credit window
   localparam logic [15:0] WIN = 16'h11C0;
@@ -184,6 +192,11 @@ module tb;
   // their promise no longer follows from the credit outstanding
   bit                   promise_unknown        [NP];
   int                   grant_events;
+  // Floor sums of the settings and the configuration errors seen
+  logic        [2:0]    config_over;
+  longint               config_changed;
+  int                   config_errors;
+  int                   config_index;
   int                   syncs_seen     [NP];
   // Copies dispatched to each link context and the restart marker they give
   int unsigned          disp_count     [NL] [2];
@@ -221,6 +234,36 @@ module tb;
 
   function automatic int pair_of(input int link, input int tclass);
     return link * NC + tclass;
+  endfunction
+
+  function automatic int floor_cells(input int k);
+    int reserve;
+    reserve = int'(thresholds[k].reserve);
+    return reserve > FLOOR_CELLS ? reserve : FLOOR_CELLS;
+  endfunction
+
+  function automatic int floor_desc(input int k);
+    return FLOOR_CELLS * int'(fanout[k/NC][4*(k%NC)+:4]);
+  endfunction
+
+  // Bit 0: cell floors past their limit, bit 1: descriptor floors, bit 2: a
+  // hold class at fan-out 0. The buffer of the bench is too small for the
+  // credit in use and outstanding to pass the limits on its own.
+  function automatic logic [2:0] floors_over();
+    int cells;
+    int desc;
+    bit zero;
+    cells = 0;
+    desc  = 0;
+    zero  = 0;
+    for (int k = 0; k < NP; k++) begin
+      if (port_cfg[k/NC].hold_classes[k%NC]) begin
+        cells += floor_cells(k);
+        desc += floor_desc(k);
+        if (fanout[k/NC][4*(k%NC)+:4] == 0) zero = 1;
+      end
+    end
+    return {zero, desc > DESC_FLOOR_LIMIT, cells > CELL_FLOOR_LIMIT};
   endfunction
 
   function automatic void reset_models();
@@ -454,7 +497,17 @@ module tb;
       int found;
       l = int'(err.port);
       found = -1;
-      if (l >= NL) begin
+      if (err.kind == ERR_CONFIG) begin
+        config_errors++;
+        config_index = int'(err.index);
+        if (l != 0 || err.index[15:3] != '0 || err.index[2:0] == 3'b000)
+          fail($sformatf("configuration error on port %0d with index %0h", l, err.index));
+        else if (cyc - config_changed > CONFIG_SETTLE)
+          fail($sformatf("configuration error %0b long after the last change", err.index[2:0]));
+        else if (err.index[2:0] != config_over)
+          fail($sformatf("configuration error %0b with limits past %0b", err.index[2:0],
+                         config_over));
+      end else if (l >= NL) begin
         fail($sformatf("error for port %0d", l));
       end else begin
         for (int i = 0; i < pred_err[l].size(); i++) begin
@@ -482,6 +535,12 @@ module tb;
   function automatic void check_state();
     int hold_sum;
     int desc_sum;
+    logic [2:0] over;
+    over = floors_over();
+    if (over != config_over) begin
+      config_over    = over;
+      config_changed = cyc;
+    end
     hold_sum = 0;
     desc_sum = 0;
     for (int k = 0; k < NP; k++) begin
@@ -498,7 +557,7 @@ module tb;
       if (port_cfg[l].hold_classes[c]) begin
         hold_sum += out;
         desc_sum += out * int'(fanout[l][4*c+:4]);
-        if (in_use_tb[k] + out > RESERVE + SHARE_MAX + transit_peak)
+        if (in_use_tb[k] + out > floor_cells(k) + SHARE_MAX + transit_peak)
           fail($sformatf("hold pair %0d holds %0d cells and %0d outstanding", k, in_use_tb[k], out
                ));
       end else begin
@@ -513,11 +572,11 @@ module tb;
       fail($sformatf("promised %0d cells, %0d outstanding", promised_cells, hold_sum));
     if (desc_sum > int'(promised_desc) && promised_desc != '1)
       fail($sformatf("promised %0d descriptors, %0d outstanding", promised_desc, desc_sum));
-    if (desc_sum > FREE_DESC - DESC_RESERVE + DESC_SLACK)
+    if (desc_sum > int'(free_desc) - DESC_RESERVE + DESC_SLACK)
       fail($sformatf(
            "%0d descriptors promised of %0d free, %0d kept back",
            desc_sum,
-           FREE_DESC,
+           free_desc,
            DESC_RESERVE
            ));
     if (hold_sum + in_buffer + other_use > FREE_TOTAL - int'(POOL_CELL_MARGIN) + transit_peak)
@@ -1185,7 +1244,8 @@ module tb;
     quiet_hub  = 1;
     run(400);
     out = s16(h_tb[k] - r_deliv[k]);
-    if (out < RESERVE || out > RESERVE + 2) fail($sformatf("hold pair %0d got %0d alone", k, out));
+    if (out < FLOOR_CELLS || out > FLOOR_CELLS + 2)
+      fail($sformatf("hold pair %0d got %0d alone", k, out));
 
     // The endpoint sends 12 cells, which stay in the buffer. Grants wait
     // until they are committed, because cells between the return and their
@@ -1208,34 +1268,41 @@ module tb;
       fail($sformatf(
            "pair %0d has %0d after the frees, expected %0d", k, s16(h_tb[k] - r_deliv[k]), out));
     // Two hold pairs on 100 free cells above the margin with alpha one. The
-    // first takes its reservation and a share of what the second's
-    // reservation leaves, so
-    // 20 + (100 - 20 - x) >= x stops it near 50 (a grant that fills the room
-    // lowers the share after it, so the last one can pass 50 by a few cells).
-    // The second still finds its reservation when its link comes up.
+    // shared pool left after the second pair's unused floor (52) is below
+    // the floor guard, so the first stops at its own floor.
     port_cfg[2].hold_classes = 8'h01;
     set_class_alpha(0, 8);
     other_use = FREE_TOTAL - 100 - POOL_CELL_MARGIN;
     link_q[1].push_back('{kind: EVT_RESYNC, express: 1'b0, tclass: '0, code: '0, value: '0});
     run(600);
     out = s16(h_tb[k] - r_deliv[k]);
-    if (out < 40 || out > 56) fail($sformatf("first hold pair took %0d of 100 cells", out));
+    if (out != FLOOR_CELLS) fail($sformatf("first hold pair took %0d of 100 cells", out));
+
+    // On 500 cells with alpha 1/4 the first takes its floor and a share, so
+    // x = 24 + (500 - 24 - x) / 4 stops it near 119 (the last grant of up
+    // to 16 cells can pass that by a few). The second still finds its floor
+    // when its link comes up.
+    set_class_alpha(0, 6);
+    other_use = FREE_TOTAL - 500 - POOL_CELL_MARGIN;
+    run(1500);
+    out = s16(h_tb[k] - r_deliv[k]);
+    if (out < 110 || out > 130) fail($sformatf("first hold pair took %0d of 500 cells", out));
     link_up[2] = 1'b1;
     run(600);
-    if (s16(h_tb[pair_of(2, 0)] - r_deliv[pair_of(2, 0)]) < RESERVE)
+    if (s16(h_tb[pair_of(2, 0)] - r_deliv[pair_of(2, 0)]) < FLOOR_CELLS)
       fail($sformatf(
-           "second hold pair got %0d, reservation %0d",
+           "second hold pair got %0d, floor %0d",
            s16(
                h_tb[pair_of(2, 0)] - r_deliv[pair_of(2, 0)]
            ),
-           RESERVE
+           FLOOR_CELLS
            ));
     link_up[1] = 1'b0;
     link_up[2] = 1'b0;
     run(20);
 
     // One class, two links, reservations of their own: with no share each
-    // pair is granted its own reservation
+    // pair is granted its own floor, which for 8 cells is one long packet
     set_class_alpha(0, 0);
     thresholds[pair_of(1, 0)].reserve = (CELL_W + 1)'(36);
     thresholds[pair_of(2, 0)].reserve = (CELL_W + 1)'(8);
@@ -1248,31 +1315,158 @@ module tb;
     run(600);
     for (int l = 1; l <= 2; l++) begin
       out = s16(h_tb[pair_of(l, 0)] - r_deliv[pair_of(l, 0)]);
-      if (out < int'(thresholds[pair_of(
-              l, 0
-          )].reserve) || out > int'(thresholds[pair_of(
-              l, 0
-          )].reserve) + 2)
-        fail($sformatf(
-             "pair %0d got %0d, reservation %0d",
-             pair_of(
-                 l, 0
-             ),
-             out,
-             thresholds[pair_of(
-                 l, 0
-             )].reserve
-             ));
+      if (out < floor_cells(pair_of(l, 0)) || out > floor_cells(pair_of(l, 0)) + 2)
+        fail($sformatf("pair %0d got %0d, floor %0d", pair_of(l, 0), out, floor_cells(pair_of(l, 0))));
     end
     link_up[1] = 1'b0;
     link_up[2] = 1'b0;
     run(20);
     thresholds[pair_of(1, 0)].reserve = (CELL_W + 1)'(RESERVE);
     thresholds[pair_of(2, 0)].reserve = (CELL_W + 1)'(RESERVE);
+    restart_all();
     quiet_hub = 0;
     set_class_alpha(0, ALPHA_EXP);
     other_use = 0;
     for (int l = 0; l < NL; l++) port_cfg[l].hold_classes = hold_random[l];
+  endtask
+
+
+  // Credit of every hold pair that is up, once the grants have settled
+  function automatic int held(input int k);
+    return s16(h_tb[k] - r_deliv[k]);
+  endfunction
+
+  // Every link goes down and restarts, so no credit is left when the class
+  // modes change
+  task automatic restart_all();
+    for (int l = 0; l < NL; l++) begin
+      link_up[l] = 1'b0;
+      link_q[l].push_back('{kind: EVT_RESYNC, express: 1'b0, tclass: '0, code: '0, value: '0});
+    end
+    run(40);
+  endtask
+
+  // The hold classes, fan-outs and pool of a floor case
+  task automatic floor_setup(input int hold_pairs, input int fan, input int reserve,
+                             input int exponent, input int pool_cells);
+    restart_all();
+    for (int k = 0; k < NP; k++) begin
+      port_cfg[k/NC].hold_classes[k%NC] = k < hold_pairs;
+      fanout[k/NC][4*(k%NC)+:4] = 4'(fan);
+      thresholds[k].reserve = (CELL_W + 1)'(reserve);
+      thresholds[k].alpha = 4'(exponent);
+    end
+    other_use = FREE_TOTAL - pool_cells - POOL_CELL_MARGIN;
+    run(20);
+  endtask
+
+  // Floors of one long packet: a hold class reserved below it, a class at
+  // fan-out 8 or 10 whose descriptor share would round below it, a class
+  // that holds its credit idle, and settings past the guarantee
+  task automatic directed_floor();
+    int fit;
+    int got;
+    quiet_hub = 1;
+    free_desc = (DESC_W + 1)'(NUM_DESC);
+
+    // Fan-out 10 and 8: the most hold classes whose descriptor floors fit.
+    // A fan-out rounded up to 16 would have given each class 13 or 16
+    // cells from a share of 6,656 / 32 or 6,656 / 64.
+    foreach (fit_fanout[i]) begin
+      fit = DESC_FLOOR_LIMIT / (FLOOR_CELLS * fit_fanout[i]);
+      floor_setup(fit, fit_fanout[i], 0, 0, 1200);
+      link_up = '1;
+      run(3000);
+      for (int k = 0; k < fit; k++) begin
+        got = held(k);
+        if (got < FLOOR_CELLS)
+          fail($sformatf("hold pair %0d of %0d at fan-out %0d got %0d cells", k, fit,
+                         fit_fanout[i], got));
+      end
+      if (config_errors != 0) fail("configuration error with the floors within their limits");
+      $display("%0d hold classes at fan-out %0d: pair 0 holds %0d cells, %0d descriptors promised",
+               fit, fit_fanout[i], held(0), promised_desc);
+    end
+
+    // Every class reserved at 0 with no share is granted its floor
+    floor_setup(NP, 1, 0, 0, 1600);
+    link_up = '1;
+    run(4000);
+    for (int k = 0; k < NP; k++) begin
+      if (held(k) < FLOOR_CELLS) fail($sformatf("pair %0d reserved at 0 got %0d", k, held(k)));
+    end
+
+    // A class with alpha 128 alone on 500 cells stops where the shared
+    // pool is down to the floor guard, and a class whose link comes up later
+    // finds its floor
+    floor_setup(0, 1, 0, 15, 500);
+    port_cfg[0].hold_classes = 8'h01;
+    port_cfg[1].hold_classes = 8'h01;
+    link_up[0] = 1'b1;
+    run(4000);
+    got = held(0);
+    if (got > 500 - FLOOR_CELLS - FLOOR_GUARD + QUANTUM_CELLS
+        || got < 500 - FLOOR_CELLS - FLOOR_GUARD - 1)
+      fail($sformatf("idle holder took %0d of 500 cells", got));
+    link_up[1] = 1'b1;
+    run(1000);
+    if (held(pair_of(1, 0)) < FLOOR_CELLS)
+      fail($sformatf("late class got %0d beside an idle holder of %0d", held(pair_of(1, 0)), got));
+
+    // Settings past both limits raise the error once, with both in the
+    // index. Grants go on until the descriptors run out, 16 cells a visit,
+    // so the classes end up holding 16 cells each and not a long packet.
+    config_errors = 0;
+    floor_setup(NP, 10, 200, 0, 1600);
+    link_up = '1;
+    run(3000);
+    if (config_errors != 1 || config_index != 3)
+      fail($sformatf("%0d configuration errors, last index %0h, with both limits past",
+                     config_errors, config_index));
+    got = 0;
+    for (int k = 0; k < NP; k++) if (held(k) >= FLOOR_CELLS) got++;
+    $display("both limits past: %0d of %0d classes hold a long packet, %0d descriptors promised",
+             got, NP, promised_desc);
+    if (DESC_FLOOR_LIMIT - int'(promised_desc) >= FLOOR_CELLS * 10)
+      fail($sformatf("grants stopped with %0d descriptors promised past the limits",
+                     promised_desc));
+
+    // Back within the descriptor limit, then within the cell limit at 64
+    // floors of 126 cells: no new error. A hold class at fan-out 0 then
+    // raises it alone, and a reservation raised to 300 cells the cell limit.
+    for (int k = 0; k < NP; k++) fanout[k/NC][4*(k%NC)+:4] = 4'(1);
+    run(600);
+    for (int k = 0; k < NP; k++) thresholds[k].reserve = (CELL_W + 1)'(126);
+    run(600);
+    if (config_errors != 1) fail("configuration error on a return within the limits");
+    fanout[5][4*3+:4] = 4'(0);
+    run(200);
+    if (config_errors != 2 || config_index != 4)
+      fail($sformatf("%0d configuration errors, last index %0h, with fan-out 0", config_errors,
+                     config_index));
+    port_cfg[5].hold_classes[3] = 1'b0;
+    run(200);
+    thresholds[9].reserve = (CELL_W + 1)'(300);
+    run(200);
+    if (config_errors != 3 || config_index != 1)
+      fail($sformatf("%0d configuration errors, last index %0h, with the cell floors past",
+                     config_errors, config_index));
+    config_errors = 0;
+
+    restart_all();
+    free_desc = (DESC_W + 1)'(FREE_DESC);
+    other_use = 0;
+    for (int k = 0; k < NP; k++) begin
+      thresholds[k].reserve = (CELL_W + 1)'(RESERVE);
+      thresholds[k].alpha   = 4'(ALPHA_EXP);
+      fanout[k/NC][4*(k%NC)+:4] = 4'(FANOUT_DEFAULT);
+    end
+    for (int l = 0; l < NL; l++) begin
+      port_cfg[l].hold_classes = hold_random[l];
+      fanout[l][4*l+:4] = 4'(l + 1);
+    end
+    quiet_hub = 0;
+    run(CONFIG_SETTLE);
   endtask
 
   task automatic window_cases();
@@ -1450,6 +1644,10 @@ module tb;
   initial begin
     errors = 0;
     cyc = 0;
+    config_over = '0;
+    config_changed = 0;
+    config_errors = 0;
+    config_index = 0;
     rst_n = 1'b0;
     traffic = 0;
     endpoints_on = 0;
@@ -1508,6 +1706,7 @@ module tb;
     window_cases();
     directed_rules();
     directed_hub();
+    directed_floor();
     directed_sync();
 
     // Random traffic on every link
