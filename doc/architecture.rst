@@ -324,13 +324,31 @@ receive space (32 cells after reset). The scheduler charges C when it takes a
 copy from its queue, and its eligibility check subtracts the cells of
 dispatches still in flight. Grants are decided for one (link, class) pair
 every 2 cycles, at most 16 cells per visit. A hold class may grow to its
-reservation plus alpha times the pool left after the unused reservations,
-less its cells in use, and a drop class to its credit window. For
-descriptors each hold class also gets an equal share of the free descriptors
-less 1,536, so the promises of all hold classes fit even when every endpoint
-sits on its credit and a class visited late still finds its share. We divide
-by the number of hold classes rounded up to a power of two, which costs at
-most half the share but needs only a shift. Grants and syncs from a link that
+floor (its reservation, but at least the 24 cells of a 1,522-byte frame) plus
+alpha times the pool left after the unused floors, less its cells in use, and
+a drop class to its credit window. Past its floor a class takes only what the
+shared pool holds above the floor guard of 150 cells, so credit that an
+endpoint sits on never eats another class's floor. For descriptors each hold
+class gets its floor of 24 cells at its fan-out plus an equal share of what
+the floors leave of the free descriptors less 1,536, so the promises of all
+hold classes fit even when every endpoint sits on its credit and a class
+visited late still finds its floor and share. We divide by the number of
+hold classes rounded up to a power of two, which costs at most half the
+share but needs only a shift. The descriptor room is turned into cells at
+the exact fan-out by a row of 16 comparators against the constant multiples
+of the fan-out, because rounding the fan-out up to a power of two would give
+a class at fan-out 10 only 15 cells of a 240-descriptor floor.
+
+``ptl_credit_sums`` adds up, per link and then over the links in two register
+stages, the promised cells and descriptors, the unused floors, the
+descriptor floors and the commitments (a hold class's floor or its cells in
+use and outstanding, whichever is more, and the same in descriptors). A third
+stage compares the commitments with 8,064 cells and 6,656 descriptors, and
+``ptl_credit_grant`` raises ``ERR_CONFIG`` when one of them, or a hold class
+at fan-out 0, first appears. The grant scan therefore sees the sums two
+cycles old, which the floor guard covers for the unused floors. At each
+visit the scan also cuts the pair's promised descriptors to its promised
+cells times its present fan-out. Grants and syncs from a link that
 is not up are dropped, since they belong to the counts from before the link
 went down. A grant is sent
 to the link as ``EVT_CREDIT_GRANT`` with the increment in value[15:0] and the

@@ -516,3 +516,134 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        past that packet's projected end compares windows with the copy taken
        at its start plus 6.4 ns a clock.
      - ``hub_putback_windows_3`` (frames of a run back to back, but 98.96% against 99%, a known failure), with ``hub_gate_accuracy``, ``hub_hold_timing``, ``link_gate`` and ``link_gate_chain`` for the start accuracy
+   * - 48
+     - ``hub_pool_thresh_live`` on list seed 83 writes ingress reservations
+       of 0 to 2,000 cells under traffic. The reservations came to more than
+       the buffer, so the shared pool was empty and link 4 class 2 was
+       granted only its own 11 cells. Its head packet of 1,399 bytes needs
+       22, so it waited for good with every cell of the buffer free.
+     - High
+     - Every hold class has a floor of its reservation or 24 cells (one
+       tagged 1,522-byte frame), whichever is more, used in its ceiling and
+       in the unused floors kept out of the shared pool. The specification
+       gives the limits under which a waiting packet of up to 1,522 bytes is
+       always granted, and ``ERR_CONFIG`` is raised past them.
+     - ``credit`` (every class reserved at 0 is granted 24 cells), ``hub_pool_thresh_live`` on seed 83 and four more seeds (not yet, the test must expect ``ERR_CONFIG``)
+   * - 49
+     - 64 hold classes share 6,656 descriptors, 104 each. At fan-out 10 the
+       share was turned into cells by dividing by 16, which gives 6 cells, and
+       even 27 classes at fan-out 10 got only 13 of the 24 cells of a long
+       packet.
+     - High
+     - Every hold class has a descriptor floor of 24 cells at its fan-out,
+       and the share is divided among the classes after the floors. The
+       descriptor room is turned into cells at the exact fan-out by
+       comparators against its multiples.
+     - ``credit`` (27 classes at fan-out 10 and 34 at fan-out 8 each hold 24 cells), the top-level test of long packets at high fan-out with the pool check (not yet)
+   * - 50
+     - Link 0 class 2 takes 4,013 cells through alpha while link 1 class 2
+       holds 39, both idle. A write raises class 2 of link 1 to 4,030 cells,
+       and it is granted them. Link 4 then comes up with a 24-cell packet and
+       finds 21 cells, with the floors summing to only 4,078.
+     - High
+     - The check covers commitments and not only settings: per hold class
+       its floor or its cells in use and outstanding, whichever is more, and
+       the promise still held by former hold classes, in cells and
+       descriptors. Apart from case 59, grants never take the commitments
+       past 8,064 cells or 6,656 descriptors, so only a write can, and it
+       raises ``ERR_CONFIG``. The hub cannot take back credit, so the specification
+       states that the guarantee returns once that credit is used or its
+       link re-synced, and gives the safe write order.
+     - ``credit`` (limits passed by settings and by a raised reservation, error once on each entry), ``cells_past_after_write`` in the grant checker. The case of credit held above the floors before the write has no test yet
+   * - 51
+     - A class at fan-out 10 holds 55 cells (550 descriptors). Its fan-out
+       is lowered to 2 and it sends two 24-cell packets, leaving 7 cells and
+       454 descriptors promised against a new ceiling of 371. It is never
+       granted again and waits with 7 cells for a 24-cell packet.
+     - High
+     - At each visit the scan cuts the pair's promised descriptors to its
+       promised cells times its present fan-out, unless a return of the pair
+       meets the visit. This only lowers the promise.
+     - ``credit`` (a class with 24 cells at fan-out 10 lowered to 2 promises 48 descriptors after the next visit), ``promise_in_fanout`` in the grant checker
+   * - 52
+     - ``MAX_FRAME`` raised to 1,600 and a reservation of 11 cells: the floor
+       of 24 cells is below the 25 cells of a 1,596-byte packet, and the class
+       waits as in case 48 with no error.
+     - Medium
+     - No change to the floor, because the task of the floor is the
+       1,522-byte frame and the grant unit does not see ``MAX_FRAME``. The
+       specification states that a hold class taking longer packets needs a
+       reservation of at least their cells, and that their descriptors beyond
+       24 cells come from the share.
+     - Not covered by a test
+   * - 53
+     - All floors sum to 8,063, so the shared pool holds 1 cell. A class with
+       alpha 16 is visited first and granted 16 cells, and a class that comes
+       up after it finds 9 cells for a 24-cell packet.
+     - Medium
+     - A grant takes a class past its floor only by what the shared pool
+       holds above the floor guard of 150 cells. The guard covers the
+       credited cells between the links and their contexts (112), the longest
+       frame, whose cells return before its free reaches the cells in use
+       (30), and returns while the sums are taken (8).
+     - ``credit`` (a class with alpha 128 alone on 500 cells stops at 326, and a class coming up later gets its floor), ``floor_guard`` in the pool checker
+   * - 54
+     - A hold class at fan-out 0 promises no descriptors, so eight such
+       classes reserved at 1,008 cells can promise the whole pool and hold the
+       host and the uplinks off for good.
+     - Medium
+     - A hold class at fan-out 0 raises ``ERR_CONFIG`` (index bit 2), and the
+       specification requires a fan-out of at least 1.
+     - ``credit`` (a fan-out of 0 on one hold class raises the error alone)
+   * - 55
+     - An error raised at every pass of the scan is captured again as soon as
+       software re-arms ``ERR_FIRST``, so a later ECC error is never the first
+       error. Sums taken over a pass can also mix entries from before and
+       after two writes that keep the total.
+     - Medium
+     - The sums are taken every cycle in two register stages, and the error
+       is raised once when a limit is first passed, again only after the
+       condition has ended. ``ERR_FIRST`` reads port 0 and the limits past in
+       ``ERR_FIRST_INDEX``. The write order is given, and 64 hold classes at
+       the reset reservation of 128 cells are outside the limits.
+     - ``credit`` (one error with both limits past, none when the settings return within them, one on each new entry), ``config_index`` in the pool checker
+   * - 56
+     - The shared pool and the descriptor room left by the floors are
+       negative under load. Taken unsigned, 2,464 - 6,144 wraps and gives a
+       ceiling of 294 descriptors instead of 96.
+     - Low
+     - Both are signed and taken as zero when negative, and the sums are 23
+       bits per link and 26 over the links.
+     - ``credit`` (random traffic with 688 descriptors above the margin, floors past the descriptor limit)
+   * - 57
+     - The endpoint's own receive space for a hold class is below 24 cells.
+       It clamps every grant, never sends a long packet, and the cells the hub
+       counts as outstanding stay promised.
+     - Low
+     - No change, because the hub cannot see the endpoint's setting. The
+       specification states it as a condition of the guarantee.
+     - Not covered by a test
+   * - 58
+     - With 688 free descriptors above the margin and 32 hold classes at
+       fan-out 2, the descriptor floors (1,536) do not fit. The first 14
+       classes in the scan take their floors and the rest get nothing while
+       the load lasts.
+     - Medium
+     - While the free descriptors cannot hold the floors, each class gets an
+       equal share of them as before. Only when the floors are past 6,656,
+       so that they cannot fit at idle either, may a class that has its share
+       be granted the rest of its floor, and only when the unpromised
+       descriptors hold all of it.
+     - ``credit`` (every hold class granted after each drain at 688 descriptors above the margin, and with 64 classes at fan-out 10 one class of the 6,656 gets its floor)
+   * - 59
+     - A class below its floor has cells between its link's report and
+       their commit, which count neither as outstanding nor as in use. A
+       visit then grants it up to those cells past its floor, and the cell
+       commitments can pass 8,064 without a write.
+     - Medium
+     - No fix. Counting the cells at the report would need every reported
+       cell to be matched by a later commit or free of the same pair, which
+       has not been shown for frames that end before their commit. The
+       overshoot is at most the class's cells in that window, and it is
+       reported as ``ERR_CONFIG``.
+     - ``cells_past_after_write`` in the grant checker (unit tests only), no top-level test yet

@@ -796,7 +796,7 @@ Every hold class with a packet of up to 1,522 bytes waiting is granted credit fo
      - 6,656 descriptors
      - 8,192 descriptors less the 1,536 the grants never promise
 
-With no other traffic the cell commitments are 8,064 less the shared pool, so a waiting class finds its unused floor unpromised exactly when the shared pool is zero or more. Grants below a floor take unpromised cells and unused floor alike, and grants above the floors leave the floor guard in the shared pool, so grants never take the commitments past 8,064. The descriptor ceilings of the hold classes add up to at most the free descriptors less 1,536, so the grants never take the descriptor commitments past 6,656 either. Only writes raise the commitments past their limits: a raised reservation or fan-out, a new hold class, or a hold class made a drop class while it still holds a promise. The hub never takes back credit it has granted, so such a state lasts until the endpoints use their credit or their links re-sync without state.
+With no other traffic the cell commitments are 8,064 less the shared pool, so a waiting class finds its unused floor unpromised exactly when the shared pool is zero or more. Grants below a floor take unpromised cells and unused floor alike, and grants above the floors leave the floor guard in the shared pool, so grants never take the commitments past 8,064. The descriptor ceilings of the hold classes add up to at most the free descriptors less 1,536, so the grants never take the descriptor commitments past 6,656 either. Otherwise only writes raise the commitments past their limits: a raised reservation or fan-out, a new hold class, or a hold class made a drop class while it still holds a promise. The exception is a class below its floor with cells between its link's report and their commit, which count neither as outstanding nor as in use. A visit in that time can grant it up to those cells past its floor, and that is reported as well. The hub never takes back credit it has granted, so such a state lasts until the endpoints use their credit or their links re-sync without state.
 
 For example, 64 hold classes reserved at up to 24 cells (1,536 cells) and at fan-out 4 (64 x 96 = 6,144 descriptors) are within both limits. At the reset reservation of 128 cells at most 63 hold classes fit (8,064 cells), and at fan-out 10 only 27 hold classes do (6,480 descriptors). Software should therefore write reservations and fan-outs before it sets ``hold_classes``, and lower values before it raises others. Reservations and fan-outs may be written in the other order only while no commitment can pass its limit.
 

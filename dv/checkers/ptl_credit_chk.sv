@@ -179,3 +179,83 @@ module ptl_credit_chk
 endmodule
 
 bind ptl_credit ptl_credit_chk credit_chk (.*);
+
+// Checker for the grant decisions of ptl_credit_grant: grants within the
+// unpromised pools at the exact fan-out, promises within their cells at the
+// largest fan-out, and commitments past the cell limit only after a write
+module ptl_credit_grant_chk
+  import ptl_pkg::*;
+  import ptl_credit_pkg::*;
+(
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 decide,
+    input logic                                                 room_hold_s1,
+    input logic                                                 room_desc_limit_s1,
+    input fanout_t                                              room_fanout_s1,
+    input logic          [      WINDOW_W-1:0]                   decide_cells,
+    input logic signed   [     CELL_W + 8:0]                    grant_pool,
+    input logic signed   [     DESC_W + 8:0]                    desc_pool,
+    input credit_t       [     NUM_PAIRS-1:0]                   promise_cells,
+    input promise_desc_t [     NUM_PAIRS-1:0]                   promise_desc,
+    input logic          [     NUM_LINKS-1:0][NUM_CLASSES-1:0] cfg_hold,
+    input fanout_t       [     NUM_LINKS-1:0][NUM_CLASSES-1:0] cfg_fanout,
+    input threshold_t    [     NUM_PAIRS-1:0]                   cfg_threshold,
+    input logic                                                 config_err_valid,
+    input config_flags_t                                        config_err_flags,
+    input config_flags_t                                        config_flags_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  grant_in_cells :
+  assert property (decide && room_hold_s1 |-> int'(decide_cells) <= int'(grant_pool))
+  else $error("ptl_credit_grant_chk: grant of %0d cells with %0d unpromised past the margin",
+              decide_cells, grant_pool);
+
+  grant_in_desc :
+  assert property (decide && room_desc_limit_s1 |->
+                   int'(decide_cells) * int'(room_fanout_s1) <= int'(desc_pool))
+  else
+    $error("ptl_credit_grant_chk: grant of %0d cells at fan-out %0d with %0d descriptors",
+           decide_cells, room_fanout_s1, desc_pool);
+
+  for (genvar k = 0; k < NUM_PAIRS; k++) begin : g_pair
+    promise_in_fanout :
+    assert property (int'(promise_desc[k]) <= int'(promise_cells[k]) * ((1 << FANOUT_W) - 1))
+    else $error("ptl_credit_grant_chk: pair %0d promises %0d descriptors for %0d cells", k,
+                promise_desc[k], promise_cells[k]);
+  end
+
+  // Grants and traffic never take the cell commitments past their limit.
+  // Only a write of a reservation or a class mode can, and the error then
+  // follows within six cycles.
+  localparam int unsigned WRITE_AGE = 8;
+
+  logic [$clog2(WRITE_AGE+1)-1:0] write_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_age <= '0;
+    end else if (!$stable(cfg_hold) || !$stable(cfg_threshold) || !$stable(cfg_fanout)) begin
+      write_age <= '0;
+    end else if (write_age != WRITE_AGE) begin
+      write_age <= write_age + 1'b1;
+    end
+  end
+
+  config_entry :
+  assert property (config_err_valid |-> config_err_flags != '0)
+  else $error("ptl_credit_grant_chk: configuration error with no limit past");
+
+  cells_past_after_write :
+  assert property (config_err_valid && config_err_flags.cells_over && !$past(
+      config_flags_q.cells_over
+  ) |-> write_age < WRITE_AGE)
+  else $error("ptl_credit_grant_chk: cell commitments past their limit without a write");
+
+endmodule
+
+bind ptl_credit_grant ptl_credit_grant_chk credit_grant_chk (.*);

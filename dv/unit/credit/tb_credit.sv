@@ -1388,6 +1388,19 @@ module tb;
                fit, fit_fanout[i], held(0), promised_desc);
     end
 
+    // A class holding a long packet at fan-out 10 has its fan-out lowered to
+    // 2: its promised descriptors are cut to its cells at 2 at the next
+    // visit, without any credit coming back
+    floor_setup(1, 10, 0, 0, 1200);
+    link_up[0] = 1'b1;
+    run(1000);
+    got = int'(promised_desc);
+    fanout[0][3:0] = 4'(2);
+    run(300);
+    if (int'(promised_desc) != 2 * held(0))
+      fail($sformatf("fan-out lowered from 10 to 2: %0d descriptors promised for %0d cells (%0d before)",
+                     promised_desc, held(0), got));
+
     // Every class reserved at 0 with no share is granted its floor
     floor_setup(NP, 1, 0, 0, 1600);
     link_up = '1;
