@@ -769,7 +769,7 @@ Flow control and admission
 
 Each class of each port is a drop class or a hold class (``hold_classes``). A copy to a drop class is dropped for space (``DROP_NO_SPACE``) when its egress queue uses more cells than its egress reservation plus alpha times the free cells that are not promised. A hold class is never dropped for space at egress. It is held at ingress instead:
 
-* An endpoint link holds a class by credit. The hub grants credit to a hold class of endpoint p only while the cells of (p, class) in use plus the credit outstanding stay below its ingress reservation plus alpha times the unpromised free cells. Every grant promises its cells, and its descriptors at the port's fan-out, to that class, and drop classes and uplinks see only unpromised cells and descriptors. A drop class of an endpoint is granted its credit window (credit window, DATA3) whenever the cells come in, and its frames may be dropped for space.
+* An endpoint link holds a class by credit. The hub grants credit to a hold class of endpoint p only while the cells of (p, class) in use plus the credit outstanding stay below its floor plus alpha times the shared pool, both described below. Every grant promises its cells, and its descriptors at the port's fan-out, to that class, and drop classes and uplinks see only unpromised cells and descriptors. A drop class of an endpoint is granted its credit window (credit window, DATA3) whenever the cells come in, and its frames may be dropped for space.
   The hub visits one (link, class) pair every 2 core cycles in turn and grants at most 16 cells per visit. Every hold class has a floor E, which is its ingress reservation or 24 cells (``LONG_PACKET_CELLS``, one tagged 1,522-byte frame), whichever is more. A hold class is granted up to E plus alpha times the shared pool, less the cells it has in use and outstanding. The shared pool is the unpromised cells less the 128-cell margin, less the unused floors of all hold classes, where the unused floor of a class is E less its cells in use and outstanding when that is positive. A grant takes a class past its own floor only by what the shared pool holds above 150 cells (the floor guard), so credit above the floors never uses the unused floors of other classes, however large alpha is. The floor guard covers cells that the counts of a decision show as free too early: the 112 credited cells between a link's check and its contexts (see Unpromised pool), the 30 cells of the longest frame, which are back on the free list before its free reaches the cells in use, and 8 cells that return to the free list while the unused floors are summed. The shared pool and the share are zero when the difference is negative. Every grant also stays within the unpromised cells less 128. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so the host, the uplinks and the drop classes find cells and descriptors even when every endpoint holds its credit (see Unpromised pool). A drop class is granted up to its credit window.
   Every hold class also has a descriptor floor F of 24 cells times its fan-out (``PORT_FANOUT``). The descriptors a hold class promises (see Unpromised pool) stay within F plus an equal share of what the floors leave, and within the unpromised descriptors less 1,536. The share is the free descriptors less 1,536, promised or not, less the sum of F over the hold classes of all endpoint links, divided by the number of those hold classes rounded up to a power of two. When traffic leaves fewer free descriptors than the floors need, the floors are set aside and each class gets the free descriptors less 1,536 divided in the same way, so that a class visited late in the scan still finds some while earlier classes hold theirs. The floors fit again once the traffic has left. When the sum of F is past 6,656, so that the floors cannot fit even then, a class that has its share may also be granted the rest of its floor whenever the unpromised descriptors less 1,536 hold all of it. A hold class must have a fan-out of at least 1, because at fan-out 0 it promises no descriptors and nothing then keeps its credit from the cells the host and the uplinks need. A grant is the largest number of cells whose descriptors at the class's exact fan-out fit both limits. For example, with 8,192 free descriptors and 48 hold classes at fan-out 2, the floors take 48 x 48 = 2,304 descriptors, the share is (6,656 - 2,304) / 64 = 68, and a class holds at most (48 + 68) / 2 = 58 cells of credit. At fan-out 10 a class with 250 descriptors of room can hold 25 cells of credit, where a fan-out rounded up to 16 would give it 15. The floors and shares together never exceed the descriptors the grants may promise, so a class visited late in the scan still finds them while earlier classes hold theirs. The ingress reservations of the hold classes are kept in cells but not in descriptors.
   A window written below the credit outstanding of a drop class takes nothing back. The class is granted again once its outstanding credit is below the new window. One grant of the link decided before the write command may still reach the link after it.
