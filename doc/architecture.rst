@@ -400,6 +400,14 @@ so the pool still holds 125 cells after them. The unpromised cells therefore
 never fall below zero, whatever the traffic, and this needs no bound on
 anything outside the buffer manager, the grant unit and the ingress pick.
 
+The descriptor bound is taken a cycle earlier, in the visit that computes the
+pair's room, from the unpromised descriptors less the grant of the cycle
+before, which the promise does not hold yet. The comparators that turn the
+room into cells at the exact fan-out then sit in that stage and not in the
+decision. Admission hands out at most one descriptor in the decision cycle,
+so a grant leaves at least 1,535 descriptors unpromised, far above the 1,288
+of the host hold.
+
 The margin of 128 is there for liveness, so that credited frames never wait.
 The link reports a frame's cells when the frame passes its check, and the
 frame's words reach the core only after that check. Between that report and

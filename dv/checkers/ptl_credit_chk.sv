@@ -217,7 +217,7 @@ module ptl_credit_grant_chk
 
   grant_in_desc :
   assert property (decide && room_desc_limit_s1 |->
-                   int'(decide_cells) * int'(room_fanout_s1) <= int'(desc_pool))
+                   int'(decide_cells) * int'(room_fanout_s1) <= int'(desc_pool) + 1)
   else
     $error("ptl_credit_grant_chk: grant of %0d cells at fan-out %0d with %0d descriptors",
            decide_cells, room_fanout_s1, desc_pool);

@@ -102,6 +102,10 @@ module ptl_credit_grant
   logic          [  NUM_PAIRS-1:0][USE_W-1:0] in_use;
   logic          [  NUM_PAIRS-1:0]            sync_dirty;
 
+  // Grants of the last cycles, until the promise sums hold them
+  logic          [     RECENT-1:0][GRANT_W-1:0] recent_cells;
+  logic          [     RECENT-1:0][GRANT_W+3:0] recent_desc;
+
   // Unpromised pool and the part of it not set aside for floors
   logic signed   [     POOL_W-1:0]            pool;
   logic signed   [     POOL_W-1:0]            grant_pool;
@@ -234,7 +238,8 @@ module ptl_credit_grant
   logic          room_desc_limit_s1;
   quantum_t      room_desc_cells_s1;
   quantum_t      room_floor_cells_s1;
-  room_t         room_floor_rest_s1;
+  quantum_t      room_pool_cells_s1;
+  logic          room_floor_room_s1;
   fanout_t       room_fanout_s1;
   logic          room_trim_valid_s1;
   promise_desc_t room_trim_s1;
@@ -245,6 +250,7 @@ module ptl_credit_grant
   room_t         scan_room;
   room_t         scan_desc_room;
   room_t         scan_floor_rest;
+  room_t         scan_desc_pool;
   promise_desc_t scan_trim;
 
   assign scan_hold = cfg_hold[scan_link][scan_class];
@@ -280,6 +286,11 @@ module ptl_credit_grant
   // keeps several classes from each taking part of what is left.
   assign scan_floor_rest = room_t'(floor_desc(scan_fanout)) - room_t'(promise_desc[scan_pair]);
 
+  // Unpromised descriptors a cycle ahead of the decision. The promise does
+  // not hold the grant of the cycle before yet, so it is taken off here. A
+  // copy admitted in the decision cycle can then take one of the 1,536.
+  assign scan_desc_pool = room_t'(desc_pool) - room_t'(recent_desc[0]);
+
   // Promised descriptors cut to the promised cells at the fan-out of now, so
   // a lowered fan-out gives back what it no longer needs. A pair with a
   // return in this cycle or the next keeps its count until its next visit.
@@ -303,7 +314,8 @@ module ptl_credit_grant
       room_desc_limit_s1 <= scan_hold && (scan_fanout != '0);
       room_desc_cells_s1 <= cells_within(scan_desc_room, scan_fanout);
       room_floor_cells_s1 <= cells_within(scan_floor_rest, scan_fanout);
-      room_floor_rest_s1 <= scan_floor_rest;
+      room_pool_cells_s1  <= cells_within(scan_desc_pool, scan_fanout);
+      room_floor_room_s1  <= desc_floors_past && (scan_desc_pool >= scan_floor_rest);
       room_fanout_s1     <= scan_fanout;
       room_trim_s1       <= (scan_trim < promise_desc[scan_pair]) ? scan_trim :
           promise_desc[scan_pair];
@@ -325,16 +337,13 @@ module ptl_credit_grant
   assign decide_link  = room_pair_s1[PAIR_W-1:CLASS_W];
   assign decide_class = room_pair_s1[CLASS_W-1:0];
 
-  quantum_t desc_pool_cells;
   quantum_t desc_share_cells;
   quantum_t desc_cells;
-  logic     desc_floor_room;
 
-  assign desc_pool_cells = cells_within(room_t'(desc_pool), room_fanout_s1);
-  assign desc_floor_room = desc_floors_past && (room_t'(desc_pool) >= room_floor_rest_s1);
-  assign desc_share_cells = (desc_floor_room && (room_desc_cells_s1 == '0)) ? room_floor_cells_s1 :
-      room_desc_cells_s1;
-  assign desc_cells = (desc_pool_cells < desc_share_cells) ? desc_pool_cells : desc_share_cells;
+  assign desc_share_cells = (room_floor_room_s1 && (room_desc_cells_s1 == '0)) ?
+      room_floor_cells_s1 : room_desc_cells_s1;
+  assign desc_cells = (room_pool_cells_s1 < desc_share_cells) ? room_pool_cells_s1 :
+      desc_share_cells;
 
   always_comb begin
     decide_room = room_s1;
@@ -609,8 +618,6 @@ module ptl_credit_grant
   logic [TOTAL_W-1:0]               total_desc_s2;
   config_flags_t                    config_flags_s3;
   config_flags_t                    config_flags_q;
-  logic [ RECENT-1:0][GRANT_W-1:0]  recent_cells;
-  logic [ RECENT-1:0][GRANT_W+3:0]  recent_desc;
 
   ptl_credit_sums u_sums (
       .clk                (clk),
