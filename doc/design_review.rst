@@ -528,7 +528,7 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        in the unused floors kept out of the shared pool. The specification
        gives the limits under which a waiting packet of up to 1,522 bytes is
        always granted, and ``ERR_CONFIG`` is raised past them.
-     - ``credit`` (every class reserved at 0 is granted 24 cells), ``hub_pool_thresh_live`` on seed 83 and four more seeds (not yet, the test must expect ``ERR_CONFIG``)
+     - ``credit`` (every class reserved at 0 is granted 24 cells), ``hub_pool_thresh_live`` on seed 83 (no endpoint frame lost or held, and a pass when the test allows ``ERR_CONFIG``, which the listed test does not yet), four more seeds (not yet)
    * - 49
      - 64 hold classes share 6,656 descriptors, 104 each. At fan-out 10 the
        share was turned into cells by dividing by 16, which gives 6 cells, and
