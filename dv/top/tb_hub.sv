@@ -364,7 +364,27 @@ module tb_hub;
   // Register access
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
     u_apb.write(addr, data);
+    model_settings_write(addr, data);
   endtask
+
+  // Credit settings go to the model as their writes complete
+  logic [31:0] thresh_data0 = THRESH_IN_RESET;
+
+  function automatic void model_settings_write(input logic [15:0] addr, input logic [31:0] data);
+    int port;
+    int offset;
+    if (addr >= PORT_BASE && addr < PORT_BASE + NUM_PORTS * PORT_STRIDE) begin
+      port   = (addr - PORT_BASE) / PORT_STRIDE;
+      offset = (addr - PORT_BASE) % PORT_STRIDE;
+      if (offset == PORT_CLASS_MODE) model.hold_classes[port] = data[15:8];
+      if (offset == PORT_FANOUT)
+        for (int c = 0; c < NUM_CLASSES; c++) model.fanout[port][c] = data[4*c+:4];
+    end
+    if (addr == WIN_THRESH + WIN_DATA0) thresh_data0 = data & THRESH_FIELDS;
+    if (addr == WIN_THRESH + WIN_CMD && data[19:16] == OP_WRITE && data[15:0] < NUM_QUEUES)
+      model.ingress_reserve[data[15:0]/NUM_CLASSES][data[15:0]%NUM_CLASSES] = thresh_data0[13:0];
+    model.credit_settings_written($realtime);
+  endfunction
 
   task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
     u_apb.read(addr, data);

@@ -302,6 +302,10 @@ task automatic test_thresh_live();
              ));
   if (writes < 50) tb_error($sformatf("thresholds: only %0d entries rewritten", writes));
   if (missing == 0) tb_error("thresholds: no threshold was reached");
+
+  // Reservations written at random to the hold classes can take the cell
+  // floors past their limit, which raises ERR_CONFIG
+  credit_config_expect("thresholds");
 endtask
 
 // The hub's receive space for one class of a link is set below what the

@@ -10,6 +10,12 @@ localparam int POOL_HOST_FRAMES = 8;
 // classes at every port, so no copy of them is dropped for space at egress.
 localparam logic [31:0] POOL_UPLINK_THRESH = 32'h000F_0000;
 
+// The grant scan visits the 64 (link, class) pairs in 128 core cycles and
+// checks the credit settings once a pass. Settings outside the guaranteed
+// settings for three passes must have raised ERR_CONFIG.
+localparam real CONFIG_PASS_NS = 2.0 * NUM_LINKS * NUM_CLASSES * 3.125;
+localparam real CONFIG_DETECT_NS = 3.0 * CONFIG_PASS_NS;
+
 bit pool_flood_stop = 0;
 tb_frame pool_frames[$];
 int pool_targets[$];
@@ -24,6 +30,69 @@ function automatic void pool_send(input tb_frame frame, input int target, input 
   void'(send(frame, optional));
   pool_frames.push_back(frame);
   pool_targets.push_back(target);
+endfunction
+
+// ERR_CONFIG as the model gives it from the settings written so far:
+// required after settings outside for three passes, allowed where one pass
+// may have read values of different moments that add up to outside, and
+// otherwise never
+task automatic credit_config_expect(input string what);
+  logic [31:0] bit_config;
+  realtime     outside;
+  bit_config = 32'(1) << ERR_CONFIG;
+  outside = model.outside_for($realtime);
+  required_errors &= ~bit_config;
+  allowed_errors &= ~bit_config;
+  if (outside >= CONFIG_DETECT_NS) required_errors |= bit_config;
+  else if (model.may_be_seen_outside(2.0 * CONFIG_PASS_NS)) allowed_errors |= bit_config;
+  $display("%s: reservations %0d of %0d cells, descriptor floors %0d of %0d now, outside for %0.0f ns at most, ERR_CONFIG %s",
+           what, model.reserve_sum(), CREDIT_CELL_LIMIT, model.floor_sum(), CREDIT_DESC_LIMIT,
+           outside, required_errors & bit_config ? "required" :
+           allowed_errors & bit_config ? "allowed" : "not allowed");
+endtask
+
+// ERR_CONFIG set or clear within three passes of the grant scan
+task automatic config_error_wait(input bit expected, input string what);
+  logic    [31:0] status;
+  realtime        start;
+  start = $realtime;
+  do reg_read(REG_ERR_STATUS, status);
+  while (status[ERR_CONFIG] != expected && $realtime - start < CONFIG_DETECT_NS);
+  if (status[ERR_CONFIG] != expected)
+    tb_error($sformatf("%s: ERR_CONFIG %s %0.0f ns after the write", what,
+                       expected ? "still clear" : "set", CONFIG_DETECT_NS));
+endtask
+
+// ERR_CONFIG stays clear for the given time
+task automatic config_error_quiet(input realtime span_ns, input string what);
+  logic    [31:0] status;
+  realtime        start;
+  start = $realtime;
+  do begin
+    reg_read(REG_ERR_STATUS, status);
+    if (status[ERR_CONFIG]) begin
+      tb_error($sformatf("%s: ERR_CONFIG set inside the guaranteed settings", what));
+      break;
+    end
+    #200;
+  end while ($realtime - start < span_ns);
+endtask
+
+// The first error captured is ERR_CONFIG of port 0, with index bit 0 for
+// the cell floors and bit 1 for the descriptor floors past their limits
+task automatic config_error_first(input string what, input logic [15:0] index);
+  logic [31:0] first;
+  logic [31:0] first_index;
+  reg_read(REG_ERR_FIRST, first);
+  reg_read(REG_ERR_FIRST_INDEX, first_index);
+  if (!first[31] || first[4:0] != ERR_CONFIG || first[11:8] != 4'd0 || first_index[15:0] != index)
+    tb_error($sformatf(
+             "%s: ERR_FIRST reads %08x and ERR_FIRST_INDEX %08x, expected the credit configuration error of port 0 with index %0d",
+             what, first, first_index, index));
+endtask
+
+function automatic logic [15:0] config_error_index();
+  return {14'h0, model.floor_sum() > CREDIT_DESC_LIMIT, model.reserve_sum() > CREDIT_CELL_LIMIT};
 endfunction
 
 // Every drop counted so far, over all ports and reasons. The counts of the
@@ -286,6 +355,10 @@ task automatic test_pool_thresh_live();
   if (writes < 20) tb_error($sformatf("pool: only %0d ingress pairs rewritten", writes));
   pool_release();
   pool_check_losses(drops_before);
+
+  // Nothing else raises an error here, so a required ERR_CONFIG is the first
+  credit_config_expect("pool");
+  if (required_errors[ERR_CONFIG]) config_error_first("pool", 16'h1);
 endtask
 
 // A core reset in the middle of a burst at an empty pool, then the same

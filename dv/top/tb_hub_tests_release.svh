@@ -1,8 +1,401 @@
 // Hub top-level tests of credit floors and link-domain resets, included into tb_hub
 
+localparam int FLOOR_BYTES = 1518;
+localparam int FLOOR_FRAMES = 3;
+
+// Hold classes of the endpoint links, taken class by class across the links,
+// so 34 pairs are classes 0 to 3 of every link and class 4 of links 0 and 1
+function automatic logic [7:0] floor_hold_mask(input int link, input int pairs);
+  logic [7:0] mask;
+  mask = '0;
+  for (int k = 0; k < pairs; k++) if (k % NUM_LINKS == link) mask[k/NUM_LINKS] = 1'b1;
+  return mask;
+endfunction
+
+task automatic floor_set_holds(input int pairs);
+  for (int s = 0; s < NUM_LINKS; s++) set_class_mode(s, 8'h00, floor_hold_mask(s, pairs));
+  for (int p = UPLINK_PORT_BASE; p < NUM_PORTS; p++) set_class_mode(p, 8'h00, 8'hFF);
+endtask
+
+task automatic floor_set_fanout(input int fanout);
+  logic [31:0] value;
+  for (int c = 0; c < NUM_CLASSES; c++) value[4*c+:4] = 4'(fanout);
+  for (int s = 0; s < NUM_LINKS; s++) reg_write(port_reg(s, PORT_FANOUT), value);
+endtask
+
+// ERR_CONFIG as the model gives it for the settings just written: set within
+// three passes of the grant scan while they are outside, also again after it
+// is cleared, and clear for ten passes once it is cleared inside them
+task automatic config_error_follow(input string what);
+  logic [31:0] bit_config;
+  bit_config = 32'(1) << ERR_CONFIG;
+  $display("%s: reservations %0d of %0d cells, descriptor floors %0d of %0d", what,
+           model.reserve_sum(), CREDIT_CELL_LIMIT, model.floor_sum(), CREDIT_DESC_LIMIT);
+  if (model.settings_outside()) begin
+    config_error_wait(1, what);
+    reg_write(REG_ERR_STATUS, bit_config);
+    config_error_wait(1, {what, ", cleared"});
+  end else begin
+    #(CONFIG_DETECT_NS);
+    reg_write(REG_ERR_STATUS, bit_config);
+    config_error_quiet(10.0 * CONFIG_PASS_NS, what);
+  end
+endtask
+
+// Long packets on every hold class of the links, to the uplinks, while
+// ERR_CONFIG is watched. Each must get its credit and arrive.
+task automatic floor_long_packets(input int pairs, input string what);
+  bit      done;
+  realtime start;
+  done  = 0;
+  start = $realtime;
+  fork
+    begin
+      for (int n = 0; n < FLOOR_FRAMES; n++)
+      for (int k = 0; k < pairs; k++) begin
+        int link;
+        int target;
+        link   = k % NUM_LINKS;
+        target = UPLINK_PORT_BASE + (k + n) % NUM_UPLINKS;
+        void'(send(make_frame(link, station_mac(target, n % 4), FLOOR_BYTES, 3'(k / NUM_LINKS))));
+      end
+      drain(400_000);
+      done = 1;
+    end
+    if (!model.settings_outside()) begin
+      logic [31:0] status;
+      while (!done) begin
+        reg_read(REG_ERR_STATUS, status);
+        if (status[ERR_CONFIG]) begin
+          tb_error($sformatf("%s: ERR_CONFIG set inside the guaranteed settings", what));
+          break;
+        end
+        #1000;
+      end
+    end
+  join
+  $display("%s: %0d long packets on %0d hold classes through in %0.0f ns, lowest unpromised %0d cells, %0d descriptors",
+           what, FLOOR_FRAMES * pairs, pairs, $realtime - start, u_hub.pool_chk.lowest_cells,
+           u_hub.pool_chk.lowest_desc);
+endtask
+
+// 34 hold classes at fan-out 8 have descriptor floors of 6,528, inside the
+// 6,656 the grants may promise, although an equal share of the descriptors
+// (104) covers only 13 cells. Fan-out 10 then takes the floors to 8,160,
+// outside, and fan-out 8 brings them back.
+task automatic test_pool_desc_fanout();
+  localparam int PAIRS = 34;
+  learn_stations();
+  floor_set_fanout(8);
+  floor_set_holds(PAIRS);
+  #20_000;
+  config_error_follow("fan-out 8");
+  floor_long_packets(PAIRS, "fan-out 8");
+
+  // The credit each class holds is at its floor already, so nothing is
+  // granted while the floors are outside
+  floor_set_fanout(10);
+  config_error_follow("fan-out 10");
+  config_error_first("fan-out 10", config_error_index());
+
+  floor_set_fanout(8);
+  config_error_follow("fan-out 8 again");
+  floor_long_packets(PAIRS, "fan-out 8 again");
+endtask
+
+// 27 hold classes at fan-out 10 (floors 6,480 of 6,656 descriptors, where an
+// equal share gives 20 cells) with effective reservations that add up to
+// exactly the cells the grants may promise at idle. A third of the classes
+// reserve nothing and share the pool at alpha 1/256, so only their floor of
+// 24 cells brings them credit. Uplink traffic to the links runs while the
+// long packets are offered and stops before they must all be through. One
+// cell more of reservation then takes the settings outside.
+task automatic test_pool_floor_inside();
+  localparam int PAIRS = 27;
+  int unsigned small_pairs;
+  int unsigned large_reserve;
+  int unsigned large_left;
+  bit          done;
+  learn_stations();
+  uplink_lossy = 1;
+
+  small_pairs = 0;
+  for (int k = 0; k < PAIRS; k++) if (k % 3 == 0) small_pairs++;
+  large_left = CREDIT_CELL_LIMIT - small_pairs * LONG_PACKET_CELLS;
+  for (int k = 0; k < PAIRS; k++) begin
+    if (k % 3 == 0) begin
+      thresh_write(k % NUM_LINKS, k / NUM_LINKS, thresh_value(0, 0), THRESH_EG_RESET);
+    end else begin
+      large_reserve = large_left / (PAIRS - small_pairs);
+      if (k == PAIRS - 1) large_reserve = large_left - large_reserve * (PAIRS - small_pairs - 1);
+      thresh_write(k % NUM_LINKS, k / NUM_LINKS, thresh_value(large_reserve, 0), THRESH_EG_RESET);
+    end
+  end
+  floor_set_fanout(10);
+  floor_set_holds(PAIRS);
+  if (model.reserve_sum() != CREDIT_CELL_LIMIT)
+    tb_error($sformatf("floor inside: reservations add up to %0d, meant %0d", model.reserve_sum(),
+                       CREDIT_CELL_LIMIT));
+  #20_000;
+  config_error_follow("floor inside");
+
+  pool_flood_stop = 0;
+  done = 0;
+  fork
+    pool_flood(UPLINK_PORT_BASE, '1);
+    pool_flood(UPLINK_PORT_BASE + 1, '1);
+    begin
+      #30_000;
+      pool_flood_stop = 1;
+    end
+    floor_long_packets(PAIRS, "floor inside");
+  join
+
+  // One cell past the limit, then back
+  thresh_write(1, 0, thresh_value(model.ingress_reserve[1][0] + 1, 0), THRESH_EG_RESET);
+  config_error_follow("floor one cell over");
+  config_error_first("floor one cell over", config_error_index());
+  thresh_write(1, 0, thresh_value(model.ingress_reserve[1][0] - 1, 0), THRESH_EG_RESET);
+  config_error_follow("floor back at the limit");
+  floor_long_packets(PAIRS, "floor back at the limit");
+endtask
+
+// Link-domain reset in mid-traffic
+localparam int unsigned RESET_CYCLE_NS = 20_000;
+localparam int unsigned RESET_HOLD_AT_NS = 7_500;
+localparam int unsigned RESET_WINDOW_AT_NS = 8_500;
+localparam int unsigned RESET_RELEASE_AT_NS = 10_500;
+localparam int RESET_INIT_WAIT_CLOCKS = 2 * 1024;
+
+// Every copy to a port from here on, as the counters give it: sent, every
+// drop reason, and link copies with a replaced link frame
+task automatic copy_counts(output longint unsigned counts[NUM_PORTS]);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    longint unsigned value;
+    stat_read(stat_index(p, STAT_TX_FRAMES), counts[p]);
+    for (int r = 1; r < NUM_DROP_REASONS; r++) begin
+      stat_read(stat_index(p, STAT_DROP_BASE + r), value);
+      counts[p] += value;
+    end
+    stat_read(stat_index(p, STATS_REPLACED_COPIES), value);
+    counts[p] += value;
+  end
+endtask
+
+// Every link runs the same list: preemptable classes 0 to 6 open but for a
+// window of express class 7, and a hold from 1 us before the window to its
+// end, so preemptable packets in progress at the hold are cut and those
+// that cannot end before their gate closes are put back
+task automatic reset_gate_lists();
+  logic [31:0] data;
+  logic [31:0] now_ns;
+  for (int s = 0; s < NUM_LINKS; s++) begin
+    int bank;
+    reg_read(gcl_reg(s, GCL_CTRL), data);
+    bank = data[4] ? 0 : 1;
+    gcl_entry(s, bank, 0, 8'h7F, 0, RESET_HOLD_AT_NS);
+    gcl_entry(s, bank, 1, 8'h7F, 1, RESET_WINDOW_AT_NS - RESET_HOLD_AT_NS);
+    gcl_entry(s, bank, 2, 8'h80, 0, RESET_RELEASE_AT_NS - RESET_WINDOW_AT_NS);
+    gcl_entry(s, bank, 3, 8'h7F, 2, RESET_CYCLE_NS - RESET_RELEASE_AT_NS);
+    reg_write(gcl_reg(s, GCL_ADMIN_LEN), 4);
+    reg_write(gcl_reg(s, GCL_ADMIN_BASE_NS), 0);
+    reg_write(gcl_reg(s, GCL_ADMIN_BASE_SEC), 0);
+    reg_write(gcl_reg(s, GCL_ADMIN_CYCLE), RESET_CYCLE_NS);
+    reg_write(gcl_reg(s, GCL_GUARD), 0);
+  end
+  reg_read(REG_TIME_NS, now_ns);
+  for (int s = 0; s < NUM_LINKS; s++) begin
+    reg_write(gcl_reg(s, GCL_SWAP_NS), now_ns + 40_000);
+    reg_write(gcl_reg(s, GCL_SWAP_SEC), 0);
+    reg_write(gcl_reg(s, GCL_CTRL), 32'h3);
+  end
+  for (int s = 0; s < NUM_LINKS; s++) do reg_read(gcl_reg(s, GCL_CTRL), data); while (data[1]);
+endtask
+
+// Frames to the links from one port at about 800 Mb/s: hold classes 0 to 5,
+// drop class 6 and express class 7 in short frames for its windows
+bit reset_traffic_stop = 0;
+
+task automatic reset_count_traffic(input int port);
+  while (!reset_traffic_stop) begin
+    int          target;
+    int          pick;
+    int unsigned length;
+    logic  [2:0] pcp;
+    do target = rand_range(0, NUM_LINKS - 1); while (target == port);
+    pick = rand_range(0, 9);
+    if (pick < 7) begin
+      pcp = 3'(rand_range(0, 5));
+      length = rand_range(300, 1500);
+    end else if (pick < 8) begin
+      pcp = 3'd6;
+      length = rand_range(60, 1500);
+    end else begin
+      pcp = 3'd7;
+      length = rand_range(60, 200);
+    end
+    void'(send(make_frame(port, station_mac(target, rand_range(0, 3)), length, pcp)));
+    while (tx_queue[port].size() > 2 && !reset_traffic_stop) #100;
+    #(10 * length);
+  end
+endtask
+
+// Short frames from the host to one link at about 2 Gb/s, so that copies are
+// always in flight there
+task automatic reset_count_stream(input int link);
+  while (!reset_traffic_stop) begin
+    logic [2:0] pcp;
+    pcp = rand_pct(80) ? 3'(rand_range(0, 5)) : 3'd7;
+    void'(send(make_frame(HOST_PORT, station_mac(link, rand_range(0, 3)), rand_range(60, 200), pcp)));
+    #800;
+  end
+endtask
+
+// The pins and the first APB access in the first clock after the reset of
+// a link domain ends: idles, then the start of a control block that is an
+// init request of epoch 1 without kept state, and the port not yet up
+task automatic reset_first_cycle(input int link);
+  fork
+    begin
+      logic [31:0] status;
+      bit          error;
+      u_apb.access(0, port_reg(link, PORT_STATUS), 0, status, error);
+      if (error) tb_error($sformatf("reset link counts: PORT_STATUS of link %0d answered pslverr", link));
+      else if (status[0] || status[2:1] == 2'd2)
+        tb_error($sformatf("reset link counts: link %0d PORT_STATUS %08x right after its reset", link,
+                           status));
+    end
+    begin
+      int          clocks;
+      logic [15:0] words  [2];
+      clocks = 0;
+      forever begin
+        @(negedge link_clk[link]);
+        if (!(link_tx_k[link] == 2'b11 && link_tx_data[link] == {K_IDLE, K_IDLE})) break;
+        clocks++;
+        if (clocks > RESET_INIT_WAIT_CLOCKS) break;
+      end
+      if (clocks > RESET_INIT_WAIT_CLOCKS)
+        tb_error($sformatf("reset link counts: link %0d sent only idles for %0d clocks after its reset",
+                           link, RESET_INIT_WAIT_CLOCKS));
+      else if (!(link_tx_k[link] == 2'b11 && link_tx_data[link] == {K_SCB, K_SCB}))
+        tb_error($sformatf("reset link counts: link %0d sent word %04x k %b first after its reset",
+                           link, link_tx_data[link], link_tx_k[link]));
+      else begin
+        link_cb_t body;
+        for (int w = 0; w < 2; w++) begin
+          @(negedge link_clk[link]);
+          words[w] = link_tx_data[link];
+        end
+        body = link_cb_t'({words[0][7:0], words[0][15:8], words[1][7:0], words[1][15:8]});
+        $display("reset link counts: link %0d first block %08x after %0d idle clocks", link, body,
+                 clocks);
+        if (body.cb_type != CB_INIT || body.flag || body.value[15:12] != 4'd1)
+          tb_error($sformatf(
+                   "reset link counts: link %0d first block %08x, expected an init of epoch 1 without kept state",
+                   link, body));
+      end
+    end
+  join
+endtask
+
+// Traffic to every link from every other port with put-backs, cuts, express
+// windows and holds on every link. One link, which sends nothing itself, has
+// its domain reset during a put-back. Once everything has drained, each port
+// must have counted every copy the model sent it exactly once, as sent, as a
+// drop or as a copy with a replaced link frame.
+task automatic test_reset_link_counts();
+  int              link;
+  longint unsigned counts_start[NUM_PORTS];
+  longint unsigned counts_end  [NUM_PORTS];
+  int unsigned     copies_before[NUM_PORTS];
+  int unsigned     aborts_before;
+  int unsigned     aborts;
+  int unsigned     cuts;
+  realtime         released;
+
+  drop_counts_exact = 0;
+  check_tx_stats = 0;
+  link_expect_resync = 1;
+  allowed_errors = 32'(1 << ERR_PORT_DOWN);
+  required_errors = 32'(1 << ERR_PORT_DOWN);
+  link = rand_range(0, NUM_LINKS - 1);
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h3F);
+  learn_stations();
+  reset_gate_lists();
+  #40_000;
+
+  copy_counts(counts_start);
+  copies_before = model.copies_to;
+  aborts_before = link_aborts[link];
+  reset_traffic_stop = 0;
+  fork
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic int port = p;
+      if (port == link) continue;
+      fork
+        reset_count_traffic(port);
+      join_none
+    end
+    reset_count_stream(link);
+
+    // Reset in or just after the first put-back seen on the link after two
+    // gate cycles of traffic
+    begin
+      #(2 * RESET_CYCLE_NS);
+      aborts_before = link_aborts[link];
+      wait (link_aborts[link] != aborts_before);
+      #(rand_range(0, 2000));
+      $display("reset link counts: link %0d reset at %0.0f ns", link, $realtime);
+      port_disturbed[link] = 1;
+      board.make_port_optional(link);
+      link_rst_n[link] = 0;
+      #(rand_range(1000, 3000));
+      link_rst_n[link] = 1;
+      released = $realtime;
+      reset_first_cycle(link);
+      wait_ports_up();
+      $display("reset link counts: link %0d up %0.0f ns after its reset ended", link,
+               $realtime - released);
+      #5000;
+      port_disturbed[link] = 0;
+      #(3 * RESET_CYCLE_NS);
+      reset_traffic_stop = 1;
+    end
+  join
+  wait fork;
+  drain();
+  thresh_wait_empty();
+  #20_000;
+
+  copy_counts(counts_end);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    int unsigned expected;
+    expected = model.copies_to[p] - copies_before[p];
+    $display("reset link counts: port %0d counted %0d copies, the model sent %0d", p,
+             counts_end[p] - counts_start[p], expected);
+    if (counts_end[p] - counts_start[p] != expected)
+      tb_error($sformatf("reset link counts: port %0d counted %0d copies as sent or dropped, the model sent %0d",
+                         p, counts_end[p] - counts_start[p], expected));
+  end
+  aborts = 0;
+  cuts = 0;
+  for (int s = 0; s < NUM_LINKS; s++) begin
+    aborts += link_aborts[s];
+    cuts += link_cuts_seen[s];
+  end
+  $display("reset link counts: %0d aborted packets and %0d cut link frames seen by the endpoints",
+           aborts, cuts);
+  if (aborts == 0) tb_error("reset link counts: no packet was put back");
+  if (cuts == 0) tb_error("reset link counts: no preemptable packet was cut");
+endtask
+
 task automatic run_release_test(input string name, output bit found);
   found = 1;
   case (name)
+    "pool_desc_fanout": test_pool_desc_fanout();
+    "pool_floor_inside": test_pool_floor_inside();
+    "reset_link_counts": test_reset_link_counts();
     default: found = 0;
   endcase
 endtask

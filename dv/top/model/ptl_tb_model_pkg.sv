@@ -39,6 +39,13 @@ package ptl_tb_model_pkg;
     realtime     t_in;
   endclass
 
+  // Guaranteed credit settings. The grants may promise at idle every cell
+  // less the cell margin and the head cell each ingress context holds, and
+  // every descriptor less the 1,536 they keep back.
+  localparam int unsigned CREDIT_CELL_LIMIT = NUM_CELLS - POOL_CELL_MARGIN - NUM_CTX;
+  localparam int unsigned CREDIT_DESC_LIMIT = NUM_DESC - GRANT_DESC_RESERVE;
+  localparam int unsigned CREDIT_PAIRS = NUM_LINKS * NUM_CLASSES;
+
   class hub_model;
     port_mask_t        vlan_members   [NUM_VLANS];
     vid_t              pvid           [NUM_PORTS];
@@ -53,6 +60,24 @@ package ptl_tb_model_pkg;
     int unsigned       drops          [NUM_PORTS]          [NUM_DROP_REASONS];
     int unsigned       frames_in;
     int unsigned       copies_out;
+    int unsigned       copies_to      [NUM_PORTS];
+
+    // Credit settings of the endpoint links as written, and what each
+    // (link, class) adds to the sums of effective reservations and
+    // descriptor floors over time
+    bit          [7:0] hold_classes   [NUM_PORTS];
+    int unsigned       ingress_reserve[NUM_PORTS]          [NUM_CLASSES];
+    int unsigned       fanout         [NUM_PORTS]          [NUM_CLASSES];
+    int unsigned       pair_cells     [CREDIT_PAIRS];
+    int unsigned       pair_desc      [CREDIT_PAIRS];
+    realtime           setting_time   [$];
+    int unsigned       setting_pair   [$];
+    int unsigned       setting_cells  [$];
+    int unsigned       setting_desc   [$];
+    realtime           outside_start;
+    realtime           outside_longest;
+    bit                outside_now;
+    bit                outside_seen;
 
     function new();
       reset();
@@ -74,12 +99,35 @@ package ptl_tb_model_pkg;
       fdb.delete();
       streams.delete();
       clear_counts();
+      credit_reset();
+    endfunction
+
+    // Register reset values: no hold class, reservation 128, fan-out 2
+    function void credit_reset();
+      foreach (hold_classes[p]) hold_classes[p] = 8'h00;
+      foreach (ingress_reserve[p, c]) begin
+        ingress_reserve[p][c] = 128;
+        fanout[p][c] = 2;
+      end
+      foreach (pair_cells[k]) begin
+        pair_cells[k] = 0;
+        pair_desc[k]  = 0;
+      end
+      setting_time.delete();
+      setting_pair.delete();
+      setting_cells.delete();
+      setting_desc.delete();
+      outside_now     = 0;
+      outside_seen    = 0;
+      outside_start   = 0;
+      outside_longest = 0;
     endfunction
 
     function void clear_counts();
       foreach (drops[p, r]) drops[p][r] = 0;
       frames_in  = 0;
       copies_out = 0;
+      foreach (copies_to[p]) copies_to[p] = 0;
     endfunction
 
     function void clear_learned();
@@ -250,6 +298,7 @@ package ptl_tb_model_pkg;
           copy.t_in = frame.t_last;
           copies.push_back(copy);
           copies_out++;
+          copies_to[out]++;
         end
       end
       return DROP_NONE;
@@ -258,6 +307,109 @@ package ptl_tb_model_pkg;
     function drop_reason_e count_drop(input int port, input drop_reason_e reason);
       drops[port][reason]++;
       return reason;
+    endfunction
+
+    // Credit settings and the guaranteed settings
+    function int unsigned effective_reserve(input int port, input int tclass);
+      return ingress_reserve[port][tclass] > LONG_PACKET_CELLS ? ingress_reserve[port][tclass] :
+          LONG_PACKET_CELLS;
+    endfunction
+
+    function int unsigned desc_floor(input int port, input int tclass);
+      return LONG_PACKET_CELLS * fanout[port][tclass];
+    endfunction
+
+    function int unsigned reserve_sum();
+      int unsigned total;
+      total = 0;
+      foreach (pair_cells[k]) total += pair_cells[k];
+      return total;
+    endfunction
+
+    function int unsigned floor_sum();
+      int unsigned total;
+      total = 0;
+      foreach (pair_desc[k]) total += pair_desc[k];
+      return total;
+    endfunction
+
+    function bit settings_outside();
+      return reserve_sum() > CREDIT_CELL_LIMIT || floor_sum() > CREDIT_DESC_LIMIT;
+    endfunction
+
+    // Called once a write has completed, with the time it completed
+    function void credit_settings_written(input realtime now);
+      bit outside;
+      for (int link = 0; link < NUM_LINKS; link++)
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int unsigned k;
+        int unsigned cells;
+        int unsigned desc;
+        k = NUM_CLASSES * link + c;
+        cells = hold_classes[link][c] ? effective_reserve(link, c) : 0;
+        desc = hold_classes[link][c] ? desc_floor(link, c) : 0;
+        if (cells != pair_cells[k] || desc != pair_desc[k]) begin
+          pair_cells[k] = cells;
+          pair_desc[k]  = desc;
+          setting_time.push_back(now);
+          setting_pair.push_back(k);
+          setting_cells.push_back(cells);
+          setting_desc.push_back(desc);
+        end
+      end
+      outside = settings_outside();
+      if (outside && !outside_now) begin
+        outside_start = now;
+        outside_seen  = 1;
+      end
+      if (!outside && outside_now && now - outside_start > outside_longest)
+        outside_longest = now - outside_start;
+      outside_now = outside;
+    endfunction
+
+    // Longest time the settings have stayed outside, up to now
+    function realtime outside_for(input realtime now);
+      if (outside_now && now - outside_start > outside_longest) return now - outside_start;
+      return outside_longest;
+    endfunction
+
+    // A check that reads the settings over a span of time can add up values
+    // of different moments. The settings may be seen outside when the
+    // largest value of every pair within some span of that length, added up,
+    // is outside.
+    function bit may_be_seen_outside(input realtime span);
+      if (outside_seen) return 1;
+      foreach (setting_time[i]) begin
+        int unsigned cells[CREDIT_PAIRS];
+        int unsigned desc [CREDIT_PAIRS];
+        int unsigned cell_total;
+        int unsigned desc_total;
+
+        // Values of every pair as the span opens
+        foreach (cells[k]) begin
+          cells[k] = 0;
+          desc[k]  = 0;
+        end
+        for (int j = 0; j < i && setting_time[j] <= setting_time[i] - span; j++) begin
+          cells[setting_pair[j]] = setting_cells[j];
+          desc[setting_pair[j]]  = setting_desc[j];
+        end
+
+        // Largest values within the span
+        for (int j = 0; j < setting_time.size() && setting_time[j] <= setting_time[i]; j++) begin
+          if (setting_time[j] <= setting_time[i] - span) continue;
+          if (setting_cells[j] > cells[setting_pair[j]]) cells[setting_pair[j]] = setting_cells[j];
+          if (setting_desc[j] > desc[setting_pair[j]]) desc[setting_pair[j]] = setting_desc[j];
+        end
+        cell_total = 0;
+        desc_total = 0;
+        foreach (cells[k]) begin
+          cell_total += cells[k];
+          desc_total += desc[k];
+        end
+        if (cell_total > CREDIT_CELL_LIMIT || desc_total > CREDIT_DESC_LIMIT) return 1;
+      end
+      return 0;
     endfunction
   endclass
 
