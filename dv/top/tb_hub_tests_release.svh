@@ -81,8 +81,11 @@ endtask
 
 // 34 hold classes at fan-out 8 have descriptor floors of 6,528, inside the
 // 6,656 the grants may promise, although an equal share of the descriptors
-// (104) covers only 13 cells. Fan-out 10 then takes the floors to 8,160,
-// outside, and fan-out 8 brings them back.
+// (104) covers only 13 cells. Reservations of 240 cells then take the cell
+// floors to 8,160, outside, and back. Each class holds its 24 cells of
+// credit already, and its descriptor ceiling keeps it there, so nothing is
+// granted while the settings are outside and the guarantee holds again once
+// they are back. Fan-out 10 last takes the descriptor floors to 8,160.
 task automatic test_pool_desc_fanout();
   localparam int PAIRS = 34;
   learn_stations();
@@ -92,15 +95,20 @@ task automatic test_pool_desc_fanout();
   config_error_follow("fan-out 8");
   floor_long_packets(PAIRS, "fan-out 8");
 
-  // The credit each class holds is at its floor already, so nothing is
-  // granted while the floors are outside
+  for (int k = 0; k < PAIRS; k++)
+    thresh_write(k % NUM_LINKS, k / NUM_LINKS, thresh_value(240, 8), THRESH_EG_RESET);
+  config_error_follow("reservations of 240");
+  config_error_first("reservations of 240", config_error_index());
+  for (int k = 0; k < PAIRS; k++)
+    thresh_write(k % NUM_LINKS, k / NUM_LINKS, THRESH_IN_RESET, THRESH_EG_RESET);
+  config_error_follow("reservations of 128");
+  floor_long_packets(PAIRS, "reservations of 128");
+
+  reg_write(REG_ERR_FIRST, 32'h8000_0000);
   floor_set_fanout(10);
   config_error_follow("fan-out 10");
   config_error_first("fan-out 10", config_error_index());
-
-  floor_set_fanout(8);
-  config_error_follow("fan-out 8 again");
-  floor_long_packets(PAIRS, "fan-out 8 again");
+  credit_config_expect("fan-out 10");
 endtask
 
 // 27 hold classes at fan-out 10 (floors 6,480 of 6,656 descriptors, where an
