@@ -10,11 +10,11 @@ localparam int POOL_HOST_FRAMES = 8;
 // classes at every port, so no copy of them is dropped for space at egress.
 localparam logic [31:0] POOL_UPLINK_THRESH = 32'h000F_0000;
 
-// The grant scan visits the 64 (link, class) pairs in 128 core cycles and
-// checks the credit settings once a pass. Settings outside the guaranteed
-// settings for three passes must have raised ERR_CONFIG.
-localparam real CONFIG_PASS_NS = 2.0 * NUM_LINKS * NUM_CLASSES * 3.125;
-localparam real CONFIG_DETECT_NS = 3.0 * CONFIG_PASS_NS;
+// The credit manager checks the commitments every cycle. We give ERR_CONFIG
+// 1.2 us from the completed write to show in ERR_STATUS, and watch for one
+// that should not come for ten times that.
+localparam real CONFIG_DETECT_NS = 1200.0;
+localparam real CONFIG_QUIET_NS = 12_000.0;
 
 bit pool_flood_stop = 0;
 tb_frame pool_frames[$];
@@ -33,9 +33,9 @@ function automatic void pool_send(input tb_frame frame, input int target, input 
 endfunction
 
 // ERR_CONFIG as the model gives it from the settings written so far:
-// required after settings outside for three passes, allowed where one pass
-// may have read values of different moments that add up to outside, and
-// otherwise never
+// required after floors past their limits, allowed after a write that
+// raised a floor while other hold classes may have held credit above theirs,
+// and otherwise never
 task automatic credit_config_expect(input string what);
   logic [31:0] bit_config;
   realtime     outside;
@@ -44,14 +44,14 @@ task automatic credit_config_expect(input string what);
   required_errors &= ~bit_config;
   allowed_errors &= ~bit_config;
   if (outside >= CONFIG_DETECT_NS) required_errors |= bit_config;
-  else if (model.may_be_seen_outside(2.0 * CONFIG_PASS_NS)) allowed_errors |= bit_config;
-  $display("%s: reservations %0d of %0d cells, descriptor floors %0d of %0d now, outside for %0.0f ns at most, ERR_CONFIG %s",
+  else if (model.outside_seen || model.raised_under_credit) allowed_errors |= bit_config;
+  $display("%s: reservations %0d of %0d cells, descriptor floors %0d of %0d now, past them for %0.0f ns at most, ERR_CONFIG %s",
            what, model.reserve_sum(), CREDIT_CELL_LIMIT, model.floor_sum(), CREDIT_DESC_LIMIT,
            outside, required_errors & bit_config ? "required" :
            allowed_errors & bit_config ? "allowed" : "not allowed");
 endtask
 
-// ERR_CONFIG set or clear within three passes of the grant scan
+// ERR_CONFIG set or clear within the detection time
 task automatic config_error_wait(input bit expected, input string what);
   logic    [31:0] status;
   realtime        start;
@@ -63,6 +63,17 @@ task automatic config_error_wait(input bit expected, input string what);
                        expected ? "still clear" : "set", CONFIG_DETECT_NS));
 endtask
 
+// An ERR_CONFIG that the settings do not call for, with its capture
+task automatic config_error_unexpected(input string what);
+  logic [31:0] first;
+  logic [31:0] first_index;
+  reg_read(REG_ERR_FIRST, first);
+  reg_read(REG_ERR_FIRST_INDEX, first_index);
+  tb_error($sformatf(
+           "%s: ERR_CONFIG set inside the guaranteed settings (reservations %0d, descriptor floors %0d), ERR_FIRST %08x, ERR_FIRST_INDEX %08x",
+           what, model.reserve_sum(), model.floor_sum(), first, first_index));
+endtask
+
 // ERR_CONFIG stays clear for the given time
 task automatic config_error_quiet(input realtime span_ns, input string what);
   logic    [31:0] status;
@@ -71,29 +82,27 @@ task automatic config_error_quiet(input realtime span_ns, input string what);
   do begin
     reg_read(REG_ERR_STATUS, status);
     if (status[ERR_CONFIG]) begin
-      tb_error($sformatf("%s: ERR_CONFIG set inside the guaranteed settings", what));
+      config_error_unexpected(what);
       break;
     end
     #200;
   end while ($realtime - start < span_ns);
 endtask
 
-// The first error captured is ERR_CONFIG of port 0, with index bit 0 for
-// the cell floors and bit 1 for the descriptor floors past their limits
-task automatic config_error_first(input string what, input logic [15:0] index);
+// The first error captured is ERR_CONFIG of port 0, whose index has bit 0
+// for the cell commitments, bit 1 for the descriptor commitments and bit 2
+// for a hold class at fan-out 0. The index must be one of the given bits.
+task automatic config_error_first(input string what, input logic [15:0] index_bits);
   logic [31:0] first;
   logic [31:0] first_index;
   reg_read(REG_ERR_FIRST, first);
   reg_read(REG_ERR_FIRST_INDEX, first_index);
-  if (!first[31] || first[4:0] != ERR_CONFIG || first[11:8] != 4'd0 || first_index[15:0] != index)
+  if (!first[31] || first[4:0] != ERR_CONFIG || first[11:8] != 4'd0 ||
+      first_index[15:0] == 16'h0 || (first_index[15:0] & ~index_bits) != 16'h0)
     tb_error($sformatf(
-             "%s: ERR_FIRST reads %08x and ERR_FIRST_INDEX %08x, expected the credit configuration error of port 0 with index %0d",
-             what, first, first_index, index));
+             "%s: ERR_FIRST reads %08x and ERR_FIRST_INDEX %08x, expected the credit configuration error of port 0 with index within %0x",
+             what, first, first_index, index_bits));
 endtask
-
-function automatic logic [15:0] config_error_index();
-  return {14'h0, model.floor_sum() > CREDIT_DESC_LIMIT, model.reserve_sum() > CREDIT_CELL_LIMIT};
-endfunction
 
 // Every drop counted so far, over all ports and reasons. The counts of the
 // last call stay in pool_drop_counts.
@@ -356,9 +365,12 @@ task automatic test_pool_thresh_live();
   pool_release();
   pool_check_losses(drops_before);
 
-  // Nothing else raises an error here, so a required ERR_CONFIG is the first
+  // Nothing else raises an error here, so a required ERR_CONFIG is the
+  // first. The reservations take the cell commitments past their limit, and
+  // the hold classes set one link after another may have taken the
+  // descriptor commitments past theirs before.
   credit_config_expect("pool");
-  if (required_errors[ERR_CONFIG]) config_error_first("pool", 16'h1);
+  if (required_errors[ERR_CONFIG]) config_error_first("pool", 16'h3);
 endtask
 
 // A core reset in the middle of a burst at an empty pool, then the same

@@ -23,23 +23,34 @@ task automatic floor_set_fanout(input int fanout);
   for (int s = 0; s < NUM_LINKS; s++) reg_write(port_reg(s, PORT_FANOUT), value);
 endtask
 
-// ERR_CONFIG as the model gives it for the settings just written: set within
-// three passes of the grant scan while they are outside, also again after it
-// is cleared, and clear for ten passes once it is cleared inside them
+// ERR_CONFIG as the model gives it for the floors just written: set while
+// they are past a limit and not again after a clear while they stay there,
+// and clear inside the limits
 task automatic config_error_follow(input string what);
   logic [31:0] bit_config;
   bit_config = 32'(1) << ERR_CONFIG;
   $display("%s: reservations %0d of %0d cells, descriptor floors %0d of %0d", what,
            model.reserve_sum(), CREDIT_CELL_LIMIT, model.floor_sum(), CREDIT_DESC_LIMIT);
-  if (model.settings_outside()) begin
-    config_error_wait(1, what);
-    reg_write(REG_ERR_STATUS, bit_config);
-    config_error_wait(1, {what, ", cleared"});
-  end else begin
-    #(CONFIG_DETECT_NS);
-    reg_write(REG_ERR_STATUS, bit_config);
-    config_error_quiet(10.0 * CONFIG_PASS_NS, what);
-  end
+  if (model.settings_outside()) config_error_wait(1, what);
+  else #(CONFIG_DETECT_NS);
+  reg_write(REG_ERR_STATUS, bit_config);
+  config_error_quiet(CONFIG_QUIET_NS, what);
+endtask
+
+// Every link domain is reset once the settings are written, so that no
+// class holds credit granted while the hold classes were set one link after
+// another, when the first of them had larger shares. The capture is then
+// cleared of the port-down errors.
+task automatic floor_clean_start();
+  allowed_errors |= 32'(1 << ERR_PORT_DOWN);
+  link_expect_resync = 1;
+  link_rst_n = '0;
+  #2000;
+  link_rst_n = '1;
+  wait_ports_up();
+  #20_000;
+  reg_write(REG_ERR_STATUS, 32'hFFFF_FFFE);
+  reg_write(REG_ERR_FIRST, 32'h8000_0000);
 endtask
 
 // Long packets on every hold class of the links, to the uplinks, while
@@ -67,7 +78,7 @@ task automatic floor_long_packets(input int pairs, input string what);
       while (!done) begin
         reg_read(REG_ERR_STATUS, status);
         if (status[ERR_CONFIG]) begin
-          tb_error($sformatf("%s: ERR_CONFIG set inside the guaranteed settings", what));
+          config_error_unexpected(what);
           break;
         end
         #1000;
@@ -82,23 +93,23 @@ endtask
 // 34 hold classes at fan-out 8 have descriptor floors of 6,528, inside the
 // 6,656 the grants may promise, although an equal share of the descriptors
 // (104) covers only 13 cells. Reservations of 240 cells then take the cell
-// floors to 8,160, outside, and back. Each class holds its 24 cells of
-// credit already, and its descriptor ceiling keeps it there, so nothing is
-// granted while the settings are outside and the guarantee holds again once
-// they are back. Fan-out 10 last takes the descriptor floors to 8,160.
+// floors to 8,160, past 8,064, and back. Each class holds at most its 24
+// cells of credit, which its descriptor ceiling keeps below its reservation,
+// so the commitments are the floors throughout. Fan-out 10 last takes the
+// descriptor floors to 8,160.
 task automatic test_pool_desc_fanout();
   localparam int PAIRS = 34;
   learn_stations();
   floor_set_fanout(8);
   floor_set_holds(PAIRS);
-  #20_000;
+  floor_clean_start();
   config_error_follow("fan-out 8");
   floor_long_packets(PAIRS, "fan-out 8");
 
   for (int k = 0; k < PAIRS; k++)
     thresh_write(k % NUM_LINKS, k / NUM_LINKS, thresh_value(240, 8), THRESH_EG_RESET);
   config_error_follow("reservations of 240");
-  config_error_first("reservations of 240", config_error_index());
+  config_error_first("reservations of 240", model.outside_index());
   for (int k = 0; k < PAIRS; k++)
     thresh_write(k % NUM_LINKS, k / NUM_LINKS, THRESH_IN_RESET, THRESH_EG_RESET);
   config_error_follow("reservations of 128");
@@ -107,48 +118,61 @@ task automatic test_pool_desc_fanout();
   reg_write(REG_ERR_FIRST, 32'h8000_0000);
   floor_set_fanout(10);
   config_error_follow("fan-out 10");
-  config_error_first("fan-out 10", config_error_index());
-  credit_config_expect("fan-out 10");
+  config_error_first("fan-out 10", model.outside_index());
+endtask
+
+// Reservations of the first pairs whose floors add up to the given cells:
+// every third pair reserves nothing at alpha 1/256, the others share the rest
+task automatic floor_reserve(input int pairs, input int unsigned cells);
+  int unsigned small_pairs;
+  int unsigned large_left;
+  small_pairs = 0;
+  for (int k = 0; k < pairs; k++) if (k % 3 == 0) small_pairs++;
+  large_left = cells - small_pairs * LONG_PACKET_CELLS;
+  for (int k = 0; k < pairs; k++) begin
+    int unsigned reserve;
+    if (k % 3 == 0) begin
+      reserve = 0;
+    end else begin
+      reserve = large_left / (pairs - small_pairs);
+      if (k == pairs - 1) reserve = large_left - reserve * (pairs - small_pairs - 1);
+    end
+    thresh_write(k % NUM_LINKS, k / NUM_LINKS, thresh_value(reserve, 0), THRESH_EG_RESET);
+  end
 endtask
 
 // 27 hold classes at fan-out 10 (floors 6,480 of 6,656 descriptors, where an
-// equal share gives 20 cells) with effective reservations that add up to
-// exactly the cells the grants may promise at idle. A third of the classes
-// reserve nothing and share the pool at alpha 1/256, so only their floor of
-// 24 cells brings them credit. Uplink traffic to the links runs while the
-// long packets are offered and stops before they must all be through. One
-// cell more of reservation then takes the settings outside.
+// equal share gives 20 cells) with floors that add up to exactly 8,064 cells.
+// A third of the classes reserve nothing and share the pool at alpha 1/256,
+// so only their floor of 24 cells brings them credit. With the hub idle one
+// cell more of reservation takes the cell floors past the limit, and one
+// less brings them back. Long packets then go on every class with uplink
+// traffic to the links, with the floors lowered by the 112 credited cells
+// that can be between a link's report and their commit, since a class below
+// its floor can be granted those cells on top of it.
 task automatic test_pool_floor_inside();
   localparam int PAIRS = 27;
-  int unsigned small_pairs;
-  int unsigned large_reserve;
-  int unsigned large_left;
-  bit          done;
+  localparam int IN_FLIGHT_CELLS = 112;
   learn_stations();
   uplink_lossy = 1;
-
-  small_pairs = 0;
-  for (int k = 0; k < PAIRS; k++) if (k % 3 == 0) small_pairs++;
-  large_left = CREDIT_CELL_LIMIT - small_pairs * LONG_PACKET_CELLS;
-  for (int k = 0; k < PAIRS; k++) begin
-    if (k % 3 == 0) begin
-      thresh_write(k % NUM_LINKS, k / NUM_LINKS, thresh_value(0, 0), THRESH_EG_RESET);
-    end else begin
-      large_reserve = large_left / (PAIRS - small_pairs);
-      if (k == PAIRS - 1) large_reserve = large_left - large_reserve * (PAIRS - small_pairs - 1);
-      thresh_write(k % NUM_LINKS, k / NUM_LINKS, thresh_value(large_reserve, 0), THRESH_EG_RESET);
-    end
-  end
+  floor_reserve(PAIRS, CREDIT_CELL_LIMIT);
   floor_set_fanout(10);
   floor_set_holds(PAIRS);
+  floor_clean_start();
   if (model.reserve_sum() != CREDIT_CELL_LIMIT)
-    tb_error($sformatf("floor inside: reservations add up to %0d, meant %0d", model.reserve_sum(),
+    tb_error($sformatf("floor inside: floors add up to %0d cells, meant %0d", model.reserve_sum(),
                        CREDIT_CELL_LIMIT));
-  #20_000;
-  config_error_follow("floor inside");
+  config_error_follow("floor at the limit");
 
+  thresh_write(1, 0, thresh_value(model.ingress_reserve[1][0] + 1, 0), THRESH_EG_RESET);
+  config_error_follow("floor one cell over");
+  config_error_first("floor one cell over", model.outside_index());
+  thresh_write(1, 0, thresh_value(model.ingress_reserve[1][0] - 1, 0), THRESH_EG_RESET);
+  config_error_follow("floor back at the limit");
+
+  floor_reserve(PAIRS, CREDIT_CELL_LIMIT - IN_FLIGHT_CELLS);
+  config_error_follow("floor below the limit");
   pool_flood_stop = 0;
-  done = 0;
   fork
     pool_flood(UPLINK_PORT_BASE, '1);
     pool_flood(UPLINK_PORT_BASE + 1, '1);
@@ -156,16 +180,9 @@ task automatic test_pool_floor_inside();
       #30_000;
       pool_flood_stop = 1;
     end
-    floor_long_packets(PAIRS, "floor inside");
+    floor_long_packets(PAIRS, "floor below the limit");
   join
-
-  // One cell past the limit, then back
-  thresh_write(1, 0, thresh_value(model.ingress_reserve[1][0] + 1, 0), THRESH_EG_RESET);
-  config_error_follow("floor one cell over");
-  config_error_first("floor one cell over", config_error_index());
-  thresh_write(1, 0, thresh_value(model.ingress_reserve[1][0] - 1, 0), THRESH_EG_RESET);
-  config_error_follow("floor back at the limit");
-  floor_long_packets(PAIRS, "floor back at the limit");
+  floor_long_packets(PAIRS, "floor below the limit, idle");
 endtask
 
 // Link-domain reset in mid-traffic
@@ -320,6 +337,7 @@ task automatic test_reset_link_counts();
   int unsigned     aborts_before;
   int unsigned     aborts;
   int unsigned     cuts;
+  longint unsigned port_down;
   realtime         released;
 
   drop_counts_exact = 0;
@@ -386,6 +404,8 @@ task automatic test_reset_link_counts();
       tb_error($sformatf("reset link counts: port %0d counted %0d copies as sent or dropped, the model sent %0d",
                          p, counts_end[p] - counts_start[p], expected));
   end
+  stat_read(stat_index(link, STAT_DROP_BASE + DROP_PORT_DOWN), port_down);
+  $display("reset link counts: link %0d counts %0d port-down drops in all", link, port_down);
   aborts = 0;
   cuts = 0;
   for (int s = 0; s < NUM_LINKS; s++) begin

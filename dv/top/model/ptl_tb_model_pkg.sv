@@ -39,10 +39,9 @@ package ptl_tb_model_pkg;
     realtime     t_in;
   endclass
 
-  // Guaranteed credit settings. The grants may promise at idle every cell
-  // less the cell margin and the head cell each ingress context holds, and
-  // every descriptor less the 1,536 they keep back.
-  localparam int unsigned CREDIT_CELL_LIMIT = NUM_CELLS - POOL_CELL_MARGIN - NUM_CTX;
+  // Limits of the credit commitments: every cell less the cell margin, and
+  // every descriptor less the 1,536 the grants keep back
+  localparam int unsigned CREDIT_CELL_LIMIT = NUM_CELLS - POOL_CELL_MARGIN;
   localparam int unsigned CREDIT_DESC_LIMIT = NUM_DESC - GRANT_DESC_RESERVE;
   localparam int unsigned CREDIT_PAIRS = NUM_LINKS * NUM_CLASSES;
 
@@ -62,22 +61,22 @@ package ptl_tb_model_pkg;
     int unsigned       copies_out;
     int unsigned       copies_to      [NUM_PORTS];
 
-    // Credit settings of the endpoint links as written, and what each
-    // (link, class) adds to the sums of effective reservations and
-    // descriptor floors over time
+    // Credit settings of the endpoint links as written, the cell and
+    // descriptor floor of each hold (link, class), and how long the floors
+    // have stayed past their limits. The commitments of the hub are at least
+    // the floors, and more where a class holds credit above its floor, which
+    // the model does not see. A write that raises a floor while another hold
+    // class may hold such credit can therefore take them past too.
     bit          [7:0] hold_classes   [NUM_PORTS];
     int unsigned       ingress_reserve[NUM_PORTS]          [NUM_CLASSES];
     int unsigned       fanout         [NUM_PORTS]          [NUM_CLASSES];
     int unsigned       pair_cells     [CREDIT_PAIRS];
     int unsigned       pair_desc      [CREDIT_PAIRS];
-    realtime           setting_time   [$];
-    int unsigned       setting_pair   [$];
-    int unsigned       setting_cells  [$];
-    int unsigned       setting_desc   [$];
     realtime           outside_start;
     realtime           outside_longest;
     bit                outside_now;
     bit                outside_seen;
+    bit                raised_under_credit;
 
     function new();
       reset();
@@ -113,10 +112,7 @@ package ptl_tb_model_pkg;
         pair_cells[k] = 0;
         pair_desc[k]  = 0;
       end
-      setting_time.delete();
-      setting_pair.delete();
-      setting_cells.delete();
-      setting_desc.delete();
+      raised_under_credit = 0;
       outside_now     = 0;
       outside_seen    = 0;
       outside_start   = 0;
@@ -309,7 +305,7 @@ package ptl_tb_model_pkg;
       return reason;
     endfunction
 
-    // Credit settings and the guaranteed settings
+    // Credit settings and the limits of the commitments
     function int unsigned effective_reserve(input int port, input int tclass);
       return ingress_reserve[port][tclass] > LONG_PACKET_CELLS ? ingress_reserve[port][tclass] :
           LONG_PACKET_CELLS;
@@ -333,13 +329,31 @@ package ptl_tb_model_pkg;
       return total;
     endfunction
 
+    function bit fanout_zero();
+      for (int link = 0; link < NUM_LINKS; link++)
+      for (int c = 0; c < NUM_CLASSES; c++) if (hold_classes[link][c] && fanout[link][c] == 0) return 1;
+      return 0;
+    endfunction
+
+    // ERR_FIRST_INDEX of the floors as they stand: bit 0 cells, bit 1
+    // descriptors, bit 2 a hold class at fan-out 0
+    function logic [15:0] outside_index();
+      return {13'h0, fanout_zero(), floor_sum() > CREDIT_DESC_LIMIT,
+              reserve_sum() > CREDIT_CELL_LIMIT};
+    endfunction
+
     function bit settings_outside();
-      return reserve_sum() > CREDIT_CELL_LIMIT || floor_sum() > CREDIT_DESC_LIMIT;
+      return outside_index() != 0;
     endfunction
 
     // Called once a write has completed, with the time it completed
     function void credit_settings_written(input realtime now);
-      bit outside;
+      bit          outside;
+      bit          raised;
+      int unsigned holders;
+      raised  = 0;
+      holders = 0;
+      foreach (pair_cells[k]) if (pair_cells[k] != 0) holders++;
       for (int link = 0; link < NUM_LINKS; link++)
       for (int c = 0; c < NUM_CLASSES; c++) begin
         int unsigned k;
@@ -348,15 +362,11 @@ package ptl_tb_model_pkg;
         k = NUM_CLASSES * link + c;
         cells = hold_classes[link][c] ? effective_reserve(link, c) : 0;
         desc = hold_classes[link][c] ? desc_floor(link, c) : 0;
-        if (cells != pair_cells[k] || desc != pair_desc[k]) begin
-          pair_cells[k] = cells;
-          pair_desc[k]  = desc;
-          setting_time.push_back(now);
-          setting_pair.push_back(k);
-          setting_cells.push_back(cells);
-          setting_desc.push_back(desc);
-        end
+        if (cells > pair_cells[k] || desc > pair_desc[k]) raised = 1;
+        pair_cells[k] = cells;
+        pair_desc[k]  = desc;
       end
+      if (raised && holders != 0) raised_under_credit = 1;
       outside = settings_outside();
       if (outside && !outside_now) begin
         outside_start = now;
@@ -367,49 +377,10 @@ package ptl_tb_model_pkg;
       outside_now = outside;
     endfunction
 
-    // Longest time the settings have stayed outside, up to now
+    // Longest time the floors have stayed past their limits, up to now
     function realtime outside_for(input realtime now);
       if (outside_now && now - outside_start > outside_longest) return now - outside_start;
       return outside_longest;
-    endfunction
-
-    // A check that reads the settings over a span of time can add up values
-    // of different moments. The settings may be seen outside when the
-    // largest value of every pair within some span of that length, added up,
-    // is outside.
-    function bit may_be_seen_outside(input realtime span);
-      if (outside_seen) return 1;
-      foreach (setting_time[i]) begin
-        int unsigned cells[CREDIT_PAIRS];
-        int unsigned desc [CREDIT_PAIRS];
-        int unsigned cell_total;
-        int unsigned desc_total;
-
-        // Values of every pair as the span opens
-        foreach (cells[k]) begin
-          cells[k] = 0;
-          desc[k]  = 0;
-        end
-        for (int j = 0; j < i && setting_time[j] <= setting_time[i] - span; j++) begin
-          cells[setting_pair[j]] = setting_cells[j];
-          desc[setting_pair[j]]  = setting_desc[j];
-        end
-
-        // Largest values within the span
-        for (int j = 0; j < setting_time.size() && setting_time[j] <= setting_time[i]; j++) begin
-          if (setting_time[j] <= setting_time[i] - span) continue;
-          if (setting_cells[j] > cells[setting_pair[j]]) cells[setting_pair[j]] = setting_cells[j];
-          if (setting_desc[j] > desc[setting_pair[j]]) desc[setting_pair[j]] = setting_desc[j];
-        end
-        cell_total = 0;
-        desc_total = 0;
-        foreach (cells[k]) begin
-          cell_total += cells[k];
-          desc_total += desc[k];
-        end
-        if (cell_total > CREDIT_CELL_LIMIT || desc_total > CREDIT_DESC_LIMIT) return 1;
-      end
-      return 0;
     endfunction
   endclass
 
