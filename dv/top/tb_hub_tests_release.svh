@@ -324,11 +324,31 @@ task automatic reset_first_cycle(input int link);
   join
 endtask
 
+// Reset of one link domain in mid-traffic, with the checks of its first
+// clock after the reset
+task automatic reset_link_domain(input int link);
+  realtime released;
+  $display("reset link counts: link %0d reset at %0.0f ns", link, $realtime);
+  port_disturbed[link] = 1;
+  board.make_port_optional(link);
+  link_rst_n[link] = 0;
+  #(rand_range(1000, 3000));
+  link_rst_n[link] = 1;
+  released = $realtime;
+  reset_first_cycle(link);
+  wait_ports_up();
+  $display("reset link counts: link %0d up %0.0f ns after its reset ended", link,
+           $realtime - released);
+  #5000;
+  port_disturbed[link] = 0;
+endtask
+
 // Traffic to every link from every other port with put-backs, cuts, express
 // windows and holds on every link. One link, which sends nothing itself, has
-// its domain reset during a put-back. Once everything has drained, each port
-// must have counted every copy the model sent it exactly once, as sent, as a
-// drop or as a copy with a replaced link frame.
+// its domain reset during a put-back and again at a random time. Once
+// everything has drained, each port must have counted every copy the model
+// sent it exactly once, as sent, as a drop or as a copy with a replaced link
+// frame.
 task automatic test_reset_link_counts();
   int              link;
   longint unsigned counts_start[NUM_PORTS];
@@ -338,7 +358,6 @@ task automatic test_reset_link_counts();
   int unsigned     aborts;
   int unsigned     cuts;
   longint unsigned port_down;
-  realtime         released;
 
   drop_counts_exact = 0;
   check_tx_stats = 0;
@@ -366,25 +385,21 @@ task automatic test_reset_link_counts();
     reset_count_stream(link);
 
     // Reset in or just after the first put-back seen on the link after two
-    // gate cycles of traffic
+    // gate cycles of traffic, and again at a random time once it is back
     begin
       #(2 * RESET_CYCLE_NS);
       aborts_before = link_aborts[link];
-      wait (link_aborts[link] != aborts_before);
+      fork
+        wait (link_aborts[link] != aborts_before);
+        #(10 * RESET_CYCLE_NS);
+      join_any
+      disable fork;
+      if (link_aborts[link] == aborts_before)
+        tb_error($sformatf("reset link counts: no put-back on link %0d in ten gate cycles", link));
       #(rand_range(0, 2000));
-      $display("reset link counts: link %0d reset at %0.0f ns", link, $realtime);
-      port_disturbed[link] = 1;
-      board.make_port_optional(link);
-      link_rst_n[link] = 0;
-      #(rand_range(1000, 3000));
-      link_rst_n[link] = 1;
-      released = $realtime;
-      reset_first_cycle(link);
-      wait_ports_up();
-      $display("reset link counts: link %0d up %0.0f ns after its reset ended", link,
-               $realtime - released);
-      #5000;
-      port_disturbed[link] = 0;
+      reset_link_domain(link);
+      #(rand_range(5_000, 25_000));
+      reset_link_domain(link);
       #(3 * RESET_CYCLE_NS);
       reset_traffic_stop = 1;
     end
