@@ -368,7 +368,7 @@ module tb_hub;
   endtask
 
   // Credit settings go to the model as their writes complete
-  logic [31:0] thresh_data0 = THRESH_IN_RESET;
+  logic [31:0] thresh_data0 = 32'h0;
 
   function automatic void model_settings_write(input logic [15:0] addr, input logic [31:0] data);
     int port;
