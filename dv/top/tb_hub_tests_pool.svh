@@ -10,6 +10,12 @@ localparam int POOL_HOST_FRAMES = 8;
 // classes at every port, so no copy of them is dropped for space at egress.
 localparam logic [31:0] POOL_UPLINK_THRESH = 32'h000F_0000;
 
+// The credit manager checks the commitments every cycle. We give ERR_CONFIG
+// 1.2 us from the completed write to show in ERR_STATUS, and watch for one
+// that should not come for ten times that.
+localparam real CONFIG_DETECT_NS = 1200.0;
+localparam real CONFIG_QUIET_NS = 12_000.0;
+
 bit pool_flood_stop = 0;
 tb_frame pool_frames[$];
 int pool_targets[$];
@@ -25,6 +31,78 @@ function automatic void pool_send(input tb_frame frame, input int target, input 
   pool_frames.push_back(frame);
   pool_targets.push_back(target);
 endfunction
+
+// ERR_CONFIG as the model gives it from the settings written so far:
+// required after floors past their limits, allowed after a write that
+// raised a floor while other hold classes may have held credit above theirs,
+// and otherwise never
+task automatic credit_config_expect(input string what);
+  logic [31:0] bit_config;
+  realtime     outside;
+  bit_config = 32'(1) << ERR_CONFIG;
+  outside = model.outside_for($realtime);
+  required_errors &= ~bit_config;
+  allowed_errors &= ~bit_config;
+  if (outside >= CONFIG_DETECT_NS) required_errors |= bit_config;
+  else if (model.outside_seen || model.raised_under_credit) allowed_errors |= bit_config;
+  $display("%s: reservations %0d of %0d cells, descriptor floors %0d of %0d now, past them for %0.0f ns at most, ERR_CONFIG %s",
+           what, model.reserve_sum(), CREDIT_CELL_LIMIT, model.floor_sum(), CREDIT_DESC_LIMIT,
+           outside, required_errors & bit_config ? "required" :
+           allowed_errors & bit_config ? "allowed" : "not allowed");
+endtask
+
+// ERR_CONFIG set or clear within the detection time
+task automatic config_error_wait(input bit expected, input string what);
+  logic    [31:0] status;
+  realtime        start;
+  start = $realtime;
+  do reg_read(REG_ERR_STATUS, status);
+  while (status[ERR_CONFIG] != expected && $realtime - start < CONFIG_DETECT_NS);
+  if (status[ERR_CONFIG] != expected)
+    tb_error($sformatf("%s: ERR_CONFIG %s %0.0f ns after the write", what,
+                       expected ? "still clear" : "set", CONFIG_DETECT_NS));
+endtask
+
+// An ERR_CONFIG that the settings do not call for, with its capture
+task automatic config_error_unexpected(input string what);
+  logic [31:0] first;
+  logic [31:0] first_index;
+  reg_read(REG_ERR_FIRST, first);
+  reg_read(REG_ERR_FIRST_INDEX, first_index);
+  tb_error($sformatf(
+           "%s: ERR_CONFIG set inside the guaranteed settings (reservations %0d, descriptor floors %0d), ERR_FIRST %08x, ERR_FIRST_INDEX %08x",
+           what, model.reserve_sum(), model.floor_sum(), first, first_index));
+endtask
+
+// ERR_CONFIG stays clear for the given time
+task automatic config_error_quiet(input realtime span_ns, input string what);
+  logic    [31:0] status;
+  realtime        start;
+  start = $realtime;
+  do begin
+    reg_read(REG_ERR_STATUS, status);
+    if (status[ERR_CONFIG]) begin
+      config_error_unexpected(what);
+      break;
+    end
+    #200;
+  end while ($realtime - start < span_ns);
+endtask
+
+// The first error captured is ERR_CONFIG of port 0, whose index has bit 0
+// for the cell commitments, bit 1 for the descriptor commitments and bit 2
+// for a hold class at fan-out 0. The index must be one of the given bits.
+task automatic config_error_first(input string what, input logic [15:0] index_bits);
+  logic [31:0] first;
+  logic [31:0] first_index;
+  reg_read(REG_ERR_FIRST, first);
+  reg_read(REG_ERR_FIRST_INDEX, first_index);
+  if (!first[31] || first[4:0] != ERR_CONFIG || first[11:8] != 4'd0 ||
+      first_index[15:0] == 16'h0 || (first_index[15:0] & ~index_bits) != 16'h0)
+    tb_error($sformatf(
+             "%s: ERR_FIRST reads %08x and ERR_FIRST_INDEX %08x, expected the credit configuration error of port 0 with index within %0x",
+             what, first, first_index, index_bits));
+endtask
 
 // Every drop counted so far, over all ports and reasons. The counts of the
 // last call stay in pool_drop_counts.
@@ -286,6 +364,13 @@ task automatic test_pool_thresh_live();
   if (writes < 20) tb_error($sformatf("pool: only %0d ingress pairs rewritten", writes));
   pool_release();
   pool_check_losses(drops_before);
+
+  // Nothing else raises an error here, so a required ERR_CONFIG is the
+  // first. The reservations take the cell commitments past their limit, and
+  // the hold classes set one link after another may have taken the
+  // descriptor commitments past theirs before.
+  credit_config_expect("pool");
+  if (required_errors[ERR_CONFIG]) config_error_first("pool", 16'h3);
 endtask
 
 // A core reset in the middle of a burst at an empty pool, then the same

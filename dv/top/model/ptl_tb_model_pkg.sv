@@ -39,6 +39,12 @@ package ptl_tb_model_pkg;
     realtime     t_in;
   endclass
 
+  // Limits of the credit commitments: every cell less the cell margin, and
+  // every descriptor less the 1,536 the grants keep back
+  localparam int unsigned CREDIT_CELL_LIMIT = NUM_CELLS - POOL_CELL_MARGIN;
+  localparam int unsigned CREDIT_DESC_LIMIT = NUM_DESC - GRANT_DESC_RESERVE;
+  localparam int unsigned CREDIT_PAIRS = NUM_LINKS * NUM_CLASSES;
+
   class hub_model;
     port_mask_t        vlan_members   [NUM_VLANS];
     vid_t              pvid           [NUM_PORTS];
@@ -53,6 +59,24 @@ package ptl_tb_model_pkg;
     int unsigned       drops          [NUM_PORTS]          [NUM_DROP_REASONS];
     int unsigned       frames_in;
     int unsigned       copies_out;
+    int unsigned       copies_to      [NUM_PORTS];
+
+    // Credit settings of the endpoint links as written, the cell and
+    // descriptor floor of each hold (link, class), and how long the floors
+    // have stayed past their limits. The commitments of the hub are at least
+    // the floors, and more where a class holds credit above its floor, which
+    // the model does not see. A write that raises a floor while another hold
+    // class may hold such credit can therefore take them past too.
+    bit          [7:0] hold_classes   [NUM_PORTS];
+    int unsigned       ingress_reserve[NUM_PORTS]          [NUM_CLASSES];
+    int unsigned       fanout         [NUM_PORTS]          [NUM_CLASSES];
+    int unsigned       pair_cells     [CREDIT_PAIRS];
+    int unsigned       pair_desc      [CREDIT_PAIRS];
+    realtime           outside_start;
+    realtime           outside_longest;
+    bit                outside_now;
+    bit                outside_seen;
+    bit                raised_under_credit;
 
     function new();
       reset();
@@ -74,12 +98,32 @@ package ptl_tb_model_pkg;
       fdb.delete();
       streams.delete();
       clear_counts();
+      credit_reset();
+    endfunction
+
+    // Register reset values: no hold class, reservation 128, fan-out 2
+    function void credit_reset();
+      foreach (hold_classes[p]) hold_classes[p] = 8'h00;
+      foreach (ingress_reserve[p, c]) begin
+        ingress_reserve[p][c] = 128;
+        fanout[p][c] = 2;
+      end
+      foreach (pair_cells[k]) begin
+        pair_cells[k] = 0;
+        pair_desc[k]  = 0;
+      end
+      raised_under_credit = 0;
+      outside_now     = 0;
+      outside_seen    = 0;
+      outside_start   = 0;
+      outside_longest = 0;
     endfunction
 
     function void clear_counts();
       foreach (drops[p, r]) drops[p][r] = 0;
       frames_in  = 0;
       copies_out = 0;
+      foreach (copies_to[p]) copies_to[p] = 0;
     endfunction
 
     function void clear_learned();
@@ -250,6 +294,7 @@ package ptl_tb_model_pkg;
           copy.t_in = frame.t_last;
           copies.push_back(copy);
           copies_out++;
+          copies_to[out]++;
         end
       end
       return DROP_NONE;
@@ -258,6 +303,84 @@ package ptl_tb_model_pkg;
     function drop_reason_e count_drop(input int port, input drop_reason_e reason);
       drops[port][reason]++;
       return reason;
+    endfunction
+
+    // Credit settings and the limits of the commitments
+    function int unsigned effective_reserve(input int port, input int tclass);
+      return ingress_reserve[port][tclass] > LONG_PACKET_CELLS ? ingress_reserve[port][tclass] :
+          LONG_PACKET_CELLS;
+    endfunction
+
+    function int unsigned desc_floor(input int port, input int tclass);
+      return LONG_PACKET_CELLS * fanout[port][tclass];
+    endfunction
+
+    function int unsigned reserve_sum();
+      int unsigned total;
+      total = 0;
+      foreach (pair_cells[k]) total += pair_cells[k];
+      return total;
+    endfunction
+
+    function int unsigned floor_sum();
+      int unsigned total;
+      total = 0;
+      foreach (pair_desc[k]) total += pair_desc[k];
+      return total;
+    endfunction
+
+    function bit fanout_zero();
+      for (int link = 0; link < NUM_LINKS; link++)
+      for (int c = 0; c < NUM_CLASSES; c++) if (hold_classes[link][c] && fanout[link][c] == 0) return 1;
+      return 0;
+    endfunction
+
+    // ERR_FIRST_INDEX of the floors as they stand: bit 0 cells, bit 1
+    // descriptors, bit 2 a hold class at fan-out 0
+    function logic [15:0] outside_index();
+      return {13'h0, fanout_zero(), floor_sum() > CREDIT_DESC_LIMIT,
+              reserve_sum() > CREDIT_CELL_LIMIT};
+    endfunction
+
+    function bit settings_outside();
+      return outside_index() != 0;
+    endfunction
+
+    // Called once a write has completed, with the time it completed
+    function void credit_settings_written(input realtime now);
+      bit          outside;
+      bit          raised;
+      int unsigned holders;
+      raised  = 0;
+      holders = 0;
+      foreach (pair_cells[k]) if (pair_cells[k] != 0) holders++;
+      for (int link = 0; link < NUM_LINKS; link++)
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int unsigned k;
+        int unsigned cells;
+        int unsigned desc;
+        k = NUM_CLASSES * link + c;
+        cells = hold_classes[link][c] ? effective_reserve(link, c) : 0;
+        desc = hold_classes[link][c] ? desc_floor(link, c) : 0;
+        if (cells > pair_cells[k] || desc > pair_desc[k]) raised = 1;
+        pair_cells[k] = cells;
+        pair_desc[k]  = desc;
+      end
+      if (raised && holders != 0) raised_under_credit = 1;
+      outside = settings_outside();
+      if (outside && !outside_now) begin
+        outside_start = now;
+        outside_seen  = 1;
+      end
+      if (!outside && outside_now && now - outside_start > outside_longest)
+        outside_longest = now - outside_start;
+      outside_now = outside;
+    endfunction
+
+    // Longest time the floors have stayed past their limits, up to now
+    function realtime outside_for(input realtime now);
+      if (outside_now && now - outside_start > outside_longest) return now - outside_start;
+      return outside_longest;
     endfunction
   endclass
 
