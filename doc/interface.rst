@@ -395,7 +395,7 @@ The transmitter handles acks and naks as follows. Values are compared modulo 4,0
 Replay
 ~~~~~~
 
-A replay resends the stored link frames from a given sequence number up to NS minus 1 in their original order, with their original headers, payload, CRC and terminators. The transmitter finishes the link frame in progress first. It sends no new link frame until the replay has caught up with NS. A replay consumes no credit and is not gated, but it waits out a preemption hold (see Preemption hold and release).
+A replay resends the stored link frames from a given sequence number up to NS minus 1 in their original order, with their original headers, payload, CRC and terminators. The transmitter finishes the link frame in progress first. It sends no new link frame until the replay has caught up with NS. A replay consumes no credit and is not gated, but its preemptable link frames with payload wait out a preemption hold and start only if they end before the next one (see Preemption hold and release).
 
 The replay timer runs while frames are outstanding. It restarts whenever AS advances and whenever a replay starts, and when it reaches ``replay_timeout_ns`` (default 6,000 ns) a replay from AS starts. If an ack and the timer's expiry fall in the same link clock, the ack wins and the timer restarts. If a nak and the expiry meet, one replay starts.
 
@@ -1053,9 +1053,13 @@ A put-back that the scheduler has seen start (its first ``EVT_PUTBACK`` arrived)
 Preemption hold and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A set-and-hold entry asserts hold at its start time, and a set-and-release entry releases it. Hold has no effect on uplinks and the host port. While hold is in effect a link cuts a preemptable packet in progress at its next 64-byte boundary and starts no preemptable link frame other than an abort link frame, so express traffic finds the link free. This includes replays. A replay whose next link frame is preemptable and carries payload waits until the release, and since a replay keeps sequence order, the express link frames behind it and every new link frame wait too. Control blocks still go, and the replay timer keeps running. A replay of an express link frame or of an empty abort link frame goes ahead during a hold. Note that a replayed link frame is never cut, so one that started just before the tag ends up to 134 words (857.6 ns) after it.
+A set-and-hold entry asserts hold at its start time, and a set-and-release entry releases it. Hold has no effect on uplinks and the host port. While hold is in effect a link cuts a preemptable packet in progress at its next 64-byte boundary and starts no preemptable link frame other than an abort link frame, so express traffic finds the link free. This includes replays.
 
-Hold and release reach a link ahead of time, each with the local time at which it applies (its tag), and the link applies each at its tag and not when it arrives. It compares the tag with its local time plus the 19 ns by which a start word trails the decision to send it, so the wire changes at the tag within one link clock. From the tag on no preemptable start word leaves, and the preemptable link frame in progress ends at most 64 payload bytes and its CRC and terminator later (35 words, 224 ns). Before the tag the preemptable stream runs as usual. To find the link free when an express window opens, a set-and-hold entry must therefore start at least 224 ns before the window plus the guard band the window's first frame needs. After the release tag preemptable link frames may start again. For example, with a hold tagged at 10,000 ns and a preemptable link frame that has sent 40 bytes by then, the frame ends with ``K_END_MORE`` after its 64th byte and its terminator leaves by 10,224 ns at the latest.
+A replayed link frame is never cut, because it must go out as it was stored. A replayed link frame that is preemptable and carries payload therefore starts only while no hold is in effect and only if its terminator leaves before the tag of the next hold. Otherwise it waits until that hold's release. The link knows the length of the frame before it starts it, because the header fields and the payload length of every stored link frame are kept in flops beside the replay RAM (see Replay). It allows for fetching the stored words, so a frame that would end less than 64 ns before the tag may wait too. The check counts the holds that reached the link at least two link clocks before the frame's start word. A replayed express link frame or empty abort link frame goes ahead at any time. Control blocks still go while a replay waits, and the replay timer keeps running.
+
+A replay keeps sequence order, so while it waits, the express link frames behind it and every new link frame wait too. An express copy whose start window opens during the wait cannot start, and when its window closes it is dropped unsent like any express copy that misses its window. It is reported to the core as ``EVT_MISS`` and counted as ``DROP_LATE`` and as a window miss (port counter 17). A preemptable copy that misses its window is put back as usual. A nak or a replay timeout shortly before a hold can therefore cost the express frames of that hold. For example, take a hold tagged at 10,000 ns and released at 12,500 ns, and a nak that arrives at 9,850 ns while the next stored link frame carries 256 bytes (134 words, 857.6 ns). That frame cannot end by 10,000 ns, so it starts after 12,500 ns, and an express copy whose window runs from 10,200 ns to 10,712 ns is dropped as ``DROP_LATE``. Had the nak come at 9,000 ns, the replayed frame would have gone out at once and ended before the tag.
+
+Hold and release reach a link ahead of time, each with the local time at which it applies (its tag), and the link applies each at its tag and not when it arrives. It compares the tag with its local time plus the 19 ns by which a start word trails the decision to send it, so the wire changes at the tag within one link clock. From the tag on no preemptable start word leaves, and the preemptable link frame in progress, which cannot be a replayed one, ends at most 64 payload bytes and its CRC and terminator later (35 words, 224 ns). Before the tag the preemptable stream runs as usual. To find the link free when an express window opens, a set-and-hold entry must therefore start at least 224 ns before the window plus the guard band the window's first frame needs. After the release tag preemptable link frames may start again. For example, with a hold tagged at 10,000 ns and a preemptable link frame that has sent 40 bytes by then, the frame ends with ``K_END_MORE`` after its 64th byte and its terminator leaves by 10,224 ns at the latest.
 
 The link keeps up to eight changes that are not yet due. A change that repeats the state before it is dropped. When a ninth arrives, the link drops the last release and the hold after it, so it only holds longer. A tag that is already due on arrival applies at once.
 
@@ -1744,7 +1748,7 @@ The link retry, credit and put-back protocols are checked in Murphi with four mo
      - The transmitter's replay pointers cycle by cycle: ack or nak first, then the timer, then frame selection, then the word on the wire, with the replay RAM read one clock ahead of the wire, the side table, the write pointer and a receiver that acks and naks.
      - 6 frames of 1 or 2 words, 3 outstanding, 4 RAM slots, 3 faults. 37,035 states in 1 s, no error.
 
-The models leave out the following. The message model has a single class, because classes have separate counters and the blocks of one class stay in order, and the pipeline model checks two classes side by side. The reverse direction is the same protocol, and the hub's grants from admission are covered by the endpoint's free choice of when it grants. The message model treats every packet as preemptable and keeps one copy in hand, so the discard of later copies after a put-back is checked in the put-back model, which in turn takes the link below it as lossless and in order. Neither model has the express context, whose packets only delay the preemptable ones, or ``EVT_STARTED``. A hold is left out of the message model because it only delays new link frames, which its transmitter may do at any time anyway. Hold and release are applied at any point between link frames, which covers every time tag, and the queue of eight pending changes and the tag arithmetic are not modelled. The receive crossing is modelled by its effect: a frame is published whole at its check or not at all, and one that does not fit is refused. The put-back model has no link loss or reset during a put-back, and the sync that follows every hub grant is taken to carry the newest total when it is sent. Control block checks that pass a damaged block are not modelled, since the protocol only counts and ignores their effects. Epochs are 2 bits wide instead of 4, and counts and sequence numbers wrap at the small sizes given above, which exercises wrap at every step. The drain property is not checked together with the hub's link reset or with two faults, because at 2 packets its liveness pass alone would take hours. Two faults are checked only at 2 packets, which is over the budget at 3.
+The models leave out the following. The message model has a single class, because classes have separate counters and the blocks of one class stay in order, and the pipeline model checks two classes side by side. The reverse direction is the same protocol, and the hub's grants from admission are covered by the endpoint's free choice of when it grants. The message model treats every packet as preemptable and keeps one copy in hand, so the discard of later copies after a put-back is checked in the put-back model, which in turn takes the link below it as lossless and in order. Neither model has the express context, whose packets only delay the preemptable ones, or ``EVT_STARTED``. A hold is left out of the message model because it only delays link frames, new or replayed, which its transmitter may do at any time anyway. Hold and release are applied at any point between link frames, which covers every time tag, and the queue of eight pending changes and the tag arithmetic are not modelled. The receive crossing is modelled by its effect: a frame is published whole at its check or not at all, and one that does not fit is refused. The put-back model has no link loss or reset during a put-back, and the sync that follows every hub grant is taken to carry the newest total when it is sent. Control block checks that pass a damaged block are not modelled, since the protocol only counts and ignores their effects. Epochs are 2 bits wide instead of 4, and counts and sequence numbers wrap at the small sizes given above, which exercises wrap at every step. The drain property is not checked together with the hub's link reset or with two faults, because at 2 packets its liveness pass alone would take hours. Two faults are checked only at 2 packets, which is over the budget at 3.
 
 Directed cases
 ~~~~~~~~~~~~~~

@@ -38,8 +38,16 @@ module ptl_link_chk
     input logic             preempt_taken,
     input logic             preempt_end,
     input logic             restart,
-    input logic             walk_caught_up
+    input logic             walk_caught_up,
+    input logic             resend_busy,
+    input logic             resend_express,
+    input logic      [ 8:0] resend_bytes,
+    input logic             fetch_ready,
+    input logic             hold_arrival
 );
+
+  // Link clocks the transmitter allows from taking a replayed frame to its start
+  localparam int unsigned REPLAY_FETCH_CLOCKS = 6;
 
   function automatic logic known_k(input logic [7:0] code);
     return (code == K_IDLE) || (code == K_SLF) || (code == K_SCB) || (code == K_END_LAST) ||
@@ -152,6 +160,54 @@ module ptl_link_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     replay_take && hold |-> replay_express || (replay_bytes == '0));
 
+  // The start check counts on the stored words of a replayed frame arriving
+  // within the fetch time
+  logic       fetch_waiting;
+  logic [3:0] fetch_clocks;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_waiting <= 1'b0;
+      fetch_clocks  <= '0;
+    end else if (replay_take) begin
+      fetch_waiting <= 1'b1;
+      fetch_clocks  <= 4'd1;
+    end else if (fetch_ready || !link_up) begin
+      fetch_waiting <= 1'b0;
+    end else if (fetch_waiting && (fetch_clocks != '1)) begin
+      fetch_clocks <= fetch_clocks + 1'b1;
+    end
+  end
+
+  a_replay_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_waiting && fetch_ready && link_up |-> 32'(fetch_clocks) <= REPLAY_FETCH_CLOCKS);
+
+  // A replayed preemptable link frame with payload has left before a hold
+  // applies, since it cannot be cut. The link decides at the start word with
+  // the holds it knows two clocks before, so a hold that arrives later is
+  // excused.
+  logic [1:0] hold_news;
+  logic       resend_excused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_news      <= '0;
+      resend_excused <= 1'b0;
+    end else begin
+      hold_news <= {hold_news[0], hold_arrival};
+      if (replay_take) begin
+        resend_excused <= hold_arrival || (hold_news != '0);
+      end else if (hold_arrival && (fetch_waiting || resend_busy)) begin
+        resend_excused <= 1'b1;
+      end
+    end
+  end
+
+  a_resend_before_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold && resend_busy && !resend_excused |-> resend_express || (resend_bytes == '0));
+
   a_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 12'd64);
 
@@ -242,6 +298,12 @@ bind ptl_link ptl_link_chk u_ptl_link_chk (
     .preempt_taken       (meta_taken[1]),
     .preempt_end         (end_valid),
     .restart             (up_restart),
-    .walk_caught_up      (u_replay.walk_seq == u_replay.as_seq)
+    .walk_caught_up      (u_replay.walk_seq == u_replay.as_seq),
+    .resend_busy         (u_tx.frame_busy && !u_tx.in_frame),
+    .resend_express      (u_tx.hdr.express),
+    .resend_bytes        (u_tx.pay_limit),
+    .fetch_ready         (fetch_valid && ((u_tx.pay_limit == '0) || (u_tx.fetch_count >= 3'd2))),
+    .hold_arrival        (xing_port_evt_valid && (xing_port_evt.kind == EVT_HOLD) &&
+                          xing_port_evt.code[0])
 );
 

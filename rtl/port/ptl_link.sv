@@ -48,6 +48,8 @@ module ptl_link
 
   localparam int unsigned NUM_SOURCES = 12;
   localparam int unsigned EVT_DEPTH = 8;
+  // Nanoseconds of room before a hold, enough for a full replayed link frame
+  localparam int unsigned HOLD_ROOM_W = 10;
 
   // Link states as reported to the core
   localparam logic [1:0] LINK_DOWN = 2'd0;
@@ -276,17 +278,20 @@ module ptl_link
   );
 
   // Core events toward the link
-  logic hold;
-  logic grant_valid;
-  logic sync_valid;
-  logic [1:0] purge;
-  logic [1:0] meta_taken;
+  logic                   hold;
+  logic [HOLD_ROOM_W-1:0] hold_room;
+  logic                   grant_valid;
+  logic                   sync_valid;
+  logic [            1:0] purge;
+  logic [            1:0] meta_taken;
 
   assign port_xing_evt_ready = 1'b1;
   assign grant_valid = xing_port_evt_valid && (xing_port_evt.kind == EVT_CREDIT_GRANT);
   assign sync_valid = xing_port_evt_valid && (xing_port_evt.kind == EVT_CREDIT_SYNC);
 
-  ptl_link_hold u_hold (
+  ptl_link_hold #(
+      .ROOM_W(HOLD_ROOM_W)
+  ) u_hold (
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (!core_up_q),
@@ -294,7 +299,8 @@ module ptl_link
       .evt_valid       (xing_port_evt_valid && (xing_port_evt.kind == EVT_HOLD)),
       .evt_hold        (xing_port_evt.code[0]),
       .evt_time        (xing_port_evt.value),
-      .hold            (hold)
+      .hold            (hold),
+      .hold_room       (hold_room)
   );
 
   // Copies the core charged before a re-sync without state may still be on
@@ -492,7 +498,9 @@ module ptl_link
   logic                         cut_event;
   logic                         resend_event;
 
-  ptl_link_tx u_tx (
+  ptl_link_tx #(
+      .ROOM_W(HOLD_ROOM_W)
+  ) u_tx (
       .clk               (clk),
       .rst_n             (rst_n),
       .link_active       (link_active),
@@ -504,6 +512,7 @@ module ptl_link
       .end_hold          (end_hold),
       .meta_taken        (meta_taken),
       .hold              (hold),
+      .hold_room         (hold_room),
       .port_local_ctime  (xing_port_local_ctime),
       .eg_valid          (xing_port_eg_valid),
       .eg_word           (xing_port_eg_word),

@@ -3,11 +3,13 @@
 // port's local time, moved on by the transmitter's start lead, reaches their
 // tag, so the wire follows the gate list. An event that repeats the state
 // before it is dropped, and a full queue closes the last release gap, which
-// only ever holds the link longer.
+// only ever holds the link longer. The time left before the next hold tells
+// the transmitter whether a replayed link frame still fits in front of it.
 module ptl_link_hold
   import ptl_pkg::*;
 #(
-    parameter int unsigned DEPTH = 8
+    parameter int unsigned DEPTH  = 8,
+    parameter int unsigned ROOM_W = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,7 +21,8 @@ module ptl_link_hold
     input logic   evt_hold,
     input ctime_t evt_time,
 
-    output logic hold
+    output logic              hold,
+    output logic [ROOM_W-1:0] hold_room
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -30,6 +33,9 @@ module ptl_link_hold
   // two seconds old
   localparam logic [32:0] WRAP_NS = 33'd4_000_000_000;
   localparam logic [32:0] HALF_WRAP_NS = 33'd2_000_000_000;
+  // The room is registered, so it is a clock old when used
+  localparam logic [32:0] ROOM_STALE_NS = 33'd7;
+  localparam logic [32:0] ROOM_MAX_NS = 33'((1 << ROOM_W) - 1);
 
   typedef struct packed {
     logic   hold;
@@ -101,6 +107,44 @@ module ptl_link_hold
       end else begin
         count <= count_left;
       end
+    end
+  end
+
+  // Room before the next hold not yet in effect. Behind a release at the head
+  // that is the entry after it, so the room is ready when the release applies.
+  logic [PTR_W-1:0] next_hold_at;
+  logic             next_hold_valid;
+  logic [     32:0] next_hold_linear;
+  logic [     32:0] next_hold_gap;
+
+  always_comb begin
+    next_hold_at    = head;
+    next_hold_valid = 1'b0;
+    if (count != '0) begin
+      if (queue[head].hold) begin
+        next_hold_valid = 1'b1;
+      end else begin
+        next_hold_at    = head + 1'b1;
+        next_hold_valid = (count > COUNT_W'(1));
+      end
+    end
+  end
+
+  assign next_hold_linear = linear_of(queue[next_hold_at].at);
+  assign next_hold_gap = (next_hold_linear >= now_linear) ? next_hold_linear - now_linear :
+                                                            next_hold_linear + WRAP_NS - now_linear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_room <= '1;
+    end else if (flush || !next_hold_valid || (next_hold_gap >= HALF_WRAP_NS)) begin
+      hold_room <= '1;
+    end else if (next_hold_gap <= ROOM_STALE_NS) begin
+      hold_room <= '0;
+    end else if (next_hold_gap - ROOM_STALE_NS >= ROOM_MAX_NS) begin
+      hold_room <= '1;
+    end else begin
+      hold_room <= ROOM_W'(next_hold_gap - ROOM_STALE_NS);
     end
   end
 

@@ -6,20 +6,23 @@
 // byte in front of them, and a last register drives the PCS.
 module ptl_link_tx
   import ptl_pkg::*;
-(
+#(
+    parameter int unsigned ROOM_W = 10
+) (
     input logic clk,
     input logic rst_n,
 
-    input  logic         link_active,
-    input  logic         link_up,
-    input  logic         restart,
-    input  logic         forget,
-    input  logic   [1:0] purge,
-    input  logic         meta_hold,
-    input  logic         end_hold,
-    output logic   [1:0] meta_taken,
-    input  logic         hold,
-    input  ctime_t       port_local_ctime,
+    input  logic                link_active,
+    input  logic                link_up,
+    input  logic                restart,
+    input  logic                forget,
+    input  logic   [       1:0] purge,
+    input  logic                meta_hold,
+    input  logic                end_hold,
+    output logic   [       1:0] meta_taken,
+    input  logic                hold,
+    input  logic   [ROOM_W-1:0] hold_room,
+    input  ctime_t              port_local_ctime,
 
     input  logic   [1:0] eg_valid,
     input  xword_t [1:0] eg_word,
@@ -95,6 +98,8 @@ module ptl_link_tx
   localparam logic [1:0] TERM_LAST = 2'd0;
   localparam logic [1:0] TERM_MORE = 2'd1;
   localparam logic [1:0] TERM_ABORT = 2'd2;
+  // Link clocks from taking a replayed frame to the decision on its start word
+  localparam logic [7:0] REPLAY_FETCH_CLOCKS = 8'd6;
 
   typedef enum logic [3:0] {
     TX_IDLE,
@@ -329,6 +334,7 @@ module ptl_link_tx
   logic        [31:0] stored_crc;
   logic        [ 7:0] replay_code;
   logic        [ 3:0] fetch_bytes;
+  logic               frame_busy;
   logic               in_frame;
   logic               recorded;
   logic               kill_choice;
@@ -345,15 +351,29 @@ module ptl_link_tx
   assign pay_remaining = pay_bytes - {1'b0, pay_lane, 1'b0};
   assign kill_choice = !kill_pending[0];
 
-  // A replay goes in sequence order, so a preemptable link frame at its head
-  // waits out a hold together with everything behind it. Only an empty abort
-  // link frame may start during a hold.
-  assign replay_held = hold && !replay_hdr.express &&
+  // A replayed link frame is never cut, so a preemptable one with payload
+  // starts only if its last word leaves before the next hold's tag, and
+  // otherwise after the release. A replay goes in sequence order, so every
+  // link frame behind it waits too. Times are in fifths of a ns, 32 a word.
+  logic [12:0] room_fifths;
+  logic [ 7:0] replay_words;
+  logic [ 7:0] resend_words;
+  logic        replay_fits;
+  logic        resend_fits;
+
+  assign room_fifths  = 13'(hold_room) * 13'd5;
+  assign replay_words = 8'd1 + 8'((replay_bytes + 9'd10) >> 1);
+  assign resend_words = 8'd1 + 8'((pay_limit + 9'd10) >> 1);
+  assign replay_fits  = room_fifths >= {replay_words + REPLAY_FETCH_CLOCKS, 5'd0};
+  assign resend_fits  = room_fifths >= {resend_words, 5'd0};
+
+  assign replay_held = (hold || !replay_fits) && !replay_hdr.express &&
                        !((replay_term == TERM_ABORT) && (replay_bytes == '0));
 
   // The start word of a replayed frame waits for its stored words, so a hold
-  // can begin in between. It is checked again there.
-  assign resend_held = hold && !hdr.express && !((term == K_ABORT) && (pay_limit == '0));
+  // can come closer in between. It is checked again there.
+  assign resend_held = (hold || !resend_fits) && !hdr.express &&
+                       !((term == K_ABORT) && (pay_limit == '0));
   assign replay_code = term_code(replay_term);
   assign fetch_bytes = ((pay_limit_n - pay_count_n) >= 9'd8) ? 4'd8 : 4'(pay_limit_n - pay_count_n);
 
@@ -622,7 +642,8 @@ module ptl_link_tx
   logic [1:0] cut_close_now;
   logic [1:0] cut_closed;
 
-  assign in_frame  = (state inside {TX_HDR0, TX_HDR1, TX_PAY, TX_TAIL}) && (kind != KIND_REPLAY);
+  assign frame_busy = state inside {TX_HDR0, TX_HDR1, TX_PAY, TX_TAIL};
+  assign in_frame   = frame_busy && (kind != KIND_REPLAY);
 
   // Where each context's packet stands on the wire
   always_comb begin

@@ -81,6 +81,7 @@ module tb;
   typedef struct {
     longint at_ns;
     bit     hold;
+    longint sent_ns;
   } hold_step_t;
 
   bit                       sweep;
@@ -120,6 +121,16 @@ module tb;
     end
     return 0;
   endfunction
+  // Directed case: a nak just before a hold (+replay_hold), from link A only
+  bit                       directed;
+  bit                       replay_hold_case;
+  bit                       target_armed   [2];
+  bit                       target_express [2];
+  int unsigned              target_frag    [2];
+  longint                   stat_sum       [2] [256];
+  int unsigned              expect_misses  [2];
+  int unsigned              replay_waits   [2];
+  int unsigned              room_waits     [2];
   int unsigned              sent_count     [2][2];
   int                       last_id        [2][2];
   int unsigned              good_count     [2][2];
@@ -227,6 +238,8 @@ module tb;
   int unsigned        channel_delay;
   int unsigned        flips         [2];
   bit                 channel_up;
+  // Directed cases damage the next data word of a chosen link frame
+  bit                 corrupt_next  [2];
 
   always @(posedge clk) begin
     for (int d = 0; d < 2; d++) begin
@@ -234,6 +247,11 @@ module tb;
       symbol = {tx_k[d], tx_data[d]};
       if (ber_ppm != 0 && ($urandom % 1_000_000) < ber_ppm) begin
         symbol[$urandom%18] ^= 1'b1;
+        flips[d]++;
+      end
+      if (corrupt_next[d] && symbol[17:16] == 2'b00) begin
+        symbol[0] ^= 1'b1;
+        corrupt_next[d] = 0;
         flips[d]++;
       end
       channel[d][channel_at] <= symbol;
@@ -399,9 +417,9 @@ module tb;
               pkt_present[l][k][id] = now_ns;
               if (pkt_gated[l][k][id] && sweep) begin
                 pkt_open[l][k][id] = now_ns + 400;
-                sweep_events[l].push_back('{pkt_open[l][k][id] + 100, 1});
+                sweep_events[l].push_back('{pkt_open[l][k][id] + 100, 1, 0});
                 sweep_events[l].push_back('{
-                    pkt_open[l][k][id] + 420 + 2 * longint'(sweep_step[l] % 70), 0});
+                    pkt_open[l][k][id] + 420 + 2 * longint'(sweep_step[l] % 70), 0, 0});
                 sweep_step[l]++;
               end else if (pkt_gated[l][k][id] && chain) begin
                 // Windows back to back at the projected ends, as the scheduler
@@ -409,7 +427,7 @@ module tb;
                 pkt_open[l][k][id] = now_ns + 200;
                 if (chain_open[l][k] > pkt_open[l][k][id]) pkt_open[l][k][id] = chain_open[l][k];
                 chain_open[l][k] = pkt_open[l][k][id] + projected_ns(pkt_len[l][k][id]);
-              end else if (pkt_gated[l][k][id]) begin
+              end else if (pkt_gated[l][k][id] && !directed) begin
                 pkt_open[l][k][id] = now_ns + 200 + longint'($urandom % 3000);
               end
             end
@@ -615,6 +633,9 @@ module tb;
   longint            gate_follow_max [2];
   // Terminator word to the next start word with one block between
   localparam longint FOLLOW_NS = 32;
+  // A hold sent this long before a start word is known to the start check
+  localparam longint HOLD_KNOWN_NS = 45;
+  int unsigned       resend_unwarned [2];
   int unsigned       gate_checked    [2];
   bit                latency_check;
   bit                gate_check;
@@ -683,6 +704,21 @@ module tb;
       held_starts[link]++;
       fail($sformatf("link %0d started a preemptable %s link frame at %0d ns inside a hold", link,
                      is_new ? "new" : "replayed", wire_start_ns[link]));
+    end
+    // A replayed preemptable link frame with payload is never cut, so it must
+    // end before every hold tag that the link knew of when it started
+    if (!is_new && !hdr.express && !(payload == 0 && term == K_ABORT)) begin
+      foreach (hold_log[link][i]) begin
+        if (hold_log[link][i].hold && hold_log[link][i].at_ns > wire_start_ns[link] &&
+            hold_log[link][i].at_ns <= now_ns) begin
+          if (hold_log[link][i].sent_ns + HOLD_KNOWN_NS <= wire_start_ns[link]) begin
+            fail($sformatf("link %0d replayed a link frame of %0d bytes from %0d ns to %0d ns across a hold at %0d ns",
+                           link, payload, wire_start_ns[link], now_ns, hold_log[link][i].at_ns));
+          end else begin
+            resend_unwarned[link]++;
+          end
+        end
+      end
     end
     if (is_new && !hdr.express && !(payload == 0 && term == K_ABORT)) begin
       if (sweep && term == K_END_MORE && payload < 256) begin
@@ -837,6 +873,7 @@ module tb;
             if (tx_k[l] == 2'b00) begin
               wire_bytes[l].push_back(b0);
               wire_bytes[l].push_back(b1);
+              if (wire_bytes[l].size() == 4) wire_header(l);
             end else if (tx_k[l] == 2'b10 && is_terminator(b1)) begin
               wire_bytes[l].push_back(b0);
               wire_end_frame(l, b1);
@@ -940,6 +977,7 @@ module tb;
           hold_step_t step;
           port_evt_t  event_word;
           step = sweep_events[l].pop_front();
+          step.sent_ns = now_ns;
           hold_log[l].push_back(step);
           event_word = '0;
           event_word.kind = EVT_HOLD;
@@ -962,7 +1000,7 @@ module tb;
             tag += longint'($urandom % 1000);
             hold_tag_ns[l] = tag;
             event_word.value = ctime_of(tag);
-            hold_log[l].push_back('{tag, event_word.code[0]});
+            hold_log[l].push_back('{tag, event_word.code[0], now_ns});
             hold_events[l]++;
           end else if ($urandom % 2) begin
             event_word.kind  = EVT_CREDIT_GRANT;
@@ -1054,6 +1092,7 @@ module tb;
               marker_delay[l] = 4 + $urandom % 20;
             end
             EVT_STAT: begin
+              stat_sum[l][evt_out[l].code] += evt_out[l].value;
               if (evt_out[l].code == 8'd15) corrected[l] += evt_out[l].value;
               if (evt_out[l].code == 8'(STATS_TX_FRAMES)) tx_counted[l] += evt_out[l].value;
             end
@@ -1168,6 +1207,132 @@ module tb;
     end
   end
 
+  // Directed cases
+  task automatic wire_header(input int link);
+    link_hdr_t hdr;
+    hdr = {wire_bytes[link][0], wire_bytes[link][1], wire_bytes[link][2], wire_bytes[link][3]};
+    if (target_armed[link] && int'(hdr.seq) == int'(wire_next_seq[link]) &&
+        hdr.express == target_express[link] && int'(hdr.frag) == int'(target_frag[link])) begin
+      target_armed[link] = 0;
+      corrupt_next[link] = 1;
+    end
+  endtask
+
+  // Replays held back for a hold, and those held by the room before its tag
+  logic [1:0] replay_wait_q;
+  logic [1:0] room_wait_q;
+  logic [1:0] replay_wait_now;
+  logic [1:0] room_wait_now;
+
+  assign replay_wait_now = {
+    g_link[1].u_link.replay_pending && g_link[1].u_link.u_tx.replay_held,
+    g_link[0].u_link.replay_pending && g_link[0].u_link.u_tx.replay_held
+  };
+  assign room_wait_now = replay_wait_now & ~{g_link[1].u_link.hold, g_link[0].u_link.hold};
+
+  always @(posedge clk) begin
+    replay_wait_q <= replay_wait_now;
+    room_wait_q   <= room_wait_now;
+    for (int l = 0; l < 2; l++) begin
+      if (rst_n && replay_wait_now[l] && !replay_wait_q[l]) replay_waits[l]++;
+      if (rst_n && room_wait_now[l] && !room_wait_q[l]) room_waits[l]++;
+    end
+  end
+
+  task automatic add_packet(input int dir, input int kind, input int len, input bit gated,
+                            input longint open_ns, output int id);
+    id = int'(sent_count[dir][kind]);
+    pkt_len[dir][kind][id]     = len;
+    pkt_class[dir][kind][id]   = 3'(id);
+    pkt_poison[dir][kind][id]  = 0;
+    pkt_gated[dir][kind][id]   = gated;
+    pkt_open[dir][kind][id]    = open_ns;
+    expect_good[dir][kind]++;
+    return_expect[dir][pkt_class[dir][kind][id]] += (len + 63) / 64;
+    sent_count[dir][kind]++;
+  endtask
+
+  task automatic wait_delivered(input string what);
+    int cycles;
+    cycles = 0;
+    while ((good_count[0][0] < expect_good[0][0] || good_count[0][1] < expect_good[0][1] ||
+            drv_busy[0][0] || drv_busy[0][1]) && cycles < 200_000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (cycles >= 200_000) fail($sformatf("%s: traffic did not finish", what));
+    repeat (2000) @(posedge clk);
+  endtask
+
+  // A preemptable packet of six link frames has its second one damaged on the
+  // wire. When the nak arrives a hold is sent with its tag gap_ns ahead and
+  // its release 2.5 us later. An express packet whose window lies inside the
+  // hold must miss it, because the replay waits for the release.
+  task automatic replay_hold_round(input longint gap_ns, input bit with_express);
+    int     id;
+    int     cycles;
+    longint at;
+    add_packet(0, 1, 1500, 0, 0, id);
+    target_express[0] = 0;
+    target_frag[0]    = 1;
+    target_armed[0]   = 1;
+    cycles = 0;
+    while (!g_link[0].u_link.replay_pending && cycles < 20_000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (cycles >= 20_000) begin
+      fail($sformatf("hold %0d ns after a nak: no replay", gap_ns));
+      return;
+    end
+    at = now_ns;
+    sweep_events[0].push_back('{at + gap_ns, 1, 0});
+    sweep_events[0].push_back('{at + gap_ns + 2500, 0, 0});
+    if (with_express) begin
+      add_packet(0, 0, 64, 1, at + gap_ns + 200, id);
+      expect_good[0][0]--;
+      expect_misses[0]++;
+    end
+    wait_delivered($sformatf("hold %0d ns after a nak", gap_ns));
+  endtask
+
+  task automatic run_directed();
+    if (replay_hold_case) begin
+      replay_hold_round(150, 1);
+      replay_hold_round(300, 1);
+      replay_hold_round(700, 0);
+      replay_hold_round(1000, 0);
+      replay_hold_round(1300, 0);
+      replay_hold_round(1600, 0);
+      replay_hold_round(2500, 0);
+    end
+  endtask
+
+  task automatic check_directed();
+    longint late_drops;
+    longint window_misses;
+    longint sent;
+    int unsigned taken;
+    late_drops    = stat_sum[0][STATS_DROP_BASE+DROP_LATE];
+    window_misses = stat_sum[0][STATS_WINDOW_MISSES];
+    sent          = stat_sum[0][STATS_TX_FRAMES];
+    taken         = sof_taken[0][0] + sof_taken[0][1];
+    $display("link 0: %0d copies taken, %0d counted as sent, %0d late drops, %0d window misses",
+             taken, sent, late_drops, window_misses);
+    if (late_drops != expect_misses[0] || window_misses != expect_misses[0]) begin
+      fail($sformatf("link 0: %0d late drops and %0d window misses counted, expected %0d",
+                     late_drops, window_misses, expect_misses[0]));
+    end
+    if (replay_hold_case && room_waits[0] == 0) begin
+      fail("link 0: no replay waited for a hold that had not applied yet");
+    end
+    // Every copy taken counts once, as sent or late
+    if (sent + late_drops != longint'(taken)) begin
+      fail($sformatf("link 0: %0d copies taken, but %0d sent and %0d late counted",
+                     taken, sent, late_drops));
+    end
+  endtask
+
   // Stimulus
   task automatic make_packets();
     for (int d = 0; d < 2; d++) begin
@@ -1257,6 +1422,8 @@ module tb;
     putback_check = $test$plusargs("putback_check");
     sweep = $test$plusargs("sweep");
     chain = $test$plusargs("chain");
+    replay_hold_case = $test$plusargs("replay_hold");
+    directed = replay_hold_case;
     link_was_reset = 0;
     foreach (late_margin_min[l]) late_margin_min[l] = 1_000_000;
     foreach (wire_pre_id[l]) wire_pre_id[l] = -1;
@@ -1335,6 +1502,9 @@ module tb;
         end
       end
       begin
+        if (directed) run_directed();
+      end
+      begin
         int cycles;
         cycles = 0;
         while (!all_done() && cycles < 2_000_000) begin
@@ -1349,6 +1519,7 @@ module tb;
 
     events_on = 0;
     repeat (3000) @(posedge clk);
+    if (directed) check_directed();
 
     for (int d = 0; d < 2; d++) begin
       for (int k = 0; k < 2; k++) begin
@@ -1374,9 +1545,11 @@ module tb;
       $display(
           "link %0d: %0d hold events, %0d window misses, up to %0d frames outstanding, %0d clocks full",
           d, hold_events[d], misses[d], outstanding_max[d], space_stalls[d]);
-      if (!lossy && misses[d] != 0) begin
-        fail($sformatf("link %0d missed %0d windows", d, misses[d]));
+      if (!lossy && misses[d] != expect_misses[d]) begin
+        fail($sformatf("link %0d missed %0d windows, expected %0d", d, misses[d], expect_misses[d]));
       end
+      $display("link %0d: replays held for a hold %0d times, %0d of them before its tag, %0d replayed link frames across a hold sent too late to count",
+               d, replay_waits[d], room_waits[d], resend_unwarned[d]);
       $display("link %0d: express start latency up to %0d ns, %0d gated starts up to %0d ns late",
                d, latency_max[d], gate_checked[d], gate_delay_max[d]);
       $display("link %0d: gated starts behind a link frame up to %0d ns after its slot", d,
