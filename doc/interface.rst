@@ -497,11 +497,11 @@ The link, and not the core, counts the copies of both its contexts, because only
    * - Put back, or discarded after a put-back
      - Nothing. It is counted when it is sent again, or by the core as ``DROP_PORT_DOWN`` when its queue is flushed.
    * - A link frame of it replaced by an abort after an uncorrectable replay RAM word
-     - Nothing, neither sent nor a drop. ``ERR_REPLAY_ECC`` reports it.
+     - Replaced copy (64p + 20), neither sent nor a drop, once its last link frame is acknowledged, or at once if its packet was still being sent
 
 A copy cut by the loss of the link is lost even if the link resumes with kept state, because the cut ends its packet at the peer. Its link frames that were sent before the loss are replayed and acknowledged as usual, and they count toward nothing. A copy whose last link frame was cut in its CRC or terminator has sent all its payload and is recorded whole (see Init and re-sync), so it is counted as sent once that frame is acknowledged, or as ``DROP_PORT_DOWN`` at a re-sync without state. For example, a 600-byte copy goes as link frames of 256, 256 and 88 bytes. If the link goes down while the second frame is on the wire, the copy is one port-down drop, whatever the re-sync decides. If it goes down after the third frame's terminator and before its ack, the copy is counted as sent after a kept-state resume and as one port-down drop after a re-sync without state.
 
-A copy with a replaced link frame is not counted because the link cannot know its fate. If the endpoint had accepted the original frame before the replay, it discards the substitute as a duplicate and can still receive the copy whole. If it had not, the abort drops the packet there. So the copy is counted neither as sent, even when its later link frames are acknowledged, nor as a drop, and ``ERR_REPLAY_ECC`` is its only report. A re-sync without state while a later link frame of the copy, its last, is still unacknowledged counts it as ``DROP_PORT_DOWN`` as in the table.
+A copy with a replaced link frame has a counter of its own, because the link cannot know its fate. If the endpoint had accepted the original frame before the replay, it discards the substitute as a duplicate and can still receive the copy whole. If it had not, the abort drops the packet there. So the copy is counted neither as sent nor as a drop, but once as a replaced copy. The link counts it when the last link frame of the copy is acknowledged, whether that is the replaced frame or a later one, and a second replaced frame of the same copy adds nothing. When the replaced frame belongs to the packet still being sent, the link ends the packet (see Replay) and counts the copy at once, since it will have no last link frame. A re-sync without state while the last link frame of the copy is still unacknowledged counts it as ``DROP_PORT_DOWN`` as in the table, and not as replaced. ``ERR_REPLAY_ECC`` reports every replaced link frame as well. For example, a 600-byte copy goes as link frames of 256, 256 and 88 bytes, and the endpoint naks the first one while the second is on the wire. The replay then finds the stored payload of the first frame uncorrectable, so the copy is counted as replaced at once and ended by an empty abort link frame after the replay. Had the nak come after the third frame went out, the copy would be counted as replaced when the third frame is acknowledged.
 
 A sent copy is counted when its last ack arrives, which is a few microseconds after its last byte left. The counts reach the core as ``EVT_STAT`` events, one per kind of count. Counts of one kind that arrive while the previous event of that kind still waits for the crossing are added to it, so no count is lost however close together they come.
 
@@ -1040,7 +1040,7 @@ Put-back
 
 Every copy dispatched to a link's preemptable context ends with exactly one report from the link, ``EVT_DONE`` when it was sent or lost with the link (``code`` 1) or ``EVT_PUTBACK`` when it was put back, in dispatch order. A put-back report has ``express`` 0, the copy's class in ``tclass``, ``code`` 0 and the wire words of the aborted attempt in ``value``. A copy that started before it was put back has already reported ``EVT_STARTED``, and a copy put back before it started reports neither ``EVT_STARTED`` nor ``EVT_MISS``.
 
-The scheduler keeps each copy of these contexts, with its queue and buffer reference, until its report arrives. A copy reported done is released then, so its cells stay in use while the link may still need them. The core counts no copy of an endpoint link as sent, neither at its dispatch nor at its report. The link counts every copy of both contexts itself, as sent or as a drop (see Copy counts under the endpoint link protocol), so a copy put back and sent again counts once. A copy with a link frame replaced after an uncorrectable replay RAM word is the one exception, which is reported by its error only. When a link puts a copy back, it also discards every later copy already dispatched to that context and reports each as put back. The scheduler stops dispatching to the context at the first ``EVT_PUTBACK`` and waits until every copy it dispatched there has been reported and read out by the egress reader. It then puts the reported copies back at the heads of their queues, in their original order and ahead of everything queued there, and resumes. The first copy dispatched to the context after that carries the resume flag (bit ``META_RESUME_BIT`` of ``seq_or_tag`` in the metadata word), and the link discards the words of that context until it sees the flag. For example, copies A (class 3), B (class 5) and C (class 3) are dispatched in that order and the link puts A back while sending it. Queue 3 then starts with A and C and queue 5 with B, and whichever is dispatched first carries the resume flag. The context's projection starts again from the present time, and the express context and the other ports are not held meanwhile.
+The scheduler keeps each copy of these contexts, with its queue and buffer reference, until its report arrives. A copy reported done is released then, so its cells stay in use while the link may still need them. The core counts no copy of an endpoint link as sent, neither at its dispatch nor at its report. The link counts every copy of both contexts itself, as sent or as a drop (see Copy counts under the endpoint link protocol), so a copy put back and sent again counts once. A copy with a link frame replaced after an uncorrectable replay RAM word is counted by the link as a replaced copy instead. When a link puts a copy back, it also discards every later copy already dispatched to that context and reports each as put back. The scheduler stops dispatching to the context at the first ``EVT_PUTBACK`` and waits until every copy it dispatched there has been reported and read out by the egress reader. It then puts the reported copies back at the heads of their queues, in their original order and ahead of everything queued there, and resumes. The first copy dispatched to the context after that carries the resume flag (bit ``META_RESUME_BIT`` of ``seq_or_tag`` in the metadata word), and the link discards the words of that context until it sees the flag. For example, copies A (class 3), B (class 5) and C (class 3) are dispatched in that order and the link puts A back while sending it. Queue 3 then starts with A and C and queue 5 with B, and whichever is dispatched first carries the resume flag. The context's projection starts again from the present time, and the express context and the other ports are not held meanwhile.
 
 The credit of a copy is consumed when it is dispatched. The link gives back the credit of the cells it did not send, and the copy consumes its credit again when it is dispatched again.
 
@@ -1681,7 +1681,7 @@ Counters are 64 bits wide, count from zero after a core reset, wrap at 2^64 and 
    * - 64p + 0, + 1
      - Frames and bytes received on port p (bytes as stored, without FCS).
    * - 64p + 2, + 3
-     - Frames and bytes sent on port p, counted by the port itself. Endpoint links count a copy when its last link frame is acknowledged (see Copy counts), uplinks when its last byte leaves and the host port at its ``tlast`` beat. A poisoned, late or lost copy is not counted here.
+     - Frames and bytes sent on port p, counted by the port itself. Endpoint links count a copy when its last link frame is acknowledged (see Copy counts), uplinks when its last byte leaves and the host port at its ``tlast`` beat. A poisoned, late, lost or replaced copy is not counted here.
    * - 64p + 4
      - Link frames or frames received with a bad CRC or FCS.
    * - 64p + 5

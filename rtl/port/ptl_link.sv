@@ -75,6 +75,7 @@ module ptl_link
   localparam logic [7:0] STAT_LATE = 8'(STATS_DROP_BASE + DROP_LATE);
   localparam logic [7:0] STAT_TX_FRAMES = 8'(STATS_TX_FRAMES);
   localparam logic [7:0] STAT_TX_BYTES = 8'(STATS_TX_BYTES);
+  localparam logic [7:0] STAT_REPLACED = 8'(STATS_REPLACED_COPIES);
 
   // Statistics lanes, in the order they go out
   localparam int unsigned LANE_CRC = 0;
@@ -96,9 +97,11 @@ module ptl_link
   localparam int unsigned LANE_LATE = 16;
   localparam int unsigned LANE_TX_FRAMES = 17;
   localparam int unsigned LANE_TX_BYTES = 18;
-  localparam int unsigned NUM_LANES = 19;
+  localparam int unsigned LANE_REPLACED = 19;
+  localparam int unsigned NUM_LANES = 20;
   localparam int unsigned LANE_COUNT_W = 16;
   localparam logic [NUM_LANES-1:0][7:0] LANE_CODE = {
+    STAT_REPLACED,
     STAT_TX_BYTES,
     STAT_TX_FRAMES,
     STAT_LATE,
@@ -419,6 +422,7 @@ module ptl_link
   logic                       dropped_valid;
   logic                       sent_valid;
   logic      [     LEN_W-1:0] sent_bytes;
+  logic                       walk_replaced_valid;
 
   assign ack_valid    = rx_cb_valid && (rx_cb.cb_type == CB_ACK) && link_up;
   assign nak_valid    = rx_cb_valid && (rx_cb.cb_type == CB_NAK) && link_up;
@@ -473,7 +477,8 @@ module ptl_link
       .dropped_copies   (dropped_copies),
       .dropped_valid    (dropped_valid),
       .sent_valid       (sent_valid),
-      .sent_bytes       (sent_bytes)
+      .sent_bytes       (sent_bytes),
+      .replaced_valid   (walk_replaced_valid)
   );
 
   // Transmitter
@@ -497,6 +502,7 @@ module ptl_link
   logic                         end_hold;
   logic                         cut_event;
   logic                         resend_event;
+  logic                         abandon_replaced_valid;
 
   ptl_link_tx #(
       .ROOM_W(HOLD_ROOM_W)
@@ -576,7 +582,8 @@ module ptl_link
       .lost_valid        (lost_valid),
       .end_class         (end_class),
       .cut_event         (cut_event),
-      .resend_event      (resend_event)
+      .resend_event      (resend_event),
+      .replaced_valid    (abandon_replaced_valid)
   );
 
   // Transmit stamp at the edge where the PCS takes the start word, which is
@@ -714,6 +721,8 @@ module ptl_link
     lane_add[LANE_LATE]         = LANE_COUNT_W'(miss_valid[0]);
     lane_add[LANE_TX_FRAMES]    = LANE_COUNT_W'(sent_valid);
     lane_add[LANE_TX_BYTES]     = sent_valid ? LANE_COUNT_W'(sent_bytes) : '0;
+    lane_add[LANE_REPLACED]     = LANE_COUNT_W'(walk_replaced_valid) +
+                                  LANE_COUNT_W'(abandon_replaced_valid);
   end
 
   ptl_link_stats #(

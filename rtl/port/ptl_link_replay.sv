@@ -72,7 +72,8 @@ module ptl_link_replay
 
     // Copies whose last link frame is acknowledged
     output logic             sent_valid,
-    output logic [LEN_W-1:0] sent_bytes
+    output logic [LEN_W-1:0] sent_bytes,
+    output logic             replaced_valid
 );
 
   localparam int unsigned TABLE_SIZE = 64;
@@ -86,6 +87,7 @@ module ptl_link_replay
   localparam logic [ADDR_W:0] TWO_WORDS = 2;
   localparam logic [1:0] TERM_LAST = 2'd0;
   localparam logic [1:0] TERM_MORE = 2'd1;
+  localparam logic [1:0] TERM_ABORT = 2'd2;
 
   typedef logic [LINK_SEQ_W-1:0] seq_t;
 
@@ -94,6 +96,7 @@ module ptl_link_replay
     logic [8:0]             bytes;
     logic [1:0]             term;
     logic                   stored;
+    logic                   replaced;
     logic                   express;
     class_t                 tclass;
     logic [LINK_FRAG_W-1:0] frag;
@@ -284,6 +287,7 @@ module ptl_link_replay
           bytes: new_bytes,
           term: new_term,
           stored: new_stored,
+          replaced: 1'b0,
           express: new_hdr.express,
           tclass: new_hdr.tclass,
           frag: new_hdr.frag,
@@ -291,10 +295,11 @@ module ptl_link_replay
           packet: new_packet
       };
     end
-    // A frame whose stored copy failed goes out as an abort from now on
+    // A frame whose stored copy failed goes out as an abort from now on. Its
+    // own terminator is kept, so the copy is still counted once.
     if (replay_spoiled) begin
-      side[slot(spoiled_seq)].term   <= 2'd2;
-      side[slot(spoiled_seq)].stored <= 1'b0;
+      side[slot(spoiled_seq)].stored   <= 1'b0;
+      side[slot(spoiled_seq)].replaced <= 1'b1;
     end
   end
 
@@ -333,54 +338,57 @@ module ptl_link_replay
   // of each context's link frames and counts a copy at its last one. Frames
   // it has not passed keep their side entries, because the room check counts
   // from the walker.
-  logic                   walk_valid;
-  logic                   walk_ctx;
-  logic [      1:0]       walk_term;
-  logic [      8:0]       walk_frame_bytes;
+  logic                  walk_valid;
+  logic                  walk_ctx;
+  logic [           1:0] walk_term;
+  logic [           8:0] walk_frame_bytes;
   logic [1:0][LEN_W-1:0] walk_bytes;
-  logic [           1:0] walk_broken;
-  logic                   walk_lost;
+  logic [           1:0] walk_replaced;
+  logic                  walk_replaced_now;
 
   assign walk_valid       = walk_seq != as_seq;
   assign walk_ctx         = !side[slot(walk_seq)].express;
   assign walk_term        = side[slot(walk_seq)].term;
   assign walk_frame_bytes = side[slot(walk_seq)].bytes;
 
-  // A packet with an abort before its last link frame was broken at the
-  // receiver. That only happens when a stored frame was replaced by an abort
-  // after an uncorrectable word, and such a copy is counted as nothing, not
-  // as sent.
-  assign walk_lost = walk_broken[walk_ctx] && !side[slot(walk_seq)].first;
+  // A copy with a link frame replaced by an abort may or may not have reached
+  // the receiver whole, so at its last link frame it counts as replaced and
+  // not as sent. A copy that ends in an abort of its own is counted elsewhere.
+  assign walk_replaced_now = side[slot(walk_seq)].replaced ||
+                             (walk_replaced[walk_ctx] && !side[slot(walk_seq)].first);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_seq    <= '0;
-      walk_bytes  <= '0;
-      walk_broken <= '0;
-      sent_valid  <= 1'b0;
-      sent_bytes  <= '0;
+      walk_seq       <= '0;
+      walk_bytes     <= '0;
+      walk_replaced  <= '0;
+      sent_valid     <= 1'b0;
+      sent_bytes     <= '0;
+      replaced_valid <= 1'b0;
     end else if (restart) begin
-      walk_seq    <= '0;
-      walk_bytes  <= '0;
-      walk_broken <= '0;
-      sent_valid  <= 1'b0;
+      walk_seq       <= '0;
+      walk_bytes     <= '0;
+      walk_replaced  <= '0;
+      sent_valid     <= 1'b0;
+      replaced_valid <= 1'b0;
     end else begin
-      sent_valid <= walk_valid && (walk_term == TERM_LAST) && !walk_lost;
+      sent_valid     <= walk_valid && (walk_term == TERM_LAST) && !walk_replaced_now;
+      replaced_valid <= walk_valid && (walk_term == TERM_LAST) && walk_replaced_now;
       if (walk_valid) begin
         walk_seq <= walk_seq + 1'b1;
         case (walk_term)
           TERM_LAST: begin
-            walk_bytes[walk_ctx]  <= '0;
-            walk_broken[walk_ctx] <= 1'b0;
-            sent_bytes            <= walk_bytes[walk_ctx] + LEN_W'(walk_frame_bytes);
+            walk_bytes[walk_ctx]    <= '0;
+            walk_replaced[walk_ctx] <= 1'b0;
+            sent_bytes              <= walk_bytes[walk_ctx] + LEN_W'(walk_frame_bytes);
           end
           TERM_MORE: begin
-            walk_bytes[walk_ctx]  <= walk_bytes[walk_ctx] + LEN_W'(walk_frame_bytes);
-            walk_broken[walk_ctx] <= walk_lost;
+            walk_bytes[walk_ctx]    <= walk_bytes[walk_ctx] + LEN_W'(walk_frame_bytes);
+            walk_replaced[walk_ctx] <= walk_replaced_now;
           end
           default: begin
-            walk_bytes[walk_ctx]  <= '0;
-            walk_broken[walk_ctx] <= 1'b1;
+            walk_bytes[walk_ctx]    <= '0;
+            walk_replaced[walk_ctx] <= 1'b0;
           end
         endcase
       end
@@ -401,7 +409,7 @@ module ptl_link_replay
   end
 
   assign replay_bytes  = replay_side.bytes;
-  assign replay_term   = replay_side.term;
+  assign replay_term   = replay_side.replaced ? TERM_ABORT : replay_side.term;
   assign replay_stored = replay_side.stored;
   assign replay_packet = replay_side.packet;
 

@@ -91,7 +91,8 @@ module ptl_link_tx
     output logic   [1:0]                 lost_valid,
     output class_t                       end_class,
     output logic                         cut_event,
-    output logic                         resend_event
+    output logic                         resend_event,
+    output logic                         replaced_valid
 );
 
   // Terminator codes in the replay store
@@ -717,7 +718,8 @@ module ptl_link_tx
     end
   end
 
-  // A packet whose stored frame turned bad is abandoned and closed by an empty abort frame
+  // A packet whose stored frame turned bad is abandoned and closed by an empty
+  // abort frame. It is counted here, because it never reaches a last link frame.
 
   assign spoil_end  = (state == TX_TAIL) && (tail_position >= 3'd3) && (kind == KIND_REPLAY) &&
                       replay_bad && link_active;
@@ -730,6 +732,7 @@ module ptl_link_tx
     end
   end
 
+  assign replaced_valid = spoil_end && spoil_hits;
   assign replay_spoiled = spoil_end;
   assign spoiled_seq    = hdr.seq;
   assign resend_event   = replay_take;

@@ -69,6 +69,7 @@ module tb;
   bit                       pkt_gated      [2][2] [MAX_PACKETS];
   longint                   pkt_open       [2][2] [MAX_PACKETS];
   longint                   pkt_present    [2][2] [MAX_PACKETS];
+  bit                       pkt_spoiled    [2][2] [MAX_PACKETS];
   int unsigned              express_gap;
   int unsigned              gated_pct;
   int unsigned              express_gated_pct;
@@ -121,16 +122,23 @@ module tb;
     end
     return 0;
   endfunction
-  // Directed case: a nak just before a hold (+replay_hold), from link A only
+  // Directed cases: a nak just before a hold (+replay_hold) and copies with
+  // an uncorrectable stored word (+replace), both from link A only
   bit                       directed;
   bit                       replay_hold_case;
+  bit                       replace_case;
   bit                       target_armed   [2];
   bit                       target_express [2];
   int unsigned              target_frag    [2];
+  bit                       target_spoil   [2];
+  int                       spoil_seq      [2];
+  int unsigned              spoil_rounds   [2];
   longint                   stat_sum       [2] [256];
   int unsigned              expect_misses  [2];
   int unsigned              replay_waits   [2];
   int unsigned              room_waits     [2];
+  int unsigned              walk_replaced  [2];
+  int unsigned              abandon_replaced [2];
   int unsigned              sent_count     [2][2];
   int                       last_id        [2][2];
   int unsigned              good_count     [2][2];
@@ -516,12 +524,12 @@ module tb;
       id = mon_id[dir][kind];
       mon_open[dir][kind] = 0;
       bad_count[dir][kind]++;
-      if (id >= 0 && pkt_wire_aborts[dir][kind][id] != 0 && !pkt_poison[dir][kind][id]) begin
+      if (id >= 0 && pkt_wire_aborts[dir][kind][id] != 0) begin
         // Aborted at its gate close and put back, so it comes again
         pkt_wire_aborts[dir][kind][id]--;
         return;
       end
-      if (id >= 0 && !pkt_poison[dir][kind][id] && !lossy) begin
+      if (id >= 0 && !pkt_poison[dir][kind][id] && !pkt_spoiled[dir][kind][id] && !lossy) begin
         fail($sformatf("link %0d kind %0d: packet %0d dropped", link, kind, id));
       end
       if (id >= 0) begin
@@ -552,7 +560,7 @@ module tb;
                ));
         end else if (!lossy) begin
           for (int skipped = last_id[dir][kind] + 1; skipped < mon_id[dir][kind]; skipped++) begin
-            if (!pkt_poison[dir][kind][skipped]) begin
+            if (!pkt_poison[dir][kind][skipped] && !pkt_spoiled[dir][kind][skipped]) begin
               fail($sformatf("link %0d kind %0d: packet %0d missing", link, kind, skipped));
             end
           end
@@ -748,7 +756,10 @@ module tb;
       if (id >= 0 && id < int'(sent_count[link][1]) && pkt_gated[link][1][id] && span != 1023) begin
         longint margin;
         margin = now_ns - projected_ns(wire_pre_bytes[link]) - wire_pre_close[link];
-        if (term == K_ABORT && !pkt_poison[link][1][id]) begin
+        // A poisoned packet can be aborted at its gate close and put back
+        // too, before its own abort at its last byte
+        if (term == K_ABORT && !(pkt_poison[link][1][id] &&
+                                 wire_pre_bytes[link] == pkt_len[link][1][id])) begin
           pkt_wire_aborts[link][1][id]++;
           if (payload == 0 && !hdr.first) late_kills[link]++;
           else late_aborts[link]++;
@@ -1151,7 +1162,7 @@ module tb;
              ));
       end
     end else if (!rx_open[link][kind]) begin
-      if (!ram_double) begin
+      if (!ram_double && !replace_case) begin
         fail($sformatf(
              "link %0d kind %0d: fragment %0d (seq %0d) with no open packet",
              link,
@@ -1215,8 +1226,28 @@ module tb;
         hdr.express == target_express[link] && int'(hdr.frag) == int'(target_frag[link])) begin
       target_armed[link] = 0;
       corrupt_next[link] = 1;
+      if (target_spoil[link]) spoil_seq[link] = int'(hdr.seq);
     end
   endtask
+
+  // Two bits of the first payload word of the chosen frame, once it is recorded
+  always @(negedge clk) begin
+    if (rst_n && g_link[0].u_link.u_replay.new_end &&
+        int'(g_link[0].u_link.u_replay.new_hdr.seq) == spoil_seq[0]) begin
+      int unsigned address;
+      address = (32'(g_link[0].u_link.u_replay.frame_start) + 1) % 512;
+      g_link[0].u_link.u_replay.u_ram.g_flops.mem[address] ^= 72'h3;
+      spoil_seq[0] = -1;
+      spoil_rounds[0]++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (g_link[0].u_link.u_replay.replaced_valid) walk_replaced[0]++;
+      if (g_link[0].u_link.u_tx.replaced_valid) abandon_replaced[0]++;
+    end
+  end
 
   // Replays held back for a hold, and those held by the room before its tag
   logic [1:0] replay_wait_q;
@@ -1245,6 +1276,7 @@ module tb;
     pkt_len[dir][kind][id]     = len;
     pkt_class[dir][kind][id]   = 3'(id);
     pkt_poison[dir][kind][id]  = 0;
+    pkt_spoiled[dir][kind][id] = 0;
     pkt_gated[dir][kind][id]   = gated;
     pkt_open[dir][kind][id]    = open_ns;
     expect_good[dir][kind]++;
@@ -1275,6 +1307,7 @@ module tb;
     add_packet(0, 1, 1500, 0, 0, id);
     target_express[0] = 0;
     target_frag[0]    = 1;
+    target_spoil[0]   = 0;
     target_armed[0]   = 1;
     cycles = 0;
     while (!g_link[0].u_link.replay_pending && cycles < 20_000) begin
@@ -1296,6 +1329,21 @@ module tb;
     wait_delivered($sformatf("hold %0d ns after a nak", gap_ns));
   endtask
 
+  // A copy whose chosen link frame is damaged on the wire and has an
+  // uncorrectable stored word, so its replay goes out as an abort
+  task automatic replace_round(input int kind, input int len, input int frag);
+    int id;
+    add_packet(0, kind, len, 0, 0, id);
+    pkt_spoiled[0][kind][id] = 1;
+    expect_good[0][kind]--;
+    target_express[0] = (kind == 0);
+    target_frag[0]    = frag;
+    target_spoil[0]   = 1;
+    target_armed[0]   = 1;
+    add_packet(0, 1, 200, 0, 0, id);
+    wait_delivered($sformatf("replaced frame %0d of a %0d-byte copy", frag, len));
+  endtask
+
   task automatic run_directed();
     if (replay_hold_case) begin
       replay_hold_round(150, 1);
@@ -1306,19 +1354,30 @@ module tb;
       replay_hold_round(1600, 0);
       replay_hold_round(2500, 0);
     end
+    if (replace_case) begin
+      replace_round(1, 200, 0);
+      replace_round(1, 1500, 1);
+      replace_round(1, 300, 0);
+      replace_round(0, 100, 0);
+      replace_round(0, 500, 1);
+      replace_round(1, 1000, 2);
+    end
   endtask
 
   task automatic check_directed();
     longint late_drops;
     longint window_misses;
+    longint replaced;
     longint sent;
     int unsigned taken;
     late_drops    = stat_sum[0][STATS_DROP_BASE+DROP_LATE];
     window_misses = stat_sum[0][STATS_WINDOW_MISSES];
+    replaced      = stat_sum[0][STATS_REPLACED_COPIES];
     sent          = stat_sum[0][STATS_TX_FRAMES];
     taken         = sof_taken[0][0] + sof_taken[0][1];
-    $display("link 0: %0d copies taken, %0d counted as sent, %0d late drops, %0d window misses",
-             taken, sent, late_drops, window_misses);
+    $display("link 0: %0d copies taken, %0d counted as sent, %0d as replaced (%0d at their last link frame, %0d abandoned), %0d late drops, %0d window misses",
+             taken, sent, replaced, walk_replaced[0], abandon_replaced[0], late_drops,
+             window_misses);
     if (late_drops != expect_misses[0] || window_misses != expect_misses[0]) begin
       fail($sformatf("link 0: %0d late drops and %0d window misses counted, expected %0d",
                      late_drops, window_misses, expect_misses[0]));
@@ -1326,10 +1385,22 @@ module tb;
     if (replay_hold_case && room_waits[0] == 0) begin
       fail("link 0: no replay waited for a hold that had not applied yet");
     end
-    // Every copy taken counts once, as sent or late
-    if (sent + late_drops != longint'(taken)) begin
-      fail($sformatf("link 0: %0d copies taken, but %0d sent and %0d late counted",
-                     taken, sent, late_drops));
+    if (replace_case) begin
+      if (spoil_rounds[0] != 6 || ecc_errors[0] < 6) begin
+        fail($sformatf("link 0: %0d stored words spoiled, %0d replay RAM errors, expected 6",
+                       spoil_rounds[0], ecc_errors[0]));
+      end
+      if (replaced != 6) begin
+        fail($sformatf("link 0: %0d copies counted as replaced, expected 6", replaced));
+      end
+      if (walk_replaced[0] == 0 || abandon_replaced[0] == 0) begin
+        fail("link 0: replaced copies not counted both at their last link frame and when abandoned");
+      end
+    end
+    // Every copy taken counts once, as sent, late or replaced
+    if (sent + late_drops + replaced != longint'(taken)) begin
+      fail($sformatf("link 0: %0d copies taken, but %0d sent, %0d late and %0d replaced counted",
+                     taken, sent, late_drops, replaced));
     end
   endtask
 
@@ -1423,7 +1494,9 @@ module tb;
     sweep = $test$plusargs("sweep");
     chain = $test$plusargs("chain");
     replay_hold_case = $test$plusargs("replay_hold");
-    directed = replay_hold_case;
+    replace_case = $test$plusargs("replace");
+    directed = replay_hold_case || replace_case;
+    foreach (spoil_seq[l]) spoil_seq[l] = -1;
     link_was_reset = 0;
     foreach (late_margin_min[l]) late_margin_min[l] = 1_000_000;
     foreach (wire_pre_id[l]) wire_pre_id[l] = -1;
