@@ -1055,11 +1055,11 @@ Preemption hold and release
 
 A set-and-hold entry asserts hold at its start time, and a set-and-release entry releases it. Hold has no effect on uplinks and the host port. While hold is in effect a link cuts a preemptable packet in progress at its next 64-byte boundary and starts no preemptable link frame other than an abort link frame, so express traffic finds the link free. This includes replays.
 
-A replayed link frame is never cut, because it must go out as it was stored. A replayed link frame that is preemptable and carries payload therefore starts only while no hold is in effect and only if its terminator leaves before the tag of the next hold. Otherwise it waits until that hold's release. The link knows the length of the frame before it starts it, because the header fields and the payload length of every stored link frame are kept in flops beside the replay RAM (see Replay). It allows for fetching the stored words, so a frame that would end less than 64 ns before the tag may wait too. The check counts the holds that reached the link at least two link clocks before the frame's start word. A replayed express link frame or empty abort link frame goes ahead at any time. Control blocks still go while a replay waits, and the replay timer keeps running.
+Hold and release reach a link ahead of time, each with the local time at which it applies (its tag), and the link applies each at its tag and not when it arrives. It compares the tag with its local time plus the 19 ns by which a start word trails the decision to send it, so the wire changes at the tag within one link clock. From the tag on no preemptable start word leaves, and the preemptable link frame in progress, which cannot be a replayed one, ends at most 64 payload bytes and its CRC and terminator later (35 words, 224 ns). Before the tag the preemptable stream runs as usual. To find the link free when an express window opens, a set-and-hold entry must therefore start at least 224 ns before the window plus the guard band the window's first frame needs. After the release tag preemptable link frames may start again. For example, with a hold tagged at 10,000 ns and a preemptable link frame that has sent 40 bytes by then, the frame ends with ``K_END_MORE`` after its 64th byte and its terminator leaves by 10,224 ns at the latest.
+
+A replayed link frame is never cut, because it must go out as it was stored. A replayed link frame that is preemptable and carries payload therefore starts only while no hold is in effect and only if its terminator leaves before the tag of the next hold. Otherwise it waits until that hold's release. The link knows the length of the frame before it starts it, because the header fields and the payload length of every stored link frame are kept in flops beside the replay RAM (see Replay). It allows for fetching the stored words, so a frame that would end less than 64 ns before the tag may wait too. The check counts the holds that reached the link at least two link clocks before the decision to send the frame's start word. A replayed express link frame or empty abort link frame goes ahead at any time. Control blocks still go while a replay waits, and the replay timer keeps running.
 
 A replay keeps sequence order, so while it waits, the express link frames behind it and every new link frame wait too. An express copy whose start window opens during the wait cannot start, and when its window closes it is dropped unsent like any express copy that misses its window. It is reported to the core as ``EVT_MISS`` and counted as ``DROP_LATE`` and as a window miss (port counter 17). A preemptable copy that misses its window is put back as usual. A nak or a replay timeout shortly before a hold can therefore cost the express frames of that hold. For example, take a hold tagged at 10,000 ns and released at 12,500 ns, and a nak that arrives at 9,850 ns while the next stored link frame carries 256 bytes (134 words, 857.6 ns). That frame cannot end by 10,000 ns, so it starts after 12,500 ns, and an express copy whose window runs from 10,200 ns to 10,712 ns is dropped as ``DROP_LATE``. Had the nak come at 9,000 ns, the replayed frame would have gone out at once and ended before the tag.
-
-Hold and release reach a link ahead of time, each with the local time at which it applies (its tag), and the link applies each at its tag and not when it arrives. It compares the tag with its local time plus the 19 ns by which a start word trails the decision to send it, so the wire changes at the tag within one link clock. From the tag on no preemptable start word leaves, and the preemptable link frame in progress, which cannot be a replayed one, ends at most 64 payload bytes and its CRC and terminator later (35 words, 224 ns). Before the tag the preemptable stream runs as usual. To find the link free when an express window opens, a set-and-hold entry must therefore start at least 224 ns before the window plus the guard band the window's first frame needs. After the release tag preemptable link frames may start again. For example, with a hold tagged at 10,000 ns and a preemptable link frame that has sent 40 bytes by then, the frame ends with ``K_END_MORE`` after its 64th byte and its terminator leaves by 10,224 ns at the latest.
 
 The link keeps up to eight changes that are not yet due. A change that repeats the state before it is dropped. When a ninth arrives, the link drops the last release and the hold after it, so it only holds longer. A tag that is already due on arrival applies at once.
 
