@@ -6,6 +6,7 @@ port/ptl_link_hold.sv
 port/ptl_link_replay.sv
 port/ptl_link_tx_ctx.sv
 port/ptl_link_tx_blocks.sv
+port/ptl_link_tx_frame.sv
 port/ptl_link_tx.sv
 port/ptl_link_stats.sv
 port/ptl_link.sv

@@ -299,10 +299,10 @@ bind ptl_link ptl_link_chk u_ptl_link_chk (
     .preempt_end         (end_valid),
     .restart             (up_restart),
     .walk_caught_up      (u_replay.walk_seq == u_replay.as_seq),
-    .resend_busy         (u_tx.frame_busy && !u_tx.in_frame),
-    .resend_express      (u_tx.hdr.express),
-    .resend_bytes        (u_tx.pay_limit),
-    .fetch_ready         (fetch_valid && ((u_tx.pay_limit == '0) || (u_tx.fetch_count >= 3'd2))),
+    .resend_busy         (u_tx.u_frame.frame_busy && !u_tx.u_frame.in_frame),
+    .resend_express      (u_tx.u_frame.hdr.express),
+    .resend_bytes        (u_tx.u_frame.pay_limit),
+    .fetch_ready         (fetch_valid && ((u_tx.u_frame.pay_limit == '0) || (u_tx.fetch_count >= 3'd2))),
     .hold_arrival        (xing_port_evt_valid && (xing_port_evt.kind == EVT_HOLD) &&
                           xing_port_evt.code[0])
 );

@@ -6,6 +6,7 @@ ptl_link_hold.sv
 ptl_link_replay.sv
 ptl_link_tx_ctx.sv
 ptl_link_tx_blocks.sv
+ptl_link_tx_frame.sv
 ptl_link_tx.sv
 ptl_link_stats.sv
 ptl_link.sv

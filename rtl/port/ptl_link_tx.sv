@@ -1,9 +1,9 @@
-// Endpoint link transmit framing. Between link frames a symbol state machine
-// picks one control block, a replayed frame, an empty abort frame that closes
-// an abandoned packet, or the next new frame (express first), and then walks
-// header, payload, CRC and terminator two bytes per clock. CRC bytes are
-// filled in one stage later from the running CRC, which by then covers every
-// byte in front of them, and a last register drives the PCS.
+// Endpoint link transmitter. Two packet contexts (express and preemptable)
+// take the egress streams and their metadata, and the framing unit turns
+// them, the control blocks and the replayed frames into symbols. Here we
+// steer the contexts from the framing unit's decisions: which context gives
+// a word, starts or ends a link frame, is abandoned or is closed by an empty
+// abort frame, and which frames go to the replay store.
 module ptl_link_tx
   import ptl_pkg::*;
 #(
@@ -94,78 +94,6 @@ module ptl_link_tx
     output logic                         resend_event,
     output logic                         replaced_valid
 );
-
-  // Terminator codes in the replay store
-  localparam logic [1:0] TERM_LAST = 2'd0;
-  localparam logic [1:0] TERM_MORE = 2'd1;
-  localparam logic [1:0] TERM_ABORT = 2'd2;
-  // Link clocks from taking a replayed frame to the decision on its start word
-  localparam logic [7:0] REPLAY_FETCH_CLOCKS = 8'd6;
-
-  typedef enum logic [3:0] {
-    TX_IDLE,
-    TX_BLOCK1,
-    TX_BLOCK2,
-    TX_BLOCK3,
-    TX_RWAIT,
-    TX_HDR0,
-    TX_HDR1,
-    TX_PAY,
-    TX_TAIL
-  } tx_state_e;
-
-  typedef enum logic [1:0] {
-    KIND_NEW,
-    KIND_REPLAY,
-    KIND_KILL
-  } frame_kind_e;
-
-  typedef struct packed {
-    logic       k;
-    logic [7:0] code;
-    logic       crc_take;
-    logic       crc_emit;
-    logic [1:0] crc_index;
-  } lane_t;
-
-  function automatic lane_t lane_k(input logic [7:0] code);
-    lane_t lane;
-    lane      = '0;
-    lane.k    = 1'b1;
-    lane.code = code;
-    return lane;
-  endfunction
-
-  function automatic lane_t lane_data(input logic [7:0] code, input logic take);
-    lane_t lane;
-    lane          = '0;
-    lane.code     = code;
-    lane.crc_take = take;
-    return lane;
-  endfunction
-
-  function automatic lane_t lane_tail(input logic [2:0] position, input logic [7:0] terminator);
-    lane_t lane;
-    lane = '0;
-    if (position < 3'd4) begin
-      lane.crc_emit  = 1'b1;
-      lane.crc_index = position[1:0];
-    end else if (position == 3'd4) begin
-      lane = lane_k(terminator);
-    end else begin
-      lane = lane_k(K_IDLE);
-    end
-    return lane;
-  endfunction
-
-  function automatic logic [7:0] term_code(input logic [1:0] stored_term);
-    return (stored_term == TERM_MORE) ? K_END_MORE :
-           ((stored_term == TERM_LAST) ? K_END_LAST : K_ABORT);
-  endfunction
-
-  function automatic logic [1:0] term_kind(input logic [7:0] code);
-    return (code == K_END_MORE) ? TERM_MORE : ((code == K_END_LAST) ? TERM_LAST : TERM_ABORT);
-  endfunction
 
   // Packet contexts, index 0 express and 1 preemptable
   logic   [1:0]                  ctx_pop;
@@ -291,380 +219,94 @@ module ptl_link_tx
       .block_choice(block_choice)
   );
 
-  // Symbol state machine
-  tx_state_e          state;
-  tx_state_e          state_n;
-  frame_kind_e        kind;
-  frame_kind_e        kind_n;
-  logic               current;
-  logic               current_n;
-  link_hdr_t          hdr;
-  link_hdr_t          hdr_n;
-  link_cb_t           block;
-  link_cb_t           block_n;
-  logic        [63:0] pay_data;
-  logic        [ 3:0] pay_bytes;
-  logic               pay_eof;
-  logic               pay_err;
-  logic        [ 1:0] pay_lane;
-  logic        [ 8:0] pay_count;
-  logic        [ 8:0] pay_limit;
-  logic        [ 8:0] pay_limit_n;
-  logic        [ 2:0] tail_position;
-  logic        [ 7:0] term;
-  logic               slot_used;
-  logic               after_frame;
-  logic               due_now;
-  logic               due_wait;
-  logic               cut_pending;
-  lane_t       [ 1:0] lanes_n;
-  logic               crc_reset_n;
-  logic               load_egress;
-  logic               load_fetch;
-  logic               frame_start;
-  logic               frame_end;
-  logic        [ 1:0] pay_lane_n;
-  logic        [ 2:0] tail_position_n;
-  logic        [ 7:0] term_n;
-  logic               start_express;
-  logic               block_clear;
-  logic        [ 3:0] pay_remaining;
-  logic        [15:0] block_crc;
-  logic               replay_bad;
-  logic               replay_bad_n;
-  logic        [31:0] stored_crc;
-  logic        [ 7:0] replay_code;
-  logic        [ 3:0] fetch_bytes;
-  logic               frame_busy;
-  logic               in_frame;
-  logic               recorded;
-  logic               kill_choice;
-  logic               replay_held;
-  logic               resend_held;
 
-  assign start_express = ready[0];
-  assign block_clear = init_pending || (window_soon == 2'b00);
+  // Framing
+  logic      current;
+  logic      current_n;
+  logic      load_egress;
+  logic      frame_start;
+  logic      start_new;
+  // Only the flags and the class of a starting frame are reported
+  /* verilator lint_off UNUSEDSIGNAL */
+  link_hdr_t start_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      frame_end;
+  logic      frame_new;
+  logic      frame_kill;
+  link_hdr_t frame_hdr;
+  logic      cut_close;
+  logic      spoil_end;
 
-  // Gated starts that a block would delay
-  assign due_now = link_up && new_allowed &&
-                   ((ready[0] && window_due[0]) || (ready[1] && window_due[1] && !hold));
-  assign due_wait = link_up && !init_pending && |(window_due & ~head_data);
-  assign pay_remaining = pay_bytes - {1'b0, pay_lane, 1'b0};
-  assign kill_choice = !kill_pending[0];
-
-  // A replayed link frame is never cut, so a preemptable one with payload
-  // starts only if its last word leaves before the next hold's tag, and
-  // otherwise after the release. A replay goes in sequence order, so every
-  // link frame behind it waits too. Times are in fifths of a ns, 32 a word.
-  logic [12:0] room_fifths;
-  logic [ 7:0] replay_words;
-  logic [ 7:0] resend_words;
-  logic        replay_fits;
-  logic        resend_fits;
-
-  assign room_fifths  = 13'(hold_room) * 13'd5;
-  assign replay_words = 8'd1 + 8'((replay_bytes + 9'd10) >> 1);
-  assign resend_words = 8'd1 + 8'((pay_limit + 9'd10) >> 1);
-  assign replay_fits  = room_fifths >= {replay_words + REPLAY_FETCH_CLOCKS, 5'd0};
-  assign resend_fits  = room_fifths >= {resend_words, 5'd0};
-
-  assign replay_held = (hold || !replay_fits) && !replay_hdr.express &&
-                       !((replay_term == TERM_ABORT) && (replay_bytes == '0));
-
-  // The start word of a replayed frame waits for its stored words, so a hold
-  // can come closer in between. It is checked again there.
-  assign resend_held = (hold || !resend_fits) && !hdr.express &&
-                       !((term == K_ABORT) && (pay_limit == '0));
-  assign replay_code = term_code(replay_term);
-  assign fetch_bytes = ((pay_limit_n - pay_count_n) >= 9'd8) ? 4'd8 : 4'(pay_limit_n - pay_count_n);
-
-  ptl_crc16 #(
-      .BYTES(4)
-  ) u_block_crc (
-      .crc_in (16'hFFFF),
-      .data   ({block[7:0], block[15:8], block[23:16], block[31:24]}),
-      .nbytes (3'd4),
-      .crc_out(block_crc)
+  ptl_link_tx_frame #(
+      .ROOM_W(ROOM_W)
+  ) u_frame (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .link_active   (link_active),
+      .link_up       (link_up),
+      .hold          (hold),
+      .hold_room     (hold_room),
+      .any_block     (any_block),
+      .block_choice  (block_choice),
+      .init_pending  (init_pending),
+      .block_start   (block_start),
+      .ready         (ready),
+      .head_data     (head_data),
+      .window_due    (window_due),
+      .window_soon   (window_soon),
+      .kill_pending  (kill_pending),
+      .ctx_class     (ctx_class),
+      .ctx_frag      (ctx_frag),
+      .late          (late[1]),
+      .eg_word       (eg_word),
+      .current       (current),
+      .current_n     (current_n),
+      .load_egress   (load_egress),
+      .frame_start   (frame_start),
+      .start_new     (start_new),
+      .start_hdr     (start_hdr),
+      .frame_end     (frame_end),
+      .frame_new     (frame_new),
+      .frame_kill    (frame_kill),
+      .frame_hdr     (frame_hdr),
+      .packet_end    (packet_end),
+      .underrun_abort(underrun_abort),
+      .late_stop     (late_stop),
+      .cut_event     (cut_event),
+      .pay_count_n   (pay_count_n),
+      .on_wire       (on_wire),
+      .wire_bytes    (wire_bytes),
+      .cut_close     (cut_close),
+      .spoil_end     (spoil_end),
+      .new_allowed   (new_allowed),
+      .next_seq      (next_seq),
+      .replay_pending(replay_pending),
+      .replay_hdr    (replay_hdr),
+      .replay_bytes  (replay_bytes),
+      .replay_term   (replay_term),
+      .replay_stored (replay_stored),
+      .replay_take   (replay_take),
+      .fetch_valid   (fetch_valid),
+      .fetch_word    (fetch_word),
+      .fetch_fatal   (fetch_fatal),
+      .fetch_count   (fetch_count),
+      .fetch_pop     (fetch_pop),
+      .new_end       (new_end),
+      .new_crc       (new_crc),
+      .new_bytes     (new_bytes),
+      .new_term      (new_term),
+      .new_stored    (new_stored),
+      .pcs_tx_data   (pcs_tx_data),
+      .pcs_tx_k      (pcs_tx_k)
   );
 
-  always_comb begin
-    state_n         = state;
-    kind_n          = kind;
-    current_n       = current;
-    hdr_n           = hdr;
-    block_n         = block;
-    lanes_n[0]      = lane_k(K_IDLE);
-    lanes_n[1]      = lane_k(K_IDLE);
-    crc_reset_n     = 1'b0;
-    load_egress     = 1'b0;
-    load_fetch      = 1'b0;
-    frame_start     = 1'b0;
-    frame_end       = 1'b0;
-    packet_end      = 1'b0;
-    underrun_abort  = 1'b0;
-    late_stop       = 1'b0;
-    block_start     = 1'b0;
-    replay_take     = 1'b0;
-    pay_count_n     = pay_count;
-    pay_limit_n     = pay_limit;
-    pay_lane_n      = pay_lane;
-    tail_position_n = tail_position;
-    term_n          = term;
-    replay_bad_n    = replay_bad;
-    cut_event       = 1'b0;
-
-    case (state)
-      TX_IDLE: begin
-        if (link_active) begin
-          // The slot right after a link frame is part of that frame's
-          // projected time, so it may run into the next window. Any other
-          // block waits for a gated start whose window is open.
-          if (any_block && !slot_used && !(cut_pending && start_express) &&
-              (after_frame || (block_clear && !due_now))) begin
-            block_start = 1'b1;
-          end else if (link_up && replay_pending && !replay_held) begin
-            replay_take = 1'b1;
-            kind_n      = KIND_REPLAY;
-          end else if (link_up && new_allowed && ready[0]) begin
-            frame_start = 1'b1;
-            kind_n      = KIND_NEW;
-            current_n   = 1'b0;
-          end else if (link_up && new_allowed && (kill_pending != 2'b00)) begin
-            frame_start = 1'b1;
-            kind_n      = KIND_KILL;
-            current_n   = kill_choice;
-          end else if (link_up && new_allowed && ready[1] && !hold) begin
-            frame_start = 1'b1;
-            kind_n      = KIND_NEW;
-            current_n   = 1'b1;
-          end else if (any_block && block_clear && !due_wait) begin
-            block_start = 1'b1;
-          end
-        end
-        if (block_start) begin
-          lanes_n[0] = lane_k(K_SCB);
-          lanes_n[1] = lane_k(K_SCB);
-          block_n    = block_choice;
-          state_n    = TX_BLOCK1;
-        end else if (replay_take) begin
-          hdr_n        = replay_hdr;
-          pay_limit_n  = replay_bytes;
-          term_n       = replay_code;
-          replay_bad_n = 1'b0;
-          state_n      = TX_RWAIT;
-        end else if (frame_start) begin
-          lanes_n[0]    = lane_k(K_SLF);
-          lanes_n[1]    = lane_k(K_SLF);
-          crc_reset_n   = 1'b1;
-          load_egress   = (kind_n == KIND_NEW);
-          pay_count_n   = '0;
-          pay_lane_n    = '0;
-          pay_limit_n   = 9'(LINK_MAX_PAYLOAD);
-          hdr_n         = '0;
-          hdr_n.express = !current_n;
-          hdr_n.tclass  = ctx_class[current_n];
-          hdr_n.seq     = next_seq;
-          hdr_n.frag    = ctx_frag[current_n];
-          hdr_n.first   = (ctx_frag[current_n] == '0) && (kind_n == KIND_NEW);
-          term_n        = K_ABORT;
-          state_n       = TX_HDR0;
-        end
-      end
-
-      TX_BLOCK1: begin
-        lanes_n[0] = lane_data(block[31:24], 1'b0);
-        lanes_n[1] = lane_data(block[23:16], 1'b0);
-        state_n    = TX_BLOCK2;
-      end
-      TX_BLOCK2: begin
-        lanes_n[0] = lane_data(block[15:8], 1'b0);
-        lanes_n[1] = lane_data(block[7:0], 1'b0);
-        state_n    = TX_BLOCK3;
-      end
-      TX_BLOCK3: begin
-        lanes_n[0] = lane_data(block_crc[15:8], 1'b0);
-        lanes_n[1] = lane_data(block_crc[7:0], 1'b0);
-        state_n    = TX_IDLE;
-      end
-
-      // Word 0 of the stored frame, then the first payload word, must be at hand
-      TX_RWAIT: begin
-        if (fetch_valid && ((pay_limit == '0) || (fetch_count >= 3'd2)) && !resend_held) begin
-          lanes_n[0]  = lane_k(K_SLF);
-          lanes_n[1]  = lane_k(K_SLF);
-          crc_reset_n = 1'b1;
-          pay_count_n = '0;
-          pay_lane_n  = '0;
-          if (fetch_fatal) begin
-            replay_bad_n = 1'b1;
-          end
-          state_n = TX_HDR0;
-        end
-      end
-
-      TX_HDR0: begin
-        lanes_n[0] = lane_data(hdr[31:24], 1'b1);
-        lanes_n[1] = lane_data(hdr[23:16], 1'b1);
-        state_n    = TX_HDR1;
-      end
-      TX_HDR1: begin
-        lanes_n[0] = lane_data(hdr[15:8], 1'b1);
-        lanes_n[1] = lane_data(hdr[7:0], 1'b1);
-        if (kind == KIND_REPLAY && pay_limit != '0) begin
-          load_fetch = 1'b1;
-          state_n    = TX_PAY;
-        end else if (kind == KIND_NEW) begin
-          state_n = TX_PAY;
-        end else begin
-          frame_end       = 1'b1;
-          packet_end      = (kind == KIND_KILL);
-          tail_position_n = 3'd0;
-          state_n         = TX_TAIL;
-          if (kind == KIND_REPLAY && replay_bad) begin
-            term_n = K_ABORT;
-          end
-        end
-      end
-
-      // A preemptable packet past its gate close ends here without more payload
-      TX_PAY: begin
-        if (kind == KIND_NEW && current && late[1]) begin
-          lanes_n[0]      = lane_tail(3'd0, K_ABORT);
-          lanes_n[1]      = lane_tail(3'd1, K_ABORT);
-          frame_end       = 1'b1;
-          packet_end      = 1'b1;
-          late_stop       = 1'b1;
-          term_n          = K_ABORT;
-          tail_position_n = 3'd2;
-          state_n         = TX_TAIL;
-        end else if (pay_remaining >= 4'd2) begin
-          lanes_n[0]  = lane_data(pay_data[{pay_lane, 4'd0}+:8], 1'b1);
-          lanes_n[1]  = lane_data(pay_data[{pay_lane, 4'd8}+:8], 1'b1);
-          pay_count_n = pay_count + 9'd2;
-          pay_lane_n  = pay_lane + 1'b1;
-          if (pay_remaining == 4'd2) begin
-            if (kind == KIND_REPLAY) begin
-              if (pay_count_n == pay_limit) begin
-                frame_end = 1'b1;
-                term_n    = replay_bad ? K_ABORT : term;
-              end else begin
-                load_fetch = 1'b1;
-                pay_lane_n = '0;
-              end
-            end else if (pay_eof) begin
-              frame_end  = 1'b1;
-              packet_end = 1'b1;
-              term_n     = pay_err ? K_ABORT : K_END_LAST;
-            end else if (pay_count_n == 9'(LINK_MAX_PAYLOAD)) begin
-              frame_end = 1'b1;
-              term_n    = K_END_MORE;
-            end else if ((pay_count_n[5:0] == 6'd0) && current && (start_express || hold)) begin
-              frame_end = 1'b1;
-              term_n    = K_END_MORE;
-              cut_event = 1'b1;
-            end else if (head_data[current]) begin
-              load_egress = 1'b1;
-              pay_lane_n  = '0;
-            end else if (pay_count_n[5:0] == 6'd0) begin
-              frame_end = 1'b1;
-              term_n    = K_END_MORE;
-            end else begin
-              // The egress stream ran dry inside a cell, which a working
-              // core never lets happen. End the packet rather than stall.
-              frame_end      = 1'b1;
-              packet_end     = 1'b1;
-              underrun_abort = 1'b1;
-              term_n         = K_ABORT;
-            end
-          end
-          if (frame_end) begin
-            tail_position_n = 3'd0;
-            state_n         = TX_TAIL;
-          end
-        end else begin
-          lanes_n[0]  = lane_data(pay_data[{pay_lane, 4'd0}+:8], 1'b1);
-          pay_count_n = pay_count + 9'd1;
-          frame_end   = 1'b1;
-          if (kind == KIND_REPLAY) begin
-            term_n = replay_bad ? K_ABORT : term;
-          end else begin
-            packet_end = 1'b1;
-            term_n     = pay_err ? K_ABORT : K_END_LAST;
-          end
-          lanes_n[1]      = lane_tail(3'd0, term_n);
-          tail_position_n = 3'd1;
-          state_n         = TX_TAIL;
-        end
-      end
-
-      TX_TAIL: begin
-        lanes_n[0]      = lane_tail(tail_position, term);
-        lanes_n[1]      = lane_tail(tail_position + 3'd1, term);
-        tail_position_n = tail_position + 3'd2;
-        if (tail_position >= 3'd3) begin
-          state_n = TX_IDLE;
-        end
-      end
-
-      default: state_n = TX_IDLE;
-    endcase
-
-    // A bad word read back spoils the rest of the payload
-    if (load_fetch && fetch_fatal) begin
-      replay_bad_n = 1'b1;
-      if (frame_end) begin
-        term_n = K_ABORT;
-      end
-    end
-
-    if (!link_active || (!link_up && !(state inside {TX_IDLE, TX_BLOCK1, TX_BLOCK2, TX_BLOCK3}))) begin
-      state_n        = TX_IDLE;
-      lanes_n[0]     = lane_k(K_IDLE);
-      lanes_n[1]     = lane_k(K_IDLE);
-      block_start    = 1'b0;
-      frame_start    = 1'b0;
-      replay_take    = 1'b0;
-      load_egress    = 1'b0;
-      load_fetch     = 1'b0;
-      frame_end      = 1'b0;
-      packet_end     = 1'b0;
-      underrun_abort = 1'b0;
-      late_stop      = 1'b0;
-      cut_event      = 1'b0;
-    end
-  end
-
-  logic       spoil_end;
-  logic       spoil_hits;
-  logic [3:0] replay_packet_q;
-  logic       replay_stored_q;
-  logic       cut_now;
-  logic       cut_whole;
+  // A new frame cut inside by the loss of the link closes its packet
   logic [1:0] cut_close_now;
   logic [1:0] cut_closed;
 
-  assign frame_busy = state inside {TX_HDR0, TX_HDR1, TX_PAY, TX_TAIL};
-  assign in_frame   = frame_busy && (kind != KIND_REPLAY);
-
-  // Where each context's packet stands on the wire
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      on_wire[c] = in_frame && (kind == KIND_NEW) && (current == 1'(c));
-      wire_bytes[c] = (on_wire[c] && (state != TX_TAIL)) ? pay_count : '0;
-    end
-  end
-
-  // New frame cut on the wire by leaving the up state. Once its payload has
-  // all gone out (tail) the context has counted it, so it is recorded whole.
-  // Before that it is recorded as an empty abort, which ends its packet at a
-  // receiver that keeps its state, so that packet must get no abort frame of
-  // its own after the resume.
-  assign cut_now   = (!link_up || !link_active) && in_frame && !recorded;
-  assign cut_whole = (state == TX_TAIL);
-
   always_comb begin
     cut_close_now = '0;
-    if (cut_now && !cut_whole) begin
+    if (cut_close) begin
       cut_close_now[current] = 1'b1;
     end
   end
@@ -692,13 +334,13 @@ module ptl_link_tx
     if (load_egress) begin
       ctx_pop[current_n] = 1'b1;
     end
-    if (frame_start && kind_n == KIND_NEW) begin
+    if (start_new) begin
       ctx_start[current_n] = 1'b1;
     end
-    if (frame_end && kind == KIND_NEW) begin
+    if (frame_end && frame_new) begin
       ctx_end[current] = 1'b1;
     end
-    if ((frame_end || cut_close_now[current]) && kind == KIND_KILL) begin
+    if ((frame_end || cut_close_now[current]) && frame_kill) begin
       ctx_kill_sent[current] = 1'b1;
     end
     if (underrun_abort || late_stop) begin
@@ -720,200 +362,43 @@ module ptl_link_tx
 
   // A packet whose stored frame turned bad is abandoned and closed by an empty
   // abort frame. It is counted here, because it never reaches a last link frame.
+  logic [3:0] replay_packet_q;
+  logic       spoil_hits;
 
-  assign spoil_end  = (state == TX_TAIL) && (tail_position >= 3'd3) && (kind == KIND_REPLAY) &&
-                      replay_bad && link_active;
-  assign spoil_hits = ctx_active[!hdr.express] && (ctx_packet[!hdr.express] == replay_packet_q);
+  always_ff @(posedge clk) begin
+    if (replay_take) begin
+      replay_packet_q <= replay_packet;
+    end
+  end
+
+  assign spoil_hits = ctx_active[!frame_hdr.express] &&
+                      (ctx_packet[!frame_hdr.express] == replay_packet_q);
 
   always_comb begin
     ctx_abandon = abandon_now;
     if (spoil_end && spoil_hits) begin
-      ctx_abandon[!hdr.express] = 1'b1;
+      ctx_abandon[!frame_hdr.express] = 1'b1;
     end
   end
 
-  assign replaced_valid = spoil_end && spoil_hits;
-  assign replay_spoiled = spoil_end;
-  assign spoiled_seq    = hdr.seq;
-  assign resend_event   = replay_take;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state         <= TX_IDLE;
-      kind          <= KIND_NEW;
-      current       <= 1'b0;
-      pay_count     <= '0;
-      pay_limit     <= '0;
-      pay_lane      <= '0;
-      tail_position <= '0;
-      term          <= K_END_LAST;
-      slot_used     <= 1'b0;
-      after_frame   <= 1'b0;
-      cut_pending   <= 1'b0;
-      replay_bad    <= 1'b0;
-      recorded      <= 1'b0;
-    end else begin
-      state         <= state_n;
-      kind          <= kind_n;
-      current       <= current_n;
-      pay_count     <= pay_count_n;
-      pay_limit     <= pay_limit_n;
-      pay_lane      <= pay_lane_n;
-      tail_position <= tail_position_n;
-      term          <= term_n;
-      replay_bad    <= replay_bad_n;
-      after_frame <= (state == TX_TAIL) && (state_n == TX_IDLE);
-      if (block_start) begin
-        slot_used <= 1'b1;
-      end else if (frame_start || replay_take) begin
-        slot_used <= 1'b0;
-      end
-      if (cut_event) begin
-        cut_pending <= 1'b1;
-      end else if (frame_start || replay_take || !link_active) begin
-        cut_pending <= 1'b0;
-      end
-      if (frame_start) begin
-        recorded <= 1'b0;
-      end else if (new_end) begin
-        recorded <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    hdr   <= hdr_n;
-    block <= block_n;
-    if (replay_take) begin
-      replay_packet_q <= replay_packet;
-    end
-    if (state == TX_RWAIT && state_n == TX_HDR0) begin
-      stored_crc <= fetch_word[63:32];
-    end
-    if (load_egress) begin
-      pay_data <= eg_word[current_n].data;
-      pay_eof <= eg_word[current_n].eof;
-      pay_err <= eg_word[current_n].eof && (eg_word[current_n].err != WERR_NONE);
-      pay_bytes <= (eg_word[current_n].eof && (eg_word[current_n].bytes != 3'd0)) ?
-                   {1'b0, eg_word[current_n].bytes} : 4'd8;
-    end else if (load_fetch) begin
-      pay_data  <= (fetch_fatal || replay_bad) ? '0 : fetch_word;
-      pay_eof   <= 1'b0;
-      pay_err   <= 1'b0;
-      pay_bytes <= fetch_bytes;
-    end
-  end
-
-  assign fetch_pop      = ((state == TX_RWAIT) && (state_n == TX_HDR0)) || load_fetch;
+  assign replaced_valid     = spoil_end && spoil_hits;
+  assign replay_spoiled     = spoil_end;
+  assign spoiled_seq        = frame_hdr.seq;
+  assign resend_event       = replay_take;
 
   // Replay store writes
-  assign new_start      = frame_start;
-  assign new_word_valid = load_egress;
-  assign new_word       = eg_word[current_n].data;
-
-  // Stage A symbols with their running CRC
-  lane_t [ 1:0] lanes;
-  logic  [31:0] crc_state;
-  logic  [31:0] crc_next;
-  logic  [ 1:0] take_count;
-  logic         lanes_stored;
-
-  assign take_count = lanes_n[1].crc_take ? 2'd2 : (lanes_n[0].crc_take ? 2'd1 : 2'd0);
-
-  ptl_crc32 #(
-      .BYTES(2)
-  ) u_crc_frame (
-      .crc_in (crc_state),
-      .data   ({lanes_n[1].code, lanes_n[0].code}),
-      .nbytes (take_count),
-      .crc_out(crc_next)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lanes        <= {lane_k(K_IDLE), lane_k(K_IDLE)};
-      crc_state    <= 32'hFFFF_FFFF;
-      lanes_stored <= 1'b0;
-    end else begin
-      lanes        <= lanes_n;
-      lanes_stored <= (kind == KIND_REPLAY) && !replay_bad_n && replay_stored_q;
-      if (crc_reset_n) begin
-        crc_state <= 32'hFFFF_FFFF;
-      end else begin
-        crc_state <= crc_next;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      replay_stored_q <= 1'b0;
-    end else if (replay_take) begin
-      replay_stored_q <= replay_stored;
-    end
-  end
-
-  // CRC fill and PCS register
-  logic [31:0] crc_final;
-  logic [31:0] crc_sent;
-
-  ptl_crc32 #(
-      .BYTES(1)
-  ) u_crc_term (
-      .crc_in (crc_state),
-      .data   (term),
-      .nbytes (1'b1),
-      .crc_out(crc_final)
-  );
-
-  // A clean replay sends the CRC it stored, so a RAM error that SECDED missed
-  // still fails the receiver's check
-  assign crc_sent = lanes_stored ? stored_crc : ~crc_final;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pcs_tx_data <= {K_IDLE, K_IDLE};
-      pcs_tx_k    <= 2'b11;
-    end else begin
-      for (int i = 0; i < 2; i++) begin
-        pcs_tx_k[i] <= lanes[i].k;
-        pcs_tx_data[8*i+:8] <= lanes[i].crc_emit ? crc_sent[{lanes[i].crc_index, 3'd0}+:8] :
-                                                   lanes[i].code;
-      end
-    end
-  end
-
-  // Frame record at its first CRC byte, or at once when the link drops inside it
-  logic crc_first;
-  assign crc_first = (lanes[0].crc_emit && lanes[0].crc_index == 2'd0) ||
-                     (lanes[1].crc_emit && lanes[1].crc_index == 2'd0);
-
-  always_comb begin
-    new_end    = 1'b0;
-    new_hdr    = hdr;
-    new_crc    = crc_sent;
-    new_bytes  = pay_count;
-    new_term   = term_kind(term);
-    new_stored = 1'b1;
-    new_packet = ctx_packet[current];
-    if (crc_first && (kind != KIND_REPLAY) && !recorded && link_up && link_active) begin
-      new_end = 1'b1;
-    end else if (cut_now) begin
-      new_end = 1'b1;
-      if (!cut_whole) begin
-        new_bytes  = '0;
-        new_term   = TERM_ABORT;
-        new_stored = 1'b0;
-      end
-    end
-  end
+  assign new_start          = frame_start;
+  assign new_word_valid     = load_egress;
+  assign new_word           = eg_word[current_n].data;
+  assign new_hdr            = frame_hdr;
+  assign new_packet         = ctx_packet[current];
 
   // Start reports, first transmission only
-  assign started_valid   = frame_start && (kind_n == KIND_NEW) && hdr_n.first;
-  assign started_express = hdr_n.express;
-  assign started_class   = hdr_n.tclass;
-  assign started_ts_req  = ctx_ts_req[current_n];
-  assign started_ts_tag  = ctx_ts_tag[current_n];
+  assign started_valid      = start_new && start_hdr.first;
+  assign started_express    = start_hdr.express;
+  assign started_class      = start_hdr.tclass;
+  assign started_ts_req     = ctx_ts_req[current_n];
+  assign started_ts_tag     = ctx_ts_tag[current_n];
   assign started_local_time = port_local_ctime;
 
 endmodule

@@ -1256,8 +1256,8 @@ module tb;
   logic [1:0] room_wait_now;
 
   assign replay_wait_now = {
-    g_link[1].u_link.replay_pending && g_link[1].u_link.u_tx.replay_held,
-    g_link[0].u_link.replay_pending && g_link[0].u_link.u_tx.replay_held
+    g_link[1].u_link.replay_pending && g_link[1].u_link.u_tx.u_frame.replay_held,
+    g_link[0].u_link.replay_pending && g_link[0].u_link.u_tx.u_frame.replay_held
   };
   assign room_wait_now = replay_wait_now & ~{g_link[1].u_link.hold, g_link[0].u_link.hold};
 
