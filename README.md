@@ -173,7 +173,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Pool margins | The cell margin covers packets of at least 60 bytes. A flood of runt packets on one link, each reported as a whole cell, can make the credited frames of that link wait for cells, but it never breaks the promise. An uncorrectable free list entry lowers the free cells, and so the unpromised cells, by one without a take. The ring testbench (`hub_recovery*`) binds no checkers, so its runs do not check the promise. |
 | Late drops and swaps | A copy that fits no window of its class is dropped as `DROP_LATE` only while no swap is armed, so a swap armed far ahead keeps such a copy, and the copies behind it in its queue, waiting until two cycles of the new list have been read after the swap. A class that never opens, or whose longest interval cannot hold the guard band alone, keeps its copies queued, uncounted, until the list or the guard band changes. Both are specified behaviour (see the interface specification, Frames that fit no interval). |
 | Copies lost at a link reset | Copies in flight to a link when its domain is reset are lost with the link but are not counted as `DROP_PORT_DOWN`, although the reset table of the specification says they are. A put-back whose first report is still in the crossing when the reset comes is not seen by the scheduler, and its copies are released uncounted in the same way. Found by reading the RTL, not by a test. |
-| Replay during a hold | A replayed preemptable link frame with payload starts only if it ends before the next hold's tag, and otherwise waits for the release (`link_hold_replay`, `link_replay_hold`). Express link frames behind it wait too, as the specification says, so a nak or replay timeout shortly before a hold can make an express copy miss its window, and it is then dropped as `DROP_LATE`. A hold that reaches the link less than two link clocks before a replayed link frame's start word is not seen by that frame's check. No top-level test forces a nak during a hold. |
+| Replay during a hold | A replayed preemptable link frame with payload starts only if it ends before the next hold's tag, and otherwise waits for the release (`link_hold_replay`, `link_replay_hold`). Express link frames behind it wait too, as the specification says, so a nak or replay timeout shortly before a hold can make an express copy miss its window, and it is then dropped as `DROP_LATE`. A hold that reaches the link less than two link clocks before the decision to send a replayed link frame's start word is not seen by that frame's check. No top-level test forces a nak during a hold. |
 | Port counts | A link copy with a link frame replaced after an uncorrectable replay RAM word is counted as a replaced copy (64p + 20), because the endpoint may hold the original frame and the link cannot tell whether the copy arrived. A poisoned copy whose link frame is replaced while its packet is still being sent is counted twice, as `DROP_POISON` by the core and as replaced by the link, which was found by reasoning and not by a test. A host or uplink copy whose last beat was presented while the core was down is counted as sent only after `init_done`. A transmit timestamp request on a host beat held across a core reset was not tested. |
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
 | Gate window margin | The start window is carried in 8 ns units, and the fit check asks for the projected time plus 32 ns, so up to 48 ns of a window can go unused. |
