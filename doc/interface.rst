@@ -395,7 +395,7 @@ The transmitter handles acks and naks as follows. Values are compared modulo 4,0
 Replay
 ~~~~~~
 
-A replay resends the stored link frames from a given sequence number up to NS minus 1 in their original order, with their original headers, payload, CRC and terminators. The transmitter finishes the link frame in progress first. It sends no new link frame until the replay has caught up with NS. A replay consumes no credit and is not gated, but it waits out a preemption hold (see Preemption hold and release).
+A replay resends the stored link frames from a given sequence number up to NS minus 1 in their original order, with their original headers, payload, CRC and terminators. The transmitter finishes the link frame in progress first. It sends no new link frame until the replay has caught up with NS. A replay consumes no credit and is not gated, but its preemptable link frames with payload wait out a preemption hold and start only if they end before the next one (see Preemption hold and release).
 
 The replay timer runs while frames are outstanding. It restarts whenever AS advances and whenever a replay starts, and when it reaches ``replay_timeout_ns`` (default 6,000 ns) a replay from AS starts. If an ack and the timer's expiry fall in the same link clock, the ack wins and the timer restarts. If a nak and the expiry meet, one replay starts.
 
@@ -497,11 +497,11 @@ The link, and not the core, counts the copies of both its contexts, because only
    * - Put back, or discarded after a put-back
      - Nothing. It is counted when it is sent again, or by the core as ``DROP_PORT_DOWN`` when its queue is flushed.
    * - A link frame of it replaced by an abort after an uncorrectable replay RAM word
-     - Nothing, neither sent nor a drop. ``ERR_REPLAY_ECC`` reports it.
+     - Replaced copy (64p + 20), neither sent nor a drop, once its last link frame is acknowledged, or at once if its packet was still being sent
 
 A copy cut by the loss of the link is lost even if the link resumes with kept state, because the cut ends its packet at the peer. Its link frames that were sent before the loss are replayed and acknowledged as usual, and they count toward nothing. A copy whose last link frame was cut in its CRC or terminator has sent all its payload and is recorded whole (see Init and re-sync), so it is counted as sent once that frame is acknowledged, or as ``DROP_PORT_DOWN`` at a re-sync without state. For example, a 600-byte copy goes as link frames of 256, 256 and 88 bytes. If the link goes down while the second frame is on the wire, the copy is one port-down drop, whatever the re-sync decides. If it goes down after the third frame's terminator and before its ack, the copy is counted as sent after a kept-state resume and as one port-down drop after a re-sync without state.
 
-A copy with a replaced link frame is not counted because the link cannot know its fate. If the endpoint had accepted the original frame before the replay, it discards the substitute as a duplicate and can still receive the copy whole. If it had not, the abort drops the packet there. So the copy is counted neither as sent, even when its later link frames are acknowledged, nor as a drop, and ``ERR_REPLAY_ECC`` is its only report. A re-sync without state while a later link frame of the copy, its last, is still unacknowledged counts it as ``DROP_PORT_DOWN`` as in the table.
+A copy with a replaced link frame has a counter of its own, because the link cannot know its fate. If the endpoint had accepted the original frame before the replay, it discards the substitute as a duplicate and can still receive the copy whole. If it had not, the abort drops the packet there. So the copy is counted neither as sent nor as a drop, but once as a replaced copy. The link counts it when the last link frame of the copy is acknowledged, whether that is the replaced frame or a later one, and a second replaced frame of the same copy adds nothing. When the replaced frame belongs to the packet still being sent, the link ends the packet (see Replay) and counts the copy at once, since it will have no last link frame. A re-sync without state while the last link frame of the copy is still unacknowledged counts it as ``DROP_PORT_DOWN`` as in the table, and not as replaced. ``ERR_REPLAY_ECC`` reports every replaced link frame as well. For example, a 600-byte copy goes as link frames of 256, 256 and 88 bytes, and the endpoint naks the first one while the second is on the wire. The replay then finds the stored payload of the first frame uncorrectable, so the copy is counted as replaced at once and ended by an empty abort link frame after the replay. Had the nak come after the third frame went out, the copy would be counted as replaced when the third frame is acknowledged.
 
 A sent copy is counted when its last ack arrives, which is a few microseconds after its last byte left. The counts reach the core as ``EVT_STAT`` events, one per kind of count. Counts of one kind that arrive while the previous event of that kind still waits for the crossing are added to it, so no count is lost however close together they come.
 
@@ -1095,7 +1095,7 @@ Put-back
 
 Every copy dispatched to a link's preemptable context ends with exactly one report from the link, ``EVT_DONE`` when it was sent or lost with the link (``code`` 1) or ``EVT_PUTBACK`` when it was put back, in dispatch order. A put-back report has ``express`` 0, the copy's class in ``tclass``, ``code`` 0 and the wire words of the aborted attempt in ``value``. A copy that started before it was put back has already reported ``EVT_STARTED``, and a copy put back before it started reports neither ``EVT_STARTED`` nor ``EVT_MISS``.
 
-The scheduler keeps each copy of these contexts, with its queue and buffer reference, until its report arrives. A copy reported done is released then, so its cells stay in use while the link may still need them. The core counts no copy of an endpoint link as sent, neither at its dispatch nor at its report. The link counts every copy of both contexts itself, as sent or as a drop (see Copy counts under the endpoint link protocol), so a copy put back and sent again counts once. A copy with a link frame replaced after an uncorrectable replay RAM word is the one exception, which is reported by its error only. When a link puts a copy back, it also discards every later copy already dispatched to that context and reports each as put back. The scheduler stops dispatching to the context at the first ``EVT_PUTBACK`` and waits until every copy it dispatched there has been reported and read out by the egress reader. It then puts the reported copies back at the heads of their queues, in their original order and ahead of everything queued there, and resumes. The first copy dispatched to the context after that carries the resume flag (bit ``META_RESUME_BIT`` of ``seq_or_tag`` in the metadata word), and the link discards the words of that context until it sees the flag. For example, copies A (class 3), B (class 5) and C (class 3) are dispatched in that order and the link puts A back while sending it. Queue 3 then starts with A and C and queue 5 with B, and whichever is dispatched first carries the resume flag. The context's projection starts again from the present time, and the express context and the other ports are not held meanwhile.
+The scheduler keeps each copy of these contexts, with its queue and buffer reference, until its report arrives. A copy reported done is released then, so its cells stay in use while the link may still need them. The core counts no copy of an endpoint link as sent, neither at its dispatch nor at its report. The link counts every copy of both contexts itself, as sent or as a drop (see Copy counts under the endpoint link protocol), so a copy put back and sent again counts once. A copy with a link frame replaced after an uncorrectable replay RAM word is counted by the link as a replaced copy instead. When a link puts a copy back, it also discards every later copy already dispatched to that context and reports each as put back. The scheduler stops dispatching to the context at the first ``EVT_PUTBACK`` and waits until every copy it dispatched there has been reported and read out by the egress reader. It then puts the reported copies back at the heads of their queues, in their original order and ahead of everything queued there, and resumes. The first copy dispatched to the context after that carries the resume flag (bit ``META_RESUME_BIT`` of ``seq_or_tag`` in the metadata word), and the link discards the words of that context until it sees the flag. For example, copies A (class 3), B (class 5) and C (class 3) are dispatched in that order and the link puts A back while sending it. Queue 3 then starts with A and C and queue 5 with B, and whichever is dispatched first carries the resume flag. The context's projection starts again from the present time, and the express context and the other ports are not held meanwhile.
 
 The credit of a copy is consumed when it is dispatched. The link gives back the credit of the cells it did not send, and the copy consumes its credit again when it is dispatched again.
 
@@ -1108,9 +1108,13 @@ A put-back that the scheduler has seen start (its first ``EVT_PUTBACK`` arrived 
 Preemption hold and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A set-and-hold entry asserts hold at its start time, and a set-and-release entry releases it. Hold has no effect on uplinks and the host port. While hold is in effect a link cuts a preemptable packet in progress at its next 64-byte boundary and starts no preemptable link frame other than an abort link frame, so express traffic finds the link free. This includes replays. A replay whose next link frame is preemptable and carries payload waits until the release, and since a replay keeps sequence order, the express link frames behind it and every new link frame wait too. Control blocks still go, and the replay timer keeps running. A replay of an express link frame or of an empty abort link frame goes ahead during a hold. Note that a replayed link frame is never cut, so one that started just before the tag ends up to 134 words (857.6 ns) after it.
+A set-and-hold entry asserts hold at its start time, and a set-and-release entry releases it. Hold has no effect on uplinks and the host port. While hold is in effect a link cuts a preemptable packet in progress at its next 64-byte boundary and starts no preemptable link frame other than an abort link frame, so express traffic finds the link free. This includes replays.
 
-Hold and release reach a link ahead of time, each with the local time at which it applies (its tag), and the link applies each at its tag and not when it arrives. It compares the tag with its local time plus the 19 ns by which a start word trails the decision to send it, so the wire changes at the tag within one link clock. From the tag on no preemptable start word leaves, and the preemptable link frame in progress ends at most 64 payload bytes and its CRC and terminator later (35 words, 224 ns). Before the tag the preemptable stream runs as usual. To find the link free when an express window opens, a set-and-hold entry must therefore start at least 224 ns before the window plus the guard band the window's first frame needs. After the release tag preemptable link frames may start again. For example, with a hold tagged at 10,000 ns and a preemptable link frame that has sent 40 bytes by then, the frame ends with ``K_END_MORE`` after its 64th byte and its terminator leaves by 10,224 ns at the latest.
+Hold and release reach a link ahead of time, each with the local time at which it applies (its tag), and the link applies each at its tag and not when it arrives. It compares the tag with its local time plus the 19 ns by which a start word trails the decision to send it, so the wire changes at the tag within one link clock. From the tag on no preemptable start word leaves, and the preemptable link frame in progress, which cannot be a replayed one, ends at most 64 payload bytes and its CRC and terminator later (35 words, 224 ns). Before the tag the preemptable stream runs as usual. To find the link free when an express window opens, a set-and-hold entry must therefore start at least 224 ns before the window plus the guard band the window's first frame needs. After the release tag preemptable link frames may start again. For example, with a hold tagged at 10,000 ns and a preemptable link frame that has sent 40 bytes by then, the frame ends with ``K_END_MORE`` after its 64th byte and its terminator leaves by 10,224 ns at the latest.
+
+A replayed link frame is never cut, because it must go out as it was stored. A replayed link frame that is preemptable and carries payload therefore starts only while no hold is in effect and only if its terminator leaves before the tag of the next hold. Otherwise it waits until that hold's release. The link knows the length of the frame before it starts it, because the header fields and the payload length of every stored link frame are kept in flops beside the replay RAM (see Replay). It allows for fetching the stored words, so a frame that would end less than 64 ns before the tag may wait too. The check counts the holds that reached the link at least two link clocks before the decision to send the frame's start word. A replayed express link frame or empty abort link frame goes ahead at any time. Control blocks still go while a replay waits, and the replay timer keeps running.
+
+A replay keeps sequence order, so while it waits, the express link frames behind it and every new link frame wait too. An express copy whose start window opens during the wait cannot start, and when its window closes it is dropped unsent like any express copy that misses its window. It is reported to the core as ``EVT_MISS`` and counted as ``DROP_LATE`` and as a window miss (port counter 17). A preemptable copy that misses its window is put back as usual. A nak or a replay timeout shortly before a hold can therefore cost the express frames of that hold. For example, take a hold tagged at 10,000 ns and released at 12,500 ns, and a nak that arrives at 9,850 ns while the next stored link frame carries 256 bytes (134 words, 857.6 ns). That frame cannot end by 10,000 ns, so it starts after 12,500 ns, and an express copy whose window runs from 10,200 ns to 10,712 ns is dropped as ``DROP_LATE``. Had the nak come at 9,000 ns, the replayed frame would have gone out at once and ended before the tag.
 
 The link keeps up to eight changes that are not yet due. A change that repeats the state before it is dropped. When a ninth arrives, the link drops the last release and the hold after it, so it only holds longer. A tag that is already due on arrival applies at once.
 
@@ -1734,7 +1738,7 @@ Counters are 64 bits wide, count from zero after a core reset, wrap at 2^64 and 
    * - 64p + 0, + 1
      - Frames and bytes received on port p (bytes as stored, without FCS).
    * - 64p + 2, + 3
-     - Frames and bytes sent on port p, counted by the port itself. Endpoint links count a copy when its last link frame is acknowledged (see Copy counts), uplinks when its last byte leaves and the host port at its ``tlast`` beat. A poisoned, late or lost copy is not counted here.
+     - Frames and bytes sent on port p, counted by the port itself. Endpoint links count a copy when its last link frame is acknowledged (see Copy counts), uplinks when its last byte leaves and the host port at its ``tlast`` beat. A poisoned, late, lost or replaced copy is not counted here.
    * - 64p + 4
      - Link frames or frames received with a bad CRC or FCS.
    * - 64p + 5
@@ -1801,7 +1805,7 @@ The link retry, credit and put-back protocols are checked in Murphi with four mo
      - The transmitter's replay pointers cycle by cycle: ack or nak first, then the timer, then frame selection, then the word on the wire, with the replay RAM read one clock ahead of the wire, the side table, the write pointer and a receiver that acks and naks.
      - 6 frames of 1 or 2 words, 3 outstanding, 4 RAM slots, 3 faults. 37,035 states in 1 s, no error.
 
-The models leave out the following. The message model has a single class, because classes have separate counters and the blocks of one class stay in order, and the pipeline model checks two classes side by side. The reverse direction is the same protocol, and the hub's grants from admission are covered by the endpoint's free choice of when it grants. The message model treats every packet as preemptable and keeps one copy in hand, so the discard of later copies after a put-back is checked in the put-back model, which in turn takes the link below it as lossless and in order. Neither model has the express context, whose packets only delay the preemptable ones, or ``EVT_STARTED``. A hold is left out of the message model because it only delays new link frames, which its transmitter may do at any time anyway. Hold and release are applied at any point between link frames, which covers every time tag, and the queue of eight pending changes and the tag arithmetic are not modelled. The receive crossing is modelled by its effect: a frame is published whole at its check or not at all, and one that does not fit is refused. The put-back model has no link loss or reset during a put-back, and the sync that follows every hub grant is taken to carry the newest total when it is sent. Control block checks that pass a damaged block are not modelled, since the protocol only counts and ignores their effects. Epochs are 2 bits wide instead of 4, and counts and sequence numbers wrap at the small sizes given above, which exercises wrap at every step. The drain property is not checked together with the hub's link reset or with two faults, because at 2 packets its liveness pass alone would take hours. Two faults are checked only at 2 packets, which is over the budget at 3.
+The models leave out the following. The message model has a single class, because classes have separate counters and the blocks of one class stay in order, and the pipeline model checks two classes side by side. The reverse direction is the same protocol, and the hub's grants from admission are covered by the endpoint's free choice of when it grants. The message model treats every packet as preemptable and keeps one copy in hand, so the discard of later copies after a put-back is checked in the put-back model, which in turn takes the link below it as lossless and in order. Neither model has the express context, whose packets only delay the preemptable ones, or ``EVT_STARTED``. A hold is left out of the message model because it only delays link frames, new or replayed, which its transmitter may do at any time anyway. Hold and release are applied at any point between link frames, which covers every time tag, and the queue of eight pending changes and the tag arithmetic are not modelled. The receive crossing is modelled by its effect: a frame is published whole at its check or not at all, and one that does not fit is refused. The put-back model has no link loss or reset during a put-back, and the sync that follows every hub grant is taken to carry the newest total when it is sent. Control block checks that pass a damaged block are not modelled, since the protocol only counts and ignores their effects. Epochs are 2 bits wide instead of 4, and counts and sequence numbers wrap at the small sizes given above, which exercises wrap at every step. The drain property is not checked together with the hub's link reset or with two faults, because at 2 packets its liveness pass alone would take hours. Two faults are checked only at 2 packets, which is over the budget at 3.
 
 Directed cases
 ~~~~~~~~~~~~~~

@@ -48,6 +48,8 @@ module ptl_link
 
   localparam int unsigned NUM_SOURCES = 12;
   localparam int unsigned EVT_DEPTH = 8;
+  // Nanoseconds of room before a hold, enough for a full replayed link frame
+  localparam int unsigned HOLD_ROOM_W = 10;
 
   // Link states as reported to the core
   localparam logic [1:0] LINK_DOWN = 2'd0;
@@ -73,6 +75,7 @@ module ptl_link
   localparam logic [7:0] STAT_LATE = 8'(STATS_DROP_BASE + DROP_LATE);
   localparam logic [7:0] STAT_TX_FRAMES = 8'(STATS_TX_FRAMES);
   localparam logic [7:0] STAT_TX_BYTES = 8'(STATS_TX_BYTES);
+  localparam logic [7:0] STAT_REPLACED = 8'(STATS_REPLACED_COPIES);
 
   // Statistics lanes, in the order they go out
   localparam int unsigned LANE_CRC = 0;
@@ -94,9 +97,11 @@ module ptl_link
   localparam int unsigned LANE_LATE = 16;
   localparam int unsigned LANE_TX_FRAMES = 17;
   localparam int unsigned LANE_TX_BYTES = 18;
-  localparam int unsigned NUM_LANES = 19;
+  localparam int unsigned LANE_REPLACED = 19;
+  localparam int unsigned NUM_LANES = 20;
   localparam int unsigned LANE_COUNT_W = 16;
   localparam logic [NUM_LANES-1:0][7:0] LANE_CODE = {
+    STAT_REPLACED,
     STAT_TX_BYTES,
     STAT_TX_FRAMES,
     STAT_LATE,
@@ -276,17 +281,20 @@ module ptl_link
   );
 
   // Core events toward the link
-  logic hold;
-  logic grant_valid;
-  logic sync_valid;
-  logic [1:0] purge;
-  logic [1:0] meta_taken;
+  logic                   hold;
+  logic [HOLD_ROOM_W-1:0] hold_room;
+  logic                   grant_valid;
+  logic                   sync_valid;
+  logic [            1:0] purge;
+  logic [            1:0] meta_taken;
 
   assign port_xing_evt_ready = 1'b1;
   assign grant_valid = xing_port_evt_valid && (xing_port_evt.kind == EVT_CREDIT_GRANT);
   assign sync_valid = xing_port_evt_valid && (xing_port_evt.kind == EVT_CREDIT_SYNC);
 
-  ptl_link_hold u_hold (
+  ptl_link_hold #(
+      .ROOM_W(HOLD_ROOM_W)
+  ) u_hold (
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (!core_up_q),
@@ -294,7 +302,8 @@ module ptl_link
       .evt_valid       (xing_port_evt_valid && (xing_port_evt.kind == EVT_HOLD)),
       .evt_hold        (xing_port_evt.code[0]),
       .evt_time        (xing_port_evt.value),
-      .hold            (hold)
+      .hold            (hold),
+      .hold_room       (hold_room)
   );
 
   // Copies the core charged before a re-sync without state may still be on
@@ -413,6 +422,7 @@ module ptl_link
   logic                       dropped_valid;
   logic                       sent_valid;
   logic      [     LEN_W-1:0] sent_bytes;
+  logic                       walk_replaced_valid;
 
   assign ack_valid    = rx_cb_valid && (rx_cb.cb_type == CB_ACK) && link_up;
   assign nak_valid    = rx_cb_valid && (rx_cb.cb_type == CB_NAK) && link_up;
@@ -467,7 +477,8 @@ module ptl_link
       .dropped_copies   (dropped_copies),
       .dropped_valid    (dropped_valid),
       .sent_valid       (sent_valid),
-      .sent_bytes       (sent_bytes)
+      .sent_bytes       (sent_bytes),
+      .replaced_valid   (walk_replaced_valid)
   );
 
   // Transmitter
@@ -491,8 +502,11 @@ module ptl_link
   logic                         end_hold;
   logic                         cut_event;
   logic                         resend_event;
+  logic                         abandon_replaced_valid;
 
-  ptl_link_tx u_tx (
+  ptl_link_tx #(
+      .ROOM_W(HOLD_ROOM_W)
+  ) u_tx (
       .clk               (clk),
       .rst_n             (rst_n),
       .link_active       (link_active),
@@ -504,6 +518,7 @@ module ptl_link
       .end_hold          (end_hold),
       .meta_taken        (meta_taken),
       .hold              (hold),
+      .hold_room         (hold_room),
       .port_local_ctime  (xing_port_local_ctime),
       .eg_valid          (xing_port_eg_valid),
       .eg_word           (xing_port_eg_word),
@@ -567,7 +582,8 @@ module ptl_link
       .lost_valid        (lost_valid),
       .end_class         (end_class),
       .cut_event         (cut_event),
-      .resend_event      (resend_event)
+      .resend_event      (resend_event),
+      .replaced_valid    (abandon_replaced_valid)
   );
 
   // Transmit stamp at the edge where the PCS takes the start word, which is
@@ -705,6 +721,8 @@ module ptl_link
     lane_add[LANE_LATE]         = LANE_COUNT_W'(miss_valid[0]);
     lane_add[LANE_TX_FRAMES]    = LANE_COUNT_W'(sent_valid);
     lane_add[LANE_TX_BYTES]     = sent_valid ? LANE_COUNT_W'(sent_bytes) : '0;
+    lane_add[LANE_REPLACED]     = LANE_COUNT_W'(walk_replaced_valid) +
+                                  LANE_COUNT_W'(abandon_replaced_valid);
   end
 
   ptl_link_stats #(

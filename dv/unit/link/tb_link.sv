@@ -69,6 +69,7 @@ module tb;
   bit                       pkt_gated      [2][2] [MAX_PACKETS];
   longint                   pkt_open       [2][2] [MAX_PACKETS];
   longint                   pkt_present    [2][2] [MAX_PACKETS];
+  bit                       pkt_spoiled    [2][2] [MAX_PACKETS];
   int unsigned              express_gap;
   int unsigned              gated_pct;
   int unsigned              express_gated_pct;
@@ -81,6 +82,7 @@ module tb;
   typedef struct {
     longint at_ns;
     bit     hold;
+    longint sent_ns;
   } hold_step_t;
 
   bit                       sweep;
@@ -120,6 +122,23 @@ module tb;
     end
     return 0;
   endfunction
+  // Directed cases: a nak just before a hold (+replay_hold) and copies with
+  // an uncorrectable stored word (+replace), both from link A only
+  bit                       directed;
+  bit                       replay_hold_case;
+  bit                       replace_case;
+  bit                       target_armed   [2];
+  bit                       target_express [2];
+  int unsigned              target_frag    [2];
+  bit                       target_spoil   [2];
+  int                       spoil_seq      [2];
+  int unsigned              spoil_rounds   [2];
+  longint                   stat_sum       [2] [256];
+  int unsigned              expect_misses  [2];
+  int unsigned              replay_waits   [2];
+  int unsigned              room_waits     [2];
+  int unsigned              walk_replaced  [2];
+  int unsigned              abandon_replaced [2];
   int unsigned              sent_count     [2][2];
   int                       last_id        [2][2];
   int unsigned              good_count     [2][2];
@@ -227,6 +246,8 @@ module tb;
   int unsigned        channel_delay;
   int unsigned        flips         [2];
   bit                 channel_up;
+  // Directed cases damage the next data word of a chosen link frame
+  bit                 corrupt_next  [2];
 
   always @(posedge clk) begin
     for (int d = 0; d < 2; d++) begin
@@ -234,6 +255,11 @@ module tb;
       symbol = {tx_k[d], tx_data[d]};
       if (ber_ppm != 0 && ($urandom % 1_000_000) < ber_ppm) begin
         symbol[$urandom%18] ^= 1'b1;
+        flips[d]++;
+      end
+      if (corrupt_next[d] && symbol[17:16] == 2'b00) begin
+        symbol[0] ^= 1'b1;
+        corrupt_next[d] = 0;
         flips[d]++;
       end
       channel[d][channel_at] <= symbol;
@@ -398,9 +424,9 @@ module tb;
               pkt_present[l][k][id] = now_ns;
               if (pkt_gated[l][k][id] && sweep) begin
                 pkt_open[l][k][id] = now_ns + 400;
-                sweep_events[l].push_back('{pkt_open[l][k][id] + 100, 1});
+                sweep_events[l].push_back('{pkt_open[l][k][id] + 100, 1, 0});
                 sweep_events[l].push_back('{
-                    pkt_open[l][k][id] + 420 + 2 * longint'(sweep_step[l] % 70), 0});
+                    pkt_open[l][k][id] + 420 + 2 * longint'(sweep_step[l] % 70), 0, 0});
                 sweep_step[l]++;
               end else if (pkt_gated[l][k][id] && chain) begin
                 // Windows back to back at the projected ends, as the scheduler
@@ -408,7 +434,7 @@ module tb;
                 pkt_open[l][k][id] = now_ns + 200;
                 if (chain_open[l][k] > pkt_open[l][k][id]) pkt_open[l][k][id] = chain_open[l][k];
                 chain_open[l][k] = pkt_open[l][k][id] + projected_ns(pkt_len[l][k][id]);
-              end else if (pkt_gated[l][k][id]) begin
+              end else if (pkt_gated[l][k][id] && !directed) begin
                 pkt_open[l][k][id] = now_ns + 200 + longint'($urandom % 3000);
               end
             end
@@ -497,12 +523,12 @@ module tb;
       id = mon_id[dir][kind];
       mon_open[dir][kind] = 0;
       bad_count[dir][kind]++;
-      if (id >= 0 && pkt_wire_aborts[dir][kind][id] != 0 && !pkt_poison[dir][kind][id]) begin
+      if (id >= 0 && pkt_wire_aborts[dir][kind][id] != 0) begin
         // Aborted at its gate close and put back, so it comes again
         pkt_wire_aborts[dir][kind][id]--;
         return;
       end
-      if (id >= 0 && !pkt_poison[dir][kind][id] && !lossy) begin
+      if (id >= 0 && !pkt_poison[dir][kind][id] && !pkt_spoiled[dir][kind][id] && !lossy) begin
         fail($sformatf("link %0d kind %0d: packet %0d dropped", link, kind, id));
       end
       if (id >= 0) begin
@@ -533,7 +559,7 @@ module tb;
                ));
         end else if (!lossy) begin
           for (int skipped = last_id[dir][kind] + 1; skipped < mon_id[dir][kind]; skipped++) begin
-            if (!pkt_poison[dir][kind][skipped]) begin
+            if (!pkt_poison[dir][kind][skipped] && !pkt_spoiled[dir][kind][skipped]) begin
               fail($sformatf("link %0d kind %0d: packet %0d missing", link, kind, skipped));
             end
           end
@@ -614,6 +640,9 @@ module tb;
   longint            gate_follow_max [2];
   // Terminator word to the next start word with one block between
   localparam longint FOLLOW_NS = 32;
+  // A hold sent this long before a start word is known to the start check
+  localparam longint HOLD_KNOWN_NS = 45;
+  int unsigned       resend_unwarned [2];
   int unsigned       gate_checked    [2];
   bit                latency_check;
   bit                gate_check;
@@ -683,6 +712,21 @@ module tb;
       fail($sformatf("link %0d started a preemptable %s link frame at %0d ns inside a hold", link,
                      is_new ? "new" : "replayed", wire_start_ns[link]));
     end
+    // A replayed preemptable link frame with payload is never cut, so it must
+    // end before every hold tag that the link knew of when it started
+    if (!is_new && !hdr.express && !(payload == 0 && term == K_ABORT)) begin
+      foreach (hold_log[link][i]) begin
+        if (hold_log[link][i].hold && hold_log[link][i].at_ns > wire_start_ns[link] &&
+            hold_log[link][i].at_ns <= now_ns) begin
+          if (hold_log[link][i].sent_ns + HOLD_KNOWN_NS <= wire_start_ns[link]) begin
+            fail($sformatf("link %0d replayed a link frame of %0d bytes from %0d ns to %0d ns across a hold at %0d ns",
+                           link, payload, wire_start_ns[link], now_ns, hold_log[link][i].at_ns));
+          end else begin
+            resend_unwarned[link]++;
+          end
+        end
+      end
+    end
     if (is_new && !hdr.express && !(payload == 0 && term == K_ABORT)) begin
       if (sweep && term == K_END_MORE && payload < 256) begin
         longint after;
@@ -711,7 +755,10 @@ module tb;
       if (id >= 0 && id < int'(sent_count[link][1]) && pkt_gated[link][1][id] && span != 1023) begin
         longint margin;
         margin = now_ns - projected_ns(wire_pre_bytes[link]) - wire_pre_close[link];
-        if (term == K_ABORT && !pkt_poison[link][1][id]) begin
+        // A poisoned packet can be aborted at its gate close and put back
+        // too, before its own abort at its last byte
+        if (term == K_ABORT && !(pkt_poison[link][1][id] &&
+                                 wire_pre_bytes[link] == pkt_len[link][1][id])) begin
           pkt_wire_aborts[link][1][id]++;
           if (payload == 0 && !hdr.first) late_kills[link]++;
           else late_aborts[link]++;
@@ -836,6 +883,7 @@ module tb;
             if (tx_k[l] == 2'b00) begin
               wire_bytes[l].push_back(b0);
               wire_bytes[l].push_back(b1);
+              if (wire_bytes[l].size() == 4) wire_header(l);
             end else if (tx_k[l] == 2'b10 && is_terminator(b1)) begin
               wire_bytes[l].push_back(b0);
               wire_end_frame(l, b1);
@@ -939,6 +987,7 @@ module tb;
           hold_step_t step;
           port_evt_t  event_word;
           step = sweep_events[l].pop_front();
+          step.sent_ns = now_ns;
           hold_log[l].push_back(step);
           event_word = '0;
           event_word.kind = EVT_HOLD;
@@ -961,7 +1010,7 @@ module tb;
             tag += longint'($urandom % 1000);
             hold_tag_ns[l] = tag;
             event_word.value = ctime_of(tag);
-            hold_log[l].push_back('{tag, event_word.code[0]});
+            hold_log[l].push_back('{tag, event_word.code[0], now_ns});
             hold_events[l]++;
           end else if ($urandom % 2) begin
             event_word.kind  = EVT_CREDIT_GRANT;
@@ -1053,6 +1102,7 @@ module tb;
               marker_delay[l] = 4 + $urandom % 20;
             end
             EVT_STAT: begin
+              stat_sum[l][evt_out[l].code] += evt_out[l].value;
               if (evt_out[l].code == 8'd15) corrected[l] += evt_out[l].value;
               if (evt_out[l].code == 8'(STATS_TX_FRAMES)) tx_counted[l] += evt_out[l].value;
             end
@@ -1111,7 +1161,7 @@ module tb;
              ));
       end
     end else if (!rx_open[link][kind]) begin
-      if (!ram_double) begin
+      if (!ram_double && !replace_case) begin
         fail($sformatf(
              "link %0d kind %0d: fragment %0d (seq %0d) with no open packet",
              link,
@@ -1166,6 +1216,192 @@ module tb;
       end
     end
   end
+
+  // Directed cases
+  task automatic wire_header(input int link);
+    link_hdr_t hdr;
+    hdr = {wire_bytes[link][0], wire_bytes[link][1], wire_bytes[link][2], wire_bytes[link][3]};
+    if (target_armed[link] && int'(hdr.seq) == int'(wire_next_seq[link]) &&
+        hdr.express == target_express[link] && int'(hdr.frag) == int'(target_frag[link])) begin
+      target_armed[link] = 0;
+      corrupt_next[link] = 1;
+      if (target_spoil[link]) spoil_seq[link] = int'(hdr.seq);
+    end
+  endtask
+
+  // Two bits of the first payload word of the chosen frame, once it is recorded
+  always @(negedge clk) begin
+    if (rst_n && g_link[0].u_link.u_replay.new_end &&
+        int'(g_link[0].u_link.u_replay.new_hdr.seq) == spoil_seq[0]) begin
+      int unsigned address;
+      address = (32'(g_link[0].u_link.u_replay.frame_start) + 1) % 512;
+      g_link[0].u_link.u_replay.u_ram.g_flops.mem[address] ^= 72'h3;
+      spoil_seq[0] = -1;
+      spoil_rounds[0]++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (g_link[0].u_link.u_replay.replaced_valid) walk_replaced[0]++;
+      if (g_link[0].u_link.u_tx.replaced_valid) abandon_replaced[0]++;
+    end
+  end
+
+  // Replays held back for a hold, and those held by the room before its tag
+  logic [1:0] replay_wait_q;
+  logic [1:0] room_wait_q;
+  logic [1:0] replay_wait_now;
+  logic [1:0] room_wait_now;
+
+  assign replay_wait_now = {
+    g_link[1].u_link.replay_pending && g_link[1].u_link.u_tx.u_frame.replay_held,
+    g_link[0].u_link.replay_pending && g_link[0].u_link.u_tx.u_frame.replay_held
+  };
+  assign room_wait_now = replay_wait_now & ~{g_link[1].u_link.hold, g_link[0].u_link.hold};
+
+  always @(posedge clk) begin
+    replay_wait_q <= replay_wait_now;
+    room_wait_q   <= room_wait_now;
+    for (int l = 0; l < 2; l++) begin
+      if (rst_n && replay_wait_now[l] && !replay_wait_q[l]) replay_waits[l]++;
+      if (rst_n && room_wait_now[l] && !room_wait_q[l]) room_waits[l]++;
+    end
+  end
+
+  task automatic add_packet(input int dir, input int kind, input int len, input bit gated,
+                            input longint open_ns, output int id);
+    id = int'(sent_count[dir][kind]);
+    pkt_len[dir][kind][id]     = len;
+    pkt_class[dir][kind][id]   = 3'(id);
+    pkt_poison[dir][kind][id]  = 0;
+    pkt_spoiled[dir][kind][id] = 0;
+    pkt_gated[dir][kind][id]   = gated;
+    pkt_open[dir][kind][id]    = open_ns;
+    expect_good[dir][kind]++;
+    return_expect[dir][pkt_class[dir][kind][id]] += (len + 63) / 64;
+    sent_count[dir][kind]++;
+  endtask
+
+  task automatic wait_delivered(input string what);
+    int cycles;
+    cycles = 0;
+    while ((good_count[0][0] < expect_good[0][0] || good_count[0][1] < expect_good[0][1] ||
+            drv_busy[0][0] || drv_busy[0][1]) && cycles < 200_000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (cycles >= 200_000) fail($sformatf("%s: traffic did not finish", what));
+    repeat (2000) @(posedge clk);
+  endtask
+
+  // A preemptable packet of six link frames has its second one damaged on the
+  // wire. When the nak arrives a hold is sent with its tag gap_ns ahead and
+  // its release 2.5 us later. An express packet whose window lies inside the
+  // hold must miss it, because the replay waits for the release.
+  task automatic replay_hold_round(input longint gap_ns, input bit with_express);
+    int     id;
+    int     cycles;
+    longint at;
+    add_packet(0, 1, 1500, 0, 0, id);
+    target_express[0] = 0;
+    target_frag[0]    = 1;
+    target_spoil[0]   = 0;
+    target_armed[0]   = 1;
+    cycles = 0;
+    while (!g_link[0].u_link.replay_pending && cycles < 20_000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (cycles >= 20_000) begin
+      fail($sformatf("hold %0d ns after a nak: no replay", gap_ns));
+      return;
+    end
+    at = now_ns;
+    sweep_events[0].push_back('{at + gap_ns, 1, 0});
+    sweep_events[0].push_back('{at + gap_ns + 2500, 0, 0});
+    if (with_express) begin
+      add_packet(0, 0, 64, 1, at + gap_ns + 200, id);
+      expect_good[0][0]--;
+      expect_misses[0]++;
+    end
+    wait_delivered($sformatf("hold %0d ns after a nak", gap_ns));
+  endtask
+
+  // A copy whose chosen link frame is damaged on the wire and has an
+  // uncorrectable stored word, so its replay goes out as an abort
+  task automatic replace_round(input int kind, input int len, input int frag);
+    int id;
+    add_packet(0, kind, len, 0, 0, id);
+    pkt_spoiled[0][kind][id] = 1;
+    expect_good[0][kind]--;
+    target_express[0] = (kind == 0);
+    target_frag[0]    = frag;
+    target_spoil[0]   = 1;
+    target_armed[0]   = 1;
+    add_packet(0, 1, 200, 0, 0, id);
+    wait_delivered($sformatf("replaced frame %0d of a %0d-byte copy", frag, len));
+  endtask
+
+  task automatic run_directed();
+    if (replay_hold_case) begin
+      replay_hold_round(150, 1);
+      replay_hold_round(300, 1);
+      replay_hold_round(700, 0);
+      replay_hold_round(1000, 0);
+      replay_hold_round(1300, 0);
+      replay_hold_round(1600, 0);
+      replay_hold_round(2500, 0);
+    end
+    if (replace_case) begin
+      replace_round(1, 200, 0);
+      replace_round(1, 1500, 1);
+      replace_round(1, 300, 0);
+      replace_round(0, 100, 0);
+      replace_round(0, 500, 1);
+      replace_round(1, 1000, 2);
+    end
+  endtask
+
+  task automatic check_directed();
+    longint late_drops;
+    longint window_misses;
+    longint replaced;
+    longint sent;
+    int unsigned taken;
+    late_drops    = stat_sum[0][STATS_DROP_BASE+DROP_LATE];
+    window_misses = stat_sum[0][STATS_WINDOW_MISSES];
+    replaced      = stat_sum[0][STATS_REPLACED_COPIES];
+    sent          = stat_sum[0][STATS_TX_FRAMES];
+    taken         = sof_taken[0][0] + sof_taken[0][1];
+    $display("link 0: %0d copies taken, %0d counted as sent, %0d as replaced (%0d at their last link frame, %0d abandoned), %0d late drops, %0d window misses",
+             taken, sent, replaced, walk_replaced[0], abandon_replaced[0], late_drops,
+             window_misses);
+    if (late_drops != expect_misses[0] || window_misses != expect_misses[0]) begin
+      fail($sformatf("link 0: %0d late drops and %0d window misses counted, expected %0d",
+                     late_drops, window_misses, expect_misses[0]));
+    end
+    if (replay_hold_case && room_waits[0] == 0) begin
+      fail("link 0: no replay waited for a hold that had not applied yet");
+    end
+    if (replace_case) begin
+      if (spoil_rounds[0] != 6 || ecc_errors[0] < 6) begin
+        fail($sformatf("link 0: %0d stored words spoiled, %0d replay RAM errors, expected 6",
+                       spoil_rounds[0], ecc_errors[0]));
+      end
+      if (replaced != 6) begin
+        fail($sformatf("link 0: %0d copies counted as replaced, expected 6", replaced));
+      end
+      if (walk_replaced[0] == 0 || abandon_replaced[0] == 0) begin
+        fail("link 0: replaced copies not counted both at their last link frame and when abandoned");
+      end
+    end
+    // Every copy taken counts once, as sent, late or replaced
+    if (sent + late_drops + replaced != longint'(taken)) begin
+      fail($sformatf("link 0: %0d copies taken, but %0d sent, %0d late and %0d replaced counted",
+                     taken, sent, late_drops, replaced));
+    end
+  endtask
 
   // Stimulus
   task automatic make_packets();
@@ -1256,6 +1492,10 @@ module tb;
     putback_check = $test$plusargs("putback_check");
     sweep = $test$plusargs("sweep");
     chain = $test$plusargs("chain");
+    replay_hold_case = $test$plusargs("replay_hold");
+    replace_case = $test$plusargs("replace");
+    directed = replay_hold_case || replace_case;
+    foreach (spoil_seq[l]) spoil_seq[l] = -1;
     link_was_reset = 0;
     foreach (late_margin_min[l]) late_margin_min[l] = 1_000_000;
     foreach (wire_pre_id[l]) wire_pre_id[l] = -1;
@@ -1334,6 +1574,9 @@ module tb;
         end
       end
       begin
+        if (directed) run_directed();
+      end
+      begin
         int cycles;
         cycles = 0;
         while (!all_done() && cycles < 2_000_000) begin
@@ -1348,6 +1591,7 @@ module tb;
 
     events_on = 0;
     repeat (3000) @(posedge clk);
+    if (directed) check_directed();
 
     for (int d = 0; d < 2; d++) begin
       for (int k = 0; k < 2; k++) begin
@@ -1373,9 +1617,11 @@ module tb;
       $display(
           "link %0d: %0d hold events, %0d window misses, up to %0d frames outstanding, %0d clocks full",
           d, hold_events[d], misses[d], outstanding_max[d], space_stalls[d]);
-      if (!lossy && misses[d] != 0) begin
-        fail($sformatf("link %0d missed %0d windows", d, misses[d]));
+      if (!lossy && misses[d] != expect_misses[d]) begin
+        fail($sformatf("link %0d missed %0d windows, expected %0d", d, misses[d], expect_misses[d]));
       end
+      $display("link %0d: replays held for a hold %0d times, %0d of them before its tag, %0d replayed link frames across a hold sent too late to count",
+               d, replay_waits[d], room_waits[d], resend_unwarned[d]);
       $display("link %0d: express start latency up to %0d ns, %0d gated starts up to %0d ns late",
                d, latency_max[d], gate_checked[d], gate_delay_max[d]);
       $display("link %0d: gated starts behind a link frame up to %0d ns after its slot", d,
