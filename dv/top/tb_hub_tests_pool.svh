@@ -446,6 +446,10 @@ task automatic test_pool_mode_write();
   longint unsigned drops_before;
   longint unsigned space_drops;
   uplink_lossy = 1;
+  // The window credit still outstanding at the mode write becomes part of the
+  // new hold classes' commitments, which with the idle credit of the other
+  // hold classes passes the cell limit, so ERR_CONFIG may rise
+  allowed_errors |= 32'(1) << ERR_CONFIG;
   pool_setup();
   for (int s = 0; s < NUM_LINKS; s++) pool_credit_window(s, DROP_CLASS, 200);
   learn_stations();
