@@ -34,12 +34,22 @@ module ptl_link_stats
     end
   end
 
+  // Lane count and codes padded to a power of two, so that the read by lane
+  // number stays inside its array. The lane number never reaches the padding.
+  localparam int unsigned LANE_SLOTS = 1 << LANE_W;
+
+  logic [LANE_SLOTS-1:0][COUNT_W-1:0] count_padded;
+  logic [LANE_SLOTS-1:0][        7:0] code_padded;
+
+  assign count_padded = (LANE_SLOTS * COUNT_W)'(lane_count);
+  assign code_padded  = (LANE_SLOTS * 8)'(LANE_CODE);
+
   always_comb begin
     stat_valid     = lane_waiting != '0;
     stat_evt       = '0;
     stat_evt.kind  = EVT_STAT;
-    stat_evt.code  = LANE_CODE[lane_out];
-    stat_evt.value = 32'(lane_count[lane_out]);
+    stat_evt.code  = code_padded[lane_out];
+    stat_evt.value = 32'(count_padded[lane_out]);
   end
 
   // A lane taken out starts again from what arrives in the same clock
