@@ -215,10 +215,10 @@ Each reset affects only its own domain, and the rest of the hub keeps running. N
      - ``link_tx_data`` is ``K_IDLE`` in both bytes with ``link_tx_k`` 11. Received words are ignored. The core sees the port down. Frames being received from it are dropped as truncated. Every copy handed to it that it has not yet counted, and every copy the egress reader drops for it meanwhile, is counted by the core as ``DROP_PORT_DOWN``, apart from the copies of a put-back that the scheduler pushes back (see Copy counts). Its queues are flushed after its hold-off.
      - The link initializes without state in epoch 1 (see Init and re-sync). Its first words are idles and then a control block start. Credit toward it is zero until the endpoint grants it.
    * - ``xgmii_rst_n[j]``
-     - ``xgmii_txd`` carries idle columns (0x07 in every lane, ``txc`` all ones). Received data is ignored. The port is down as for a link.
+     - ``xgmii_txd`` carries idle columns (0x07 in every lane, ``txc`` all ones). Received data is ignored. The port is down as for a link. Every copy handed to it that it has not yet counted, and every copy the egress reader drops for it meanwhile, is counted by the core as ``DROP_PORT_DOWN`` (see Reset of the uplink domain).
      - The first frame received is one whose start character arrives after the port is up. The transmitter starts with idles and a full deficit idle count.
    * - ``host_rst_n``
-     - ``s_axis_tready`` and ``m_axis_tvalid`` are low. Frames in flight on the host port are dropped and released. Frames queued for the host stay queued.
+     - ``s_axis_tready`` and ``m_axis_tvalid`` are low. Frames in flight on the host port are dropped and released. Every copy handed to the host port that it has not yet counted, and every copy the egress reader drops for it meanwhile, is counted by the core as ``DROP_PORT_DOWN`` (see Host port). Frames queued for the host stay queued.
      - ``s_axis_tready`` rises once both sides of the crossing are out of reset and the core is up, and the first beat offered then is accepted as the start of a frame. ``m_axis_tvalid`` rises with the first beat of a whole frame.
    * - ``apb_rst_n``
      - An access in progress is abandoned, ``apb_pready`` is low and ``irq`` is low. Core registers keep their values.
@@ -682,6 +682,13 @@ A core reset cuts the uplink frames that are in flight, and the uplink counts ea
 
 The rest of a cut received frame is discarded. A cut copy that had started on the wire ends within a few clocks, with an error character and a terminate if its data runs dry first and otherwise with an inverted FCS, so the peer drops it either way. Every copy that waits to start while the core is down is discarded unsent and counts as ``DROP_PORT_DOWN``, as at a fault, whether it was cut or whole. A gated copy that had already been discarded for its window keeps its ``DROP_LATE``, and a copy that had started on the wire with all its words past the crossing goes out whole and counts as sent. No ``ERR_FIFO_OVERFLOW`` is raised for a cut copy, and the first copy after the reset is sent whole. The uplink keeps these counts while the core is down and sends them after ``init_done``, so they are the first counts of the uplink after the reset. For example, a core reset in the middle of a 1,518-byte frame received on uplink 9 and of a 1,500-byte copy being sent on it leaves counters 64 × 9 + 32 + ``DROP_TRUNCATED`` and 64 × 9 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
 
+Reset of the uplink domain
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reset of the uplink's domain (``xgmii_rst_n``) loses the copies in its egress crossing and in the transmitter, and the counts that have not yet reached the core. The core counts these copies as it does for a link (see Copy counts under the endpoint link protocol). It keeps the number of copies handed to the uplink, whose metadata word entered the crossing, that are not yet accounted for by a copy count of the uplink (64p + 2, ``DROP_LATE`` or ``DROP_PORT_DOWN``) or by a poisoned end that the core counts as ``DROP_POISON``. When the core sees the crossing in reset, it adds that number to the uplink's ``DROP_PORT_DOWN`` counter and starts again from zero, and it counts every copy the egress reader drops while the crossing is in reset as one more. A copy ended by an underrun, which is never expected, is counted by no one and stays in that number, so a later reset of the domain counts it as ``DROP_PORT_DOWN``.
+
+For example, suppose uplink 8 has sent copy A, whose sent count still waits in the event crossing, is sending copy B, and holds copy C in the egress crossing, while copy D, discarded for its window, has had its ``DROP_LATE`` count taken by the core. A reset of the uplink's domain then adds 3 to counter 64 × 8 + 32 + ``DROP_PORT_DOWN`` and nothing to 64 × 8 + 2.
+
 Fault signalling
 ~~~~~~~~~~~~~~~~
 
@@ -710,6 +717,8 @@ A core reset cuts the host frames that are in flight, and the host port counts e
 The rest of a cut frame from the host is taken and discarded once the core is up again. A cut copy to the host that had started on ``m_axis`` is ended with a one-byte ``tlast`` beat that carries the bad-frame flag. That beat is presented in the clock after the beat already on ``m_axis`` is transferred, or at once if no beat is waiting. This holds however long the host keeps ``m_axis_tready`` low, also when the core is up again before then, and no beat of a later copy is presented before the flagged beat. A copy whose ``tlast`` beat had been presented counts as sent when that beat is transferred. The host port keeps these counts while the core is down and sends them after ``init_done``, when the statistics have been cleared, so they are the first counts of the host port after the reset. A copy whose flagged beat is presented only after ``init_done`` is counted then, once and still as ``DROP_PORT_DOWN``. For example, a core reset in the middle of a 1,500-byte frame from the host and of a 1,000-byte copy to the host leaves counters 64 × 10 + 32 + ``DROP_TRUNCATED`` and 64 × 10 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
 
 Suppose instead that the host holds ``m_axis_tready`` low from the fifth beat of a copy until after ``init_done``, and a new copy to the host is queued meanwhile. When ``m_axis_tready`` rises, the fifth beat is transferred, then the flagged one-byte ``tlast`` beat, and then the new copy from its first beat with its own ``tuser``. The cut copy adds 1 to ``DROP_PORT_DOWN`` and the new copy 1 to the frames sent.
+
+A reset of the host port's domain (``host_rst_n``) loses the copies in its egress crossing and on ``m_axis``, and the counts that have not yet reached the core. The core counts them as for an uplink (see Reset of the uplink domain): every copy handed to the host port that is not accounted for by a copy count of the port (64p + 2 or ``DROP_PORT_DOWN``) or by a poisoned end counted as ``DROP_POISON``, and every copy the egress reader drops while the crossing is in reset, is counted once as ``DROP_PORT_DOWN`` at the host port.
 
 The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space (see Flow control and admission). The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
 
@@ -934,7 +943,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - egress
      - 
    * - ``DROP_PORT_DOWN``
-     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, uplink copy waiting to start when a fault came, copy to the host cut by a core reset, link copy whose last link frame was unacknowledged at a re-sync without state, or link copy lost in a reset of its link domain.
+     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, uplink copy waiting to start when a fault came, copy to the host cut by a core reset, link copy whose last link frame was unacknowledged at a re-sync without state, or copy lost in a reset of the domain of its link, uplink or host port.
      - egress
      - 
    * - ``DROP_POISON``
