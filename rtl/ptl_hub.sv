@@ -518,10 +518,10 @@ module ptl_hub
   logic      [         15:0]      events_stats_loss_index;
   logic      [         15:0]      events_stats_loss_amount;
   logic      [NUM_LINKS-1:0]      sched_egress_link_discard;
-  logic      [2*NUM_LINKS-1:0]    egress_events_handed;
-  logic      [2*NUM_LINKS-1:0]    egress_events_poisoned;
-  logic      [2*NUM_LINKS-1:0]    egress_events_dropped;
-  logic      [2*NUM_LINKS-1:0]    egress_events_poison_open;
+  logic      [  NUM_CTX-1:0]      egress_events_handed;
+  logic      [  NUM_CTX-1:0]      egress_events_poisoned;
+  logic      [  NUM_CTX-1:0]      egress_events_dropped;
+  logic      [  NUM_CTX-1:0]      egress_events_poison_open;
 
   ptl_port_events u_port_events (
       .clk                      (core_clk),

@@ -2,34 +2,34 @@
 module ptl_egress_chk
   import ptl_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        egress_bufmgr_descrd_valid,
-    input desc_idx_t                   egress_bufmgr_descrd_idx,
-    input ctx_t                        egress_bufmgr_descrd_tag,
-    input logic                        bufmgr_egress_descrd_ready,
-    input logic                        egress_bufmgr_cellrd_valid,
-    input cell_rd_t                    egress_bufmgr_cellrd,
-    input logic                        bufmgr_egress_cellrd_ready,
-    input logic                        egress_bufmgr_release_valid,
-    input release_t                    egress_bufmgr_release,
-    input logic                        bufmgr_egress_release_ready,
-    input logic                        sched_egress_dispatch_valid,
-    input logic                        egress_sched_dispatch_ready,
-    input logic      [  NUM_PORTS-1:0] core_egress_port_down,
-    input logic      [    NUM_CTX-1:0] egress_xing_valid,
-    input xword_t    [    NUM_CTX-1:0] egress_xing_word,
-    input logic      [    NUM_CTX-1:0] xing_egress_ready,
-    input logic      [    NUM_CTX-1:0] desc_response,
-    input logic      [    NUM_CTX-1:0] cell_response,
-    input logic                        release_push,
-    input logic                        release_room,
-    input logic      [    NUM_CTX-1:0] fetch_done,
-    input logic      [2*NUM_LINKS-1:0] handed_copy,
-    input logic      [2*NUM_LINKS-1:0] handed_any,
-    input logic      [2*NUM_LINKS-1:0] egress_events_handed,
-    input logic      [2*NUM_LINKS-1:0] egress_events_poisoned,
-    input logic      [2*NUM_LINKS-1:0] egress_events_dropped
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      egress_bufmgr_descrd_valid,
+    input desc_idx_t                 egress_bufmgr_descrd_idx,
+    input ctx_t                      egress_bufmgr_descrd_tag,
+    input logic                      bufmgr_egress_descrd_ready,
+    input logic                      egress_bufmgr_cellrd_valid,
+    input cell_rd_t                  egress_bufmgr_cellrd,
+    input logic                      bufmgr_egress_cellrd_ready,
+    input logic                      egress_bufmgr_release_valid,
+    input release_t                  egress_bufmgr_release,
+    input logic                      bufmgr_egress_release_ready,
+    input logic                      sched_egress_dispatch_valid,
+    input logic                      egress_sched_dispatch_ready,
+    input logic      [NUM_PORTS-1:0] core_egress_port_down,
+    input logic      [  NUM_CTX-1:0] egress_xing_valid,
+    input xword_t    [  NUM_CTX-1:0] egress_xing_word,
+    input logic      [  NUM_CTX-1:0] xing_egress_ready,
+    input logic      [  NUM_CTX-1:0] desc_response,
+    input logic      [  NUM_CTX-1:0] cell_response,
+    input logic                      release_push,
+    input logic                      release_room,
+    input logic      [  NUM_CTX-1:0] fetch_done,
+    input logic      [  NUM_CTX-1:0] handed_copy,
+    input logic      [  NUM_CTX-1:0] handed_any,
+    input logic      [  NUM_CTX-1:0] egress_events_handed,
+    input logic      [  NUM_CTX-1:0] egress_events_poisoned,
+    input logic      [  NUM_CTX-1:0] egress_events_dropped
 );
 
   default clocking cb @(posedge clk);
@@ -100,9 +100,9 @@ module ptl_egress_chk
     else $error("ptl_egress_chk: context %0d sends to a port that is down", c);
   end
 
-  // Every link copy is handed once or dropped once, and each report follows
-  // the event it stands for
-  for (genvar c = 0; c < 2 * NUM_LINKS; c++) begin : g_link_ctx
+  // Every copy is handed once or dropped once, and each report follows the
+  // event it stands for
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_account_ctx
     handed_once :
     assert property (egress_events_handed[c] |-> $past(!handed_copy[c]))
     else $error("ptl_egress_chk: context %0d copy handed twice", c);

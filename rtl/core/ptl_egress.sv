@@ -62,12 +62,12 @@ module ptl_egress
     output logic [NUM_LINKS-1:0] egress_sched_fetch_valid,
     output logic [NUM_LINKS-1:0] egress_sched_fetch_dropped,
 
-    // Link copies handed to the crossing, ended poisoned after that, or
-    // dropped whole while the port was down
-    output logic [2*NUM_LINKS-1:0] egress_events_handed,
-    output logic [2*NUM_LINKS-1:0] egress_events_poisoned,
-    output logic [2*NUM_LINKS-1:0] egress_events_dropped,
-    output logic [2*NUM_LINKS-1:0] egress_events_poison_open,
+    // Copies handed to the crossing, ended poisoned after that, or dropped
+    // whole while the port was down
+    output logic [NUM_CTX-1:0] egress_events_handed,
+    output logic [NUM_CTX-1:0] egress_events_poisoned,
+    output logic [NUM_CTX-1:0] egress_events_dropped,
+    output logic [NUM_CTX-1:0] egress_events_poison_open,
 
     // Port FIFOs
     output logic   [NUM_CTX-1:0]             egress_xing_valid,
@@ -423,28 +423,32 @@ module ptl_egress
     end
   end
 
-  // Link copy accounting. A copy is handed once its metadata word enters the
-  // crossing. A poisoned copy is counted by the core, so the link counts
+  // Copy accounting. A copy is handed once its metadata word enters the
+  // crossing. A poisoned copy is counted by the core, so the port counts
   // nothing for it. A copy of a put-back that the scheduler carries across a
   // reset goes back to its queue and is left out.
-  logic [2*NUM_LINKS-1:0] handed_now;
-  logic [2*NUM_LINKS-1:0] handed_copy;
-  logic [2*NUM_LINKS-1:0] handed_any;
-  logic [2*NUM_LINKS-1:0] poisoned_copy;
-  logic [2*NUM_LINKS-1:0] pushed_back;
-  logic [  NUM_CTX-1:0] poison_counted;
+  logic [NUM_CTX-1:0] handed_now;
+  logic [NUM_CTX-1:0] handed_copy;
+  logic [NUM_CTX-1:0] handed_any;
+  logic [NUM_CTX-1:0] poisoned_copy;
+  logic [NUM_CTX-1:0] pushed_back;
+  logic [NUM_CTX-1:0] poison_counted;
 
   always_comb begin
-    for (int unsigned c = 0; c < 2 * NUM_LINKS; c++) begin
-      handed_now[c]  = egress_xing_valid[c] && xing_egress_ready[c] && egress_xing_word[c].sof;
+    pushed_back = '0;
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      pushed_back[2*l+1] = PUTBACK && sched_egress_link_discard[l];
+    end
+
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      handed_now[c] = egress_xing_valid[c] && xing_egress_ready[c] && egress_xing_word[c].sof;
       // A copy of one word can be handed as its last word is read out
-      handed_any[c]  = handed_copy[c] || handed_now[c];
-      pushed_back[c] = PUTBACK && ((c % 2) == 1) && sched_egress_link_discard[c/2];
+      handed_any[c] = handed_copy[c] || handed_now[c];
     end
 
     // A handed copy cut by a reset is already a port-down drop
     poison_counted = poison_valid;
-    for (int unsigned c = 0; c < 2 * NUM_LINKS; c++) begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
       if (handed_any[c] && fetch_discarded[c]) poison_counted[c] = 1'b0;
     end
   end
@@ -460,7 +464,7 @@ module ptl_egress
       egress_events_poisoned <= '0;
       egress_events_dropped  <= '0;
     end else begin
-      for (int unsigned c = 0; c < 2 * NUM_LINKS; c++) begin
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
         if (fetch_done[c]) begin
           handed_copy[c] <= 1'b0;
         end else if (handed_now[c]) begin

@@ -1,35 +1,37 @@
-// Port-down count of the link copies lost in a reset of a link domain. For
-// each link we keep the number of copies handed to it that it has not yet
+// Port-down count of the copies lost in a reset of a port domain. For each
+// port we keep the number of copies handed to it that it has not yet
 // accounted for by a copy count, a put-back report or a poisoned end. When
 // the crossing goes into reset, that number, less the handed copies of a
 // put-back that the scheduler carries across the reset and those already
 // counted as poisoned, is added to the port's DROP_PORT_DOWN counter, as is
-// every copy the egress reader drops while the crossing is in reset.
+// every copy the egress reader drops while the crossing is in reset. Port p
+// has contexts 2p and 2p+1, and only an endpoint link uses the second.
 module ptl_link_loss
   import ptl_pkg::*;
 #(
+    parameter int unsigned NUM    = NUM_LINKS,
     parameter int unsigned HELD_W = 16,
     parameter int unsigned KEPT_W = 6
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [NUM_LINKS-1:0] port_down,
-    input logic [NUM_LINKS-1:0] putback_kept,
+    input logic [NUM-1:0] port_down,
+    input logic [NUM-1:0] putback_kept,
 
     // Events taken from the crossing in the previous cycle
-    input logic      [NUM_LINKS-1:0] stat_valid,
-    input port_evt_t [NUM_LINKS-1:0] stat_evt,
+    input logic      [NUM-1:0] stat_valid,
+    input port_evt_t [NUM-1:0] stat_evt,
 
     // Reports of the preemptable contexts, as the scheduler takes them
-    input logic      [NUM_LINKS-1:0] report_valid,
-    input port_evt_t [NUM_LINKS-1:0] report_evt,
+    input logic      [NUM-1:0] report_valid,
+    input port_evt_t [NUM-1:0] report_evt,
 
-    // Egress readers of the link contexts, express in 2l, preemptable in 2l+1
-    input logic [2*NUM_LINKS-1:0] egress_handed,
-    input logic [2*NUM_LINKS-1:0] egress_poisoned,
-    input logic [2*NUM_LINKS-1:0] egress_dropped,
-    input logic [2*NUM_LINKS-1:0] egress_poison_open,
+    // Egress readers, express or only context in 2p, preemptable in 2p+1
+    input logic [2*NUM-1:0] egress_handed,
+    input logic [2*NUM-1:0] egress_poisoned,
+    input logic [2*NUM-1:0] egress_dropped,
+    input logic [2*NUM-1:0] egress_poison_open,
 
     output logic        loss_stats_count_valid,
     output logic [15:0] loss_stats_count_index,
@@ -40,7 +42,6 @@ module ptl_link_loss
   localparam logic [7:0] CODE_REPLACED = 8'(STATS_REPLACED_COPIES);
   localparam logic [7:0] CODE_PORT_DOWN = 8'(STATS_DROP_BASE + DROP_PORT_DOWN);
   localparam logic [7:0] CODE_LATE = 8'(STATS_DROP_BASE + DROP_LATE);
-  localparam int unsigned LINK_W = $clog2(NUM_LINKS);
 
   typedef logic [HELD_W-1:0] held_t;
   typedef logic [KEPT_W-1:0] kept_t;
@@ -52,18 +53,18 @@ module ptl_link_loss
   endfunction
 
   // Stage 1: handed count and flush at the reset edge
-  logic  [NUM_LINKS-1:0] down_q;
-  logic  [NUM_LINKS-1:0] down_edge;
-  held_t [NUM_LINKS-1:0] held;
-  kept_t [NUM_LINKS-1:0] kept;
-  held_t [NUM_LINKS-1:0] held_next;
-  kept_t [NUM_LINKS-1:0] kept_next;
-  logic  [NUM_LINKS-1:0] flush_q;
-  held_t [NUM_LINKS-1:0] flush_held_q;
-  kept_t [NUM_LINKS-1:0] flush_kept_q;
+  logic  [NUM-1:0] down_q;
+  logic  [NUM-1:0] down_edge;
+  held_t [NUM-1:0] held;
+  kept_t [NUM-1:0] kept;
+  held_t [NUM-1:0] held_next;
+  kept_t [NUM-1:0] kept_next;
+  logic  [NUM-1:0] flush_q;
+  held_t [NUM-1:0] flush_held_q;
+  kept_t [NUM-1:0] flush_kept_q;
 
   always_comb begin
-    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+    for (int unsigned l = 0; l < NUM; l++) begin
       automatic logic [HELD_W+1:0] sum;
       automatic logic [KEPT_W+1:0] kept_sum;
       automatic logic counted;
@@ -102,7 +103,7 @@ module ptl_link_loss
     end else begin
       down_q  <= port_down;
       flush_q <= down_edge;
-      for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      for (int unsigned l = 0; l < NUM; l++) begin
         if (down_edge[l]) begin
           held[l] <= '0;
           kept[l] <= '0;
@@ -117,7 +118,7 @@ module ptl_link_loss
   // A put-back carried across the reset takes its handed copies back, and a
   // copy in progress already counted as poisoned is left out
   always_ff @(posedge clk) begin
-    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+    for (int unsigned l = 0; l < NUM; l++) begin
       if (down_edge[l]) begin
         flush_held_q[l] <= held_next[l];
         flush_kept_q[l] <= (putback_kept[l] ? kept_next[l] : kept_t'(egress_poison_open[2*l+1]))
@@ -126,21 +127,21 @@ module ptl_link_loss
     end
   end
 
-  // Stage 2: counts waiting for the statistics, one link a cycle
-  held_t [NUM_LINKS-1:0] flush_amount;
-  held_t [NUM_LINKS-1:0] waiting;
-  logic  [NUM_LINKS-1:0] waiting_valid;
-  logic  [NUM_LINKS-1:0] send;
+  // Stage 2: counts waiting for the statistics, one port a cycle
+  held_t [NUM-1:0] flush_amount;
+  held_t [NUM-1:0] waiting;
+  logic  [NUM-1:0] waiting_valid;
+  logic  [NUM-1:0] send;
 
   always_comb begin
-    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+    for (int unsigned l = 0; l < NUM; l++) begin
       flush_amount[l] = flush_q[l] ?
           clamp((HELD_W + 2)'(flush_held_q[l]) - (HELD_W + 2)'(flush_kept_q[l])) : '0;
     end
   end
 
   ptl_rr_arb #(
-      .N(NUM_LINKS)
+      .N(NUM)
   ) u_send_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -150,17 +151,17 @@ module ptl_link_loss
   );
 
   always_comb begin
-    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+    for (int unsigned l = 0; l < NUM; l++) begin
       waiting_valid[l] = (waiting[l] != '0);
     end
   end
 
-  // A link taken out starts again from what arrives in the same cycle
+  // A port taken out starts again from what arrives in the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting <= '0;
     end else begin
-      for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      for (int unsigned l = 0; l < NUM; l++) begin
         automatic logic [HELD_W+1:0] added;
 
         added = (HELD_W + 2)'(flush_amount[l]) + (HELD_W + 2)'(egress_dropped[2*l])
@@ -177,12 +178,17 @@ module ptl_link_loss
   // Count output
   logic  send_any;
   port_t send_port;
+  held_t send_amount;
 
   always_comb begin
-    send_any  = (send != '0);
-    send_port = '0;
-    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
-      if (send[l]) send_port = port_t'(l);
+    send_any    = (send != '0);
+    send_port   = '0;
+    send_amount = '0;
+    for (int unsigned l = 0; l < NUM; l++) begin
+      if (send[l]) begin
+        send_port   = port_t'(l);
+        send_amount = waiting[l];
+      end
     end
   end
 
@@ -197,7 +203,7 @@ module ptl_link_loss
   always_ff @(posedge clk) begin
     if (send_any) begin
       loss_stats_count_index  <= stats_port_index(send_port, STATS_DROP_BASE + 32'(DROP_PORT_DOWN));
-      loss_stats_count_amount <= 16'(waiting[LINK_W'(send_port)]);
+      loss_stats_count_amount <= 16'(send_amount);
     end
   end
 

@@ -40,15 +40,15 @@ module ptl_port_events
     output logic [15:0] events_stats_count_index,
     output logic [15:0] events_stats_count_amount,
 
-    // Link copies lost in a reset of the link domain
-    input  logic [  NUM_LINKS-1:0] sched_events_putback_kept,
-    input  logic [2*NUM_LINKS-1:0] egress_events_handed,
-    input  logic [2*NUM_LINKS-1:0] egress_events_poisoned,
-    input  logic [2*NUM_LINKS-1:0] egress_events_dropped,
-    input  logic [2*NUM_LINKS-1:0] egress_events_poison_open,
-    output logic                   events_stats_loss_valid,
-    output logic [           15:0] events_stats_loss_index,
-    output logic [           15:0] events_stats_loss_amount,
+    // Copies lost in a reset of a port domain
+    input  logic [NUM_LINKS-1:0] sched_events_putback_kept,
+    input  logic [  NUM_CTX-1:0] egress_events_handed,
+    input  logic [  NUM_CTX-1:0] egress_events_poisoned,
+    input  logic [  NUM_CTX-1:0] egress_events_dropped,
+    input  logic [  NUM_CTX-1:0] egress_events_poison_open,
+    output logic                 events_stats_loss_valid,
+    output logic [         15:0] events_stats_loss_index,
+    output logic [         15:0] events_stats_loss_amount,
 
     input  reg_req_t reg_req,
     output reg_rsp_t reg_rsp
@@ -326,51 +326,79 @@ module ptl_port_events
     end
   end
 
-  // Copies handed to each link that it has not counted yet
-  logic      [NUM_LINKS-1:0] stat_taken;
-  port_evt_t [NUM_LINKS-1:0] stat_taken_evt;
-  logic      [NUM_LINKS-1:0] link_down;
-  logic      [NUM_LINKS-1:0] report_valid;
-  port_evt_t [NUM_LINKS-1:0] report_evt;
+  // Copies handed to each port that it has not counted yet. Port p takes
+  // contexts 2p and 2p+1, so an uplink or the host port has only the first.
+  logic      [  NUM_PORTS-1:0] stat_taken;
+  port_evt_t [  NUM_PORTS-1:0] stat_taken_evt;
+  logic      [  NUM_PORTS-1:0] loss_down;
+  logic      [  NUM_PORTS-1:0] loss_kept;
+  logic      [  NUM_PORTS-1:0] report_valid;
+  port_evt_t [  NUM_PORTS-1:0] report_evt;
+  logic      [2*NUM_PORTS-1:0] loss_handed;
+  logic      [2*NUM_PORTS-1:0] loss_poisoned;
+  logic      [2*NUM_PORTS-1:0] loss_dropped;
+  logic      [2*NUM_PORTS-1:0] loss_poison_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stat_taken <= '0;
     end else begin
-      for (int unsigned i = 0; i < NUM_LINKS; i++) begin
-        stat_taken[i] <= xing_core_evt_valid[i] && core_xing_evt_ready[i]
-                         && (xing_core_evt[i].kind == EVT_STAT);
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        stat_taken[p] <= xing_core_evt_valid[p] && core_xing_evt_ready[p]
+                         && (xing_core_evt[p].kind == EVT_STAT);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned i = 0; i < NUM_LINKS; i++) begin
-      if (xing_core_evt_valid[i] && core_xing_evt_ready[i]) stat_taken_evt[i] <= xing_core_evt[i];
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (xing_core_evt_valid[p] && core_xing_evt_ready[p]) stat_taken_evt[p] <= xing_core_evt[p];
     end
   end
 
   always_comb begin
+    loss_kept        = '0;
+    report_valid     = '0;
+    report_evt       = '0;
+    loss_handed      = '0;
+    loss_poisoned    = '0;
+    loss_dropped     = '0;
+    loss_poison_open = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      loss_down[p] = !xing_core_port_up[p];
+    end
     for (int unsigned i = 0; i < NUM_LINKS; i++) begin
-      link_down[i]    = !xing_core_port_up[i];
+      loss_kept[i]    = sched_events_putback_kept[i];
       report_valid[i] = events_sched_valid[2*i+1];
       report_evt[i]   = events_sched_evt[2*i+1];
     end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        if ((p < NUM_LINKS) || (e == 0)) begin
+          loss_handed[2*p+e]      = egress_events_handed[ctx_of(p, e==0)];
+          loss_poisoned[2*p+e]    = egress_events_poisoned[ctx_of(p, e==0)];
+          loss_dropped[2*p+e]     = egress_events_dropped[ctx_of(p, e==0)];
+          loss_poison_open[2*p+e] = egress_events_poison_open[ctx_of(p, e==0)];
+        end
+      end
+    end
   end
 
-  ptl_link_loss u_link_loss (
+  ptl_link_loss #(
+      .NUM(NUM_PORTS)
+  ) u_link_loss (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .port_down              (link_down),
-      .putback_kept           (sched_events_putback_kept),
+      .port_down              (loss_down),
+      .putback_kept           (loss_kept),
       .stat_valid             (stat_taken),
       .stat_evt               (stat_taken_evt),
       .report_valid           (report_valid),
       .report_evt             (report_evt),
-      .egress_handed          (egress_events_handed),
-      .egress_poisoned        (egress_events_poisoned),
-      .egress_dropped         (egress_events_dropped),
-      .egress_poison_open     (egress_events_poison_open),
+      .egress_handed          (loss_handed),
+      .egress_poisoned        (loss_poisoned),
+      .egress_dropped         (loss_dropped),
+      .egress_poison_open     (loss_poison_open),
       .loss_stats_count_valid (events_stats_loss_valid),
       .loss_stats_count_index (events_stats_loss_index),
       .loss_stats_count_amount(events_stats_loss_amount)
