@@ -56,9 +56,9 @@ module tb;
   logic      [NUM_LINKS-1:0]             fetched_valid;
   logic      [NUM_LINKS-1:0]             fetched_discarded;
   logic      [NUM_LINKS-1:0]             link_discard;
-  logic      [2*NUM_LINKS-1:0]           events_handed;
-  logic      [2*NUM_LINKS-1:0]           events_poisoned;
-  logic      [2*NUM_LINKS-1:0]           events_dropped;
+  logic      [    NUM_CTX-1:0]           events_handed;
+  logic      [    NUM_CTX-1:0]           events_poisoned;
+  logic      [    NUM_CTX-1:0]           events_dropped;
 
   // Reads ahead as in the hub, which suits the cell latency of the model
   ptl_egress #(
@@ -648,19 +648,19 @@ module tb;
     if (sink_eof[c].pop_front()) wire_busy[c] = 1'b0;
   endtask
 
-  // Link copy accounting, counted per link context from the stimulus, the
-  // crossing and the outputs
-  int unsigned acct_dispatched[UPLINK_CTX_BASE];
-  int unsigned acct_poison[UPLINK_CTX_BASE];
-  int unsigned acct_sof[UPLINK_CTX_BASE];
-  int unsigned acct_handed[UPLINK_CTX_BASE];
-  int unsigned acct_dropped[UPLINK_CTX_BASE];
-  int unsigned acct_poisoned[UPLINK_CTX_BASE];
-  int unsigned acct_base[6][UPLINK_CTX_BASE];
+  // Copy accounting, counted per context from the stimulus, the crossing
+  // and the outputs
+  int unsigned acct_dispatched[NUM_CTX];
+  int unsigned acct_poison[NUM_CTX];
+  int unsigned acct_sof[NUM_CTX];
+  int unsigned acct_handed[NUM_CTX];
+  int unsigned acct_dropped[NUM_CTX];
+  int unsigned acct_poisoned[NUM_CTX];
+  int unsigned acct_base[6][NUM_CTX];
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int c = 0; c < UPLINK_CTX_BASE; c++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
         if (dispatch_valid && dispatch_ready && (dispatch.ctx == ctx_t'(c))) begin
           acct_dispatched[c]++;
           if (chain_poisoned(dispatch.entry)) acct_poison[c]++;
@@ -674,7 +674,7 @@ module tb;
   end
 
   task automatic acct_mark();
-    for (int c = 0; c < UPLINK_CTX_BASE; c++) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       acct_base[0][c] = acct_dispatched[c];
       acct_base[1][c] = acct_poison[c];
       acct_base[2][c] = acct_sof[c];
@@ -687,9 +687,9 @@ module tb;
   // After a drain: a context whose port was down for the whole phase hands
   // nothing and drops every unpoisoned copy, unless it is pushed back, and
   // any other context hands every copy
-  task automatic acct_check(input string label, input bit [UPLINK_CTX_BASE-1:0] down_ctx,
-                            input bit [UPLINK_CTX_BASE-1:0] pushed_ctx);
-    for (int c = 0; c < UPLINK_CTX_BASE; c++) begin
+  task automatic acct_check(input string label, input bit [NUM_CTX-1:0] down_ctx,
+                            input bit [NUM_CTX-1:0] pushed_ctx);
+    for (int c = 0; c < NUM_CTX; c++) begin
       automatic int unsigned dispatched = acct_dispatched[c] - acct_base[0][c];
       automatic int unsigned poison = acct_poison[c] - acct_base[1][c];
       automatic int unsigned sof = acct_sof[c] - acct_base[2][c];
@@ -824,7 +824,7 @@ module tb;
   initial begin
     port_down = '0;
     link_discard = '0;
-    for (int c = 0; c < UPLINK_CTX_BASE; c++) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       acct_dispatched[c] = 0;
       acct_poison[c] = 0;
       acct_sof[c] = 0;
@@ -895,10 +895,12 @@ module tb;
     acct_mark();
     port_down[8] = 1'b1;
     port_down[3] = 1'b1;
+    port_down[HOST_PORT] = 1'b1;
     dispatch_percent = 50;
     run(5000);
     drain();
-    acct_check("port down", 16'h00C0, '0);
+    acct_check("port down", (NUM_CTX'(1) << HOST_CTX) | (NUM_CTX'(1) << UPLINK_CTX_BASE)
+               | NUM_CTX'('h00C0), '0);
     run(50);
     port_down = '0;
 
@@ -910,7 +912,7 @@ module tb;
     dispatch_percent = 50;
     run(3000);
     drain();
-    acct_check("put-back across a reset", 16'h0030, 16'h0020);
+    acct_check("put-back across a reset", NUM_CTX'('h0030), NUM_CTX'('h0020));
     $display("put-back across a reset: %0d express copies dropped, %0d preemptable pushed back",
              acct_dropped[4] - acct_base[4][4], acct_dispatched[5] - acct_base[0][5]);
     run(50);

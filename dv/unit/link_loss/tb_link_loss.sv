@@ -1,11 +1,13 @@
-// Port-down count of link copies lost in a reset of the link domain, against
-// a model that follows every copy: directed cases from the specification's
-// example and its edge table, then random traffic with resets on every link
+// Port-down count of copies lost in a reset of a port domain, against a model
+// that follows every copy: directed cases from the specification's example
+// and its edge table, then random traffic with resets on every port
 module tb;
 
   timeunit 1ns; timeprecision 1ps;
 
   import ptl_pkg::*;
+
+  localparam int unsigned NUM = NUM_PORTS;
 
   localparam logic [7:0] CODE_SENT = 8'(STATS_TX_FRAMES);
   localparam logic [7:0] CODE_BYTES = 8'(STATS_TX_BYTES);
@@ -14,23 +16,25 @@ module tb;
   localparam logic [7:0] CODE_PORT_DOWN = 8'(STATS_DROP_BASE + DROP_PORT_DOWN);
   localparam logic [7:0] CODE_LATE = 8'(STATS_DROP_BASE + DROP_LATE);
 
-  logic                        clk;
-  logic                        rst_n;
-  logic      [  NUM_LINKS-1:0] port_down;
-  logic      [  NUM_LINKS-1:0] putback_kept;
-  logic      [  NUM_LINKS-1:0] stat_valid;
-  port_evt_t [  NUM_LINKS-1:0] stat_evt;
-  logic      [  NUM_LINKS-1:0] report_valid;
-  port_evt_t [  NUM_LINKS-1:0] report_evt;
-  logic      [2*NUM_LINKS-1:0] egress_handed;
-  logic      [2*NUM_LINKS-1:0] egress_poisoned;
-  logic      [2*NUM_LINKS-1:0] egress_dropped;
-  logic      [2*NUM_LINKS-1:0] egress_poison_open;
-  logic                        count_valid;
-  logic      [           15:0] count_index;
-  logic      [           15:0] count_amount;
+  logic                  clk;
+  logic                  rst_n;
+  logic      [  NUM-1:0] port_down;
+  logic      [  NUM-1:0] putback_kept;
+  logic      [  NUM-1:0] stat_valid;
+  port_evt_t [  NUM-1:0] stat_evt;
+  logic      [  NUM-1:0] report_valid;
+  port_evt_t [  NUM-1:0] report_evt;
+  logic      [2*NUM-1:0] egress_handed;
+  logic      [2*NUM-1:0] egress_poisoned;
+  logic      [2*NUM-1:0] egress_dropped;
+  logic      [2*NUM-1:0] egress_poison_open;
+  logic                  count_valid;
+  logic      [     15:0] count_index;
+  logic      [     15:0] count_amount;
 
-  ptl_link_loss dut (
+  ptl_link_loss #(
+      .NUM(NUM)
+  ) dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .port_down              (port_down),
@@ -57,13 +61,13 @@ module tb;
   // ones first for their report. The link adds counted copies to a lane and
   // sends the lane as one count event.
   int     errors;
-  int     express_open  [NUM_LINKS];
-  int     pre_unreported[NUM_LINKS];
-  int     uncounted     [NUM_LINKS];
-  int     lane          [NUM_LINKS];
-  bit     episode       [NUM_LINKS];
-  longint expected      [NUM_LINKS];
-  longint counted       [NUM_LINKS];
+  int     express_open  [NUM];
+  int     pre_unreported[NUM];
+  int     uncounted     [NUM];
+  int     lane          [NUM];
+  bit     episode       [NUM];
+  longint expected      [NUM];
+  longint counted       [NUM];
 
   // Port-down counts seen at the output
   always @(posedge clk) begin
@@ -78,7 +82,7 @@ module tb;
     egress_handed   = '0;
     egress_poisoned = '0;
     egress_dropped  = '0;
-    for (int l = 0; l < NUM_LINKS; l++) begin
+    for (int l = 0; l < NUM; l++) begin
       stat_evt[l]   = '0;
       report_evt[l] = '0;
     end
@@ -163,7 +167,7 @@ module tb;
 
   task automatic compare(input string label);
     settle();
-    for (int l = 0; l < NUM_LINKS; l++) begin
+    for (int l = 0; l < NUM; l++) begin
       if (counted[l] != expected[l]) begin
         errors++;
         $error("%s: link %0d counted %0d port-down drops, expected %0d", label, l, counted[l],
@@ -174,7 +178,7 @@ module tb;
 
   int choice;
   int resets;
-  int down_left[NUM_LINKS];
+  int down_left[NUM];
 
   initial begin
     errors             = 0;
@@ -184,7 +188,7 @@ module tb;
     putback_kept       = '0;
     egress_poison_open = '0;
     idle();
-    for (int l = 0; l < NUM_LINKS; l++) begin
+    for (int l = 0; l < NUM; l++) begin
       express_open[l]   = 0;
       pre_unreported[l] = 0;
       uncounted[l]      = 0;
@@ -298,10 +302,46 @@ module tb;
     step();
     compare("reader drops");
 
+    // Uplink: A sent with its count still in the crossing, B in progress,
+    // C handed, D poisoned and E discarded for its window with its count
+    // taken. A, B and C are lost.
+    for (int k = 0; k < 5; k++) begin
+      hand(NUM_LINKS, 1'b1);
+      step();
+    end
+    link_counts(NUM_LINKS);
+    send_lane(NUM_LINKS, CODE_LATE);
+    step();
+    egress_poisoned[2*NUM_LINKS] = 1'b1;
+    express_open[NUM_LINKS]--;
+    step();
+    link_counts(NUM_LINKS);
+    step();
+    reset_link(NUM_LINKS, 6);
+    compare("uplink");
+
+    // Host port: one copy counted as sent, one in progress, and one dropped
+    // by the reader while the crossing is in reset
+    hand(HOST_PORT, 1'b1);
+    step();
+    hand(HOST_PORT, 1'b1);
+    step();
+    link_counts(HOST_PORT);
+    send_lane(HOST_PORT, CODE_SENT);
+    step();
+    reset_start(HOST_PORT);
+    step();
+    egress_dropped[2*HOST_PORT] = 1'b1;
+    expected[HOST_PORT]++;
+    repeat (6) step();
+    reset_end(HOST_PORT);
+    step();
+    compare("host port");
+
     // Random traffic
-    for (int l = 0; l < NUM_LINKS; l++) down_left[l] = 0;
+    for (int l = 0; l < NUM; l++) down_left[l] = 0;
     for (int cycle = 0; cycle < 40000; cycle++) begin
-      for (int l = 0; l < NUM_LINKS; l++) begin
+      for (int l = 0; l < NUM; l++) begin
         choice = $urandom_range(999);
         if (down_left[l] > 1) begin
           down_left[l]--;
@@ -319,13 +359,15 @@ module tb;
         end
         if (choice < 60) begin
           hand(l, 1'b1);
-        end else if (choice < 110 && pre_unreported[l] < 16 && (!episode[l] || choice < 65)) begin
+        end else if (choice < 110 && l < NUM_LINKS && pre_unreported[l] < 16
+                     && (!episode[l] || choice < 65)) begin
           hand(l, 1'b0);
         end else if (choice < 200) begin
           link_counts(l);
         end else if (choice < 260 && lane[l] > 0) begin
+          // An uplink or the host port sends no replaced-copy count
           case ($urandom_range(
-              3
+              (l < NUM_LINKS) ? 3 : 2
           ))
             0: send_lane(l, CODE_SENT);
             1: send_lane(l, CODE_PORT_DOWN);
@@ -338,7 +380,7 @@ module tb;
           egress_poisoned[2*l] = 1'b1;
           express_open[l]--;
         end else if (choice < 335) begin
-          egress_dropped[2*l+$urandom_range(1)] = 1'b1;
+          egress_dropped[2*l+((l<NUM_LINKS)?$urandom_range(1) : 0)] = 1'b1;
           expected[l]++;
         end else if (choice < 338) begin
           // A report may arrive in the cycle the reset is seen, and is ignored
@@ -350,7 +392,7 @@ module tb;
       end
       step();
     end
-    for (int l = 0; l < NUM_LINKS; l++) begin
+    for (int l = 0; l < NUM; l++) begin
       if (port_down[l]) reset_end(l);
     end
     // Copies still held are not counted without a reset
