@@ -499,6 +499,8 @@ The link, and not the core, counts the copies of both its contexts, because only
    * - A link frame of it replaced by an abort after an uncorrectable replay RAM word
      - Nothing, neither sent nor a drop. ``ERR_REPLAY_ECC`` reports it.
 
+A poisoned copy is counted as ``DROP_POISON`` only when the link ends it with ``K_ABORT``, and then by the core alone. A poisoned copy that the link puts back, or discards after a put-back, is not counted then, because it returns to its queue and is read again, so it is counted once when it ends after a later dispatch. A poisoned preemptable copy lost with the link is counted by the link as ``DROP_PORT_DOWN`` as in the table, and not as poisoned. The core therefore counts the poison of a preemptable copy when the scheduler takes the copy's ``EVT_DONE`` with ``code`` 0, and that of an express copy, which is never put back, when the egress reader finds the uncorrectable cell. For example, a poisoned preemptable copy that is aborted at its gate close, put back and sent again in a later window adds 1 to ``DROP_POISON`` when the link reports its second attempt done, and nothing at its put-back.
+
 A copy cut by the loss of the link is lost even if the link resumes with kept state, because the cut ends its packet at the peer. Its link frames that were sent before the loss are replayed and acknowledged as usual, and they count toward nothing. A copy whose last link frame was cut in its CRC or terminator has sent all its payload and is recorded whole (see Init and re-sync), so it is counted as sent once that frame is acknowledged, or as ``DROP_PORT_DOWN`` at a re-sync without state. For example, a 600-byte copy goes as link frames of 256, 256 and 88 bytes. If the link goes down while the second frame is on the wire, the copy is one port-down drop, whatever the re-sync decides. If it goes down after the third frame's terminator and before its ack, the copy is counted as sent after a kept-state resume and as one port-down drop after a re-sync without state.
 
 A copy with a replaced link frame is not counted because the link cannot know its fate. If the endpoint had accepted the original frame before the replay, it discards the substitute as a duplicate and can still receive the copy whole. If it had not, the abort drops the packet there. So the copy is counted neither as sent, even when its later link frames are acknowledged, nor as a drop, and ``ERR_REPLAY_ECC`` is its only report. A re-sync without state while a later link frame of the copy, its last, is still unacknowledged counts it as ``DROP_PORT_DOWN`` as in the table.
@@ -509,7 +511,7 @@ A reset of the link's domain loses everything the link holds: the copies in its 
 
 * The core takes a copy count of the link (64p + 2, 64p + 20, ``DROP_PORT_DOWN`` or ``DROP_LATE``) from the event crossing. The count accounts for as many copies as its amount.
 * The scheduler takes the copy's ``EVT_PUTBACK`` as a report (see Put-back under Scheduling and gating).
-* The egress reader finds a cell of the copy uncorrectable. The core then counts the copy as ``DROP_POISON``, and the link counts nothing for it.
+* The core counts the copy as ``DROP_POISON`` (see above), for an express copy when the egress reader finds its uncorrectable cell and for a preemptable copy when the scheduler takes its ``EVT_DONE`` with ``code`` 0. The link counts nothing for it.
 
 When the core sees the crossing in reset, it adds that number to the port's ``DROP_PORT_DOWN`` counter and starts again from zero. It leaves out the handed copies of a put-back that the scheduler pushes back, because they return to their queues and are counted when they are sent or flushed. The copies that the egress reader drops while the crossing is in reset never reach the link, and the core counts each of them as ``DROP_PORT_DOWN`` when the reader has read it out, again unless the scheduler pushes it back. So every copy handed to a link is counted exactly once at the port, by the link or by the core. The cases at the edges are settled as follows.
 
@@ -526,9 +528,11 @@ When the core sees the crossing in reset, it adds that number to the port's ``DR
    * - A put-back whose first ``EVT_PUTBACK`` the scheduler has taken
      - Its copies are pushed back and not counted, whether they were handed, reported or still in the reader.
    * - A copy whose metadata word entered the crossing and whose last word had not
-     - Handed, so it is counted as ``DROP_PORT_DOWN`` by the core at the reset, unless the reader had already counted it as ``DROP_POISON``. A poisoned cell that the reader finds after the reset no longer counts.
+     - Handed, so it is counted as ``DROP_PORT_DOWN`` by the core at the reset, unless it is an express copy that the reader had already counted as ``DROP_POISON``. A poisoned cell that the reader finds after the reset no longer counts.
+   * - A poisoned preemptable copy whose ``EVT_DONE`` the scheduler had not taken
+     - ``DROP_PORT_DOWN``, counted by the core at the reset like any other handed copy, or nothing if the scheduler pushes it back.
    * - A copy the egress reader drops whole because the crossing is in reset
-     - ``DROP_PORT_DOWN``, counted by the core. A poisoned one is counted only as ``DROP_POISON``.
+     - ``DROP_PORT_DOWN``, counted by the core. A poisoned one is counted only as ``DROP_POISON``, and one that the scheduler pushes back is not counted.
    * - A core reset
      - Nothing. Statistics restart from zero, and the core's number of handed copies with them.
 
