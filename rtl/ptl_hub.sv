@@ -522,6 +522,7 @@ module ptl_hub
   logic      [  NUM_CTX-1:0]      egress_events_poisoned;
   logic      [  NUM_CTX-1:0]      egress_events_dropped;
   logic      [  NUM_CTX-1:0]      egress_events_poison_open;
+  logic      [  NUM_CTX-1:0]      egress_events_poison_dropped;
 
   ptl_port_events u_port_events (
       .clk                      (core_clk),
@@ -549,6 +550,7 @@ module ptl_hub
       .egress_events_poisoned   (egress_events_poisoned),
       .egress_events_dropped    (egress_events_dropped),
       .egress_events_poison_open(egress_events_poison_open),
+      .egress_events_poison_dropped(egress_events_poison_dropped),
       .events_stats_loss_valid  (events_stats_loss_valid),
       .events_stats_loss_index  (events_stats_loss_index),
       .events_stats_loss_amount (events_stats_loss_amount),
@@ -1118,6 +1120,7 @@ module ptl_hub
       .egress_events_poisoned     (egress_events_poisoned),
       .egress_events_dropped      (egress_events_dropped),
       .egress_events_poison_open  (egress_events_poison_open),
+      .egress_events_poison_dropped(egress_events_poison_dropped),
       .egress_xing_valid          (egress_xing_valid),
       .egress_xing_word           (egress_xing_word),
       .xing_egress_ready          (xing_egress_ready),

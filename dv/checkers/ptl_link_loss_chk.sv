@@ -28,10 +28,12 @@ module ptl_link_loss_chk
   endclocking
   default disable iff (!rst_n);
 
-  // Counts go only to the port-down counters of the ports, and never empty
+  // Counts go only to the port-down and poison counters of the ports, and
+  // never empty
   count_target :
   assert property (loss_stats_count_valid |->
-                   (loss_stats_count_index[5:0] == 6'(STATS_DROP_BASE + 32'(DROP_PORT_DOWN)))
+                   ((loss_stats_count_index[5:0] == 6'(STATS_DROP_BASE + 32'(DROP_PORT_DOWN)))
+                      || (loss_stats_count_index[5:0] == 6'(STATS_DROP_BASE + 32'(DROP_POISON))))
                    && (32'(loss_stats_count_index[15:6]) < NUM)
                    && (loss_stats_count_amount != '0))
   else

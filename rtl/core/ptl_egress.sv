@@ -68,6 +68,7 @@ module ptl_egress
     output logic [NUM_CTX-1:0] egress_events_poisoned,
     output logic [NUM_CTX-1:0] egress_events_dropped,
     output logic [NUM_CTX-1:0] egress_events_poison_open,
+    output logic [NUM_CTX-1:0] egress_events_poison_dropped,
 
     // Port FIFOs
     output logic   [NUM_CTX-1:0]             egress_xing_valid,
@@ -426,18 +427,23 @@ module ptl_egress
   // Copy accounting. A copy is handed once its metadata word enters the
   // crossing. A poisoned copy is counted by the core, so the port counts
   // nothing for it. A copy of a put-back that the scheduler carries across a
-  // reset goes back to its queue and is left out.
+  // reset goes back to its queue and is left out. A poisoned copy of a held
+  // context can still be put back and read again, so its poison is counted
+  // on its report, or here once it is dropped whole.
   logic [NUM_CTX-1:0] handed_now;
   logic [NUM_CTX-1:0] handed_copy;
   logic [NUM_CTX-1:0] handed_any;
   logic [NUM_CTX-1:0] poisoned_copy;
   logic [NUM_CTX-1:0] pushed_back;
+  logic [NUM_CTX-1:0] held_mask;
   logic [NUM_CTX-1:0] poison_counted;
 
   always_comb begin
     pushed_back = '0;
+    held_mask   = '0;
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
       pushed_back[2*l+1] = PUTBACK && sched_egress_link_discard[l];
+      held_mask[2*l+1]   = PUTBACK;
     end
 
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -447,14 +453,14 @@ module ptl_egress
     end
 
     // A handed copy cut by a reset is already a port-down drop
-    poison_counted = poison_valid;
+    poison_counted = poison_valid & ~held_mask;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       if (handed_any[c] && fetch_discarded[c]) poison_counted[c] = 1'b0;
     end
   end
 
   // A handed copy known to be poisoned is left out of the port-down count
-  assign egress_events_poison_open = handed_copy & poisoned_copy;
+  assign egress_events_poison_open = handed_copy & poisoned_copy & ~held_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -463,6 +469,7 @@ module ptl_egress
       egress_events_handed   <= '0;
       egress_events_poisoned <= '0;
       egress_events_dropped  <= '0;
+      egress_events_poison_dropped <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         if (fetch_done[c]) begin
@@ -483,6 +490,9 @@ module ptl_egress
                                      && poisoned_copy[c];
         egress_events_dropped[c] <= fetch_done[c] && !handed_any[c] && fetch_discarded[c]
                                     && !poisoned_copy[c] && !pushed_back[c];
+        egress_events_poison_dropped[c] <= held_mask[c] && fetch_done[c] && !handed_any[c]
+                                           && fetch_discarded[c] && poisoned_copy[c]
+                                           && !pushed_back[c];
       end
     end
   end

@@ -46,6 +46,7 @@ module ptl_port_events
     input  logic [  NUM_CTX-1:0] egress_events_poisoned,
     input  logic [  NUM_CTX-1:0] egress_events_dropped,
     input  logic [  NUM_CTX-1:0] egress_events_poison_open,
+    input  logic [  NUM_CTX-1:0] egress_events_poison_dropped,
     output logic                 events_stats_loss_valid,
     output logic [         15:0] events_stats_loss_index,
     output logic [         15:0] events_stats_loss_amount,
@@ -338,6 +339,7 @@ module ptl_port_events
   logic      [2*NUM_PORTS-1:0] loss_poisoned;
   logic      [2*NUM_PORTS-1:0] loss_dropped;
   logic      [2*NUM_PORTS-1:0] loss_poison_open;
+  logic      [2*NUM_PORTS-1:0] loss_poison_dropped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,13 +359,14 @@ module ptl_port_events
   end
 
   always_comb begin
-    loss_kept        = '0;
-    report_valid     = '0;
-    report_evt       = '0;
-    loss_handed      = '0;
-    loss_poisoned    = '0;
-    loss_dropped     = '0;
-    loss_poison_open = '0;
+    loss_kept           = '0;
+    report_valid        = '0;
+    report_evt          = '0;
+    loss_handed         = '0;
+    loss_poisoned       = '0;
+    loss_dropped        = '0;
+    loss_poison_open    = '0;
+    loss_poison_dropped = '0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       loss_down[p] = !xing_core_port_up[p];
     end
@@ -375,10 +378,11 @@ module ptl_port_events
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       for (int unsigned e = 0; e < 2; e++) begin
         if ((p < NUM_LINKS) || (e == 0)) begin
-          loss_handed[2*p+e]      = egress_events_handed[ctx_of(p, e==0)];
-          loss_poisoned[2*p+e]    = egress_events_poisoned[ctx_of(p, e==0)];
-          loss_dropped[2*p+e]     = egress_events_dropped[ctx_of(p, e==0)];
-          loss_poison_open[2*p+e] = egress_events_poison_open[ctx_of(p, e==0)];
+          loss_handed[2*p+e]         = egress_events_handed[ctx_of(p, e==0)];
+          loss_poisoned[2*p+e]       = egress_events_poisoned[ctx_of(p, e==0)];
+          loss_dropped[2*p+e]        = egress_events_dropped[ctx_of(p, e==0)];
+          loss_poison_open[2*p+e]    = egress_events_poison_open[ctx_of(p, e==0)];
+          loss_poison_dropped[2*p+e] = egress_events_poison_dropped[ctx_of(p, e==0)];
         end
       end
     end
@@ -399,6 +403,7 @@ module ptl_port_events
       .egress_poisoned        (loss_poisoned),
       .egress_dropped         (loss_dropped),
       .egress_poison_open     (loss_poison_open),
+      .egress_poison_dropped  (loss_poison_dropped),
       .loss_stats_count_valid (events_stats_loss_valid),
       .loss_stats_count_index (events_stats_loss_index),
       .loss_stats_count_amount(events_stats_loss_amount)
