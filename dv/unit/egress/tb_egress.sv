@@ -59,6 +59,7 @@ module tb;
   logic      [    NUM_CTX-1:0]           events_handed;
   logic      [    NUM_CTX-1:0]           events_poisoned;
   logic      [    NUM_CTX-1:0]           events_dropped;
+  logic      [    NUM_CTX-1:0]           events_poison_dropped;
 
   // Reads ahead as in the hub, which suits the cell latency of the model
   ptl_egress #(
@@ -100,6 +101,7 @@ module tb;
       .egress_events_handed       (events_handed),
       .egress_events_poisoned     (events_poisoned),
       .egress_events_dropped      (events_dropped),
+      .egress_events_poison_dropped(events_poison_dropped),
       .egress_xing_valid          (xing_valid),
       .egress_xing_word           (xing_word),
       .xing_egress_ready          (xing_ready),
@@ -163,6 +165,8 @@ module tb;
   int unsigned     flushes_seen = 0;
   int unsigned     poisoned_expected = 0;
   int unsigned     poisoned_seen = 0;
+  int unsigned     held_poison_expected = 0;
+  int unsigned     held_poison_seen = 0;
   int unsigned     cell_errors_expected = 0;
   int unsigned     cell_errors_seen = 0;
   int unsigned     desc_errors_seen = 0;
@@ -307,7 +311,9 @@ module tb;
         cp.poison = chain_poisoned(dispatch.entry);
         cp.silent = port_down[port_of_ctx(int'(dispatch.ctx))];
         cp.dispatch_cycle = cycle;
-        if (cp.poison) poisoned_expected++;
+        // The poison of a held copy is counted on its report instead
+        if (cp.poison && !held_ctx(int'(dispatch.ctx))) poisoned_expected++;
+        if (cp.poison && held_ctx(int'(dispatch.ctx))) held_poison_expected++;
         ctx_copies[dispatch.ctx].push_back(cp);
         if (held_ctx(int'(dispatch.ctx))) begin
           held_copies[dispatch.ctx/2].push_back(dispatch);
@@ -497,6 +503,13 @@ module tb;
       if (drop_valid) begin
         if (drop.reason !== DROP_POISON) fail("drop reason");
         poisoned_seen++;
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (events_poisoned[c] && held_ctx(c)) held_poison_seen++;
+        if (events_poison_dropped[c]) begin
+          if (!held_ctx(c)) fail($sformatf("context %0d reports a poisoned drop", c));
+          held_poison_seen++;
+        end
       end
       if (cell_err_valid) begin
         if (cell_err.kind !== ERR_CELL_ECC) fail("cell error kind");
@@ -896,9 +909,11 @@ module tb;
     port_down[8] = 1'b1;
     port_down[3] = 1'b1;
     port_down[HOST_PORT] = 1'b1;
+    fatal_percent = 20;
     dispatch_percent = 50;
     run(5000);
     drain();
+    fatal_percent = 0;
     acct_check("port down", (NUM_CTX'(1) << HOST_CTX) | (NUM_CTX'(1) << UPLINK_CTX_BASE)
                | NUM_CTX'('h00C0), '0);
     run(50);
@@ -1034,6 +1049,10 @@ module tb;
 
     if (poisoned_seen != poisoned_expected) begin
       fail($sformatf("poison drops %0d, expected %0d", poisoned_seen, poisoned_expected));
+    end
+    if (held_poison_seen != held_poison_expected) begin
+      fail($sformatf("held poisoned copies %0d, expected %0d", held_poison_seen,
+                     held_poison_expected));
     end
     if (cell_errors_seen != cell_errors_expected) begin
       fail($sformatf("cell errors %0d, expected %0d", cell_errors_seen, cell_errors_expected));

@@ -28,6 +28,7 @@ module tb;
   logic      [2*NUM-1:0] egress_poisoned;
   logic      [2*NUM-1:0] egress_dropped;
   logic      [2*NUM-1:0] egress_poison_open;
+  logic      [2*NUM-1:0] egress_poison_dropped;
   logic                  count_valid;
   logic      [     15:0] count_index;
   logic      [     15:0] count_amount;
@@ -47,6 +48,7 @@ module tb;
       .egress_poisoned        (egress_poisoned),
       .egress_dropped         (egress_dropped),
       .egress_poison_open     (egress_poison_open),
+      .egress_poison_dropped  (egress_poison_dropped),
       .loss_stats_count_valid (count_valid),
       .loss_stats_count_index (count_index),
       .loss_stats_count_amount(count_amount)
@@ -61,27 +63,34 @@ module tb;
   // ones first for their report. The link adds counted copies to a lane and
   // sends the lane as one count event.
   int     errors;
-  int     express_open  [NUM];
-  int     pre_unreported[NUM];
-  int     uncounted     [NUM];
-  int     lane          [NUM];
-  bit     episode       [NUM];
-  longint expected      [NUM];
-  longint counted       [NUM];
+  int     express_open   [NUM];
+  int     pre_unreported [NUM];
+  int     uncounted      [NUM];
+  int     lane           [NUM];
+  bit     episode        [NUM];
+  longint expected       [NUM];
+  longint counted        [NUM];
+  longint poison_expected[NUM];
+  longint poison_counted [NUM];
 
   // Port-down counts seen at the output
   always @(posedge clk) begin
     if (rst_n && count_valid) begin
-      counted[count_index[15:6]] += count_amount;
+      if (count_index[5:0] == 6'(STATS_DROP_BASE + DROP_POISON)) begin
+        poison_counted[count_index[15:6]] += count_amount;
+      end else begin
+        counted[count_index[15:6]] += count_amount;
+      end
     end
   end
 
   task automatic idle();
-    stat_valid      = '0;
-    report_valid    = '0;
-    egress_handed   = '0;
-    egress_poisoned = '0;
-    egress_dropped  = '0;
+    stat_valid            = '0;
+    report_valid          = '0;
+    egress_handed         = '0;
+    egress_poisoned       = '0;
+    egress_dropped        = '0;
+    egress_poison_dropped = '0;
     for (int l = 0; l < NUM; l++) begin
       stat_evt[l]   = '0;
       report_evt[l] = '0;
@@ -173,6 +182,11 @@ module tb;
         $error("%s: link %0d counted %0d port-down drops, expected %0d", label, l, counted[l],
                expected[l]);
       end
+      if (poison_counted[l] != poison_expected[l]) begin
+        errors++;
+        $error("%s: link %0d counted %0d poisoned copies, expected %0d", label, l,
+               poison_counted[l], poison_expected[l]);
+      end
     end
   endtask
 
@@ -189,13 +203,15 @@ module tb;
     egress_poison_open = '0;
     idle();
     for (int l = 0; l < NUM; l++) begin
-      express_open[l]   = 0;
-      pre_unreported[l] = 0;
-      uncounted[l]      = 0;
-      lane[l]           = 0;
-      episode[l]        = 1'b0;
-      expected[l]       = 0;
-      counted[l]        = 0;
+      express_open[l]    = 0;
+      pre_unreported[l]  = 0;
+      uncounted[l]       = 0;
+      lane[l]            = 0;
+      episode[l]         = 1'b0;
+      expected[l]        = 0;
+      counted[l]         = 0;
+      poison_expected[l] = 0;
+      poison_counted[l]  = 0;
     end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -292,6 +308,57 @@ module tb;
     reset_link(6, 6);
     egress_poison_open = '0;
     compare("poisoned in progress");
+
+    // A poisoned preemptable copy put back is not counted, and is counted
+    // once as poisoned when it ends after its next dispatch. A copy of one
+    // word is handed with its poisoned end.
+    hand(7, 1'b0);
+    step();
+    egress_poisoned[15] = 1'b1;
+    step();
+    repeat (3) step();
+    report(7, 1'b1);
+    step();
+    episode[7] = 1'b0;
+    hand(7, 1'b0);
+    egress_poisoned[15] = 1'b1;
+    step();
+    repeat (3) step();
+    report(7, 1'b0);
+    uncounted[7]--;
+    poison_expected[7]++;
+    step();
+    hand(7, 1'b0);
+    step();
+    reset_link(7, 6);
+    compare("poisoned copy put back");
+
+    // A poisoned preemptable copy lost with the link is counted by the link
+    // as port-down, and one dropped whole during a reset as poisoned
+    hand(5, 1'b0);
+    step();
+    egress_poisoned[11] = 1'b1;
+    step();
+    hand(5, 1'b0);
+    step();
+    repeat (3) step();
+    report(5, 1'b0);
+    report_evt[5].code = DONE_LOST;
+    step();
+    report(5, 1'b0);
+    step();
+    link_counts(5);
+    link_counts(5);
+    send_lane(5, CODE_PORT_DOWN);
+    step();
+    reset_start(5);
+    step();
+    egress_poison_dropped[11] = 1'b1;
+    poison_expected[5]++;
+    repeat (6) step();
+    reset_end(5);
+    step();
+    compare("poisoned copy lost with the link");
 
     // Reader drops count at once, on several links in one cycle
     egress_dropped[8]  = 1'b1;
