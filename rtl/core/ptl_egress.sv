@@ -145,7 +145,7 @@ module ptl_egress
 
   // Dispatch routing. The room flags are padded with zeros to every value of
   // ctx_t, so a context number past the last one reads as no room.
-  logic [CTX_SPAN-1:0] dispatch_room_padded;
+  logic      [ CTX_SPAN-1:0] dispatch_room_padded;
 
   assign dispatch_room_padded = CTX_SPAN'(dispatch_room);
   assign egress_sched_dispatch_ready = dispatch_room_padded[sched_egress_dispatch.ctx];
@@ -392,7 +392,7 @@ module ptl_egress
   // Fetch ends of the preemptable link contexts go to the put-back store
   always_comb begin
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
-      egress_sched_fetch_valid[l]     = PUTBACK && fetch_done[2*l+1];
+      egress_sched_fetch_valid[l]   = PUTBACK && fetch_done[2*l+1];
       egress_sched_fetch_dropped[l] = fetch_discarded[2*l+1];
     end
   end
@@ -464,11 +464,11 @@ module ptl_egress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      handed_copy            <= '0;
-      poisoned_copy          <= '0;
-      egress_events_handed   <= '0;
-      egress_events_poisoned <= '0;
-      egress_events_dropped  <= '0;
+      handed_copy                  <= '0;
+      poisoned_copy                <= '0;
+      egress_events_handed         <= '0;
+      egress_events_poisoned       <= '0;
+      egress_events_dropped        <= '0;
       egress_events_poison_dropped <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CTX; c++) begin

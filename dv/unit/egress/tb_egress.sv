@@ -56,62 +56,62 @@ module tb;
   logic      [NUM_LINKS-1:0]             fetched_valid;
   logic      [NUM_LINKS-1:0]             fetched_discarded;
   logic      [NUM_LINKS-1:0]             link_discard;
-  logic      [    NUM_CTX-1:0]           events_handed;
-  logic      [    NUM_CTX-1:0]           events_poisoned;
-  logic      [    NUM_CTX-1:0]           events_dropped;
-  logic      [    NUM_CTX-1:0]           events_poison_dropped;
+  logic      [  NUM_CTX-1:0]             events_handed;
+  logic      [  NUM_CTX-1:0]             events_poisoned;
+  logic      [  NUM_CTX-1:0]             events_dropped;
+  logic      [  NUM_CTX-1:0]             events_poison_dropped;
 
   // Reads ahead as in the hub, which suits the cell latency of the model
   ptl_egress #(
       .FREE_W     (FREE_W),
       .EARLY_WORDS(6)
   ) dut (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .core_egress_port_down      (port_down),
-      .sched_egress_link_discard  (link_discard),
-      .sched_egress_dispatch_valid(dispatch_valid),
-      .sched_egress_dispatch      (dispatch),
-      .egress_sched_dispatch_ready(dispatch_ready),
-      .egress_sched_ctx_ready     (ctx_ready),
-      .egress_bufmgr_descrd_valid (descrd_valid),
-      .egress_bufmgr_descrd_idx   (descrd_idx),
-      .egress_bufmgr_descrd_tag   (descrd_tag),
-      .bufmgr_egress_descrd_ready (descrd_ready),
-      .bufmgr_egress_desc_valid   (desc_valid),
-      .bufmgr_egress_desc         (desc),
-      .bufmgr_egress_desc_tag     (desc_tag),
-      .bufmgr_egress_desc_fatal   (desc_fatal),
-      .egress_bufmgr_cellrd_valid (cellrd_valid),
-      .egress_bufmgr_cellrd       (cellrd),
-      .bufmgr_egress_cellrd_ready (cellrd_ready),
-      .bufmgr_egress_cellrsp_valid(cellrsp_valid),
-      .bufmgr_egress_cellrsp      (cellrsp),
-      .egress_bufmgr_release_valid(release_valid),
-      .egress_bufmgr_release      (release_out),
-      .bufmgr_egress_release_ready(release_ready),
-      .eqm_egress_flush_valid     (flush_valid),
-      .eqm_egress_flush           (flush),
-      .egress_eqm_flush_ready     (flush_ready),
-      .sched_egress_release_valid (sched_release_valid),
-      .sched_egress_release       (sched_release),
-      .egress_sched_release_ready (sched_release_ready),
-      .egress_sched_fetch_valid   (fetched_valid),
-      .egress_sched_fetch_dropped (fetched_discarded),
-      .egress_events_handed       (events_handed),
-      .egress_events_poisoned     (events_poisoned),
-      .egress_events_dropped      (events_dropped),
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .core_egress_port_down       (port_down),
+      .sched_egress_link_discard   (link_discard),
+      .sched_egress_dispatch_valid (dispatch_valid),
+      .sched_egress_dispatch       (dispatch),
+      .egress_sched_dispatch_ready (dispatch_ready),
+      .egress_sched_ctx_ready      (ctx_ready),
+      .egress_bufmgr_descrd_valid  (descrd_valid),
+      .egress_bufmgr_descrd_idx    (descrd_idx),
+      .egress_bufmgr_descrd_tag    (descrd_tag),
+      .bufmgr_egress_descrd_ready  (descrd_ready),
+      .bufmgr_egress_desc_valid    (desc_valid),
+      .bufmgr_egress_desc          (desc),
+      .bufmgr_egress_desc_tag      (desc_tag),
+      .bufmgr_egress_desc_fatal    (desc_fatal),
+      .egress_bufmgr_cellrd_valid  (cellrd_valid),
+      .egress_bufmgr_cellrd        (cellrd),
+      .bufmgr_egress_cellrd_ready  (cellrd_ready),
+      .bufmgr_egress_cellrsp_valid (cellrsp_valid),
+      .bufmgr_egress_cellrsp       (cellrsp),
+      .egress_bufmgr_release_valid (release_valid),
+      .egress_bufmgr_release       (release_out),
+      .bufmgr_egress_release_ready (release_ready),
+      .eqm_egress_flush_valid      (flush_valid),
+      .eqm_egress_flush            (flush),
+      .egress_eqm_flush_ready      (flush_ready),
+      .sched_egress_release_valid  (sched_release_valid),
+      .sched_egress_release        (sched_release),
+      .egress_sched_release_ready  (sched_release_ready),
+      .egress_sched_fetch_valid    (fetched_valid),
+      .egress_sched_fetch_dropped  (fetched_discarded),
+      .egress_events_handed        (events_handed),
+      .egress_events_poisoned      (events_poisoned),
+      .egress_events_dropped       (events_dropped),
       .egress_events_poison_dropped(events_poison_dropped),
-      .egress_xing_valid          (xing_valid),
-      .egress_xing_word           (xing_word),
-      .xing_egress_ready          (xing_ready),
-      .xing_egress_free           (xing_free),
-      .egress_stats_drop_valid    (drop_valid),
-      .egress_stats_drop          (drop),
-      .egress_irq_cell_err_valid  (cell_err_valid),
-      .egress_irq_cell_err        (cell_err),
-      .egress_irq_desc_err_valid  (desc_err_valid),
-      .egress_irq_desc_err        (desc_err)
+      .egress_xing_valid           (xing_valid),
+      .egress_xing_word            (xing_word),
+      .xing_egress_ready           (xing_ready),
+      .xing_egress_free            (xing_free),
+      .egress_stats_drop_valid     (drop_valid),
+      .egress_stats_drop           (drop),
+      .egress_irq_cell_err_valid   (cell_err_valid),
+      .egress_irq_cell_err         (cell_err),
+      .egress_irq_desc_err_valid   (desc_err_valid),
+      .egress_irq_desc_err         (desc_err)
   );
 
   function automatic port_t port_of_ctx(input int c);
@@ -710,7 +710,9 @@ module tb;
       automatic int unsigned dropped = acct_dropped[c] - acct_base[4][c];
       automatic int unsigned poisoned = acct_poisoned[c] - acct_base[5][c];
       automatic int unsigned want_handed = down_ctx[c] ? 0 : dispatched;
-      automatic int unsigned want_dropped = (down_ctx[c] && !pushed_ctx[c]) ? dispatched - poison : 0;
+      automatic
+      int unsigned
+      want_dropped = (down_ctx[c] && !pushed_ctx[c]) ? dispatched - poison : 0;
       automatic int unsigned want_poisoned = down_ctx[c] ? 0 : poison;
       if (handed != sof || handed != want_handed || dropped != want_dropped
           || poisoned != want_poisoned) begin
@@ -914,8 +916,8 @@ module tb;
     run(5000);
     drain();
     fatal_percent = 0;
-    acct_check("port down", (NUM_CTX'(1) << HOST_CTX) | (NUM_CTX'(1) << UPLINK_CTX_BASE)
-               | NUM_CTX'('h00C0), '0);
+    acct_check("port down",
+               (NUM_CTX'(1) << HOST_CTX) | (NUM_CTX'(1) << UPLINK_CTX_BASE) | NUM_CTX'('h00C0), '0);
     run(50);
     port_down = '0;
 
@@ -1051,8 +1053,8 @@ module tb;
       fail($sformatf("poison drops %0d, expected %0d", poisoned_seen, poisoned_expected));
     end
     if (held_poison_seen != held_poison_expected) begin
-      fail($sformatf("held poisoned copies %0d, expected %0d", held_poison_seen,
-                     held_poison_expected));
+      fail($sformatf(
+           "held poisoned copies %0d, expected %0d", held_poison_seen, held_poison_expected));
     end
     if (cell_errors_seen != cell_errors_expected) begin
       fail($sformatf("cell errors %0d, expected %0d", cell_errors_seen, cell_errors_expected));
