@@ -29,7 +29,8 @@ module ptl_egress_chk
     input logic      [  NUM_CTX-1:0] handed_any,
     input logic      [  NUM_CTX-1:0] egress_events_handed,
     input logic      [  NUM_CTX-1:0] egress_events_poisoned,
-    input logic      [  NUM_CTX-1:0] egress_events_dropped
+    input logic      [  NUM_CTX-1:0] egress_events_dropped,
+    input logic      [  NUM_CTX-1:0] egress_events_poison_dropped
 );
 
   default clocking cb @(posedge clk);
@@ -114,6 +115,14 @@ module ptl_egress_chk
     end_after_fetch :
     assert property (egress_events_dropped[c] || egress_events_poisoned[c] |-> $past(fetch_done[c]))
     else $error("ptl_egress_chk: context %0d copy end reported without its last word", c);
+
+    poison_dropped_alone :
+    assert property (egress_events_poison_dropped[c] |-> $past(
+        fetch_done[c]
+    ) && !egress_events_dropped[c] && $past(
+        !handed_any[c]
+    ))
+    else $error("ptl_egress_chk: context %0d poisoned drop reported with another end", c);
 
     dropped_not_handed :
     assert property (egress_events_dropped[c] |-> !egress_events_poisoned[c] && $past(

@@ -6,22 +6,23 @@ module ptl_link_loss_chk
     parameter int unsigned HELD_W = 16,
     parameter int unsigned KEPT_W = 6
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic      [  NUM-1:0]             port_down,
-    input logic      [  NUM-1:0]             down_q,
-    input logic      [  NUM-1:0]             down_edge,
-    input logic      [  NUM-1:0]             flush_q,
-    input logic      [  NUM-1:0]             report_valid,
-    input port_evt_t [  NUM-1:0]             report_evt,
-    input logic      [2*NUM-1:0]             egress_handed,
-    input logic      [2*NUM-1:0]             egress_poisoned,
-    input logic      [  NUM-1:0][HELD_W-1:0] held,
-    input logic      [  NUM-1:0][KEPT_W-1:0] kept,
-    input logic      [  NUM-1:0][HELD_W-1:0] waiting,
-    input logic                              loss_stats_count_valid,
-    input logic      [     15:0]             loss_stats_count_index,
-    input logic      [     15:0]             loss_stats_count_amount
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic      [  NUM-1:0]                  port_down,
+    input logic      [  NUM-1:0]                  down_q,
+    input logic      [  NUM-1:0]                  down_edge,
+    input logic      [  NUM-1:0]                  flush_q,
+    input logic      [  NUM-1:0]                  report_valid,
+    input port_evt_t [  NUM-1:0]                  report_evt,
+    input logic      [2*NUM-1:0]                  egress_handed,
+    input logic      [2*NUM-1:0]                  egress_poisoned,
+    input logic      [  NUM-1:0][     HELD_W-1:0] held,
+    input logic      [  NUM-1:0][     KEPT_W-1:0] kept,
+    input logic      [  NUM-1:0][     HELD_W-1:0] waiting,
+    input logic      [  NUM-1:0][(2**KEPT_W)-1:0] poison_flags,
+    input logic                                   loss_stats_count_valid,
+    input logic      [     15:0]                  loss_stats_count_index,
+    input logic      [     15:0]                  loss_stats_count_amount
 );
 
   default clocking cb @(posedge clk);
@@ -65,6 +66,11 @@ module ptl_link_loss_chk
     assert property (egress_poisoned[2*l] || egress_poisoned[2*l+1] |->
                      (held[l] != '0) || egress_handed[2*l] || egress_handed[2*l+1])
     else $error("ptl_link_loss_chk: port %0d poisoned end with no copy handed", l);
+
+    // Poison flags belong to handed copies not yet reported
+    flags_of_kept :
+    assert property ((poison_flags[l] >> kept[l]) == '0)
+    else $error("ptl_link_loss_chk: port %0d poison flag past its unreported copies", l);
 
     // The counts are sized for the copies a link can hold
     no_saturation :
