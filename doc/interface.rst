@@ -499,7 +499,7 @@ The link, and not the core, counts the copies of both its contexts, because only
    * - A link frame of it replaced by an abort after an uncorrectable replay RAM word
      - Nothing, neither sent nor a drop. ``ERR_REPLAY_ECC`` reports it.
 
-A poisoned copy is counted as ``DROP_POISON`` only when the link ends it with ``K_ABORT``, and then by the core alone. A poisoned copy that the link puts back, or discards after a put-back, is not counted then, because it returns to its queue and is read again, so it is counted once when it ends after a later dispatch. A poisoned preemptable copy lost with the link is counted by the link as ``DROP_PORT_DOWN`` as in the table, and not as poisoned. The core therefore counts the poison of a preemptable copy when the scheduler takes the copy's ``EVT_DONE`` with ``code`` 0, and that of an express copy, which is never put back, when the egress reader finds the uncorrectable cell. For example, a poisoned preemptable copy that is aborted at its gate close, put back and sent again in a later window adds 1 to ``DROP_POISON`` when the link reports its second attempt done, and nothing at its put-back.
+A poisoned preemptable copy is counted as ``DROP_POISON`` only when the link ends it with ``K_ABORT``, and then by the core alone, which takes the count from the copy's ``EVT_DONE`` with ``code`` 0. A poisoned copy that the link puts back, or discards after a put-back, is not counted then, because it returns to its queue and is read again, so it is counted once when it ends after a later dispatch. A poisoned preemptable copy lost with the link is counted by the link as ``DROP_PORT_DOWN`` as in the table, and not as poisoned. An express copy is never put back, and the core counts its poison when the egress reader finds the uncorrectable cell. For example, a poisoned preemptable copy that is aborted at its gate close, put back and sent again in a later window adds 1 to ``DROP_POISON`` when the link reports its second attempt done, and nothing at its put-back.
 
 A copy cut by the loss of the link is lost even if the link resumes with kept state, because the cut ends its packet at the peer. Its link frames that were sent before the loss are replayed and acknowledged as usual, and they count toward nothing. A copy whose last link frame was cut in its CRC or terminator has sent all its payload and is recorded whole (see Init and re-sync), so it is counted as sent once that frame is acknowledged, or as ``DROP_PORT_DOWN`` at a re-sync without state. For example, a 600-byte copy goes as link frames of 256, 256 and 88 bytes. If the link goes down while the second frame is on the wire, the copy is one port-down drop, whatever the re-sync decides. If it goes down after the third frame's terminator and before its ack, the copy is counted as sent after a kept-state resume and as one port-down drop after a re-sync without state.
 
