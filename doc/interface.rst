@@ -215,10 +215,10 @@ Each reset affects only its own domain, and the rest of the hub keeps running. N
      - ``link_tx_data`` is ``K_IDLE`` in both bytes with ``link_tx_k`` 11. Received words are ignored. The core sees the port down. Frames being received from it are dropped as truncated. Every copy handed to it that it has not yet counted, and every copy the egress reader drops for it meanwhile, is counted by the core as ``DROP_PORT_DOWN``, apart from the copies of a put-back that the scheduler pushes back (see Copy counts). Its queues are flushed after its hold-off.
      - The link initializes without state in epoch 1 (see Init and re-sync). Its first words are idles and then a control block start. Credit toward it is zero until the endpoint grants it.
    * - ``xgmii_rst_n[j]``
-     - ``xgmii_txd`` carries idle columns (0x07 in every lane, ``txc`` all ones). Received data is ignored. The port is down as for a link.
+     - ``xgmii_txd`` carries idle columns (0x07 in every lane, ``txc`` all ones). Received data is ignored. The port is down as for a link. Every copy handed to it that it has not yet counted, and every copy the egress reader drops for it meanwhile, is counted by the core as ``DROP_PORT_DOWN`` (see Reset of the uplink domain).
      - The first frame received is one whose start character arrives after the port is up. The transmitter starts with idles and a full deficit idle count.
    * - ``host_rst_n``
-     - ``s_axis_tready`` and ``m_axis_tvalid`` are low. Frames in flight on the host port are dropped and released. Frames queued for the host stay queued.
+     - ``s_axis_tready`` and ``m_axis_tvalid`` are low. Frames in flight on the host port are dropped and released. Every copy handed to the host port that it has not yet counted, and every copy the egress reader drops for it meanwhile, is counted by the core as ``DROP_PORT_DOWN`` (see Host port). Frames queued for the host stay queued.
      - ``s_axis_tready`` rises once both sides of the crossing are out of reset and the core is up, and the first beat offered then is accepted as the start of a frame. ``m_axis_tvalid`` rises with the first beat of a whole frame.
    * - ``apb_rst_n``
      - An access in progress is abandoned, ``apb_pready`` is low and ``irq`` is low. Core registers keep their values.
@@ -499,6 +499,8 @@ The link, and not the core, counts the copies of both its contexts, because only
    * - A link frame of it replaced by an abort after an uncorrectable replay RAM word
      - Replaced copy (64p + 20), neither sent nor a drop, once its last link frame is acknowledged, or at once if its packet was still being sent
 
+A poisoned preemptable copy is counted as ``DROP_POISON`` only when the link ends it with ``K_ABORT``, and then by the core alone, which takes the count from the copy's ``EVT_DONE`` with ``code`` 0. A poisoned copy that the link puts back, or discards after a put-back, is not counted then, because it returns to its queue and is read again, so it is counted once when it ends after a later dispatch. A poisoned preemptable copy lost with the link is counted by the link as ``DROP_PORT_DOWN`` as in the table, and not as poisoned. An express copy is never put back, and the core counts its poison when the egress reader finds the uncorrectable cell. For example, a poisoned preemptable copy that is aborted at its gate close, put back and sent again in a later window adds 1 to ``DROP_POISON`` when the link reports its second attempt done, and nothing at its put-back.
+
 A copy cut by the loss of the link is lost even if the link resumes with kept state, because the cut ends its packet at the peer. Its link frames that were sent before the loss are replayed and acknowledged as usual, and they count toward nothing. A copy whose last link frame was cut in its CRC or terminator has sent all its payload and is recorded whole (see Init and re-sync), so it is counted as sent once that frame is acknowledged, or as ``DROP_PORT_DOWN`` at a re-sync without state. For example, a 600-byte copy goes as link frames of 256, 256 and 88 bytes. If the link goes down while the second frame is on the wire, the copy is one port-down drop, whatever the re-sync decides. If it goes down after the third frame's terminator and before its ack, the copy is counted as sent after a kept-state resume and as one port-down drop after a re-sync without state.
 
 A copy with a replaced link frame has a counter of its own, because the link cannot know its fate. If the endpoint had accepted the original frame before the replay, it discards the substitute as a duplicate and can still receive the copy whole. If it had not, the abort drops the packet there. So the copy is counted neither as sent nor as a drop, but once as a replaced copy. The link counts it when the last link frame of the copy is acknowledged, whether that is the replaced frame or a later one, and a second replaced frame of the same copy adds nothing. When the replaced frame belongs to the packet still being sent, the link ends the packet (see Replay) and counts the copy at once, since it will have no last link frame. A re-sync without state while the last link frame of the copy is still unacknowledged counts it as ``DROP_PORT_DOWN`` as in the table, and not as replaced. ``ERR_REPLAY_ECC`` reports every replaced link frame as well. For example, a 600-byte copy goes as link frames of 256, 256 and 88 bytes, and the endpoint naks the first one while the second is on the wire. The replay then finds the stored payload of the first frame uncorrectable, so the copy is counted as replaced at once and ended by an empty abort link frame after the replay. Had the nak come after the third frame went out, the copy would be counted as replaced when the third frame is acknowledged.
@@ -509,7 +511,7 @@ A reset of the link's domain loses everything the link holds: the copies in its 
 
 * The core takes a copy count of the link (64p + 2, 64p + 20, ``DROP_PORT_DOWN`` or ``DROP_LATE``) from the event crossing. The count accounts for as many copies as its amount.
 * The scheduler takes the copy's ``EVT_PUTBACK`` as a report (see Put-back under Scheduling and gating).
-* The egress reader finds a cell of the copy uncorrectable. The core then counts the copy as ``DROP_POISON``, and the link counts nothing for it.
+* The core counts the copy as ``DROP_POISON`` (see above), for an express copy when the egress reader finds its uncorrectable cell and for a preemptable copy when the scheduler takes its ``EVT_DONE`` with ``code`` 0. The link counts nothing for it.
 
 When the core sees the crossing in reset, it adds that number to the port's ``DROP_PORT_DOWN`` counter and starts again from zero. It leaves out the handed copies of a put-back that the scheduler pushes back, because they return to their queues and are counted when they are sent or flushed. The copies that the egress reader drops while the crossing is in reset never reach the link, and the core counts each of them as ``DROP_PORT_DOWN`` when the reader has read it out, again unless the scheduler pushes it back. So every copy handed to a link is counted exactly once at the port, by the link or by the core. The cases at the edges are settled as follows.
 
@@ -526,9 +528,11 @@ When the core sees the crossing in reset, it adds that number to the port's ``DR
    * - A put-back whose first ``EVT_PUTBACK`` the scheduler has taken
      - Its copies are pushed back and not counted, whether they were handed, reported or still in the reader.
    * - A copy whose metadata word entered the crossing and whose last word had not
-     - Handed, so it is counted as ``DROP_PORT_DOWN`` by the core at the reset, unless the reader had already counted it as ``DROP_POISON``. A poisoned cell that the reader finds after the reset no longer counts.
+     - Handed, so it is counted as ``DROP_PORT_DOWN`` by the core at the reset, unless it is an express copy that the reader had already counted as ``DROP_POISON``. A poisoned cell that the reader finds after the reset no longer counts.
+   * - A poisoned preemptable copy whose ``EVT_DONE`` the scheduler had not taken
+     - ``DROP_PORT_DOWN``, counted by the core at the reset like any other handed copy, or nothing if the scheduler pushes it back.
    * - A copy the egress reader drops whole because the crossing is in reset
-     - ``DROP_PORT_DOWN``, counted by the core. A poisoned one is counted only as ``DROP_POISON``.
+     - ``DROP_PORT_DOWN``, counted by the core. A poisoned one is counted only as ``DROP_POISON``, and one that the scheduler pushes back is not counted.
    * - A core reset
      - Nothing. Statistics restart from zero, and the core's number of handed copies with them.
 
@@ -682,6 +686,13 @@ A core reset cuts the uplink frames that are in flight, and the uplink counts ea
 
 The rest of a cut received frame is discarded. A cut copy that had started on the wire ends within a few clocks, with an error character and a terminate if its data runs dry first and otherwise with an inverted FCS, so the peer drops it either way. Every copy that waits to start while the core is down is discarded unsent and counts as ``DROP_PORT_DOWN``, as at a fault, whether it was cut or whole. A gated copy that had already been discarded for its window keeps its ``DROP_LATE``, and a copy that had started on the wire with all its words past the crossing goes out whole and counts as sent. No ``ERR_FIFO_OVERFLOW`` is raised for a cut copy, and the first copy after the reset is sent whole. The uplink keeps these counts while the core is down and sends them after ``init_done``, so they are the first counts of the uplink after the reset. For example, a core reset in the middle of a 1,518-byte frame received on uplink 9 and of a 1,500-byte copy being sent on it leaves counters 64 × 9 + 32 + ``DROP_TRUNCATED`` and 64 × 9 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
 
+Reset of the uplink domain
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reset of the uplink's domain (``xgmii_rst_n``) loses the copies in its egress crossing and in the transmitter, and the counts that have not yet reached the core. The core counts these copies as it does for a link (see Copy counts under the endpoint link protocol). It keeps the number of copies handed to the uplink, whose metadata word entered the crossing, that are not yet accounted for by a copy count of the uplink (64p + 2, ``DROP_LATE`` or ``DROP_PORT_DOWN``) or by a poisoned end that the core counts as ``DROP_POISON``. When the core sees the crossing in reset, it adds that number to the uplink's ``DROP_PORT_DOWN`` counter and starts again from zero, and it counts every copy the egress reader drops while the crossing is in reset as one more. A copy ended by an underrun, which is never expected, is counted by no one and stays in that number, so a later reset of the domain counts it as ``DROP_PORT_DOWN``.
+
+For example, suppose uplink 8 has sent copy A, whose sent count still waits in the event crossing, is sending copy B, and holds copy C in the egress crossing, while copy D, discarded for its window, has had its ``DROP_LATE`` count taken by the core. A reset of the uplink's domain then adds 3 to counter 64 × 8 + 32 + ``DROP_PORT_DOWN`` and nothing to 64 × 8 + 2.
+
 Fault signalling
 ~~~~~~~~~~~~~~~~
 
@@ -710,6 +721,8 @@ A core reset cuts the host frames that are in flight, and the host port counts e
 The rest of a cut frame from the host is taken and discarded once the core is up again. A cut copy to the host that had started on ``m_axis`` is ended with a one-byte ``tlast`` beat that carries the bad-frame flag. That beat is presented in the clock after the beat already on ``m_axis`` is transferred, or at once if no beat is waiting. This holds however long the host keeps ``m_axis_tready`` low, also when the core is up again before then, and no beat of a later copy is presented before the flagged beat. A copy whose ``tlast`` beat had been presented counts as sent when that beat is transferred. The host port keeps these counts while the core is down and sends them after ``init_done``, when the statistics have been cleared, so they are the first counts of the host port after the reset. A copy whose flagged beat is presented only after ``init_done`` is counted then, once and still as ``DROP_PORT_DOWN``. For example, a core reset in the middle of a 1,500-byte frame from the host and of a 1,000-byte copy to the host leaves counters 64 × 10 + 32 + ``DROP_TRUNCATED`` and 64 × 10 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
 
 Suppose instead that the host holds ``m_axis_tready`` low from the fifth beat of a copy until after ``init_done``, and a new copy to the host is queued meanwhile. When ``m_axis_tready`` rises, the fifth beat is transferred, then the flagged one-byte ``tlast`` beat, and then the new copy from its first beat with its own ``tuser``. The cut copy adds 1 to ``DROP_PORT_DOWN`` and the new copy 1 to the frames sent.
+
+A reset of the host port's domain (``host_rst_n``) loses the copies in its egress crossing and on ``m_axis``, and the counts that have not yet reached the core. The core counts them as for an uplink (see Reset of the uplink domain): every copy handed to the host port that is not accounted for by a copy count of the port (64p + 2 or ``DROP_PORT_DOWN``) or by a poisoned end counted as ``DROP_POISON``, and every copy the egress reader drops while the crossing is in reset, is counted once as ``DROP_PORT_DOWN`` at the host port.
 
 The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space (see Flow control and admission). The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
 
@@ -960,7 +973,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - egress
      - 
    * - ``DROP_PORT_DOWN``
-     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, uplink copy waiting to start when a fault came, copy to the host cut by a core reset, link copy whose last link frame was unacknowledged at a re-sync without state, or link copy lost in a reset of its link domain.
+     - Copy flushed from a port down past its hold-off, copy in progress when the port went down, uplink copy waiting to start when a fault came, copy to the host cut by a core reset, link copy whose last link frame was unacknowledged at a re-sync without state, or copy lost in a reset of the domain of its link, uplink or host port.
      - egress
      - 
    * - ``DROP_POISON``

@@ -62,12 +62,13 @@ module ptl_egress
     output logic [NUM_LINKS-1:0] egress_sched_fetch_valid,
     output logic [NUM_LINKS-1:0] egress_sched_fetch_dropped,
 
-    // Link copies handed to the crossing, ended poisoned after that, or
-    // dropped whole while the port was down
-    output logic [2*NUM_LINKS-1:0] egress_events_handed,
-    output logic [2*NUM_LINKS-1:0] egress_events_poisoned,
-    output logic [2*NUM_LINKS-1:0] egress_events_dropped,
-    output logic [2*NUM_LINKS-1:0] egress_events_poison_open,
+    // Copies handed to the crossing, ended poisoned after that, or dropped
+    // whole while the port was down
+    output logic [NUM_CTX-1:0] egress_events_handed,
+    output logic [NUM_CTX-1:0] egress_events_poisoned,
+    output logic [NUM_CTX-1:0] egress_events_dropped,
+    output logic [NUM_CTX-1:0] egress_events_poison_open,
+    output logic [NUM_CTX-1:0] egress_events_poison_dropped,
 
     // Port FIFOs
     output logic   [NUM_CTX-1:0]             egress_xing_valid,
@@ -144,7 +145,7 @@ module ptl_egress
 
   // Dispatch routing. The room flags are padded with zeros to every value of
   // ctx_t, so a context number past the last one reads as no room.
-  logic [CTX_SPAN-1:0] dispatch_room_padded;
+  logic      [ CTX_SPAN-1:0] dispatch_room_padded;
 
   assign dispatch_room_padded = CTX_SPAN'(dispatch_room);
   assign egress_sched_dispatch_ready = dispatch_room_padded[sched_egress_dispatch.ctx];
@@ -391,7 +392,7 @@ module ptl_egress
   // Fetch ends of the preemptable link contexts go to the put-back store
   always_comb begin
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
-      egress_sched_fetch_valid[l]     = PUTBACK && fetch_done[2*l+1];
+      egress_sched_fetch_valid[l]   = PUTBACK && fetch_done[2*l+1];
       egress_sched_fetch_dropped[l] = fetch_discarded[2*l+1];
     end
   end
@@ -423,44 +424,54 @@ module ptl_egress
     end
   end
 
-  // Link copy accounting. A copy is handed once its metadata word enters the
-  // crossing. A poisoned copy is counted by the core, so the link counts
+  // Copy accounting. A copy is handed once its metadata word enters the
+  // crossing. A poisoned copy is counted by the core, so the port counts
   // nothing for it. A copy of a put-back that the scheduler carries across a
-  // reset goes back to its queue and is left out.
-  logic [2*NUM_LINKS-1:0] handed_now;
-  logic [2*NUM_LINKS-1:0] handed_copy;
-  logic [2*NUM_LINKS-1:0] handed_any;
-  logic [2*NUM_LINKS-1:0] poisoned_copy;
-  logic [2*NUM_LINKS-1:0] pushed_back;
-  logic [  NUM_CTX-1:0] poison_counted;
+  // reset goes back to its queue and is left out. A poisoned copy of a held
+  // context can still be put back and read again, so its poison is counted
+  // on its report, or here once it is dropped whole.
+  logic [NUM_CTX-1:0] handed_now;
+  logic [NUM_CTX-1:0] handed_copy;
+  logic [NUM_CTX-1:0] handed_any;
+  logic [NUM_CTX-1:0] poisoned_copy;
+  logic [NUM_CTX-1:0] pushed_back;
+  logic [NUM_CTX-1:0] held_mask;
+  logic [NUM_CTX-1:0] poison_counted;
 
   always_comb begin
-    for (int unsigned c = 0; c < 2 * NUM_LINKS; c++) begin
-      handed_now[c]  = egress_xing_valid[c] && xing_egress_ready[c] && egress_xing_word[c].sof;
+    pushed_back = '0;
+    held_mask   = '0;
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      pushed_back[2*l+1] = PUTBACK && sched_egress_link_discard[l];
+      held_mask[2*l+1]   = PUTBACK;
+    end
+
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      handed_now[c] = egress_xing_valid[c] && xing_egress_ready[c] && egress_xing_word[c].sof;
       // A copy of one word can be handed as its last word is read out
-      handed_any[c]  = handed_copy[c] || handed_now[c];
-      pushed_back[c] = PUTBACK && ((c % 2) == 1) && sched_egress_link_discard[c/2];
+      handed_any[c] = handed_copy[c] || handed_now[c];
     end
 
     // A handed copy cut by a reset is already a port-down drop
-    poison_counted = poison_valid;
-    for (int unsigned c = 0; c < 2 * NUM_LINKS; c++) begin
+    poison_counted = poison_valid & ~held_mask;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
       if (handed_any[c] && fetch_discarded[c]) poison_counted[c] = 1'b0;
     end
   end
 
   // A handed copy known to be poisoned is left out of the port-down count
-  assign egress_events_poison_open = handed_copy & poisoned_copy;
+  assign egress_events_poison_open = handed_copy & poisoned_copy & ~held_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      handed_copy            <= '0;
-      poisoned_copy          <= '0;
-      egress_events_handed   <= '0;
-      egress_events_poisoned <= '0;
-      egress_events_dropped  <= '0;
+      handed_copy                  <= '0;
+      poisoned_copy                <= '0;
+      egress_events_handed         <= '0;
+      egress_events_poisoned       <= '0;
+      egress_events_dropped        <= '0;
+      egress_events_poison_dropped <= '0;
     end else begin
-      for (int unsigned c = 0; c < 2 * NUM_LINKS; c++) begin
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
         if (fetch_done[c]) begin
           handed_copy[c] <= 1'b0;
         end else if (handed_now[c]) begin
@@ -479,6 +490,9 @@ module ptl_egress
                                      && poisoned_copy[c];
         egress_events_dropped[c] <= fetch_done[c] && !handed_any[c] && fetch_discarded[c]
                                     && !poisoned_copy[c] && !pushed_back[c];
+        egress_events_poison_dropped[c] <= held_mask[c] && fetch_done[c] && !handed_any[c]
+                                           && fetch_discarded[c] && poisoned_copy[c]
+                                           && !pushed_back[c];
       end
     end
   end

@@ -56,60 +56,62 @@ module tb;
   logic      [NUM_LINKS-1:0]             fetched_valid;
   logic      [NUM_LINKS-1:0]             fetched_discarded;
   logic      [NUM_LINKS-1:0]             link_discard;
-  logic      [2*NUM_LINKS-1:0]           events_handed;
-  logic      [2*NUM_LINKS-1:0]           events_poisoned;
-  logic      [2*NUM_LINKS-1:0]           events_dropped;
+  logic      [  NUM_CTX-1:0]             events_handed;
+  logic      [  NUM_CTX-1:0]             events_poisoned;
+  logic      [  NUM_CTX-1:0]             events_dropped;
+  logic      [  NUM_CTX-1:0]             events_poison_dropped;
 
   // Reads ahead as in the hub, which suits the cell latency of the model
   ptl_egress #(
       .FREE_W     (FREE_W),
       .EARLY_WORDS(6)
   ) dut (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .core_egress_port_down      (port_down),
-      .sched_egress_link_discard  (link_discard),
-      .sched_egress_dispatch_valid(dispatch_valid),
-      .sched_egress_dispatch      (dispatch),
-      .egress_sched_dispatch_ready(dispatch_ready),
-      .egress_sched_ctx_ready     (ctx_ready),
-      .egress_bufmgr_descrd_valid (descrd_valid),
-      .egress_bufmgr_descrd_idx   (descrd_idx),
-      .egress_bufmgr_descrd_tag   (descrd_tag),
-      .bufmgr_egress_descrd_ready (descrd_ready),
-      .bufmgr_egress_desc_valid   (desc_valid),
-      .bufmgr_egress_desc         (desc),
-      .bufmgr_egress_desc_tag     (desc_tag),
-      .bufmgr_egress_desc_fatal   (desc_fatal),
-      .egress_bufmgr_cellrd_valid (cellrd_valid),
-      .egress_bufmgr_cellrd       (cellrd),
-      .bufmgr_egress_cellrd_ready (cellrd_ready),
-      .bufmgr_egress_cellrsp_valid(cellrsp_valid),
-      .bufmgr_egress_cellrsp      (cellrsp),
-      .egress_bufmgr_release_valid(release_valid),
-      .egress_bufmgr_release      (release_out),
-      .bufmgr_egress_release_ready(release_ready),
-      .eqm_egress_flush_valid     (flush_valid),
-      .eqm_egress_flush           (flush),
-      .egress_eqm_flush_ready     (flush_ready),
-      .sched_egress_release_valid (sched_release_valid),
-      .sched_egress_release       (sched_release),
-      .egress_sched_release_ready (sched_release_ready),
-      .egress_sched_fetch_valid   (fetched_valid),
-      .egress_sched_fetch_dropped (fetched_discarded),
-      .egress_events_handed       (events_handed),
-      .egress_events_poisoned     (events_poisoned),
-      .egress_events_dropped      (events_dropped),
-      .egress_xing_valid          (xing_valid),
-      .egress_xing_word           (xing_word),
-      .xing_egress_ready          (xing_ready),
-      .xing_egress_free           (xing_free),
-      .egress_stats_drop_valid    (drop_valid),
-      .egress_stats_drop          (drop),
-      .egress_irq_cell_err_valid  (cell_err_valid),
-      .egress_irq_cell_err        (cell_err),
-      .egress_irq_desc_err_valid  (desc_err_valid),
-      .egress_irq_desc_err        (desc_err)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .core_egress_port_down       (port_down),
+      .sched_egress_link_discard   (link_discard),
+      .sched_egress_dispatch_valid (dispatch_valid),
+      .sched_egress_dispatch       (dispatch),
+      .egress_sched_dispatch_ready (dispatch_ready),
+      .egress_sched_ctx_ready      (ctx_ready),
+      .egress_bufmgr_descrd_valid  (descrd_valid),
+      .egress_bufmgr_descrd_idx    (descrd_idx),
+      .egress_bufmgr_descrd_tag    (descrd_tag),
+      .bufmgr_egress_descrd_ready  (descrd_ready),
+      .bufmgr_egress_desc_valid    (desc_valid),
+      .bufmgr_egress_desc          (desc),
+      .bufmgr_egress_desc_tag      (desc_tag),
+      .bufmgr_egress_desc_fatal    (desc_fatal),
+      .egress_bufmgr_cellrd_valid  (cellrd_valid),
+      .egress_bufmgr_cellrd        (cellrd),
+      .bufmgr_egress_cellrd_ready  (cellrd_ready),
+      .bufmgr_egress_cellrsp_valid (cellrsp_valid),
+      .bufmgr_egress_cellrsp       (cellrsp),
+      .egress_bufmgr_release_valid (release_valid),
+      .egress_bufmgr_release       (release_out),
+      .bufmgr_egress_release_ready (release_ready),
+      .eqm_egress_flush_valid      (flush_valid),
+      .eqm_egress_flush            (flush),
+      .egress_eqm_flush_ready      (flush_ready),
+      .sched_egress_release_valid  (sched_release_valid),
+      .sched_egress_release        (sched_release),
+      .egress_sched_release_ready  (sched_release_ready),
+      .egress_sched_fetch_valid    (fetched_valid),
+      .egress_sched_fetch_dropped  (fetched_discarded),
+      .egress_events_handed        (events_handed),
+      .egress_events_poisoned      (events_poisoned),
+      .egress_events_dropped       (events_dropped),
+      .egress_events_poison_dropped(events_poison_dropped),
+      .egress_xing_valid           (xing_valid),
+      .egress_xing_word            (xing_word),
+      .xing_egress_ready           (xing_ready),
+      .xing_egress_free            (xing_free),
+      .egress_stats_drop_valid     (drop_valid),
+      .egress_stats_drop           (drop),
+      .egress_irq_cell_err_valid   (cell_err_valid),
+      .egress_irq_cell_err         (cell_err),
+      .egress_irq_desc_err_valid   (desc_err_valid),
+      .egress_irq_desc_err         (desc_err)
   );
 
   function automatic port_t port_of_ctx(input int c);
@@ -163,6 +165,8 @@ module tb;
   int unsigned     flushes_seen = 0;
   int unsigned     poisoned_expected = 0;
   int unsigned     poisoned_seen = 0;
+  int unsigned     held_poison_expected = 0;
+  int unsigned     held_poison_seen = 0;
   int unsigned     cell_errors_expected = 0;
   int unsigned     cell_errors_seen = 0;
   int unsigned     desc_errors_seen = 0;
@@ -307,7 +311,9 @@ module tb;
         cp.poison = chain_poisoned(dispatch.entry);
         cp.silent = port_down[port_of_ctx(int'(dispatch.ctx))];
         cp.dispatch_cycle = cycle;
-        if (cp.poison) poisoned_expected++;
+        // The poison of a held copy is counted on its report instead
+        if (cp.poison && !held_ctx(int'(dispatch.ctx))) poisoned_expected++;
+        if (cp.poison && held_ctx(int'(dispatch.ctx))) held_poison_expected++;
         ctx_copies[dispatch.ctx].push_back(cp);
         if (held_ctx(int'(dispatch.ctx))) begin
           held_copies[dispatch.ctx/2].push_back(dispatch);
@@ -498,6 +504,13 @@ module tb;
         if (drop.reason !== DROP_POISON) fail("drop reason");
         poisoned_seen++;
       end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (events_poisoned[c] && held_ctx(c)) held_poison_seen++;
+        if (events_poison_dropped[c]) begin
+          if (!held_ctx(c)) fail($sformatf("context %0d reports a poisoned drop", c));
+          held_poison_seen++;
+        end
+      end
       if (cell_err_valid) begin
         if (cell_err.kind !== ERR_CELL_ECC) fail("cell error kind");
         cell_errors_seen++;
@@ -647,19 +660,19 @@ module tb;
     if (sink_eof[c].pop_front()) wire_busy[c] = 1'b0;
   endtask
 
-  // Link copy accounting, counted per link context from the stimulus, the
-  // crossing and the outputs
-  int unsigned acct_dispatched[UPLINK_CTX_BASE];
-  int unsigned acct_poison[UPLINK_CTX_BASE];
-  int unsigned acct_sof[UPLINK_CTX_BASE];
-  int unsigned acct_handed[UPLINK_CTX_BASE];
-  int unsigned acct_dropped[UPLINK_CTX_BASE];
-  int unsigned acct_poisoned[UPLINK_CTX_BASE];
-  int unsigned acct_base[6][UPLINK_CTX_BASE];
+  // Copy accounting, counted per context from the stimulus, the crossing
+  // and the outputs
+  int unsigned acct_dispatched[NUM_CTX];
+  int unsigned acct_poison[NUM_CTX];
+  int unsigned acct_sof[NUM_CTX];
+  int unsigned acct_handed[NUM_CTX];
+  int unsigned acct_dropped[NUM_CTX];
+  int unsigned acct_poisoned[NUM_CTX];
+  int unsigned acct_base[6][NUM_CTX];
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int c = 0; c < UPLINK_CTX_BASE; c++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
         if (dispatch_valid && dispatch_ready && (dispatch.ctx == ctx_t'(c))) begin
           acct_dispatched[c]++;
           if (chain_poisoned(dispatch.entry)) acct_poison[c]++;
@@ -673,7 +686,7 @@ module tb;
   end
 
   task automatic acct_mark();
-    for (int c = 0; c < UPLINK_CTX_BASE; c++) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       acct_base[0][c] = acct_dispatched[c];
       acct_base[1][c] = acct_poison[c];
       acct_base[2][c] = acct_sof[c];
@@ -686,9 +699,9 @@ module tb;
   // After a drain: a context whose port was down for the whole phase hands
   // nothing and drops every unpoisoned copy, unless it is pushed back, and
   // any other context hands every copy
-  task automatic acct_check(input string label, input bit [UPLINK_CTX_BASE-1:0] down_ctx,
-                            input bit [UPLINK_CTX_BASE-1:0] pushed_ctx);
-    for (int c = 0; c < UPLINK_CTX_BASE; c++) begin
+  task automatic acct_check(input string label, input bit [NUM_CTX-1:0] down_ctx,
+                            input bit [NUM_CTX-1:0] pushed_ctx);
+    for (int c = 0; c < NUM_CTX; c++) begin
       automatic int unsigned dispatched = acct_dispatched[c] - acct_base[0][c];
       automatic int unsigned poison = acct_poison[c] - acct_base[1][c];
       automatic int unsigned sof = acct_sof[c] - acct_base[2][c];
@@ -696,7 +709,9 @@ module tb;
       automatic int unsigned dropped = acct_dropped[c] - acct_base[4][c];
       automatic int unsigned poisoned = acct_poisoned[c] - acct_base[5][c];
       automatic int unsigned want_handed = down_ctx[c] ? 0 : dispatched;
-      automatic int unsigned want_dropped = (down_ctx[c] && !pushed_ctx[c]) ? dispatched - poison : 0;
+      automatic
+      int unsigned
+      want_dropped = (down_ctx[c] && !pushed_ctx[c]) ? dispatched - poison : 0;
       automatic int unsigned want_poisoned = down_ctx[c] ? 0 : poison;
       if (handed != sof || handed != want_handed || dropped != want_dropped
           || poisoned != want_poisoned) begin
@@ -822,7 +837,7 @@ module tb;
   initial begin
     port_down = '0;
     link_discard = '0;
-    for (int c = 0; c < UPLINK_CTX_BASE; c++) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       acct_dispatched[c] = 0;
       acct_poison[c] = 0;
       acct_sof[c] = 0;
@@ -893,10 +908,14 @@ module tb;
     acct_mark();
     port_down[8] = 1'b1;
     port_down[3] = 1'b1;
+    port_down[HOST_PORT] = 1'b1;
+    fatal_percent = 20;
     dispatch_percent = 50;
     run(5000);
     drain();
-    acct_check("port down", 16'h00C0, '0);
+    fatal_percent = 0;
+    acct_check("port down",
+               (NUM_CTX'(1) << HOST_CTX) | (NUM_CTX'(1) << UPLINK_CTX_BASE) | NUM_CTX'('h00C0), '0);
     run(50);
     port_down = '0;
 
@@ -908,7 +927,7 @@ module tb;
     dispatch_percent = 50;
     run(3000);
     drain();
-    acct_check("put-back across a reset", 16'h0030, 16'h0020);
+    acct_check("put-back across a reset", NUM_CTX'('h0030), NUM_CTX'('h0020));
     $display("put-back across a reset: %0d express copies dropped, %0d preemptable pushed back",
              acct_dropped[4] - acct_base[4][4], acct_dispatched[5] - acct_base[0][5]);
     run(50);
@@ -1030,6 +1049,10 @@ module tb;
 
     if (poisoned_seen != poisoned_expected) begin
       fail($sformatf("poison drops %0d, expected %0d", poisoned_seen, poisoned_expected));
+    end
+    if (held_poison_seen != held_poison_expected) begin
+      fail($sformatf(
+           "held poisoned copies %0d, expected %0d", held_poison_seen, held_poison_expected));
     end
     if (cell_errors_seen != cell_errors_expected) begin
       fail($sformatf("cell errors %0d, expected %0d", cell_errors_seen, cell_errors_expected));
