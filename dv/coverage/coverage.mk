@@ -9,7 +9,7 @@ COVERAGE_TIMEOUT ?= 1800
 .PHONY: coverage
 
 coverage:
-	@for t in $(VERILATOR) verilator_coverage perl g++ python3; do \
+	@for t in $(VERILATOR) verilator_coverage perl g++ python3 stdbuf; do \
 	  command -v $$t >/dev/null || { echo "coverage: missing tool $$t"; exit 1; }; done
 	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS) \
 	  --verilator $(VERILATOR) --target $(COVERAGE_TARGET) --timeout $(COVERAGE_TIMEOUT) \

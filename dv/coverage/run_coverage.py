@@ -187,7 +187,10 @@ def run_test(directory, binary, test, run_args, timeout):
     # Verilator stops at the first $error, so a failing test would end early
     # and leave no coverage data. The limit lets it run on as in the simulator,
     # and the failure is still read from the log.
-    command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+error+limit+100000", *run_args]
+    # Line buffering keeps the log of a test stopped at its time limit up to
+    # the stop, so its testbench seed can still be repeated in the simulator
+    command = ["stdbuf", "-oL", binary, f"+verilator+seed+{test['seed']}",
+               "+verilator+error+limit+100000", *run_args]
     log_path = os.path.join(directory, "run.log")
     start = time.time()
     cpu = 0.0
