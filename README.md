@@ -25,9 +25,12 @@ stored once.
   64-byte boundaries, start windows, poisoned copies ended by an abort,
   preemption hold and release applied at their time tags, and the put-back of
   a preemptable copy whose gate closes or whose window passes (abort, credit
-  give-back, resend from its start in a later window). A link frame is written
-  into the port crossing as it arrives and published at its check, and each
-  port counts its own copies once, as sent or as dropped with its reason.
+  give-back, resend from its start in a later window). A replayed preemptable
+  link frame starts ahead of a hold only if it ends before the hold's tag. A
+  link frame is written into the port crossing as it arrives and published at
+  its check, and each port counts its own copies once, as sent, as dropped
+  with its reason, or as a replaced copy when a link frame of it was replaced
+  after an uncorrectable replay RAM word.
 - Credit manager: per endpoint and class cumulative grant and consumption
   counts with clamping, credit-sync repair and give-back, periodic hub syncs,
   and the hub's own grants, whose promised cells and descriptors are kept per
@@ -35,14 +38,19 @@ stored once.
   credit comes out of the unpromised pool when it is taken, so free cells and
   descriptors never fall below what the grants promised. A frame without
   credit that finds the pool at its margin is cut and counted as
-  `DROP_NO_SPACE`.
+  `DROP_NO_SPACE`. Every hold class may be granted at least one long packet
+  (24 cells, and their descriptors at the class's fan-out) whenever the
+  unpromised pool has room for it, and `ERR_CONFIG` reports credit
+  commitments that pass what the buffer can keep for every class at once.
 - Uplink MACs on 64-bit XGMII: start in lane 0 or 4, FCS check and generation,
   runt and oversize drop, deficit idle count, R-tag removal and insertion with
   a configurable EtherType, receive and transmit timestamps at the 802.1AS
   message timestamp point, link fault signalling.
 - Host AXI4-Stream port with timestamp sideband and directed transmit, held
   back by the unpromised cell and descriptor pools. Frames and copies of the
-  host and the uplinks cut by a core reset are closed and counted.
+  host and the uplinks cut by a core reset are closed and counted, and the
+  core counts as `DROP_PORT_DOWN` every copy that a reset of a port's own
+  domain loses.
 - Core at 320 MHz: 19 ingress contexts with cell assembly, VLAN and PCP
   parsing, a four-way hashed FDB of 4,096 entries with learning, aging, static
   and multicast entries and VLAN member sets, per-stream filters, gates, SDU
@@ -52,7 +60,8 @@ stored once.
   (two-bank cell RAM with SECDED, chains, reference counts, free walk, leak
   audit, init sweep), 88 egress queues with a second coded copy of every queue
   link and a tag sweep that releases the copies behind a queue cut,
-  802.1Qbv gate control lists with guard band and swap, late drop of frames
+  802.1Qbv gate control lists with guard band and swap, windows fitted to the
+  port clock, late drop of frames
   that fit no window of their class, credit-based shapers
   on the projected timeline that also charge the aborted attempt of a
   put-back copy, preemption holds, put-back to the queue heads,
@@ -69,18 +78,12 @@ equivalence and netlist results. The register header for software is
 `sw/ptl_hub_regs.h`.
 
 This is not release 1.0 yet. Every feature of the requirements is built and
-tested at the top level, the credit promise is kept by construction, a frame
-that fits no window of its class is dropped and counted, and copies cut by a
-core reset are closed and counted. One hang is known, so the release is not
-declared: a hold class whose ingress reservation has been written below one
-long packet, while the reservations of all classes take the whole shared
-pool, is never granted enough credit for that packet (`hub_pool_thresh_live`,
-see Known issues). The sign-off steps that did not finish on the fixed tree
-are listed there too: line and branch coverage has no figure for it, the
-scheduler, the MAC and the host port were not laid out on their final RTL,
-the routed netlists of the scheduler and the credit manager are proved only
-in parts, and four saturation seeds do not drain within their test's window
-although no queue is held.
+tested at the top level, and no hang or loss of a lossless frame is known in
+the tests of this tree. The sign-off steps of a release (line and branch
+coverage, synthesis, layout, equivalence, netlist simulation, the protocol
+models, the formal proofs and the long runs) were not run on it, and the
+copies that some rare fault cases still count twice or may miss are listed
+under Known issues, so the release is not declared.
 
 ## Building and testing
 
@@ -144,13 +147,13 @@ the sign-off document), unless the row names another run.
 | Equivalence of synthesized netlists, current RTL | queue manager (`DESC_DEPTH=1024`) proved with x matched in 110 s, egress in 51 s, with no read past the end of an array left in either | every block | `make eqcheck-synth PNR_BLOCKS="eqm egress"` |
 | Equivalence of the scheduler in parts | the gate unit with its shapers as a black box, the shapers, and the rest with the gate unit as a black box, every part at full size and proved with x matched, the longest (the gate unit) in 1,344 s, 28.8 minutes in all with synthesis. The whole scheduler gave no answer in 60 minutes. Not rerun since the window fit changed and the scheduler and the gate port were split into sub-units, which fall inside the same three parts | every block | `make eqcheck-split PNR_BLOCKS=sched` |
 | Equivalence of the credit manager in parts | its three sub-units proved alone and the rest with them as black boxes, every part with x matched, the longest (`ptl_credit_tx`) in 209 s, 6.3 minutes in all with synthesis | every block | `make eqcheck-split PNR_BLOCKS=credit` |
-| Netlist simulation from X | the whole hub netlist (1,700,987 cells, each unit synthesized once per parameter set) passes `hub_smoke` (seed 1) and `hub_fcs_errors` (seed 8) with every control output known after reset, on the release tree `e3b2422` with the FRER input change and the banked link crossing FIFO of `01b2602` | the whole hub | `make gatesim` (settings in `tools/README.rst`) |
+| Netlist simulation from X | the whole hub netlist (1,700,987 cells, each unit synthesized once per parameter set) passes `hub_smoke` (seed 1) and `hub_fcs_errors` (seed 8) with every control output known after reset, on commit `e3b2422` with the FRER input change and the banked link crossing FIFO of `01b2602` | the whole hub | `make gatesim` (settings in `tools/README.rst`) |
 | Mutants | 30 of 30 rows killed by their catching tests, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
 | Formal proofs | full proofs of the FIFO, asynchronous FIFO, arbiter, SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12), queue order with one copy of a queue link damaged (depth 14), a queue cut by two damaged copies with every copy behind it released once with its cells by the end of the sweep (depth 16, at 2 descriptors), FRER at most once and in order (depth 24, depth 28 across recovery resets, and depth 20 with frames through the flight queue RAM) and the link crossing FIFO that publishes whole frames, with its store in one bank and in two (depth 20 each) | | `make formal` (the queue manager and FRER proofs rerun after their property files changed, and the crossing FIFO after its store was split, the others not rerun) |
-| Protocol models | link messages (5.4 M states), drain (2.2 M), link-domain reset (2.4 M), any two faults at two packets (31.3 M), put-back (4,132), credit pipeline (382 k) and replay pipeline (37 k) states, no error. The two-fault run took 280 s, every other run at most 125 s | each under five minutes | `make model` with `MODEL_THREADS=2` |
+| Protocol models | link messages (5.4 M states), drain (2.2 M), link-domain reset (2.4 M), any two faults at two packets (31.3 M), put-back (4,132), credit pipeline (382 k) and replay pipeline (37 k) states, no error. The model files are unchanged on this tree. Their latest run, at a load average of 50 to 90 on 8 cores, took 5 s (replay pipeline) to 1,248 s (drain), and the link message, drain and two-fault runs passed five minutes under that load. An earlier run at a load average of about 40 took at most 280 s for any model | each under five minutes | `make model` with `MODEL_THREADS=2` |
 
 Line and branch coverage is measured by `make coverage`, which runs outside
-CI (see Known issues). No coverage figure stands for the release tree. The
+CI (see Known issues). No coverage figure stands for this tree. The
 last complete run, on a tree from before this release's changes, gave 98.6%
 of the lines and 97.1% of the branches of `rtl/` against a gate of 90% each,
 and hit 57 of the 95 cover bins.
@@ -163,18 +166,18 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 
 | Item | Reason |
 |---|---|
-| `hub_pool_thresh_live` | A hang. The test rewrites ingress reservations of random pairs to random values (0 to 2,000 cells, exponent 0 to 15) under traffic. On list seed 83 the reservations of all classes come to more than the buffer, so the shared pool left after the unused reservations is empty and link 4 class 2 may grow only to its own reservation of 11 cells. Its endpoint sends a packet only with credit for every cell, and its head packet of 1,399 bytes needs 22, so it waits for good with every cell of the buffer free, and 8 frames of link 4 are never sent. A floor of 24 cells (one tagged frame of 1,522 bytes) on what a hold class may be granted ends the wait, and was tried, but it was not taken in because the credit unit tests' own model and directed cases expect the grant to stop at the reservation plus the share and need the same rule first. The same wait can follow from a fan-out so high that a class's descriptor share is below one long packet. |
-| `hub_saturation_2`, `hub_saturation_pool_2`, `hub_saturation_6`, `hub_saturation_10` | The drain at the end of these saturation runs (seeds 38, 38, 42 and 46) does not finish in the test's 2 ms window. No unit holds a queue. A trace of seed 38 showed endpoint link 5 sending back to back for the whole drain, 771 copies and 2,071.5 us of projected wire time in 2,068.7 us from 1.10 ms to 3.17 ms, with class 0 served last by strict priority, so about 2.07 ms of this one 2.5 Gb/s link's wire time was queued when traffic stopped. Hold classes are never dropped for space at egress, and the endpoints of the test keep sending what they were offered after traffic stops, so the window is shorter than the backlog that the specification allows at these loads. The scheduler's service and report bounds held in every traced run. The pool check of `hub_saturation_pool_2` held in every cycle (lowest 115 cells and 2,999 descriptors unpromised). Seed 42 was not traced. Seed 46 passed on commit 49b2329 and stays listed. The drain window was not changed. |
-| `hub_late_swap` | Fails and is not in `dv/known_failures.txt`. Its list opens class 7 of link 0 for 276 ns, which was too short for a 60-byte packet while the fit check asked for its projected time plus 32 ns (257 + 32 ns at the check). The check now asks for 14 ns on a link, so the packet fits a 276 ns window, is sent instead of being dropped as late, and the test reports it as leaving through that window and the queued packets behind it as leaving before the swap. The test's window is unchanged. |
-| `hub_reset_core`, `hub_recovery` | Listed because they failed in an earlier Verilator run of `make coverage`. The causes found were fixed (`hub_reset_core` took grants and syncs of a link that is down after a core reset, and the copy that `hub_recovery` saw waiting at the cut uplink now counts as `DROP_PORT_DOWN`, as the specification says), and both pass in the simulator. Neither was rerun in Verilator on the current tree, and an entry leaves the list only when both simulators pass it. |
-| Coverage not measured on the release tree | `make coverage` stays outside CI, because the rest of CI took 22 minutes on an idle 8-core machine and coverage adds an estimated 25 to 30 minutes there and about 80 on a 2-core machine, against the 120 minutes of a CI run. Its run on commit bd98269 took 107 minutes on 8 cores at a load average of 73 and gave no usable result: the hub testbench did not build in Verilator (a method call on an array slice in the pool tests, fixed since), so no top-level test ran, none of the 95 cover bins has data, and the 97.9% of lines and 96.3% of branches it printed leave out every file that only the hub instantiates. `gate_x`, `sched` and the three ring tests hit its 1,800 s wall-clock limit under that load. The last complete run, on a tree from before this release's changes, gave 98.6% of the lines and 97.1% of the branches and hit 57 of the 95 bins. No coverage figure stands for the release tree. |
+| `hub_late_swap` | Its list opens class 7 of link 0 for 276 ns, which was too short for a 60-byte packet while the fit check asked for its projected time plus 32 ns. The check now asks for 14 ns on a link, so the packet fits a 276 ns window and is sent instead of being dropped as late, as the specification now requires, and the test reports it as leaving through that window. The test is unchanged and listed. `hub_late_swap_narrow` runs the same test with a 260 ns window, which no 60-byte link packet fits, and passes. |
+| `hub_reset_core` | Listed because it failed in an earlier Verilator run of `make coverage`. The cause found was fixed (grants and syncs of a link that is down after a core reset), and it passes in the simulator. Its Verilator run on this tree was not reached, because the hub testbench's coverage build was still in Verilator's front end after 43 CPU minutes, and an entry leaves the list only when both simulators pass it. `hub_recovery` passed in both simulators on the same two stimulus seeds, line for line the same log, and left the list. |
+| Sign-off of this tree | The credit manager, the link, the scheduler and gate unit, egress and the port events changed after the last sign-off round. Line and branch coverage, `make synth`, `make pnr`, the equivalence proofs, `make gatesim`, `make model`, `make test-long` and the coverage of the cover bins were not run on this tree, so every figure of these in the table above is of the earlier commit it names. `make formal` and `make mutants` run in CI. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split. |
+| Coverage not measured on this tree | `make coverage` stays outside CI, because the rest of CI took 22 minutes on an idle 8-core machine and coverage adds an estimated 25 to 30 minutes there and about 80 on a 2-core machine, against the 120 minutes of a CI run. Its run on commit bd98269 took 107 minutes on 8 cores at a load average of 73 and gave no usable result: the hub testbench did not build in Verilator (a method call on an array slice in the pool tests, fixed since), so no top-level test ran, none of the 95 cover bins has data, and the 97.9% of lines and 96.3% of branches it printed leave out every file that only the hub instantiates. `gate_x`, `sched` and the three ring tests hit its 1,800 s wall-clock limit under that load. The last complete run, on a tree from before this release's changes, gave 98.6% of the lines and 97.1% of the branches and hit 57 of the 95 bins. No coverage figure stands for this tree. On this tree every unit testbench, the ring, loop and model-check testbenches built in Verilator (the longest, the link's, in 1,694 s at a load average of 50 to 90), but the hub testbench, which alone binds the cover module, was still in Verilator's front end after 43 CPU minutes and was stopped, so a coverage run must allow for that or find the slow pass first. |
 | Cover points | The uplink FIFO overflow bins (`uplink_fifo_overflow`, `drops.fifo_overflow`, `error_kinds.fifo_overflow`) and `ERR_LEAK` (`error_kinds.leak`) cannot be reached from the ports, and the cover module gives the reason next to each. A FRER reset by a frame and one by the sweep can both happen, but no test can aim at either. Every other bin can be reached from the ports, and tests were written for most of the bins that the last complete run missed, but no coverage run has counted them. |
 | Testbench seed | The seed of a test list line seeds the simulator, and the top-level testbenches draw their own seed from the simulator's random numbers unless `+seed=` is given, so Verilator runs other stimulus than the simulator for the same line. Each log starts with the testbench seed, and `+seed=N` repeats that stimulus in the other simulator. |
 | Pool margins | The cell margin covers packets of at least 60 bytes. A flood of runt packets on one link, each reported as a whole cell, can make the credited frames of that link wait for cells, but it never breaks the promise. An uncorrectable free list entry lowers the free cells, and so the unpromised cells, by one without a take. The ring testbench (`hub_recovery*`) binds no checkers, so its runs do not check the promise. |
+| Credit floor and `ERR_CONFIG` | The floor of 24 cells covers packets of up to 1,522 bytes, so a `max_frame` above 1,536 bytes and an endpoint receive space below 24 cells for a hold class fall outside the guarantee, which the hub cannot see. Credit is granted ahead of demand and cannot be taken back, so after a write that raises a floor or adds hold classes while other classes hold credit above their floors, the guarantee returns only once that credit is used or the link re-syncs (the specification gives a safe order of writes). Writing `hold_classes` one link at a time at a high fan-out can raise `ERR_CONFIG` with no traffic, because the classes set first take large descriptor shares and keep them, so the floor tests reset every link domain after their settings. A class below its floor can be granted the cells that sit between the link's report and their commit, which can raise `ERR_CONFIG` without a register write (design review, row 59), and only the unit checker watches for it. With all 64 endpoint classes made hold classes at the reset reservation of 128 cells, `ERR_CONFIG` is raised, since at most 63 fit. Outside the guaranteed settings a waiting packet can still wait while other classes hold idle credit, as the specification allows. |
 | Late drops and swaps | A copy that fits no window of its class is dropped as `DROP_LATE` only while no swap is armed, so a swap armed far ahead keeps such a copy, and the copies behind it in its queue, waiting until two cycles of the new list have been read after the swap. A class that never opens, or whose longest interval cannot hold the guard band alone, keeps its copies queued, uncounted, until the list or the guard band changes. Both are specified behaviour (see the interface specification, Frames that fit no interval). |
-| Copies lost at a link reset | Copies in flight to a link when its domain is reset are lost with the link but are not counted as `DROP_PORT_DOWN`, although the reset table of the specification says they are. A put-back whose first report is still in the crossing when the reset comes is not seen by the scheduler, and its copies are released uncounted in the same way. Found by reading the RTL, not by a test. |
-| Replay during a hold | A replayed preemptable link frame with payload starts only if it ends before the next hold's tag, and otherwise waits for the release (`link_hold_replay`, `link_replay_hold`). Express link frames behind it wait too, as the specification says, so a nak or replay timeout shortly before a hold can make an express copy miss its window, and it is then dropped as `DROP_LATE`. A hold that reaches the link less than two link clocks before the decision to send a replayed link frame's start word is not seen by that frame's check. No top-level test forces a nak during a hold. |
-| Port counts | A link copy with a link frame replaced after an uncorrectable replay RAM word is counted as a replaced copy (64p + 20), because the endpoint may hold the original frame and the link cannot tell whether the copy arrived. A poisoned copy whose link frame is replaced while its packet is still being sent is counted twice, as `DROP_POISON` by the core and as replaced by the link, which was found by reasoning and not by a test. A host or uplink copy whose last beat was presented while the core was down is counted as sent only after `init_done`. A transmit timestamp request on a host beat held across a core reset was not tested. |
+| Copy counts at resets and faults | Every copy handed to a port that a reset of the port's domain loses is counted as `DROP_PORT_DOWN` by the core (`link_loss`, `egress`, `hub_reset_link_counts`), but counts that were still in the port's event crossing at the reset are lost with it, so their copies count as port-down drops even if the peer acknowledged them. Found by reasoning, not by a test, and still counted twice: an express link copy that is poisoned and then lost with the link (`DROP_PORT_DOWN` by the link, `DROP_POISON` by the core), a poisoned uplink copy discarded for its window or a fault (counted by the MAC and by the core, which also lowers the held count twice, so a later reset of that uplink can miss one copy), and a poisoned link copy whose link frame is replaced while its packet is still being sent (`DROP_POISON` and a replaced copy). An uplink copy ended by an underrun, which is never expected, is counted only at the next reset of that uplink. After a core reset the counts of copies cut by it can lower the held count of a new copy, so a later domain reset can miss one. No top-level test resets an uplink or the host domain with copies in flight and checks the counts; the unit tests do. |
+| Replay during a hold | A replayed preemptable link frame with payload starts only if it ends before the next hold's tag, and otherwise waits for the release (`link_hold_replay`, `link_replay_hold`, `hub_hold_replay`). Express link frames behind it wait too, as the specification says, so a nak or replay timeout shortly before a hold can make an express copy miss its window, and it is then dropped as `DROP_LATE` (19 of 40 cycles of `hub_hold_replay` on its list seed). A hold that reaches the link less than two link clocks before the decision to send a replayed link frame's start word is not seen by that frame's check. |
+| Port counts | A link copy with a link frame replaced after an uncorrectable replay RAM word is counted as a replaced copy (64p + 20), because the endpoint may hold the original frame and the link cannot tell whether the copy arrived. A host or uplink copy whose last beat was presented while the core was down is counted as sent only after `init_done`. A transmit timestamp request on a host beat held across a core reset was not tested. |
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
 | Gate window margin | The fit check asks for the projected time plus 14 ns on a link and 22 ns on an uplink. The uplink figure adds three bytes of deficit idle and half a column to the link's by reasoning, and no test measures how late an uplink frame behind another starts against its projection. The latest start of a window has no margin for the port's copy of local time, which is within 0.75 port clock of the core's, so a frame can end that much after its gate closes as the core counts time, as it can start that much before the gate opens. |
 | State in flops | The FRER flight queue is behind the RAM wrapper as two circular queues, but at eight entries both stay under 4,096 bits and are built in flops, which costs 1,835 more registers than before. |
