@@ -118,28 +118,31 @@ but are not counted.
 
 Only figures that were measured are listed, each with the target that
 measured it. The `make test` figures come from a run of the CI command on
-commit e3b2422, whose RTL differs from the release only in the FRER input
-check and the banked link crossing store (the runs of those two are named in
-the sign-off document), unless the row names another run.
+commit 00c34f5, whose RTL and tests are those of this tree, unless the row
+names another run. That run stopped after `make test`, on the failure of
+`hub_reset_link_counts` (see Known issues), and `make elab mutants formal`
+then ran on the same clone.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
-| Express latency, single copy on an idle link | 63.4 to 72.4 core cycles | 160 core cycles | `make test` (`hub_latency_express`) |
+| Express latency, single copy on an idle link | 65.5 to 72.4 core cycles | 160 core cycles | `make test` (`hub_latency_express`) |
 | Express latency, eighth copy of an eight-way fan-out | 82.9 to 86.9 core cycles | 160 core cycles | `make test` (`hub_latency_express`) |
 | Express latency behind a preemptable frame, from the last ingress byte | up to 132.6 core cycles (414 ns) | 160 core cycles plus 128 link byte times (909.6 ns) | `make test` (`hub_latency_express`) |
 | Back-to-back 64-byte frames out of each uplink, and out of the host port | 100.0% of line rate | at least 99% | `make test` (`hub_line_rate`) |
 | Back-to-back 64-byte frames into the host port | 9 host clocks a frame | line rate of a 10 Gb/s port (10.5 clocks) | `make test` (`hub_line_rate`) |
 | Shaped class of 64-byte frames on an uplink | 2.504 Gb/s for an idle slope of 2.500 Gb/s, within idle slope times time plus hiCredit in every window | 802.1Qav | `make test` (`hub_cbs`) |
-| Shaped class of 1,500-byte frames on a link with a hold in every gate cycle, aborted attempts charged | 676.2 kbit on the wire (622.1 kbit whole, 54.1 kbit in 8 aborted attempts) where idle slope times open time plus hiCredit minus loCredit and one frame allows 728.1 kbit | 802.1Qav | `make test` (`hub_cbs_abort_charge`) |
-| Saturation, 1 ms of traffic on three seeds: each port's share of what its gates allow | every port at least 100.00% on all three seeds, no hold-class frame lost. `hub_saturation_2` then fails its drain (see Known issues) | at least 99%, no hold-class frame lost | `make test` (`hub_saturation`, `_2`, `_3`) |
-| Saturation, 1 ms of traffic on seven more seeds | every port at least 100.00% on all seven seeds, no hold-class frame lost. `hub_saturation_6` then fails its drain (see Known issues), the other six pass | at least 99%, no hold-class frame lost | `make test-long` on commit 49b2329 (`hub_saturation_4` to `_10`) |
+| Shaped class of 1,500-byte frames on a link with a hold in every gate cycle, aborted attempts charged | 675.7 kbit on the wire (622.1 kbit whole, 53.6 kbit in 8 aborted attempts) where idle slope times open time plus hiCredit minus loCredit and one frame allows 727.6 kbit | 802.1Qav | `make test` (`hub_cbs_abort_charge`) |
+| Saturation, 1 ms of traffic on three seeds: each port's share of what its gates allow | every port at least 100.00% on all three seeds, no hold-class frame lost, and the drains done in 1,293 to 1,543 us within the windows of 3,193 to 3,799 us that the testbench computed from what was still queued | at least 99%, no hold-class frame lost | `make test` (`hub_saturation`, `_2`, `_3`) |
+| Saturation, 1 ms of traffic on seven more seeds | every port at least 100.00% on all seven seeds, no hold-class frame lost, every drain done within its computed window (1,243 to 1,757 us within 2,951 to 4,104 us over all ten seeds) | at least 99%, no hold-class frame lost | `hub_saturation_4` to `_10` of `make test-long`, run singly on commit 0b64dfb, which has this tree's drain rule but not its credit, link, scheduler and egress changes |
 | Saturation until every network port has carried 10,000 frames, received and sent together | passed after 65.6 ms of traffic, in 16 minutes. Endpoint link 4 carried the fewest (10,071 frames, 1,771 received and 8,300 sent), every port sent 100.00% of what it was allowed, no hold-class frame was lost, and at least 117 cells and 3,010 descriptors stayed unpromised | at least 99%, no hold-class frame lost | `make test-long` on commit 49b2329 (`hub_saturation_long`) |
-| Credit promise, saturation with the pool check in every cycle: lowest unpromised cells and descriptors | 106 cells and 3,016 descriptors (seed 22), 115 and 2,999 (seed 38), 117 and 3,065 (seed 39), 118 and 3,026 (seed 40), never below zero. Single runs of these tests on this tree, not a full CI run. Seed 38 then fails its drain (see Known issues) | free cells at least the promised cells and free descriptors at least the promised descriptors in every cycle | `make test` (`hub_saturation_pool`, `_2`, `_3`, `_4`) |
-| Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 108 to 110 windows each, later frames 0 to 6.4 ns after the end of the frame before, counted in port clocks | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`) |
-| Timestamps against their timestamp points | receive -2.8 to 4.5 ns, transmit -2.0 to 5.0 ns | within 6.4 ns | `make test` (`hub_txts`) |
-| Preemption hold at its time tag | the preemptable stream stops at most 109.4 ns after the tag, the express frame starts 0 to 6.2 ns after its window opens | 224 ns plus one link clock, 12.8 ns | `make test` (`hub_hold_timing`) |
-| Cell rate, 65-byte frames on all ten ports with a full-rate host | 143.5 M cells/s written (89.7% of the cell slots), no drop on any port, two audit sweeps finished | no drop on the network ports | `make test` (`hub_cell_rate`) |
-| Recovery, four hubs and a tool controller in a ring, 1e-5 bit error rate on the links, 5% of credit returns dropped, one ring direction cut | every stream delivered exactly once and in order, errors reported, every cell and descriptor free after traffic. In the long runs `hub_recovery_long` carried 640 frames in 16 streams with 21 ring frames corrupted, and `hub_recovery_full_long` carried 3,889 frames in 28 streams with 90 ring frames corrupted and 288 credit returns lost | as stated | `make test` (`hub_recovery`, 342 us, and `hub_recovery_full` and `hub_recovery_tool_cut` with all eight links of each hub, background traffic, bit errors in both ring directions and a cut next to the tool controller), `make test-long` on commit 49b2329 (`hub_recovery_long`, 1,180.6 us, and `hub_recovery_full_long`, 1,239.9 us) |
+| Credit promise, saturation with the pool check in every cycle: lowest unpromised cells and descriptors | 102 cells and 2,425 descriptors (seed 22), 116 and 2,455 (seed 38), 117 and 2,470 (seed 39), 118 and 2,486 (seed 40), never below zero | free cells at least the promised cells and free descriptors at least the promised descriptors in every cycle | `make test` (`hub_saturation_pool`, `_2`, `_3`, `_4`) |
+| Credit for one long packet | `hub_pool_thresh_live` on five seeds with random reservations under traffic: 670 to 792 frames each, no endpoint frame lost or held (the uplink frames lost were dropped for space and counted). 102 long packets on 34 hold classes at fan-out 8, whose equal descriptor share is 13 cells, all delivered, lowest unpromised 1,574 descriptors | a hold class with a packet of up to 1,522 bytes waiting is granted credit for it | `make test` (`hub_pool_thresh_live`, `_2` to `_5`, `hub_pool_desc_fanout`, `hub_pool_floor_inside`) |
+| Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 109 to 110 windows each, later frames 0 to 6.4 ns after the end of the frame before, counted in port clocks. A put-back copy first in its window: 1.5 to 7.2 ns over 39 windows | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`, `hub_gate_accuracy_putback`) |
+| Put-back windows, class 0 of link 3 against what its windows allow | 99.98% (list seed 3), 100.57% (seed 5), 99.98% (seed 7) and 99.98% (seed 37) | at least 99% | `make test` (`hub_putback_windows`, `_3`, `_5`, `_7`) |
+| Timestamps against their timestamp points | receive -2.8 to 4.5 ns, transmit -2.2 to 5.0 ns | within 6.4 ns | `make test` (`hub_txts`) |
+| Preemption hold at its time tag | the preemptable stream stops at most 221.9 ns after the tag, the express frame starts 0 to 6.2 ns after its window opens. With a nak forced shortly before the hold in each of 40 cycles, the preemptable stream stops at most 187.5 ns after the tag, and the 19 express frames whose window a replay held were counted as `DROP_LATE` | 224 ns plus one link clock, 12.8 ns | `make test` (`hub_hold_timing`, `hub_hold_replay`) |
+| Cell rate, 65-byte frames on all ten ports with a full-rate host | 143.4 M cells/s written (89.6% of the cell slots), no drop on any port, two audit sweeps finished | no drop on the network ports | `make test` (`hub_cell_rate`) |
+| Recovery, four hubs and a tool controller in a ring, 1e-5 bit error rate on the links, 5% of credit returns dropped, one ring direction cut | every stream delivered exactly once and in order, errors reported, every cell and descriptor free after traffic. In the long runs `hub_recovery_long` carried 640 frames in 16 streams with 21 ring frames corrupted, and `hub_recovery_full_long` carried 3,889 frames in 28 streams with 90 ring frames corrupted and 288 credit returns lost | as stated | `make test` (`hub_recovery`, 335.8 us, and `hub_recovery_full` and `hub_recovery_tool_cut` with all eight links of each hub, background traffic, bit errors in both ring directions and a cut next to the tool controller), `make test-long` on commit 49b2329 (`hub_recovery_long`, 1,180.6 us, and `hub_recovery_full_long`, 1,239.9 us) |
 | Endpoint receive latency, terminator to the packet leaving the link receiver | 4.1 core cycles | 8 core cycles in the architecture's budget | `make test` (`hub_rx_latency`) |
 | Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 169 ps to spare by the synthesis layout estimate, 1,545,853 cells, 360,849 registers, 471 RAM macros | 320 MHz | `make synth` |
 | Layout, unit by unit | 24 blocks routed to GDS with no router DRC violation and no negative slack at either corner, each whole or, for the FDB, statistics, buffer manager and queue manager, at the reduced sizes of the sign-off document. The scheduler was laid out whole on the first tree of the last fixes (468,651 cells, setup slack 60.8 ps at the slow corner, hold slack 10.6 ps at the fast corner, 2.6 ps of setup slack after the clock tree), and not on their final tree. The MAC and the host port changed in the last fixes and their latest layouts are of earlier RTL (see Known issues). The sign-off document names the commit of each layout | no violation at 320 and 156.25 MHz | `make pnr` |
@@ -166,6 +169,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 
 | Item | Reason |
 |---|---|
+| `hub_reset_link_counts` | On its list seed (97) the counts balance on every port (sent, every drop reason and replaced copies equal the copies the model sent), but one class 7 copy from the host to link 0, received after both resets of the link's domain, is never sent, and the scoreboard finds the next class 7 copy ahead of it. Class 7 is an express drop class in this test, so the copy is among the port's drops, and the model expected it. Whether it is a late drop the model should allow or a fault of the hub was not found. `_2` and `_3` pass. |
 | `hub_late_swap` | Its list opens class 7 of link 0 for 276 ns, which was too short for a 60-byte packet while the fit check asked for its projected time plus 32 ns. The check now asks for 14 ns on a link, so the packet fits a 276 ns window and is sent instead of being dropped as late, as the specification now requires, and the test reports it as leaving through that window. The test is unchanged and listed. `hub_late_swap_narrow` runs the same test with a 260 ns window, which no 60-byte link packet fits, and passes. |
 | `hub_reset_core` | Listed because it failed in an earlier Verilator run of `make coverage`. The cause found was fixed (grants and syncs of a link that is down after a core reset), and it passes in the simulator. Its Verilator run on this tree was not reached, because the hub testbench's coverage build was still in Verilator's front end after 43 CPU minutes, and an entry leaves the list only when both simulators pass it. `hub_recovery` passed in both simulators on the same two stimulus seeds, line for line the same log, and left the list. |
 | Sign-off of this tree | The credit manager, the link, the scheduler and gate unit, egress and the port events changed after the last sign-off round. Line and branch coverage, `make synth`, `make pnr`, the equivalence proofs, `make gatesim`, `make model`, `make test-long` and the coverage of the cover bins were not run on this tree, so every figure of these in the table above is of the earlier commit it names. `make formal` and `make mutants` run in CI. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split. |
