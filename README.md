@@ -169,7 +169,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 
 | Item | Reason |
 |---|---|
-| `hub_reset_link_counts` | On its list seed (97) the counts balance on every port (sent, every drop reason and replaced copies equal the copies the model sent), but one class 7 copy from the host to link 0, received after both resets of the link's domain, is never sent, and the scoreboard finds the next class 7 copy ahead of it. Class 7 is an express drop class in this test, so the copy is among the port's drops, and the model expected it. Whether it is a late drop the model should allow or a fault of the hub was not found. `_2` and `_3` pass. |
+| `hub_reset_link_counts` | On its list seed (97) the counts balance on every port (sent, every drop reason and replaced copies equal the copies the model sent), but one class 7 express copy from the host to link 0, received after both resets of the link's domain, is never sent, and the scoreboard finds the next class 7 copy ahead of it. A rerun with the port's drop counters printed shows it counted as `DROP_LATE`, with no nak or replay on the link in the whole run, so it missed its start window in a window of 2 us that the scheduler had fitted it to. The cause was not found. It may follow from the fit check that now asks 14 ns on a link with no margin for the port's copy of local time (see Gate window margin). An express copy of a hold class would be lost the same way, so this stands in the way of the release. `_2` and `_3` pass. |
 | `hub_late_swap` | Its list opens class 7 of link 0 for 276 ns, which was too short for a 60-byte packet while the fit check asked for its projected time plus 32 ns. The check now asks for 14 ns on a link, so the packet fits a 276 ns window and is sent instead of being dropped as late, as the specification now requires, and the test reports it as leaving through that window. The test is unchanged and listed. `hub_late_swap_narrow` runs the same test with a 260 ns window, which no 60-byte link packet fits, and passes. |
 | `hub_reset_core` | Listed because it failed in an earlier Verilator run of `make coverage`. The cause found was fixed (grants and syncs of a link that is down after a core reset), and it passes in the simulator. Its Verilator run on this tree was not reached, because the hub testbench's coverage build was still in Verilator's front end after 43 CPU minutes, and an entry leaves the list only when both simulators pass it. `hub_recovery` passed in both simulators on the same two stimulus seeds, line for line the same log, and left the list. |
 | Sign-off of this tree | The credit manager, the link, the scheduler and gate unit, egress and the port events changed after the last sign-off round. Line and branch coverage, `make synth`, `make pnr`, the equivalence proofs, `make gatesim`, `make model`, `make test-long` and the coverage of the cover bins were not run on this tree, so every figure of these in the table above is of the earlier commit it names. `make formal` and `make mutants` run in CI. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split. |
