@@ -189,7 +189,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Ring test scope | The tool controller model never answers a cut with a remote fault, the ring testbench sends nothing into the host ports, and the CI lines damage about one frame per channel direction before the errors stop. |
 | Cover module | The cover module takes every code it decodes from the packages, but it still reaches into the RTL by hierarchical path (the interrupt unit, the gate ports, the shaper, the link transmitters and the FRER unit) and takes index 1 of a link transmitter's contexts as the preemptable one. A renamed signal breaks only the coverage build. |
 | Equivalence | The queue manager and egress read their arrays that are not 2^n deep through copies padded to 2^n entries, and their routed netlists are proved with x matched. The scheduler no longer reads past the end of an array either, but its synthesized netlist gave no answer in 60 minutes with x matched, so it is proved in three parts, which covers a netlist built from the parts. Its routed netlist was not proved on this RTL. The credit manager's routed netlist gives no answer in 30 minutes. It is proved in parts instead, which covers a netlist built from the parts and not the one that is laid out. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
-| Layout | The hub has not been laid out whole. The final RTL of the scheduler, the MAC and the host port was not laid out before the end of the sign-off round, and the scheduler's latest layout (on the first tree of the last fixes) had 2.6 ps of setup slack after its clock tree. The lowest hold slack at the fast corner is 3.4 ps, on the buffer manager (laid out on the final tree of the last fixes). `make synth` was not rerun after the link crossing began to publish whole frames. Until the store of that crossing was split into two banks, synthesis stopped at it, a 4,672-bit memory built from registers. |
+| Layout | The hub has not been laid out whole. The final RTL of the scheduler, the MAC and the host port was not laid out before the end of the sign-off round, and the scheduler's latest layout (on the first tree of the last fixes) had 2.6 ps of setup slack after its clock tree. The lowest hold slack at the fast corner is 3.4 ps, on the buffer manager (laid out on the final tree of the last fixes). Until the store of the link crossing was split into two banks, synthesis stopped at it, a 4,672-bit memory built from registers. `make synth` of this tree's RTL passes it. |
 | Netlist simulation | Only `hub_smoke` and `hub_fcs_errors` were run on the whole hub netlist, which keeps one copy of each unit per parameter set. They ran on commit e3b2422 with the FRER input check and the banked link crossing store, which is the RTL of the release. `hub_link_errors` and the netlist of the default `make synth` were not run. Netlist runs leave out the pool checker, whose nets the netlist does not keep. |
 | Formal | The queue link fault proofs wire only queues 0 and 8 and keep every port up, and the cut proof runs at 2 descriptors, so a sweep over more tags, a cut during a port-down flush and damaged tags are checked only by the queue manager's checker in simulation. The last tag check of a sweep is first reached at the last step of the cut proof. The FRER proof with frames through its flight queue RAM reaches no second admission of stream 0 through the RAM within its depth of 20. The link crossing FIFO is proved to depth 20 only. At a load average of 50 to 70 on 8 cores `eqm` took 222 s, `frer_ram` up to 200 s, `frer` 120 s and `eqm_cut` 117 s, so these are near or over 120 s on a loaded machine. In a run of `make formal` at a load average of about 60 the asynchronous FIFO, the banked link crossing FIFO and the 64-bit SECDED proofs hit their 120 s limit. Rerun at a load of about 30, the first two passed in 69 s and 97 s. |
 | Protocol model | The two-fault run of the link message model took 280 s on two threads at a load average of about 40 and 461 s at about 55, so on a loaded machine it can pass its five minutes. Two faults are checked at two packets only, and the drain property with one fault only. The put-back model takes the link below it as lossless and has no link loss or reset during a put-back, so the put-back across a reset of the link domain is checked only in simulation. No model covers the queue of pending hold changes or their time tags, and the express context is left out. |
