@@ -120,8 +120,9 @@ Only figures that were measured are listed, each with the target that
 measured it. The `make test` figures come from a run of the CI command on
 commit 00c34f5, whose RTL and tests are those of this tree, unless the row
 names another run. That run stopped after `make test`, on the failure of
-`hub_reset_link_counts` (see Known issues), and `make elab mutants formal`
-then ran on the same clone.
+`hub_reset_link_counts` (see Known issues), which is now listed. `make elab
+mutants formal` then ran on the same clone: elab clean, 30 of 30 mutants
+killed and 17 proofs passed, in 15 minutes.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
