@@ -626,6 +626,19 @@ port is up and the reader has read them all, the push goes as usual. A loss
 of ``link_pcs_up`` needs nothing of this, because the crossing stays up and
 the link goes on discarding and reporting until it sees the resume flag.
 
+The start tracker in ``ptl_gate`` matches each context's start and miss
+reports with its records of the dispatches, in order. A reset of the link's
+domain used to leave the records of the copies it lost, so from then on each
+report was taken against the copy dispatched before its own, and the first
+copy of every express window pushed the projection about a list cycle late.
+On list seed 97 of ``hub_reset_link_counts``, link 0's push at 728.5 us of
+local time came a few cycles after the fit check had passed class 7's next
+copy. That copy went out with the pushed projection, a window opening
+18.7 us later with a span of 0, and was dropped as late. Every window after
+the reset carried one or two copies, although the queue held many. The scheduler now
+flushes the records of both contexts of a link while the core sees its
+crossing in reset.
+
 Two progress bounds are checked by assertions in simulation. The first is
 that a context is served. Take a context that is open (port up, reader room,
 projection under the fetch lead, no dispatch skip, link hold or put-back

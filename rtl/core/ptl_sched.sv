@@ -152,10 +152,17 @@ module ptl_sched
   // Wire words of the aborted attempt of a pushed copy
   logic [PUTBACK_WORDS_W-1:0] push_words;
 
-  // Start records of copies put back before they started are dropped
+  // Start records of copies put back before they started are dropped. So
+  // are the records of both contexts while a link's crossing is in reset,
+  // because no report comes for a copy dispatched before it. A record left
+  // behind would take the next start report and push the projection late
+  // by the time since its own copy was dispatched.
   always_comb begin
     track_flush = '0;
-    for (int unsigned l = 0; l < NUM_LINKS; l++) track_flush[2*l+1] = putback_restored[l];
+    for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+      track_flush[2*l]   = core_sched_port_down[l];
+      track_flush[2*l+1] = putback_restored[l] || core_sched_port_down[l];
+    end
   end
 
   // Gates and shapers
@@ -650,7 +657,7 @@ module ptl_sched
     logic unused_putback;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign unused_putback = ^{core_sched_port_down, egress_sched_fetch_valid,
+    assign unused_putback = ^{egress_sched_fetch_valid,
                               egress_sched_fetch_dropped, egress_sched_release_ready,
                               eqm_sched_push_ready};
     assign putback_stop = '0;
