@@ -118,11 +118,12 @@ but are not counted.
 
 Only figures that were measured are listed, each with the target that
 measured it. The `make test` figures come from a run of the CI command on
-commit 00c34f5, whose RTL and tests are those of this tree, unless the row
-names another run. That run stopped after `make test`, on the failure of
-`hub_reset_link_counts` (see Known issues), which is now listed. `make elab
-mutants formal` then ran on the same clone: elab clean, 30 of 30 mutants
-killed and 17 proofs passed, in 15 minutes.
+commit 00c34f5, unless the row names another run. That run stopped after
+`make test` on the failure of `hub_reset_link_counts`, whose cause, a start
+record of the scheduler kept across a reset of the link's domain, was then
+fixed in `ptl_sched` (commit 450e31b). `make elab mutants formal` ran on the
+same clone: elab clean, 30 of 30 mutants killed and 17 proofs passed, in 15
+minutes.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
@@ -145,7 +146,7 @@ killed and 17 proofs passed, in 15 minutes.
 | Cell rate, 65-byte frames on all ten ports with a full-rate host | 143.4 M cells/s written (89.6% of the cell slots), no drop on any port, two audit sweeps finished | no drop on the network ports | `make test` (`hub_cell_rate`) |
 | Recovery, four hubs and a tool controller in a ring, 1e-5 bit error rate on the links, 5% of credit returns dropped, one ring direction cut | every stream delivered exactly once and in order, errors reported, every cell and descriptor free after traffic. In the long runs `hub_recovery_long` carried 640 frames in 16 streams with 21 ring frames corrupted, and `hub_recovery_full_long` carried 3,889 frames in 28 streams with 90 ring frames corrupted and 288 credit returns lost | as stated | `make test` (`hub_recovery`, 335.8 us, and `hub_recovery_full` and `hub_recovery_tool_cut` with all eight links of each hub, background traffic, bit errors in both ring directions and a cut next to the tool controller), `make test-long` on commit 49b2329 (`hub_recovery_long`, 1,180.6 us, and `hub_recovery_full_long`, 1,239.9 us) |
 | Endpoint receive latency, terminator to the packet leaving the link receiver | 4.1 core cycles | 8 core cycles in the architecture's budget | `make test` (`hub_rx_latency`) |
-| Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 169 ps to spare by the synthesis layout estimate, the latest estimated path (18.7 ps of slack) in a gate track of the scheduler, 1,697,620 cells, 371,303 registers. The port clock paths have at least 2.6 ns of slack in the same estimate | 320 MHz | `make synth` on commit 4eea6dd, whose RTL is this tree's (41 minutes at a load average of about 40) |
+| Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 169 ps to spare by the synthesis layout estimate, the latest estimated path (18.7 ps of slack) in a gate track of the scheduler, 1,697,620 cells, 371,303 registers. The port clock paths have at least 2.6 ns of slack in the same estimate | 320 MHz | `make synth` on commit 4eea6dd, whose RTL differs from this tree's only in the scheduler's two-line flush of start records at a link crossing reset (41 minutes at a load average of about 40) |
 | Layout, unit by unit | 24 blocks routed to GDS with no router DRC violation and no negative slack at either corner, each whole or, for the FDB, statistics, buffer manager and queue manager, at the reduced sizes of the sign-off document. The scheduler was laid out whole on the first tree of the last fixes (468,651 cells, setup slack 60.8 ps at the slow corner, hold slack 10.6 ps at the fast corner, 2.6 ps of setup slack after the clock tree), and not on their final tree. The MAC and the host port changed in the last fixes and their latest layouts are of earlier RTL (see Known issues). The sign-off document names the commit of each layout | no violation at 320 and 156.25 MHz | `make pnr` |
 | Equivalence of routed netlists | 22 blocks proved with the x of the reference matched, among them the queue manager and egress on the final tree of the last fixes. The credit manager's routed netlist gives no answer in 30 minutes, and the proof of the scheduler's latest layout was not run | every block | `make pnr` |
 | Equivalence of synthesized netlists, current RTL | queue manager (`DESC_DEPTH=1024`) proved with x matched in 110 s, egress in 51 s, with no read past the end of an array left in either | every block | `make eqcheck-synth PNR_BLOCKS="eqm egress"` |
@@ -172,7 +173,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 |---|---|
 | `hub_late_swap` | Its list opens class 7 of link 0 for 276 ns, which was too short for a 60-byte packet while the fit check asked for its projected time plus 32 ns. The check now asks for 14 ns on a link, so the packet fits a 276 ns window and is sent instead of being dropped as late, as the specification now requires, and the test reports it as leaving through that window. The test is unchanged and listed. `hub_late_swap_narrow` runs the same test with a 260 ns window, which no 60-byte link packet fits, and passes. |
 | `hub_reset_core` | Listed because it failed in an earlier Verilator run of `make coverage`. The cause found was fixed (grants and syncs of a link that is down after a core reset), and it passes in the simulator. Its Verilator run on this tree was not reached, because the hub testbench's coverage build was still in Verilator's front end after 43 CPU minutes, and an entry leaves the list only when both simulators pass it. `hub_recovery` passed in both simulators on the same two stimulus seeds, line for line the same log, and left the list. |
-| Sign-off of this tree | The credit manager, the link, the scheduler and gate unit, egress and the port events changed after the last sign-off round. Line and branch coverage, `make pnr`, the equivalence proofs, `make gatesim`, `make model`, `make test-long` and the coverage of the cover bins were not run on this tree, so every figure of these in the table above is of the earlier commit it names. `make synth` ran on this tree's RTL (see the table). Its report by ideal clocks before any repair gives -10,437 ps at the write data of a free list RAM macro, which the layout estimate does not show, and that path was not analysed. `make formal` and `make mutants` run in CI. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split. |
+| Sign-off of this tree | The credit manager, the link, the scheduler and gate unit, egress and the port events changed after the last sign-off round. Line and branch coverage, `make pnr`, the equivalence proofs, `make gatesim`, `make model`, `make test-long` and the coverage of the cover bins were not run on this tree, so every figure of these in the table above is of the earlier commit it names. `make synth` ran on nearly this tree's RTL (see the table). Its report by ideal clocks before any repair gives -10,437 ps at the write data of a free list RAM macro, which the layout estimate does not show, and that path was not analysed. `make formal` and `make mutants` run in CI. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split. |
 | Coverage not measured on this tree | `make coverage` stays outside CI, because the rest of CI took 22 minutes on an idle 8-core machine and coverage adds an estimated 25 to 30 minutes there and about 80 on a 2-core machine, against the 120 minutes of a CI run. Its run on commit bd98269 took 107 minutes on 8 cores at a load average of 73 and gave no usable result: the hub testbench did not build in Verilator (a method call on an array slice in the pool tests, fixed since), so no top-level test ran, none of the 95 cover bins has data, and the 97.9% of lines and 96.3% of branches it printed leave out every file that only the hub instantiates. `gate_x`, `sched` and the three ring tests hit its 1,800 s wall-clock limit under that load. The last complete run, on a tree from before this release's changes, gave 98.6% of the lines and 97.1% of the branches and hit 57 of the 95 bins. No coverage figure stands for this tree. On this tree every unit testbench, the ring, loop and model-check testbenches built in Verilator (the longest, the link's, in 1,694 s at a load average of 50 to 90), but the hub testbench, which alone binds the cover module, was still in Verilator's front end after 43 CPU minutes and was stopped, so a coverage run must allow for that or find the slow pass first. |
 | Cover points | The uplink FIFO overflow bins (`uplink_fifo_overflow`, `drops.fifo_overflow`, `error_kinds.fifo_overflow`) and `ERR_LEAK` (`error_kinds.leak`) cannot be reached from the ports, and the cover module gives the reason next to each. A FRER reset by a frame and one by the sweep can both happen, but no test can aim at either. Every other bin can be reached from the ports, and tests were written for most of the bins that the last complete run missed, but no coverage run has counted them. |
 | Testbench seed | The seed of a test list line seeds the simulator, and the top-level testbenches draw their own seed from the simulator's random numbers unless `+seed=` is given, so Verilator runs other stimulus than the simulator for the same line. Each log starts with the testbench seed, and `+seed=N` repeats that stimulus in the other simulator. |
