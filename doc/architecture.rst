@@ -636,8 +636,8 @@ local time came a few cycles after the fit check had passed class 7's next
 copy. That copy went out with the pushed projection, a window opening
 18.7 us later with a span of 0, and was dropped as late. Every window after
 the reset carried one or two copies, although the queue held many. The scheduler now
-flushes the records of both contexts of a link while the core sees its
-crossing in reset.
+flushes the records of every context of a port while the core sees its
+crossing in reset, for the links, the uplinks and the host port alike.
 
 Two progress bounds are checked by assertions in simulation. The first is
 that a context is served. Take a context that is open (port up, reader room,

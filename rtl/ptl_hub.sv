@@ -1061,7 +1061,7 @@ module ptl_hub
       .sched_egress_dispatch_valid(sched_egress_dispatch_valid),
       .sched_egress_dispatch      (sched_egress_dispatch),
       .egress_sched_dispatch_ready(egress_sched_dispatch_ready),
-      .core_sched_port_down       (~xing_core_port_up[NUM_LINKS-1:0]),
+      .core_sched_port_down       (~xing_core_port_up),
       .egress_sched_fetch_valid   (egress_sched_fetch_valid),
       .egress_sched_fetch_dropped (egress_sched_fetch_dropped),
       .sched_egress_release_valid (sched_egress_release_valid),

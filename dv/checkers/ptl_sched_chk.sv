@@ -32,7 +32,7 @@ module ptl_sched_chk
     input logic      [ NUM_LINKS-1:0]      link_hold,
     input logic      [   NUM_CTX-1:0]      port_sched_evt_valid,
     input port_evt_t [   NUM_CTX-1:0]      port_sched_evt,
-    input logic      [ NUM_LINKS-1:0]      core_sched_port_down,
+    input logic      [ NUM_PORTS-1:0]      core_sched_port_down,
     input logic      [ NUM_LINKS-1:0]      egress_sched_fetch_valid,
     input logic      [ NUM_LINKS-1:0]      egress_sched_fetch_dropped
 );

@@ -88,7 +88,7 @@ module ptl_sched
     input  logic                      egress_sched_dispatch_ready,
 
     // Preemptable link copies read, reported and released
-    input  logic     [NUM_LINKS-1:0] core_sched_port_down,
+    input  logic     [NUM_PORTS-1:0] core_sched_port_down,
     input  logic     [NUM_LINKS-1:0] egress_sched_fetch_valid,
     input  logic     [NUM_LINKS-1:0] egress_sched_fetch_dropped,
     output logic                     sched_egress_release_valid,
@@ -153,14 +153,14 @@ module ptl_sched
   logic [PUTBACK_WORDS_W-1:0] push_words;
 
   // Start records of copies put back before they started are dropped. So
-  // are the records of both contexts while a link's crossing is in reset,
-  // because no report comes for a copy dispatched before it. A record left
-  // behind would take the next start report and push the projection late
-  // by the time since its own copy was dispatched.
+  // are the records of every context of a port while its crossing is in
+  // reset, links, uplinks and host alike, because no report comes for a copy
+  // dispatched before it. A record left behind would take the next start
+  // report and push the projection late by the time since its own copy was
+  // dispatched.
   always_comb begin
-    track_flush = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) track_flush[c] = core_sched_port_down[port_of_ctx(c)];
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
-      track_flush[2*l]   = core_sched_port_down[l];
       track_flush[2*l+1] = putback_restored[l] || core_sched_port_down[l];
     end
   end
@@ -626,7 +626,7 @@ module ptl_sched
     ) u_putback (
         .clk              (clk),
         .rst_n            (rst_n),
-        .port_down        (core_sched_port_down),
+        .port_down        (core_sched_port_down[NUM_LINKS-1:0]),
         .record_valid     (dispatch_valid_s3 && !late_s3 && (ctx_s3 < ctx_t'(UPLINK_CTX_BASE))
                            && ctx_s3[0]),
         .record_link      (ctx_s3[LINK_IDX_W:1]),

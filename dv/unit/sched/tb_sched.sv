@@ -131,7 +131,7 @@ module tb;
       .sched_egress_dispatch_valid(dispatch_valid),
       .sched_egress_dispatch      (dispatch),
       .egress_sched_dispatch_ready(dispatch_ready),
-      .core_sched_port_down       (link_down),
+      .core_sched_port_down       ({(NUM_PORTS - NUM_LINKS)'(0), link_down}),
       .egress_sched_fetch_valid   (fetched_valid),
       .egress_sched_fetch_dropped (fetched_dropped),
       .sched_egress_release_valid (release_valid),

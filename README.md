@@ -186,7 +186,6 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Replay during a hold | A replayed preemptable link frame with payload starts only if it ends before the next hold's tag, and otherwise waits for the release (`link_hold_replay`, `link_replay_hold`, `hub_hold_replay`). Express link frames behind it wait too, as the specification says, so a nak or replay timeout shortly before a hold can make an express copy miss its window, and it is then dropped as `DROP_LATE` (19 of 40 cycles of `hub_hold_replay` on its list seed). A hold that reaches the link less than two link clocks before the decision to send a replayed link frame's start word is not seen by that frame's check. |
 | Port counts | A link copy with a link frame replaced after an uncorrectable replay RAM word is counted as a replaced copy (64p + 20), because the endpoint may hold the original frame and the link cannot tell whether the copy arrived. A host or uplink copy whose last beat was presented while the core was down is counted as sent only after `init_done`. A transmit timestamp request on a host beat held across a core reset was not tested. |
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
-| Uplink start records at a reset | The scheduler forgets the start records of both contexts of a link while the core sees the link's crossing in reset, so no report of a later copy is matched with a copy that the reset lost. It does not do this for an uplink, so a reset of an uplink's domain while gated copies are in flight may leave records that push the uplink's projection late in the same way. This follows from reading the scheduler and was not tested. |
 | Gate window margin | The fit check asks for the projected time plus 14 ns on a link and 22 ns on an uplink. The uplink figure adds three bytes of deficit idle and half a column to the link's by reasoning, and no test measures how late an uplink frame behind another starts against its projection. The latest start of a window has no margin for the port's copy of local time, which is within 0.75 port clock of the core's, so a frame can end that much after its gate closes as the core counts time, as it can start that much before the gate opens. |
 | State in flops | The FRER flight queue is behind the RAM wrapper as two circular queues, but at eight entries both stay under 4,096 bits and are built in flops, which costs 1,835 more registers than before. |
 | Ingress random start | `ingress_x` failed once while its cases were being reordered. Each case passes alone and the committed order passes. The cause was not found. |
