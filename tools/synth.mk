@@ -1,7 +1,7 @@
 # Synthesis at the ASAP7 slow corner, with the RAM wrappers mapped to macros.
 #   make synth                  whole hub, full size
 #   make synth-unit UNIT=eqm    one unit (ptl_eqm), from the file list that names it
-# Results land in $(SYNTH_DIR)/<name>: netlist, results.txt, paths.txt,
+# Results land in $(SYNTH_DIR)/<name>: netlist, results.txt, paths.txt, clocks.txt,
 # ends.txt, estimate.txt, cells.txt and the run log.
 
 SYNTH_DIR    ?= $(BUILD)/synth

@@ -1,6 +1,7 @@
 # Synthesis of one design at the ASAP7 slow corner with the PDK macros
 #   gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [-G NAME=VALUE ..] [-keep MODULE ..]
 #     [-keep_ports MODULE ..] [-blackbox MODULE ..] [-boxes_by_parameters yes] [-stages yes|no]
+#     [-buffer_pins N]
 
 lassign $argv top file_list sdc out_dir
 set parameters [lrange $argv 4 end]
@@ -77,6 +78,7 @@ foreach dir $includes {
 set kept {}
 set kept_ports {}
 set stages yes
+set buffer_pins 0
 foreach {flag value} $parameters {
   if {$flag eq "-G"} {
     lappend options -parameter $value
@@ -90,6 +92,8 @@ foreach {flag value} $parameters {
     lappend options -boxes_by_parameters
   } elseif {$flag eq "-stages"} {
     set stages $value
+  } elseif {$flag eq "-buffer_pins"} {
+    set buffer_pins $value
   } else {
     error "unknown option $flag"
   }
@@ -113,7 +117,15 @@ read_sdc $sdc
 
 # Aim at 95 percent of each period, so spare time is kept for layout rather
 # than traded for area
-set_layout_estimate -figures {aim 0.952}
+set figures {aim 0.952}
+
+# With -buffer_pins N, nets to N or more data pins of registers and macros get
+# their buffers here instead of in layout. Only for a look at the timing that
+# such nets hide under ideal clocks, since layout builds its own trees.
+if {$buffer_pins > 0} {
+  lappend figures pin_trees $buffer_pins
+}
+set_layout_estimate -figures $figures
 
 if {$stages eq "yes"} {
   synthesize -stages $out_dir/stages
@@ -125,6 +137,12 @@ report_results > $out_dir/results.txt
 report_checks -path_count 10 -digits 0 > $out_dir/paths.txt
 report_checks -path_count 200 -format end -digits 0 > $out_dir/ends.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
+
+# Worst path to each clock
+close [open $out_dir/clocks.txt w]
+foreach clock [get_clocks *] {
+  report_checks -to $clock -digits 0 >> $out_dir/clocks.txt
+}
 report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
 write_register_record $out_dir/registers.txt
