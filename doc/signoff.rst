@@ -55,6 +55,17 @@ Synthesis
 ``make synth`` synthesizes the whole hub at full size at the slow corner (RVT,
 SS, 0.63 V, 100 C), with every RAM over 4,096 bits mapped to the PDK's macros.
 The units stay modules in the netlist, so that they can be counted one by one.
+The figures below are for the tree of ``6b31620``. The run took 25.5 minutes
+on 4 threads (``NUM_CORES=4``) and peaked at 10.5 GB, while other jobs kept the
+load average of the 8-core machine between 35 and 84.
+
+Synthesis times its netlist in two ways. The layout estimate (the summary
+line of the log, with its paths in ``estimate.txt``) adds wires, a clock tree
+and the buffers that layout will put on high fan-out nets, and it aims at
+95.2% of each period. The ideal-clock report (``results.txt``, ``paths.txt``
+and ``ends.txt``) times the netlist as it goes to layout. Only very wide nets
+count as buffered there, so a net to a few dozen pins is timed as one gate
+driving them all.
 
 .. list-table::
    :header-rows: 1
@@ -63,25 +74,78 @@ The units stay modules in the netlist, so that they can be counted one by one.
      - Result
      - Measured by
    * - Cells, with registers and macros
-     - 1,545,853
+     - 1,691,125
      - ``make synth``
    * - Registers
-     - 360,849
+     - 371,343
      - ``make synth``
    * - RAM macros
-     - 471
+     - 535
      - ``make synth``
    * - Area
-     - 712,395 um²
+     - 748,921 um²
      - ``make synth``
-   * - Core clock by the layout estimate of synthesis (wires, clock tree,
-       buffers on high fan-out nets)
-     - 320 MHz met with 169 ps to spare
+   * - Worst slack by the layout estimate
+     - 189 ps (``core_clk``)
      - ``make synth``
+   * - Worst slack under ideal clocks
+     - -10,429 ps (``core_clk``), explained below
+     - ``make synth``
+   * - Total negative slack under ideal clocks
+     - -5,571,279 ps
+     - ``make synth``
+
+The next table gives the worst path of each clock that the two reports show.
+The layout estimate lists only four paths of each kind for the whole hub
+(register to register, register to output, input to register), and its slacks
+are taken against the aim, which holds back 150 ps of the core period. The 200
+worst endpoints of the ideal-clock report are all on ``core_clk``. So neither
+report of this run names a path of the XGMII or APB clocks, and only the
+estimate names one of a link clock. Their worst slack is not known from this
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Report
+     - Slack
+     - Worst path
+   * - ``core_clk``
+     - layout estimate
+     - 39 ps against the aim, 189 ps against the period
+     - ``now_s1[0]`` to ``offset_s2[31]`` of gate track 11
+       (``u_gate.g_track[11].g_net.u_track``), inside ``ptl_sched``
+   * - ``core_clk``
+     - ideal clocks
+     - -10,429 ps
+     - ``u_walk.link_data_q[12]`` to ``wdata_in[35]`` of the first free-list
+       macro (``u_freelist.u_list``), inside ``ptl_bufmgr``
+   * - ``host_clk``
+     - layout estimate, register to output
+     - 2,451 ps
+     - ``g_in_words.ingress_fifo.rd_ptr_sync.stage[11]`` of the host crossing
+       (``u_host_xing``, a ``ptl_port_xing``) to ``s_axis_tready``
+   * - ``host_clk``
+     - layout estimate, input to register
+     - 3,095 ps
+     - ``m_axis_tready`` to ``u_out.u_copy_stats.lane_count[31]`` of
+       ``ptl_host``
+   * - ``link_clk[1]``
+     - layout estimate, register to output
+     - 3,809 ps
+     - ``u_tx.u_frame.pcs_tx_k[1]`` of link 1 (``ptl_link``) to
+       ``link_tx_k[3]``
+   * - ``xgmii_clk[j]``, ``apb_clk``
+     - either
+     - not shown
+     - none listed
 
 The figures per unit come from the same run. ``ptl_sched`` contains the gate
 walkers (``ptl_gate``) and the shapers (``ptl_cbs``), and ``ptl_port_xing``
-is the clock crossing of each port.
+is the clock crossing of each port, with its reset synchronizers. The top
+level holds the thresholds window (``ptl_thresholds``), which is not kept as a
+unit, and the 12 reset synchronizers of the ports and the core.
 
 .. list-table::
    :header-rows: 1
@@ -93,119 +157,275 @@ is the clock crossing of each port.
      - RAM macros
    * - ``ptl_sched``
      - 1
-     - 398,791
-     - 86,547
+     - 468,731
+     - 97,219
      - 40
-   * - ``ptl_link``
-     - 8
-     - 307,842
-     - 78,704
-     - 48
    * - ``ptl_port_xing``
      - 11
-     - 298,738
-     - 81,525
+     - 369,977
+     - 101,689
+     - 0
+   * - ``ptl_link``
+     - 8
+     - 218,097
+     - 45,416
+     - 48
+   * - ``ptl_credit``
+     - 1
+     - 140,358
+     - 12,677
      - 0
    * - ``ptl_ingress``
      - 1
-     - 114,986
-     - 28,913
-     - 0
-   * - ``ptl_credit``
-     - 1
-     - 109,006
-     - 9,606
+     - 114,687
+     - 28,937
      - 0
    * - ``ptl_egress``
      - 1
-     - 73,906
-     - 21,241
+     - 73,022
+     - 20,888
      - 0
    * - ``ptl_stats``
      - 1
-     - 50,131
-     - 12,782
+     - 50,762
+     - 12,809
      - 136
    * - ``ptl_eqm``
      - 1
-     - 32,608
-     - 6,425
-     - 16
-   * - ``ptl_frer``
-     - 1
-     - 30,906
-     - 8,435
-     - 4
+     - 45,876
+     - 7,193
+     - 80
    * - ``ptl_admit``
      - 1
-     - 23,223
-     - 3,568
+     - 40,108
+     - 5,834
+     - 0
+   * - ``ptl_frer``
+     - 1
+     - 36,081
+     - 9,988
+     - 4
+   * - ``ptl_xgmac``
+     - 2
+     - 27,372
+     - 4,044
      - 0
    * - ``ptl_bufmgr``
      - 1
-     - 22,606
-     - 4,390
+     - 22,798
+     - 4,405
      - 212
    * - ``ptl_psfp``
      - 1
-     - 21,700
+     - 21,723
      - 5,741
      - 5
-   * - ``ptl_xgmac``
-     - 2
-     - 21,587
-     - 3,484
+   * - ``ptl_port_events``
+     - 1
+     - 19,585
+     - 4,761
      - 0
    * - ``ptl_fdb``
      - 1
-     - 12,075
+     - 12,018
      - 2,719
      - 10
-   * - ``ptl_port_events``
-     - 1
-     - 10,657
-     - 3,016
-     - 0
    * - ``ptl_regs``
      - 1
-     - 6,176
-     - 1,504
+     - 6,215
+     - 1,507
      - 0
    * - ``ptl_timebase``
      - 1
-     - 5,767
+     - 5,703
      - 1,232
      - 0
    * - ``ptl_host``
      - 1
-     - 1,506
-     - 433
+     - 2,528
+     - 670
      - 0
    * - ``ptl_parser``
      - 1
-     - 790
+     - 760
      - 122
      - 0
    * - ``ptl_count_sampler``
      - 1
-     - 722
+     - 700
      - 137
      - 0
    * - ``ptl_irq``
      - 1
-     - 604
-     - 75
+     - 627
+     - 77
      - 0
    * - ``ptl_frer_count``
      - 1
-     - 123
+     - 127
      - 29
      - 0
-   * - top level and reset synchronizers
+   * - top level, thresholds window and reset synchronizers
      - 1
-     - 500
-     - 5
+     - 13,270
+     - 3,249
      - 0
+
+Negative slack under ideal clocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every one of the 200 worst endpoints of the ideal-clock report is a write data
+pin of a register file macro (``fakeregfile_128x64``) on ``core_clk``, and
+each sits on a net that fans out to 64 macro pins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Unit
+     - Macros
+     - Endpoints among the 200
+     - Worst slack
+     - Where the data comes from
+   * - free list (``u_freelist.u_list``)
+     - ``ptl_bufmgr``
+     - 32, two 19-bit words to a row
+     - 128, check bits 15 and 16 of both words
+     - -10,429 ps
+     - the free walk (``u_walk.link_data_q``), through the SECDED decoder
+       and encoder
+   * - tag RAM (``u_tag.u_tag_ram``)
+     - ``ptl_eqm``
+     - 64, one word to a row
+     - 64, bit 41
+     - -9,042 ps
+     - ``u_tag.tag_write_data_q``, through the encoder
+   * - owner RAM (``u_frame.u_owner``)
+     - ``ptl_bufmgr``
+     - 32, two 24-bit words to a row
+     - 8, where the list ends
+     - -9,022 ps
+     - the init counter (``init_count_q``)
+
+The worst path starts and ends inside ``ptl_bufmgr`` and crosses no other
+unit. ``paths.txt`` gives it stage by stage as follows (loads in fF, times in
+ps).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Kind
+     - Fan-out
+     - Load
+     - Slew
+     - Delay
+     - Arrival
+   * - 1, launch at ``u_walk.link_data_q[12]``
+     - DFFHQNx1
+     - 3
+     - 3
+     - 59
+     - 91
+     - 91
+   * - 2 to 10
+     - INVx1, AO32x1, three FAx1, two AND3x1, INVx1, XOR2x2
+     - 1 to 9
+     - 1 to 9
+     - 19 to 382
+     - 861
+     - 952
+   * - 11
+     - AO32x1
+     - 35
+     - 177
+     - 2,494
+     - 1,165
+     - 2,117
+   * - 12
+     - AO221x1
+     - 65
+     - 14
+     - 229
+     - 627
+     - 2,744
+   * - 13 and 14
+     - INVx1, XOR2x2
+     - 2, 1
+     - 3, 2
+     - 82, 24
+     - 145
+     - 2,889
+   * - 15, Hamming check bit 16
+     - FAx1
+     - 64
+     - 348
+     - 9,243
+     - 10,555
+     - 13,444
+
+The required time is 3,015 ps, so the slack is -10,429 ps. Nearly all of the
+delay is the last stage. The full adder cell that gives the check bit drives
+64 pins and 348 fF on its own, so it takes 10,555 ps and its slew reaches
+9,243 ps. Before it, cell 11 drives 35 pins (177 fF) and takes 1,165 ps
+for the same reason. The tag and owner paths end the same way. The
+report lines of both runs of this path are kept with the notes on the tools.
+
+We ruled out the macro's Liberty. The macro libraries are in ns and pF, and
+synthesis converts them. The required time of 3,015 ps is the period of
+3,125 ps less the setup uncertainty of 60 ps and the setup of 0.050 ns that
+the Liberty gives for ``wdata_in``. The 348 fF on 64 pins is the 0.005 pF pin
+capacitance of the Liberty and about 0.4 fF of wire for each pin. Nor is it a
+gap in the constraints, because launch and capture are one ``core_clk`` cycle
+apart and no exception touches the path.
+
+The logic behind the path is real, and it fits the cycle once the net is
+buffered. It is one step of the free walk: the link entry of the last cell is
+decoded, taken as the next cell, put through the push select of the free list
+and encoded again. We synthesized the buffer manager and the queue manager
+alone with synthesis building the buffer trees itself for nets to four or more
+data pins. The netlist of such a run is only for this look, because layout
+builds its own trees.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Worst slack under ideal clocks
+     - Slack of the path to the macro
+     - Slack by the layout estimate
+   * - ``make synth-unit UNIT=bufmgr``
+     - -10,522 ps
+     - -10,522 ps (free list)
+     - 327 ps
+   * - ``make synth-unit UNIT=bufmgr SYNTH_PARAMS='-buffer_pins 4'``
+     - -89 ps
+     - 804 ps (free list)
+     - 230 ps
+   * - ``make synth-unit UNIT=eqm SYNTH_PARAMS='-buffer_pins 4'``
+     - -295 ps
+     - 1,307 ps (tag RAM)
+     - 159 ps
+
+With the trees in place, the free-list path arrives at 2,211 ps, and its
+348 fF is driven by an INVx13 in 261 ps. No pin of the free list or the owner
+RAM is among the 200 worst endpoints of the buffered run, which end at 800 ps.
+The layout estimate counts these buffers, which is why it meets the core
+clock. So the -10,429 ps is load left to layout, not a path that the RTL must
+change.
+
+The worst paths that remain in the two buffered runs are load and unit budgets
+as well. In the buffer manager it is -89 ps at
+``u_frame.frame_audit_sweeps[31]``, whose first two nets, from
+``u_frame.stage_b_valid_q``, drive 111 and 80 logic pins and take 578 ps. The
+queue manager's -295 ps starts at its input ``sched_eqm_deq_queue``, which a
+unit alone gets with 30% of the period spent outside.
+
+Note that no layout has timed the full-size trees yet. The buffer manager is
+laid out with 1,024 cells, where the free list has 4 macros and a data bit
+goes to 8 pins instead of 64, and the queue manager with 1,024 descriptors.
+The total negative slack of the hub run also holds endpoints past the 200 that
+``ends.txt`` lists, which this run does not show one by one.
 
 State arrays in flops
 ~~~~~~~~~~~~~~~~~~~~~
