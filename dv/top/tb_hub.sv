@@ -362,9 +362,47 @@ module tb_hub;
   end
 
   // Register access
+  // Tests reach the APB master through one process. Every task is inlined
+  // into its caller in the coverage build, and with several thousand
+  // register accesses in the tests, copies of the bus access made the test
+  // process too large for its gate and lifetime passes to finish.
+  semaphore    reg_lock = new(1);
+  bit          reg_busy = 0;
+  bit          reg_request_write;
+  logic [15:0] reg_request_addr;
+  logic [31:0] reg_request_data;
+  logic [31:0] reg_response_data;
+
+  always begin
+    wait (reg_busy);
+    if (reg_request_write) begin
+      u_apb.write(reg_request_addr, reg_request_data);
+      model_settings_write(reg_request_addr, reg_request_data);
+    end else begin
+      u_apb.read(reg_request_addr, reg_response_data);
+    end
+    reg_busy = 0;
+  end
+
+  task automatic reg_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata);
+    reg_lock.get(1);
+    reg_request_write = write;
+    reg_request_addr  = addr;
+    reg_request_data  = wdata;
+    reg_busy          = 1;
+    wait (!reg_busy);
+    rdata = reg_response_data;
+    reg_lock.put(1);
+  endtask
+
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
-    u_apb.write(addr, data);
-    model_settings_write(addr, data);
+    logic [31:0] unused;
+    reg_access(1, addr, data, unused);
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+    reg_access(0, addr, 32'h0, data);
   endtask
 
   // Credit settings go to the model as their writes complete
@@ -385,10 +423,6 @@ module tb_hub;
       model.ingress_reserve[data[15:0]/NUM_CLASSES][data[15:0]%NUM_CLASSES] = thresh_data0[13:0];
     model.credit_settings_written($realtime);
   endfunction
-
-  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
-    u_apb.read(addr, data);
-  endtask
 
   task automatic reg_expect(input logic [15:0] addr, input logic [31:0] expected,
                             input string what);
