@@ -373,17 +373,6 @@ module tb_hub;
   logic [31:0] reg_request_data;
   logic [31:0] reg_response_data;
 
-  always begin
-    wait (reg_busy);
-    if (reg_request_write) begin
-      u_apb.write(reg_request_addr, reg_request_data);
-      model_settings_write(reg_request_addr, reg_request_data);
-    end else begin
-      u_apb.read(reg_request_addr, reg_response_data);
-    end
-    reg_busy = 0;
-  end
-
   task automatic reg_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata);
     reg_lock.get(1);
@@ -973,6 +962,19 @@ module tb_hub;
     power_on_reset();
     run_test(test_name);
     finish_test();
+  end
+
+  // Register accesses of the tests. This process comes after the test
+  // selection, so that the simulator seeds that one as before.
+  always begin
+    wait (reg_busy);
+    if (reg_request_write) begin
+      u_apb.write(reg_request_addr, reg_request_data);
+      model_settings_write(reg_request_addr, reg_request_data);
+    end else begin
+      u_apb.read(reg_request_addr, reg_response_data);
+    end
+    reg_busy = 0;
   end
 
 endmodule
