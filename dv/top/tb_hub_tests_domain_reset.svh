@@ -82,15 +82,18 @@ function automatic bit domain_egress_reason(input drop_reason_e reason);
                         DROP_POISON};
 endfunction
 
-// Copies that a reset may have lost, by frame, with the reset that last
-// found them pending and their stored length
+// Copies that a reset may have lost, by frame, with the first reset that
+// found them pending and their stored length. A lost copy stays pending
+// until a later copy of its queue arrives, so a later reset finds it again.
 int          domain_risk_reset[int unsigned];
-int unsigned domain_cut_ids   [$];
-realtime     domain_cut_at    [$];
 int unsigned domain_risk_bytes[int unsigned];
 realtime     domain_reset_at  [$];
 realtime     domain_up_at     [$];
 bit          domain_reset_busy[$];
+
+// Copies a reset cut at the pins, and when
+int unsigned domain_cut_ids[$];
+realtime     domain_cut_at [$];
 
 // Every pending copy to the port may be lost in its reset, and so may the
 // copies from it that are already past the head of its far end's queue
@@ -101,7 +104,7 @@ task automatic domain_mark_at_risk(input int port);
     copy_c copy;
     copy = board.by_key[key];
     if (copy.out_port == port) begin
-      domain_risk_reset[copy.id] = domain_reset_at.size();
+      if (!domain_risk_reset.exists(copy.id)) domain_risk_reset[copy.id] = domain_reset_at.size();
       domain_risk_bytes[copy.id] = copy.stored_bytes;
       copy.optional = 1;
     end else if (copy.in_port == port && !waiting.exists(copy.id)) begin
@@ -116,7 +119,7 @@ task automatic domain_note_cut(input int port, input bytes_t partial);
   int unsigned id;
 
   // Before its tag the copy is the first pending one that begins with the
-  // same bytes, since the addresses and the tag give the ingress port and
+  // same bytes, since the addresses and the VLAN tag give the ingress port and
   // the class, whose copies leave in order
   if (!get_tag(partial, id)) begin
     id = 0;
@@ -337,20 +340,21 @@ function automatic mac_t domain_gated_target(input int source);
   return station_mac(domain_out, rand_range(0, 3));
 endfunction
 
-// One to three short frames of class 7 and of class 6 for each cycle's
+// One or two short frames of class 7 and of class 6 for each cycle's
 // windows, offered 6 us ahead from ports that carry nothing else, so they
-// wait at the head of their queues when their gate opens
+// wait at the head of their queues when their gate opens. Frames held over
+// a reset and the next window's frames fit together in one window.
 task automatic domain_offer_cycles(input longint first_cycle);
   for (longint c = first_cycle; c <= domain_last_cycle && !domain_stop; c++) begin
     domain_wait_ptp(real'(c) * DOMAIN_CYCLE_NS + DOMAIN_OFFER_AT_NS);
     for (int tclass = 7; tclass >= 6; tclass--) begin
       int count;
-      count = rand_range(1, 3);
+      count = rand_range(1, 2);
       for (int n = 0; n < count; n++) begin
         tb_frame frame;
         int      source;
         source = domain_gated_sources[rand_range(0, domain_gated_sources.size() - 1)];
-        frame = make_frame(source, domain_gated_target(source), rand_range(60, 300), 3'(tclass));
+        frame = make_frame(source, domain_gated_target(source), rand_range(60, 250), 3'(tclass));
         void'(send(frame));
         domain_offer.push_back(frame);
         domain_offer_cycle.push_back(c);
@@ -404,105 +408,148 @@ task automatic domain_reset_uplink(input int uplink);
   $display("domain reset: uplink %0d up again at %0.0f ns", port, $realtime);
 endtask
 
-// A window is measured once the port has been up for two cycles after a
-// reset, so that copies held over the reset have gone out
-function automatic bit domain_window_measured(input real open_ptp, input real close_ptp);
+// A window is usable when the port is up from the fetch lead before it
+// opens until it closes. The port comes up a little before the test sees
+// PORT_UP, so a span of 1 us after that is taken as a reset too.
+function automatic bit domain_window_usable(input real open_ptp, input real close_ptp);
   foreach (domain_reset_at[r]) begin
-    real from;
+    real span_start;
     real span_end;
-    from  = domain_ptp(domain_reset_at[r]);
-    span_end = r < domain_up_at.size() ? domain_ptp(domain_up_at[r]) + 2.0 * DOMAIN_CYCLE_NS : 1e18;
-    if (close_ptp > from && open_ptp < span_end) return 0;
+    span_start = domain_ptp(domain_reset_at[r]);
+    span_end = r < domain_up_at.size() ? domain_ptp(domain_up_at[r]) + 1000.0 : 1e18;
+    if (close_ptp > span_start && open_ptp - 400.0 < span_end) return 0;
   end
   return 1;
 endfunction
 
-// Each measured window must carry every frame offered for it, the first
-// within the gate accuracy of its opening and each later one within it of
-// the end of the frame before, and no frame may run while its gate is closed
+function automatic real domain_window_open(input longint cycle, input int tclass);
+  return real'(cycle) * DOMAIN_CYCLE_NS + domain_open_ns(tclass);
+endfunction
+
+// Every gated frame that was not lost in a reset must go out in the first
+// usable window of its class that opens 2 us or more after it came in, or
+// earlier. The first frame of a usable window must start within the gate
+// accuracy of its opening and each later one within it of the end of the
+// frame before, and no frame may run while its gate is closed.
 task automatic domain_check_windows(input longint first_cycle);
   real         clock_ns;
+  real         last_reset_ptp;
+  int unsigned late_frames;
+  int unsigned lost_frames;
   int unsigned measured;
   int unsigned measured_after;
-  int unsigned short_windows;
   int unsigned off_starts;
   int unsigned closed_runs;
   real         worst_first;
   real         best_first;
-  real         last_reset_ptp;
+  real         first_before[$];
+  real         first_after [$];
+  real         starts  [longint][$];
+  int unsigned lengths [longint][$];
+  int unsigned ids     [longint][$];
+  longint      offered [longint][$];
+  bit          early   [longint];
 
   clock_ns = port_clock_ns(domain_out);
+  last_reset_ptp = domain_ptp(domain_reset_at[$]);
+  late_frames = 0;
+  lost_frames = 0;
   measured = 0;
   measured_after = 0;
-  short_windows = 0;
   off_starts = 0;
   closed_runs = 0;
   worst_first = -1e9;
   best_first = 1e9;
-  last_reset_ptp = domain_ptp(domain_reset_at[$]);
 
-  for (longint c = first_cycle; c <= domain_last_cycle; c++) begin
-    for (int tclass = 7; tclass >= 6; tclass--) begin
-      real     open;
-      real     close;
-      real     starts  [$];
-      int      lengths [$];
-      int      offered;
-      int      order   [$];
-      real     previous_start;
-      real     previous_span;
-      open  = real'(c) * DOMAIN_CYCLE_NS + domain_open_ns(tclass);
-      close = open + domain_window_ns(tclass);
-      if (!domain_window_measured(open, close)) continue;
-      offered = 0;
-      foreach (domain_offer[i]) begin
-        real start;
-        if (domain_offer_cycle[i] != c || domain_offer[i].tclass != tclass) continue;
-        offered++;
-        if (!egress_start.exists({32'(domain_out), domain_offer[i].id})) continue;
-        start = domain_start_ptp(domain_out, domain_offer[i].id);
-        if (start < open - 0.5 || start + domain_wire_ns(domain_offer[i].data.size()) > close + 0.5)
-          continue;
-        starts.push_back(start);
-        lengths.push_back(domain_offer[i].data.size());
-      end
-      measured++;
-      if (open > last_reset_ptp) measured_after++;
-      if (starts.size() != offered) begin
-        short_windows++;
-        tb_error($sformatf(
-                 "domain reset: port %0d class %0d window at %0.0f ns PTP carried %0d of its %0d frames",
-                 domain_out, tclass, open, starts.size(), offered));
+  // Window of each frame, keyed by cycle and class
+  foreach (domain_offer[i]) begin
+    tb_frame frame;
+    int      tclass;
+    real     ready;
+    real     start;
+    longint  expected;
+    longint  sent_in;
+    longint  key;
+    frame  = domain_offer[i];
+    tclass = frame.tclass;
+    ready  = domain_ptp(frame.t_last) + 2000.0;
+    expected = domain_offer_cycle[i];
+    while (domain_window_open(expected, tclass) < ready ||
+           !domain_window_usable(domain_window_open(expected, tclass),
+                                 domain_window_open(expected, tclass) + domain_window_ns(tclass)))
+      expected++;
+    if (!egress_start.exists({32'(domain_out), frame.id})) begin
+      if (domain_risk_reset.exists(frame.id)) begin
+        lost_frames++;
         continue;
       end
+      tb_error($sformatf("domain reset: class %0d frame %0d for the window at %0.0f ns PTP never left port %0d",
+                         tclass, frame.id, domain_window_open(expected, tclass), domain_out));
+      late_frames++;
+      continue;
+    end
+    start = domain_start_ptp(domain_out, frame.id);
+    // A start in the closed gap before an opening belongs to that window
+    sent_in = domain_cycle_of(start + DOMAIN_GAP_NS);
+    if (start < domain_window_open(sent_in, tclass) - DOMAIN_GAP_NS) sent_in--;
+    if (sent_in > expected) begin
+      late_frames++;
+      tb_error($sformatf(
+               "domain reset: port %0d sent class %0d frame %0d at %0.1f ns PTP, after the window at %0.0f ns that it fitted",
+               domain_out, tclass, frame.id, start, domain_window_open(expected, tclass)));
+      continue;
+    end
+    key = 2 * sent_in + (tclass == 7);
+    starts[key].push_back(start);
+    lengths[key].push_back(frame.data.size());
+    ids[key].push_back(frame.id);
+    offered[key].push_back(domain_offer_cycle[i]);
+    if (sent_in < expected) early[key] = 1;
+  end
 
-      // Starts in the order they left
-      order.delete();
-      foreach (starts[k]) order.push_back(k);
-      order.sort() with (starts[item]);
-      previous_start = -1e9;
-      previous_span  = 0.0;
-      foreach (order[n]) begin
-        real start;
-        real offset;
-        start = starts[order[n]];
-        if (n == 0) begin
-          offset = start - open;
-          if (offset > worst_first) worst_first = offset;
-          if (offset < best_first) best_first = offset;
-        end else begin
-          offset = 6.4 * $floor((start - previous_start) / clock_ns + 0.5) - previous_span;
-        end
-        offset = real'($rtoi(1000.0 * offset + (offset < 0 ? -0.5 : 0.5))) / 1000.0;
-        if (offset < 0.0 || offset > DOMAIN_ACCURACY_NS) begin
-          off_starts++;
-          tb_error($sformatf(
-                   "domain reset: port %0d class %0d window at %0.0f ns PTP, frame %0d starts %0.1f ns after its schedule",
-                   domain_out, tclass, open, n + 1, offset));
-        end
-        previous_start = start;
-        previous_span  = projected_ns(domain_out, lengths[order[n]]);
+  // Accuracy of the starts in each usable window
+  foreach (starts[key]) begin
+    longint      cycle;
+    int          tclass;
+    real         open;
+    int          order  [$];
+    real         previous_start;
+    real         previous_span;
+    cycle  = key / 2;
+    tclass = key % 2 ? 7 : 6;
+    open   = domain_window_open(cycle, tclass);
+    if (cycle < first_cycle || early.exists(key) ||
+        !domain_window_usable(open, open + domain_window_ns(tclass)))
+      continue;
+    measured++;
+    if (open > last_reset_ptp) measured_after++;
+    for (int k = 0; k < starts[key].size(); k++) order.push_back(k);
+    order.sort() with (starts[key][item]);
+    previous_start = -1e9;
+    previous_span  = 0.0;
+    foreach (order[n]) begin
+      real start;
+      real offset;
+      start = starts[key][order[n]];
+      if (n == 0) begin
+        offset = start - open;
+        if (offset > worst_first) worst_first = offset;
+        if (offset < best_first) best_first = offset;
+        if (open < domain_ptp(domain_reset_at[0])) first_before.push_back(offset);
+        if (open > last_reset_ptp) first_after.push_back(offset);
+      end else begin
+        offset = 6.4 * $floor((start - previous_start) / clock_ns + 0.5) - previous_span;
       end
+      offset = real'($rtoi(1000.0 * offset + (offset < 0 ? -0.5 : 0.5))) / 1000.0;
+      if (offset < 0.0 || offset > DOMAIN_ACCURACY_NS) begin
+        off_starts++;
+        tb_error($sformatf(
+                 "domain reset: port %0d class %0d window at %0.0f ns PTP, frame %0d of it (%0d, %0d bytes, offered in cycle %0d of %0d) starts at %0.3f ns PTP, %0.1f ns after its schedule",
+                 domain_out, tclass, open, n + 1, ids[key][order[n]], lengths[key][order[n]],
+                 offered[key][order[n]], cycle, start, offset));
+      end
+      previous_start = start;
+      previous_span  = projected_ns(domain_out, lengths[key][order[n]]);
     end
   end
 
@@ -523,9 +570,15 @@ task automatic domain_check_windows(input longint first_cycle);
     end
   end
 
-  $display("domain reset: port %0d measured %0d windows, %0d after the last reset, first starts %0.1f to %0.1f ns after the opening, %0d short windows, %0d starts off schedule, %0d frames outside their gates",
-           domain_out, measured, measured_after, best_first, worst_first, short_windows, off_starts,
-           closed_runs);
+  $display("domain reset: port %0d sent %0d gated frames, %0d lost in the resets, %0d late; %0d windows measured, %0d after the last reset, first starts %0.1f to %0.1f ns after the opening, %0d starts off schedule, %0d frames outside their gates",
+           domain_out, domain_offer.size(), lost_frames, late_frames, measured, measured_after,
+           best_first, worst_first, off_starts, closed_runs);
+  first_before.sort();
+  first_after.sort();
+  if (first_before.size() != 0 && first_after.size() != 0)
+    $display("domain reset: port %0d first starts %0.1f to %0.1f ns after the opening in %0d windows before the first reset, %0.1f to %0.1f ns in %0d after the last",
+             domain_out, first_before[0], first_before[$], first_before.size(), first_after[0],
+             first_after[$], first_after.size());
   if (measured_after < 2 * DOMAIN_MEASURED_MIN)
     tb_error($sformatf("domain reset: port %0d measured only %0d windows after the last reset",
                        domain_out, measured_after));
@@ -680,7 +733,12 @@ task automatic domain_reset_host();
   domain_mark_at_risk(HOST_PORT);
   domain_reset_at.push_back($realtime);
   domain_reset_busy.push_back(domain_host_out_busy);
-  if (u_axis_source.current != null && u_axis_source.beat != 0) domain_host_cut++;
+  if (u_axis_source.current != null && u_axis_source.beat != 0) begin
+    domain_host_cut++;
+    $display("domain reset: host frame %0d of %0d bytes cut on s_axis after %0d beats, the first taken at %0.1f ns",
+             u_axis_source.current.id, u_axis_source.current.data.size(), u_axis_source.beat,
+             u_axis_source.current.t_first);
+  end
   $display("domain reset: host reset at %0.0f ns, %s to the host, %s from it", $realtime,
            domain_host_out_busy ? "mid-frame" : "no frame", domain_host_in_busy ? "mid-frame" : "no frame");
   if (u_axis_sink.in_frame) domain_note_cut(HOST_PORT, u_axis_sink.collected);
@@ -693,13 +751,30 @@ task automatic domain_reset_host();
 endtask
 
 // Back-to-back 60-byte frames from uplink 8 to the host, which must leave
-// at the uplink's line rate
+// at the uplink's line rate. Copies held over a reset are optional to the
+// drain, so we wait for every cell to be free first.
 task automatic domain_host_rate(input int unsigned frames, input string what);
+  drain();
+  thresh_wait_empty();
   egress_count[HOST_PORT] = 0;
   for (int n = 0; n < frames; n++)
     void'(send(make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, n % 4), 60, 3'd0)));
   drain();
   rate_check(HOST_PORT, frames, 84 * 0.8, what);
+endtask
+
+// Back-to-back 60-byte frames from both uplinks to the host, more than the
+// host port can carry, so that its own rate sets the pace
+task automatic domain_host_full(input int unsigned frames, input string what, output real frame_ns);
+  drain();
+  thresh_wait_empty();
+  egress_count[HOST_PORT] = 0;
+  for (int n = 0; n < frames; n++)
+    for (int j = 0; j < NUM_UPLINKS; j++)
+      void'(send(make_frame(UPLINK_PORT_BASE + j, station_mac(HOST_PORT, n % 4), 60, 3'd0)));
+  drain();
+  frame_ns = (egress_last[HOST_PORT] - egress_first[HOST_PORT]) / real'(egress_count[HOST_PORT] - 1);
+  $display("rate %s: %0.2f ns a frame over %0d frames", what, frame_ns, egress_count[HOST_PORT]);
 endtask
 
 // Waits for a frame under way at one side of the host port, then resets
@@ -723,12 +798,15 @@ endtask
 // in the middle of a frame from it, and during a line-rate burst to it.
 // Every copy handed to a port must be counted once, the host's lost ones as
 // port-down drops, frames cut on s_axis as truncated, and the host must take
-// a burst at line rate after the resets.
+// a burst at line rate after the resets, and a burst beyond it as fast as
+// before them.
 task automatic test_reset_host_counts();
   int          links[$];
   int          targets[$];
   int unsigned host_lost[NUM_PORTS];
   int unsigned lost_frames;
+  real         full_before;
+  real         full_after;
 
   check_tx_stats = 0;
   allowed_errors = 32'(1 << ERR_PORT_DOWN);
@@ -742,6 +820,7 @@ task automatic test_reset_host_counts();
   $display("reset host counts: frames to the host from uplink 8 and links %0d %0d %0d, directed frames to ports %0d %0d %0d %0d",
            links[0], links[1], links[2], targets[0], targets[1], targets[2], targets[3]);
   domain_host_rate(100, "host egress before the resets");
+  domain_host_full(100, "host egress from both uplinks before the resets", full_before);
 
   domain_snapshot(0);
   axis_stall_pct = 20;
@@ -778,6 +857,10 @@ task automatic test_reset_host_counts();
   domain_reset_host_in(1);
   drain();
   domain_host_rate(100, "host egress after the resets");
+  domain_host_full(100, "host egress from both uplinks after the resets", full_after);
+  if (full_after > full_before / 0.99)
+    tb_error($sformatf("reset host counts: the host port takes %0.2f ns a frame after the resets, %0.2f ns before",
+                       full_after, full_before));
   thresh_wait_empty();
   #20_000;
   domain_snapshot(1);
