@@ -257,7 +257,7 @@ task automatic domain_check_counts(input int reset_port, input int unsigned host
                        domain_bad[1] - domain_bad[0]));
 endtask
 
-// PTP time of a simulation time, and back
+// PTP time of a simulation time, and a wait for a PTP time
 function automatic real domain_ptp(input realtime at);
   return ptp_edge_ns + (at - ptp_edge_at);
 endfunction
