@@ -91,6 +91,10 @@ realtime     domain_reset_at  [$];
 realtime     domain_up_at     [$];
 bit          domain_reset_busy[$];
 
+// With m_axis held the scheduler gets no start reports, so nothing bounds
+// what it hands to the host port, and a reset then may lose any number
+bit          domain_reset_held[$];
+
 // Copies a reset cut at the pins, and when
 int unsigned domain_cut_ids[$];
 realtime     domain_cut_at [$];
@@ -182,7 +186,7 @@ task automatic domain_losses(input int port, output int unsigned lost, output in
     $display("domain reset: port %0d reset %0d at %0.0f ns (%s) lost %0d copies, %0.0f ns of projected time",
              port, r, domain_reset_at[r], domain_reset_busy[r] ? "mid-frame" : "wire idle",
              lost_count[r], lost_ns[r]);
-    if (lost_ns[r] > DOMAIN_LOST_LIMIT_NS)
+    if (lost_ns[r] > DOMAIN_LOST_LIMIT_NS && !domain_reset_held[r])
       tb_error($sformatf(
                "domain reset: port %0d lost %0.0f ns of projected copies in reset %0d, more than its fetch lead and two frames (%0.0f ns), so copies still queued were lost",
                port, lost_ns[r], r, DOMAIN_LOST_LIMIT_NS));
@@ -393,6 +397,7 @@ task automatic domain_reset_uplink(input int uplink);
   domain_mark_at_risk(port);
   domain_reset_at.push_back($realtime);
   domain_reset_busy.push_back(domain_uplink_busy[uplink]);
+  domain_reset_held.push_back(0);
   $display("domain reset: uplink %0d reset at %0.0f ns, PTP phase %0.0f ns, %s", port, $realtime,
            domain_ptp($realtime) - DOMAIN_CYCLE_NS * $floor(domain_ptp($realtime) / DOMAIN_CYCLE_NS),
            domain_uplink_busy[uplink] ? "mid-frame" : "wire idle");
@@ -643,7 +648,6 @@ task automatic test_reset_uplink_counts();
     begin
       longint cycle;
       int     tclass;
-      bit     busy;
       cycle  = first_cycle + 2 + rand_range(0, 1);
       tclass = rand_pct(50) ? 7 : 6;
       domain_wait_ptp(real'(cycle) * DOMAIN_CYCLE_NS + domain_open_ns(tclass) - rand_range(30, 380));
@@ -733,6 +737,7 @@ task automatic domain_reset_host();
   domain_mark_at_risk(HOST_PORT);
   domain_reset_at.push_back($realtime);
   domain_reset_busy.push_back(domain_host_out_busy);
+  domain_reset_held.push_back(host_sink_hold);
   if (u_axis_source.current != null && u_axis_source.beat != 0) begin
     domain_host_cut++;
     $display("domain reset: host frame %0d of %0d bytes cut on s_axis after %0d beats, the first taken at %0.1f ns",
@@ -795,7 +800,8 @@ endtask
 // Frames to the host from uplink 8 and three links, and directed frames
 // from the host to three links and uplink 9, with random stalls on both
 // streams. The host domain is reset in the middle of a copy to the host,
-// in the middle of a frame from it, and during a line-rate burst to it.
+// in the middle of a frame from it, during a line-rate burst to it, and
+// while m_axis is held with copies waiting.
 // Every copy handed to a port must be counted once, the host's lost ones as
 // port-down drops, frames cut on s_axis as truncated, and the host must take
 // a burst at line rate after the resets, and a burst beyond it as fast as
@@ -855,6 +861,18 @@ task automatic test_reset_host_counts();
     void'(send(make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, n % 4), 60, 3'd0)));
   wait (egress_count[HOST_PORT] >= 20);
   domain_reset_host_in(1);
+  drain();
+
+  // A reset while m_axis is held, with copies handed to the host port that
+  // have not started
+  thresh_wait_empty();
+  host_sink_hold = 1;
+  for (int n = 0; n < 40; n++)
+    void'(send(make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, n % 4), rand_range(60, 300),
+                          3'(rand_range(0, 7)))));
+  #5000;
+  domain_reset_host();
+  host_sink_hold = 0;
   drain();
   domain_host_rate(100, "host egress after the resets");
   domain_host_full(100, "host egress from both uplinks after the resets", full_after);
