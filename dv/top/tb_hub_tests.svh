@@ -2049,6 +2049,7 @@ endtask
 `include "tb_hub_tests_modes.svh"
 `include "tb_hub_tests_release.svh"
 `include "tb_hub_tests_timing.svh"
+`include "tb_hub_tests_fit.svh"
 `endif
 
 // Every test and test group runs in a fork of its own. This changes nothing in the
@@ -2196,6 +2197,9 @@ task automatic run_test(input string name);
       join
       if (!found) fork
         run_timing_test(name, found);
+      join
+      if (!found) fork
+        run_fit_test(name, found);
       join
 `endif
       if (!found) $fatal(1, "unknown test %s", name);
