@@ -162,6 +162,12 @@ real         fit_sent_slack[FIT_SLOTS];
 real         fit_wait_slack[FIT_SLOTS];
 real         fit_last_slack[FIT_SLOTS];
 int unsigned fit_gaps      [FIT_SLOTS] [32];
+int unsigned fit_very_late [FIT_SLOTS];
+longint unsigned fit_late_seen[FIT_SLOTS];
+
+// Counter reads from the port loops take turns, since a read is three
+// accesses that another loop could split
+semaphore    fit_stat_lock = new(1);
 
 function automatic real fit_span(input int port, input int unsigned length);
   return projected_ns(port, length);
@@ -211,6 +217,7 @@ task automatic fit_settle(input int slot, input int window, input tb_frame list[
                           inout tb_frame pending[$]);
   int  port;
   int  last_sent;
+  int  last_index;
   bit  sent     [$];
   real start    [$];
   real last_end [$];
@@ -223,7 +230,19 @@ task automatic fit_settle(input int slot, input int window, input tb_frame list[
   int  count;
   real rule_first;
   real rule_later;
+  int unsigned     wait_id;
+  real             wait_slack;
+  real             wait_ideal;
+  int unsigned     last_id;
+  real             last_slack;
+  longint unsigned late_now;
   port = fit_port[slot];
+  wait_id = 0;
+  wait_slack = 0;
+  wait_ideal = 0;
+  last_id = 0;
+  last_slack = 0;
+  last_index = 0;
   rule_first = port >= UPLINK_PORT_BASE ? 25.0 : 16.0;
   rule_later = port >= UPLINK_PORT_BASE ? 34.0 : 26.0;
 
@@ -267,6 +286,9 @@ task automatic fit_settle(input int slot, input int window, input tb_frame list[
       pending.push_back(list[n]);
       if (n == last_sent + 1) begin
         fit_waited[slot]++;
+        wait_id = list[n].id;
+        wait_slack = slack;
+        wait_ideal = close - fit_guard_ns - (chain + span);
         if (slack > fit_wait_slack[slot]) fit_wait_slack[slot] = slack;
         if (!batch_late && slack >= (count == 0 ? rule_first : rule_later))
           tb_error($sformatf(
@@ -296,6 +318,11 @@ task automatic fit_settle(input int slot, input int window, input tb_frame list[
                    port, opening, list[n].id, offset));
         end
       end else begin
+        if (offset > 12.8 && fit_very_late[slot]++ < 10)
+          $display(
+              "gate fit: port %0d window at %0.1f ns, frame %0d (%0d bytes, %0d of the window) starts %0.3f ns after the end of frame %0d (%0d bytes), gap %0d bytes",
+              port, opening, list[n].id, list[n].data.size(), count + 1, offset,
+              list[last_index].id, list[last_index].data.size(), gap[n]);
         if (offset < fit_late_min[slot]) fit_late_min[slot] = offset;
         if (offset > fit_late_max[slot]) fit_late_max[slot] = offset;
         if (start[n] - chain > fit_drift_max[slot]) fit_drift_max[slot] = start[n] - chain;
@@ -320,6 +347,9 @@ task automatic fit_settle(input int slot, input int window, input tb_frame list[
     if (close - fit_guard_ns - (start[n] + span) < fit_used_min[slot])
       fit_used_min[slot] = close - fit_guard_ns - (start[n] + span);
 
+    last_id = list[n].id;
+    last_slack = count == 0 ? close - fit_guard_ns - (opening + span) : slack;
+    last_index = n;
     previous_start = start[n];
     previous_span = span;
     chain += span;
@@ -327,6 +357,17 @@ task automatic fit_settle(input int slot, input int window, input tb_frame list[
   end
   if (count != 0 && !batch_late) fit_measured[slot]++;
   if (batch_late) fit_skipped[slot]++;
+
+  // Drops show up in the counter within the window that made them
+  fit_stat_lock.get(1);
+  stat_read(stat_index(port, STAT_DROP_BASE + DROP_LATE), late_now);
+  fit_stat_lock.put(1);
+  if (late_now != fit_late_seen[slot])
+    $display(
+        "gate fit: port %0d DROP_LATE rose by %0d by %0.0f ns after the window at %0.1f ns closed. Its last frame sent was %0d with fit slack %0.3f ns, the first to wait was %0d with %0.3f ns behind the frame before and %0.3f ns behind the opening plus the projected times",
+        port, late_now - fit_late_seen[slot], fit_ptp($realtime) - close, opening, last_id,
+        last_slack, wait_id, wait_slack, wait_ideal);
+  fit_late_seen[slot] = late_now;
 endtask
 
 // Windows of one port. At the start of every closed period we settle the
@@ -429,6 +470,7 @@ task automatic test_gate_fit(input bit uplinks, input bit link);
     fit_off_target[k] = 0;
     fit_short[k]      = 0;
     fit_near[k]       = 0;
+    fit_very_late[k]  = 0;
     fit_first_min[k]  = 1e9;
     fit_first_max[k]  = -1e9;
     fit_late_min[k]   = 1e9;
@@ -473,6 +515,7 @@ task automatic test_gate_fit(input bit uplinks, input bit link);
   foreach (fit_port[k]) begin
     stat_read(stat_index(fit_port[k], STAT_DROP_BASE + DROP_LATE), late_before[k]);
     stat_read(stat_index(fit_port[k], 17), miss_before[k]);
+    fit_late_seen[k] = late_before[k];
   end
 
   // The walker knows the longest interval two cycles after the swap
@@ -501,7 +544,7 @@ task automatic test_gate_fit(input bit uplinks, input bit link);
     stat_read(stat_index(fit_port[k], STAT_DROP_BASE + DROP_LATE), late_after);
     stat_read(stat_index(fit_port[k], 17), miss_after);
     gaps = "";
-    for (int g = 9; g < 20; g++) gaps = {gaps, $sformatf(" %0d:%0d", g, fit_gaps[k][g])};
+    for (int g = 9; g < 24; g++) gaps = {gaps, $sformatf(" %0d:%0d", g, fit_gaps[k][g])};
     $display(
         "gate fit: port %0d class %0d, %0d windows measured (%0d of short frames), %0d skipped for a late batch, %0d frames sent, %0d waited for the next window, %0d dropped, DROP_LATE %0d, window misses %0d",
         fit_port[k], fit_class[k], fit_measured[k], fit_short[k], fit_skipped[k], fit_sent[k],
@@ -518,8 +561,9 @@ task automatic test_gate_fit(input bit uplinks, input bit link);
         fit_port[k], fit_sent_slack[k], fit_last_slack[k], fit_wait_slack[k], fit_tight[k],
         fit_room_ns[k], fit_near[k], fit_port[k] >= UPLINK_PORT_BASE ? 34.0 : 26.0);
     if (fit_port[k] >= UPLINK_PORT_BASE)
-      $display("gate fit: port %0d gaps behind another frame, bytes:count%s, %0d starts in lane 4, %0d frames unreadable",
-               fit_port[k], gaps, fit_lane4[k], fit_uplink_bad[fit_port[k]-UPLINK_PORT_BASE]);
+      $display("gate fit: port %0d gaps behind another frame, bytes:count%s, %0d starts in lane 4, %0d frames unreadable, %0d later starts over 12.8 ns",
+               fit_port[k], gaps, fit_lane4[k], fit_uplink_bad[fit_port[k]-UPLINK_PORT_BASE],
+               fit_very_late[k]);
     if (late_after != late_before[k])
       tb_error($sformatf("gate fit: port %0d counted %0d copies as DROP_LATE", fit_port[k],
                          late_after - late_before[k]));
