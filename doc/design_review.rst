@@ -647,3 +647,48 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        overshoot is at most the class's cells in that window, and it is
        reported as ``ERR_CONFIG``.
      - ``cells_past_after_write`` in the grant checker (unit tests only), no top-level test yet
+   * - 60
+     - Uplink 8 sends a window of short gated frames queued back to back.
+       Each frame starts on the first clock on which its window is open, in
+       lane 0, up to one clock after the start of the frame before plus that
+       frame's projected time. The start reports move the projection later by
+       that much, so the lateness adds up along the run, about 2.3 ns a frame
+       and up to 196 ns over a window. Gaps between the frames are 12 to 23
+       bytes, the deficit idle count never removes an idle and no frame starts
+       in lane 4. Frames behind another start up to 35.2 ns after the end of
+       the frame before.
+     - High
+     - None yet. The uplink should start a frame queued behind another as
+       soon as the deficit idle count allows, in lane 0 or 4, and a start
+       late by part of a clock must not move the projection, as on the links.
+     - ``hub_uplink_fit`` (fails), ``hub_uplink_fit_2`` (fails), ``hub_uplink_fit_3``
+   * - 61
+     - With the uplink projection late as in row 60, the scheduler admits a
+       short frame into the end of a window that the wire no longer has room
+       for. The uplink discards it at the close and counts it as
+       ``DROP_LATE``, 0 to 3 frames in 110 windows, with no fault. A hold
+       class in such a window would lose frames the same way (by reasoning,
+       not tested).
+     - High
+     - None yet. Follows from row 60.
+     - ``hub_uplink_fit`` and ``hub_uplink_fit_2`` (fail)
+   * - 62
+     - A frame from the host is cut by a reset of the host domain two or
+       three beats after its first, before any of its words has crossed to
+       the core. The core never sees it and the host side that took it is in
+       reset, so it is counted nowhere. Frames cut five beats in or later are
+       counted as ``DROP_TRUNCATED``.
+     - Medium
+     - None yet. The count needs state that lives through the reset of the
+       host domain, on the core side of the crossing.
+     - ``hub_reset_host_counts_2`` (fails), ``hub_reset_host_counts``
+   * - 63
+     - After a reset of an uplink's domain, the uplink's copy of local time
+       sits about 4 ns earlier against the core's than before it, and a gated
+       frame starts up to 1.9 ns before its gate opens by the core's time. By
+       the port's copy it starts inside its window, and the specification
+       allows the copy 0.75 port clock of error.
+     - Low
+     - None yet. The fit check and the window opening have no margin for the
+       error of the port's copy of time.
+     - ``hub_reset_uplink_counts_2`` and ``hub_reset_uplink9_counts_2`` (fail), ``hub_reset_uplink_counts``, ``_3``, ``hub_reset_uplink9_counts``
