@@ -1153,21 +1153,22 @@ counted the core clocks after reset in which the ready was unknown.
 Release tree
 ~~~~~~~~~~~~
 
-The release tree (commit ``e3b2422``) does not synthesize as it stands. The
-storage of the link form of the port crossing's publishing FIFO
-(``ptl_frame_fifo``) is one array of 4,672 bits, and synthesis refuses an
-array over 4,096 bits that is not behind a RAM wrapper. We therefore ran the
-release tree with two changes: the FRER change above, and the banked storage
-of that FIFO from commit ``01b2602``, which splits it into banks of at most
-4,096 bits and changes no other RTL. The pool checker binds to nets inside
-the hub, which the netlist does not keep by name, so netlist runs leave it
-out.
+The release tree (commit ``6b31620``) contains the FRER change above and the
+banked storage of the link crossing's publishing FIFO (``ptl_frame_fifo``),
+so it synthesizes as it stands. The pool checker binds to nets inside the
+hub, which the netlist does not keep by name, so netlist runs leave it out.
 
-Both tests ran on one netlist, built once per parameter set as above, with
-``make gatesim`` and the seed of the test's line in ``dv/top/tests.list``.
-``hub_fcs_errors`` was picked as the traffic test with errors because it
-simulates 249 us, while ``hub_link_errors`` simulates 545 us, which at the
-rate of these runs would take about 80 minutes.
+The three tests ran on one netlist, built once per parameter set as above,
+each with ``make gatesim`` and the seed of its line in ``dv/top/tests.list``.
+None of these lines has plusargs other than the test name. The testbench
+draws its stimulus seed from the simulator's seed, and the netlist build
+draws a different one from the RTL build (for ``hub_link_errors`` with seed
+9, 2534942457 where the RTL draws 883110951). A netlist run therefore sends
+other traffic than the RTL run of the same list line. To compare the two, we
+ran the RTL again with each netlist run's stimulus seed (``+seed=N``). Every
+such RTL run passed with the same frame, replay and nak counts, and its
+capture of the uplink frames was identical byte for byte to that of the
+netlist run.
 
 .. list-table::
    :header-rows: 1
@@ -1175,33 +1176,62 @@ rate of these runs would take about 80 minutes.
    * - Figure
      - ``hub_smoke``
      - ``hub_fcs_errors``
-   * - Seed
+     - ``hub_link_errors``
+   * - Seed of the list line
      - 1
      - 8
+     - 9
+   * - Stimulus seed drawn
+     - 1916532158
+     - 2979803067
+     - 2534942457
    * - Netlist
-     - 1,700,987 cells, 383,869 registers
+     - 1,735,414 cells, 387,801 registers
+     - the same netlist
      - the same netlist
    * - Synthesis, time and memory
-     - 6 minutes, 2.3 GB
+     - 11 minutes, 2.3 GB
+     - the same run
      - the same run
    * - Simulated time
-     - 236 us
-     - 249 us
+     - 236.3 us
+     - 249.3 us
+     - 609.0 us
    * - Run time and memory of the simulation
-     - 34 minutes, 3.8 GB
-     - 34 minutes, 3.8 GB
+     - 35 minutes, 3.8 GB
+     - 33 minutes, 4.1 GB
+     - 67 minutes, 3.8 GB
+   * - Frames matched
+     - 660 of 660
+     - 477 of 477
+     - 1,071 of 1,071, with 27 replays and 34 naks
    * - Result
-     - passed, 660 of 660 frames matched and every control output
-       known
-     - passed, 477 of 477 frames matched, every drop counter equal to
-       the model and every control output known
+     - passed, every control output known
+     - passed, every drop counter equal to the model and every control
+       output known
+     - passed, every control output known
 
-The FRER input ready was also watched in both runs by the monitor described
-above. It was known in every core clock after reset, 75,548 clocks in
-``hub_smoke`` and 79,708 in ``hub_fcs_errors``. On an earlier tree (commit
-``3628195`` with the same two changes) both tests passed as well. There the
-``hub_smoke`` run restarted once from time zero after an internal fault of
-the simulator (see the tools notes), and its second pass passed.
+The simulated time of ``hub_smoke`` is the end time of its netlist run. The
+other two netlist runs did not record theirs, so their figures are the end
+times of the matching RTL runs. Every run used one thread of the simulator,
+on the shared machine at a load average of 20 to 90 on its 8 cores, and
+``hub_link_errors`` overlapped each of the other two. The FRER input ready
+monitor described above was not bound in these runs.
+
+The previous release tree, ``e3b2422``, did not synthesize as it stood. Its
+publishing FIFO kept its storage in one array of 4,672 bits, and synthesis
+refuses an array over 4,096 bits that is not behind a RAM wrapper. With the
+FRER change and the banked storage of commit ``01b2602`` added, its netlist
+(1,700,987 cells and 383,869 registers, synthesized in 6 minutes and 2.3 GB)
+passed ``hub_smoke`` on seed 1 (236 us, 660 of 660 frames matched) and
+``hub_fcs_errors`` on seed 8 (249 us, 477 of 477 frames matched and every
+drop counter equal to the model), each in 34 minutes and 3.8 GB. The FRER
+monitor was bound in those runs and found the ready known in every core
+clock after reset, 75,548 clocks in ``hub_smoke`` and 79,708 in
+``hub_fcs_errors``. On an earlier tree (commit ``3628195`` with the same two
+changes) both tests passed as well. There the ``hub_smoke`` run restarted
+once from time zero after an internal fault of the simulator (see the tools
+notes), and its second pass passed.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -1258,12 +1288,11 @@ Not run
   Scheduler without reads past the end).
 * No equivalence check covers the hub netlist of ``make synth`` as a whole.
   Each laid-out block is proved against its own RTL instead.
-* On the release tree only ``hub_smoke`` (seed 1) and ``hub_fcs_errors``
-  (seed 8) were run on the whole hub netlist, and only with the banked
-  crossing FIFO that the tree lacks. ``hub_link_errors`` was not run on a
-  netlist. The hub netlist of ``make synth``, with each place of a unit built
-  where it stands, was not simulated.
-* The release tree itself stops in synthesis on the 4,672-bit array of the
-  link crossing's publishing FIFO.
+* Of the top-level tests, only ``hub_smoke``, ``hub_fcs_errors`` and
+  ``hub_link_errors`` were run on the whole hub netlist of the release tree,
+  each on the seed of its list line. The hub netlist of ``make synth``, with
+  each place of a unit built where it stands, was not simulated.
+* The netlist runs of the release tree did not bind the FRER input ready
+  monitor, so that ready was watched only in the runs of ``e3b2422``.
 * The flight queue of ``ptl_frer`` stays in flops although it is behind the
   RAM wrapper, as described below.
