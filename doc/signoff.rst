@@ -352,19 +352,21 @@ cover it. Cells are counted after synthesis, before layout adds buffers and
 the clock tree. Slack is the worst over all path groups.
 
 A block is laid out again whenever the RTL it reads changes, and each row
-names the commit whose tree was laid out. The runs of the latest round were
-made by ``make pnr PNR_BLOCKS=<block> PNR_THREADS=3`` (for example
-``PNR_BLOCKS=frer``), each in a clean checkout of its commit, at most two
-layouts at a time, while other jobs kept the machine's load average between
-40 and 110. The rows with an older commit come from earlier rounds, in which
-the first 20 blocks were run two at a time on 2 threads each, and the
-scheduler, the credit manager and the uplink form of the port crossing one
-at a time on 6 threads. Two trees of the latest fixes were laid out. Ingress,
-the credit manager and the scheduler were laid out on ``bd98269``, and the
-other blocks of the fixes on their final tree, ``e3b2422``. Ingress and the
-credit manager read the same RTL in both. Neither
-tree holds the banked crossing FIFO of ``01b2602`` yet, and no block laid out
-on them reads it.
+names the commit whose tree was laid out. Every block reads the package
+``ptl_pkg``, and it changed after each of the earlier layouts. For example,
+the egress metadata (``eg_meta_t``) lost its express bit and its window span
+grew to 11 bits in units of 4 ns, and the error kinds gained ``ERR_CONFIG``.
+So every block but the credit manager and the scheduler was laid out again
+on the release tree, ``6b31620``. These runs were made by ``make pnr
+PNR_BLOCKS=<block> PNR_THREADS=2`` (for example ``PNR_BLOCKS=link``), each
+block in its own ``PNR_DIR``, at most two layouts at a time, while other jobs
+kept the machine's load average between 20 and 110. Seven blocks came out
+different from their earlier layouts: ``ptl_link``, ``ptl_xgmac``,
+``ptl_host``, ``ptl_port_events``, ``ptl_egress`` and ``ptl_frer``, whose own
+RTL changed, and ``ptl_irq``, which keeps a status and an enable bit for
+each error kind. The other blocks gave the same cells and slacks as in their
+earlier layouts. The rows of ``ptl_credit`` and ``ptl_sched`` are not from
+this round and name the commits of their own layouts.
 
 .. list-table::
    :header-rows: 1
@@ -383,12 +385,12 @@ on them reads it.
      - ``SETS=128``, ``VLANS=512``
      - 11,531
      - 926 ps
-     - 44 ps
+     - 43.6 ps
      - 1133 ps
-     - 10 ps
+     - 9.7 ps
      - 0, 0
-     - proved
-     - ``397a60d``
+     - proved in 19 s
+     - ``6b31620``
    * - ``ptl_stats``
      - ``STREAMS=128``
      - 44,013
@@ -397,8 +399,8 @@ on them reads it.
      - 1470 ps
      - 13.2 ps
      - 0, 0
-     - proved in 1.1 minutes
-     - ``e7cd35a``
+     - proved in 1.8 minutes
+     - ``6b31620``
    * - ``ptl_bufmgr``
      - ``NUM_CELLS=1024``, ``NUM_DESC=1024``
      - 19,569
@@ -407,8 +409,8 @@ on them reads it.
      - 931 ps
      - 3.4 ps
      - 0, 0
-     - proved in 20 s
-     - ``e3b2422``
+     - proved in 32 s
+     - ``6b31620``
    * - ``ptl_eqm``
      - ``DESC_DEPTH=1024``
      - 38,236
@@ -417,28 +419,28 @@ on them reads it.
      - 941 ps
      - 10.0 ps
      - 0, 0
-     - proved in 2 minutes
-     - ``e3b2422``
+     - proved in 4.2 minutes
+     - ``6b31620``
    * - ``ptl_psfp``
      - full
      - 22,649
      - 950 ps
-     - 52 ps
+     - 52.4 ps
      - 1622 ps
-     - 17 ps
+     - 16.6 ps
      - 0, 0
-     - proved
-     - ``397a60d``
+     - proved in 1.5 minutes
+     - ``6b31620``
    * - ``ptl_frer``
      - full
-     - 40,556
-     - 700 ps
-     - 62.1 ps
-     - 958 ps
-     - 20.3 ps
+     - 40,567
+     - 764 ps
+     - 55.8 ps
+     - 985 ps
+     - 20.8 ps
      - 0, 0
-     - proved in 29 s
-     - ``e3b2422``
+     - proved in 60 s
+     - ``6b31620``
    * - ``ptl_frer_count``
      - full
      - 150
@@ -447,78 +449,78 @@ on them reads it.
      - 974 ps
      - 13.2 ps
      - 0, 0
-     - proved in 3 s
-     - ``01b2602``
+     - proved in 2 s
+     - ``6b31620``
    * - ``ptl_timebase``
      - full
      - 5,034
      - 450 ps
-     - 62 ps
+     - 62.0 ps
      - 1788 ps
-     - 23 ps
+     - 22.9 ps
      - 0, 0
-     - proved
-     - ``397a60d``
+     - proved in 12 s
+     - ``6b31620``
    * - ``ptl_parser``
      - full
      - 751
      - 1086 ps
-     - 77 ps
+     - 76.7 ps
      - 1142 ps
-     - 30 ps
+     - 30.0 ps
      - 0, 0
-     - proved
-     - ``397a60d``
+     - proved in 3 s
+     - ``6b31620``
    * - ``ptl_irq``
      - ``NUM_SOURCES=7``
-     - 608
-     - 1418 ps
-     - 58 ps
-     - 1790 ps
-     - 21 ps
+     - 600
+     - 1401 ps
+     - 57.7 ps
+     - 1796 ps
+     - 18.4 ps
      - 0, 0
-     - proved
-     - ``397a60d``
+     - proved in 4 s
+     - ``6b31620``
    * - ``ptl_host``
      - full
-     - 1,525
-     - 1611 ps
-     - 70 ps
-     - 2282 ps
-     - 28 ps
+     - 2,465
+     - 1606 ps
+     - 66.5 ps
+     - 2271 ps
+     - 25.0 ps
      - 0, 0
-     - proved
-     - ``397a60d``
+     - proved in 6 s
+     - ``6b31620``
    * - ``ptl_xgmac``
      - full
-     - 12,173
-     - 2255 ps
-     - 41.7 ps
-     - 3391 ps
-     - 13.9 ps
+     - 12,373
+     - 2199 ps
+     - 46.0 ps
+     - 2410 ps
+     - 14.6 ps
      - 0, 0
-     - proved in 54 s
-     - ``01b2602``
+     - proved in 75 s
+     - ``6b31620``
    * - ``ptl_regs``
      - full
      - 6,522
      - 1754 ps
-     - 57 ps
+     - 56.9 ps
      - 1964 ps
-     - 21 ps
+     - 21.0 ps
      - 0, 0
-     - proved
-     - ``397a60d``
+     - proved in 10 s
+     - ``6b31620``
    * - ``ptl_port_events``
      - full
-     - 12,308
-     - 894 ps
-     - 35.1 ps
-     - 1098 ps
-     - 21.8 ps
+     - 21,071
+     - 798 ps
+     - 34.9 ps
+     - 1050 ps
+     - 20.0 ps
      - 0, 0
-     - proved in 20 s
-     - ``01b2602``
+     - proved in 33 s
+     - ``6b31620``
    * - ``ptl_admit``
      - full
      - 38,813
@@ -527,8 +529,8 @@ on them reads it.
      - 972 ps
      - 22.7 ps
      - 0, 0
-     - proved in 45 s
-     - ``e3b2422``
+     - proved in 2.5 minutes
+     - ``6b31620``
    * - ``ptl_thresholds``
      - full
      - 11,900
@@ -537,18 +539,18 @@ on them reads it.
      - 1734 ps
      - 37.9 ps
      - 0, 0
-     - proved in 20 s
-     - ``67ce437``
+     - proved in 19 s
+     - ``6b31620``
    * - ``ptl_link``
      - full
-     - 26,338
-     - 1414 ps
-     - 58.8 ps
-     - 1976 ps
+     - 26,860
+     - 1416 ps
+     - 58.9 ps
+     - 1975 ps
      - 21.8 ps
      - 0, 0
-     - proved in 58 s
-     - ``e3b2422``
+     - proved in 78 s
+     - ``6b31620``
    * - ``ptl_port_xing``
      - ``NUM_EG=2``, ``IN_FRAMES=1``, ``IN_ADDR_W=6``
      - 39,668
@@ -557,8 +559,8 @@ on them reads it.
      - 1612 ps
      - 17.0 ps
      - 0, 0
-     - proved in 56 s
-     - ``01b2602``
+     - proved in 67 s
+     - ``6b31620``
    * - ``ptl_port_xing`` (uplink and host)
      - ``NUM_EG=1``
      - 23,092
@@ -567,28 +569,28 @@ on them reads it.
      - 1638 ps
      - 13.1 ps
      - 0, 0
-     - proved in 42 s
-     - ``01b2602``
+     - proved in 41 s
+     - ``6b31620``
    * - ``ptl_count_sampler``
      - full
      - 216
      - 1230 ps
-     - 79 ps
+     - 78.6 ps
      - 1687 ps
-     - 14 ps
+     - 14.1 ps
      - 0, 0
-     - proved
-     - ``397a60d``
+     - proved in 2 s
+     - ``6b31620``
    * - ``ptl_egress``
      - ``FREE_W=6``, ``EARLY_WORDS=6``
-     - 73,597
-     - 726 ps
-     - 35.2 ps
-     - 969 ps
-     - 19.2 ps
+     - 74,361
+     - 519 ps
+     - 35.3 ps
+     - 868 ps
+     - 22.0 ps
      - 0, 0
-     - proved in 1.6 minutes
-     - ``e3b2422``
+     - proved in 2.4 minutes
+     - ``6b31620``
    * - ``ptl_credit``
      - full
      - 112,573
@@ -607,8 +609,8 @@ on them reads it.
      - 870 ps
      - 23.5 ps
      - 0, 0
-     - proved in 6.8 minutes
-     - ``bd98269``
+     - proved in 5.3 minutes
+     - ``6b31620``
    * - ``ptl_sched``
      - full
      - 468,651
@@ -1245,9 +1247,6 @@ Not run
   parts).
 * The scheduler of ``e3b2422`` was not laid out, and the proof of its
   layout on ``bd98269`` was stopped before it began (see Scheduler).
-* ``ptl_xgmac`` and ``ptl_host`` changed in the fixes and were not laid out
-  again before the end of this round. Their latest layouts are of
-  ``01b2602`` and ``397a60d``.
 * ``make synth`` was not rerun after the link crossing began to publish
   whole frames, so the figures of the whole hub are from the RTL before it.
 * The routed netlist of ``ptl_sched`` was proved only in the run by hand
