@@ -848,6 +848,11 @@ The table below gives the placed area of each final layout of the latest
 round, its utilization, the time of the flow alone (without synthesis or the
 proof) and the wall time of the proof.
 
+The next table is kept from the earlier rounds and gives their area,
+utilization and times. In this round on ``6b31620`` the layouts took 1 to
+27 minutes each on 2 threads (``ptl_ingress`` the longest) and their proofs
+2 s to 5.3 minutes.
+
 .. list-table::
    :header-rows: 1
 
@@ -937,27 +942,6 @@ proof) and the wall time of the proof.
      - 97 minutes
      - not run
 
-Blocks kept from earlier rounds
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-A block keeps its last layout when the RTL it reads has not changed in a way
-that reaches its logic. Since their layouts, the sources of ``ptl_fdb``,
-``ptl_psfp``, ``ptl_timebase``, ``ptl_parser``, ``ptl_irq``, ``ptl_regs``,
-``ptl_count_sampler``, ``ptl_frer``, ``ptl_frer_count``, ``ptl_stats``,
-``ptl_port_events``, ``ptl_thresholds`` and both forms of ``ptl_port_xing``
-changed only in two shared files:
-
-* ``ptl_pkg`` gained admission thresholds, grant and pool margins,
-  statistics indices, the done codes of a link and two word error codes,
-  and its start window unit went from 64 ns to 8 ns. None of these blocks
-  reads the new items or the window unit. ``ptl_psfp`` compares a word
-  error with ``WERR_NONE``, and the new codes leave that field at 3 bits.
-* ``ptl_fifo`` now reads through a copy of its array padded with zeros to
-  2^n entries. Every ``ptl_fifo`` in these blocks is 2^n deep, so the copy
-  is the array itself.
-
-So their layouts and proofs stand, and they were not run again.
-
 Port crossing and link
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -969,7 +953,7 @@ registers, and synthesis refuses such a memory above 4,096 bits. We split it
 in ``ptl_frame_fifo`` into two banks of 32 words, chosen by the top address
 bit, which leaves the behaviour as it was. The crossing grew from 31,492 to
 39,668 cells with the publishing FIFO, and the link shrank from 38,540 cells
-to 25,372 on ``01b2602``, because it no longer holds a link frame in its own delivery
+to 25,372 on ``01b2602`` (26,860 on ``6b31620``), because it no longer holds a link frame in its own delivery
 buffer until the check.
 
 Scheduler
@@ -1073,7 +1057,9 @@ shared machine under load, the reference included.
      - proved in 1.4 minutes
 
 A read like these that a test reaches would show as x in the RTL
-simulations. The other 18 blocks were proved with x matched.
+simulations. The other blocks of that round were proved with x matched. On
+``6b31620`` every block of this round, these two included, was proved with x
+matched (see the layout table).
 
 In the current RTL every one of these reads goes through a copy of its array
 padded with zeros to every value of the index (128 queues, 32 contexts and
