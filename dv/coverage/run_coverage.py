@@ -21,10 +21,17 @@ BUILD_FLAGS = [
     "-o", "sim",
 ]
 
-# Verilator's gate and lifetime passes take 700 of the 770 s it spends on the
-# hub testbench, but they stay on: with them off (-fno-gate -fno-life
-# -fno-life-post), hub_putback_windows and hub_saturation_2 failed, and
-# Verilator warns that switching off the gate pass may cause ordering problems.
+# Verilator's gate and lifetime passes stay on: with them off (-fno-gate
+# -fno-life -fno-life-post), hub_putback_windows and hub_saturation_2 failed,
+# and Verilator warns that switching off the gate pass may cause ordering
+# problems. Only the duplicate logic search of the gate pass is switched off
+# for the hub testbench. Every test task is inlined into its one test
+# process, and the search walks all the variables that process reads once for
+# each of its own locals, so its time grows with the square of the test code.
+# It had run for more than 15 CPU minutes when stopped, where the rest of the
+# gate pass takes under one. It merges duplicate logic only, so the model
+# behaves the same without it.
+TOP_FLAGS = {"tb_hub": ["-fno-dedup"]}
 
 # The generated C++ is large and runs briefly, so a light optimisation level
 # builds far sooner than Verilator's default and runs nearly as fast
@@ -135,7 +142,7 @@ def run_build(verilator, directory, test, options, make_jobs):
     obj = os.path.join(directory, "obj")
     prefix = "V" + test["top"]
     cover = COVER_FILES if test["top"] in COVER_TOPS else []
-    command = [verilator, *BUILD_FLAGS, "--top-module", test["top"],
+    command = [verilator, *BUILD_FLAGS, *TOP_FLAGS.get(test["top"], []), "--top-module", test["top"],
                "-F", os.path.join(ROOT, test["flist"]), *cover,
                "-Mdir", obj, "-j", str(make_jobs), *options]
     start = time.time()
