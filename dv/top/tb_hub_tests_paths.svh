@@ -185,7 +185,9 @@ task automatic test_stream_filter_drops();
   frame = make_frame(UPLINK_PORT_BASE + 1, station_mac(2, 1), 1500, 3'd0);
   frame.t_first = 0;
   send_dropped(frame);
-  wait (frame.t_first != 0);
+  // Polled, since Verilator evaluates the condition of a wait on a class
+  // member in every time step from time zero, while the handle is still null
+  while (frame.t_first == 0) #1;
   #400;
   xgmii_rst_n[1] = 0;
   #1000;
