@@ -16,7 +16,7 @@ stored once.
       APB4 ─► ptl_regs, ptl_stats, ptl_irq          ptl_timebase ─► time copy in every port
 ```
 
-## Features in this release
+## Features
 
 - Endpoint link layer: K framing, link frames of up to 256 payload bytes with
   CRC-32, control blocks with CRC-16, go-back-N replay from a 4 KiB SECDED
@@ -77,13 +77,24 @@ and the tests that cover them, and `doc/signoff.rst` the synthesis, layout,
 equivalence and netlist results. The register header for software is
 `sw/ptl_hub_regs.h`.
 
-This is not release 1.0 yet. Every feature of the requirements is built and
-tested at the top level, and no hang or loss of a lossless frame is known in
-the tests of this tree. The sign-off steps of a release (line and branch
-coverage, synthesis, layout, equivalence, netlist simulation, the protocol
-models, the formal proofs and the long runs) were not run on it, and the
-copies that some rare fault cases still count twice or may miss are listed
-under Known issues, so the release is not declared.
+This is not release 1.0. Every feature of the requirements is built and
+tested at the top level, and the sign-off steps of a release ran on commit
+6b31620, whose RTL is that of this tree (see Measured results for what each
+step gave and what it did not reach). That round found faults that hold the
+release back, all listed in the design review (rows 60 to 63) and under Known
+issues:
+
+- On the uplinks, a gated frame queued behind another starts up to one port
+  clock after the start of the frame before plus that frame's projected time,
+  and the lateness adds up along the run. Frames behind another start up to
+  35.2 ns after the end of the frame before, where the requirements allow two
+  port clocks (12.8 ns), and 0 to 3 short frames in 110 full windows are
+  dropped as `DROP_LATE` with no fault present. A hold class in such a window
+  would lose frames the same way.
+- A frame from the host cut by a reset of the host domain in its first two or
+  three beats is counted nowhere.
+
+No hang and no corruption of a frame's data is known.
 
 ## Building and testing
 
@@ -174,6 +185,9 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Item | Reason |
 |---|---|
 | `hub_late_swap` | Its list opens class 7 of link 0 for 276 ns, which was too short for a 60-byte packet while the fit check asked for its projected time plus 32 ns. The check now asks for 14 ns on a link, so the packet fits a 276 ns window and is sent instead of being dropped as late, as the specification now requires, and the test reports it as leaving through that window. The test is unchanged and listed. `hub_late_swap_narrow` runs the same test with a 260 ns window, which no 60-byte link packet fits, and passes. |
+| Uplink start timing (`hub_uplink_fit`, `hub_uplink_fit_2`) | Measured by the fit tests, which fill the gated windows of both uplinks with frames queued back to back (design review, rows 60 and 61). An uplink starts each frame in lane 0 on the first clock on which its window is open, up to one clock after the start of the frame before plus that frame's projected time, and the start reports move the scheduler's projection later by that much. Over a window of short frames the run falls up to 196 ns behind its projected times, and frames behind another start up to 35.2 ns after the end of the frame before, against 12.8 ns in the requirements. Gaps between queued frames are 12 to 23 bytes, and the deficit idle count never removes an idle. At the end of a full window the scheduler then admits a frame that the wire has no room for, and the uplink drops it as `DROP_LATE` (0 to 3 frames of 103 to 159 bytes in 110 windows). `hub_uplink_fit_3` passes, with the same lateness but no drop. Endpoint links start within 0.003 to 6.44 ns of the end of the frame before and pass every fit test. Not fixed. |
+| Host frame cut in its first beats (`hub_reset_host_counts_2`) | A frame from the host that a reset of the host domain cuts two or three beats after its first, before any of its words has crossed to the core, is counted nowhere, where the interface specification counts it as `DROP_TRUNCATED` (design review, row 62). Frames cut five beats in or later are counted. Not fixed. |
+| Uplink time copy after a reset (`hub_reset_uplink_counts_2`, `hub_reset_uplink9_counts_2`) | After a reset of an uplink's domain its copy of local time sits about 4 ns earlier against the core's, and a gated frame then starts up to 1.9 ns before its gate opens by the core's time. The tests measure against the core's time base, as `hub_gate_accuracy` does. By the port's copy the frame starts inside its window, and the specification allows that copy 0.75 port clock of error, so the tests ask for more than the specification. Their check was left as written (design review, row 63). Every copy was counted once in these runs. |
 | `hub_reset_core` | Listed because it failed in an earlier Verilator run of `make coverage`. The cause found was fixed (grants and syncs of a link that is down after a core reset), and it passes in the simulator. Its Verilator run on this tree was not reached, because the hub testbench's coverage build was still in Verilator's front end after 43 CPU minutes, and an entry leaves the list only when both simulators pass it. `hub_recovery` passed in both simulators on the same two stimulus seeds, line for line the same log, and left the list. |
 | Sign-off of this tree | The credit manager, the link, the scheduler and gate unit, egress and the port events changed after the last sign-off round. Line and branch coverage, `make pnr`, the equivalence proofs, `make gatesim`, `make model`, `make test-long` and the coverage of the cover bins were not run on this tree, so every figure of these in the table above is of the earlier commit it names. `make synth` ran on nearly this tree's RTL (see the table). Its report by ideal clocks before any repair gives -10,437 ps at the write data of a free list RAM macro, which the layout estimate does not show, and that path was not analysed. `make formal` and `make mutants` run in CI. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split. |
 | Coverage not measured on this tree | `make coverage` stays outside CI, because the rest of CI took 22 minutes on an idle 8-core machine and coverage adds an estimated 25 to 30 minutes there and about 80 on a 2-core machine, against the 120 minutes of a CI run. Its run on commit bd98269 took 107 minutes on 8 cores at a load average of 73 and gave no usable result: the hub testbench did not build in Verilator (a method call on an array slice in the pool tests, fixed since), so no top-level test ran, none of the 95 cover bins has data, and the 97.9% of lines and 96.3% of branches it printed leave out every file that only the hub instantiates. `gate_x`, `sched` and the three ring tests hit its 1,800 s wall-clock limit under that load. The last complete run, on a tree from before this release's changes, gave 98.6% of the lines and 97.1% of the branches and hit 57 of the 95 bins. No coverage figure stands for this tree. On this tree every unit testbench, the ring, loop and model-check testbenches built in Verilator (the longest, the link's, in 1,694 s at a load average of 50 to 90), but the hub testbench, which alone binds the cover module, was still in Verilator's front end after 43 CPU minutes and was stopped, so a coverage run must allow for that or find the slow pass first. |
@@ -182,11 +196,11 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Pool margins | The cell margin covers packets of at least 60 bytes. A flood of runt packets on one link, each reported as a whole cell, can make the credited frames of that link wait for cells, but it never breaks the promise. An uncorrectable free list entry lowers the free cells, and so the unpromised cells, by one without a take. The ring testbench (`hub_recovery*`) binds no checkers, so its runs do not check the promise. |
 | Credit floor and `ERR_CONFIG` | The floor of 24 cells covers packets of up to 1,522 bytes, so a `max_frame` above 1,536 bytes and an endpoint receive space below 24 cells for a hold class fall outside the guarantee, which the hub cannot see. Credit is granted ahead of demand and cannot be taken back, so after a write that raises a floor or adds hold classes while other classes hold credit above their floors, the guarantee returns only once that credit is used or the link re-syncs (the specification gives a safe order of writes). Writing `hold_classes` one link at a time at a high fan-out can raise `ERR_CONFIG` with no traffic, because the classes set first take large descriptor shares and keep them, so the floor tests reset every link domain after their settings. A class below its floor can be granted the cells that sit between the link's report and their commit, which can raise `ERR_CONFIG` without a register write (design review, row 59), and only the unit checker watches for it. With all 64 endpoint classes made hold classes at the reset reservation of 128 cells, `ERR_CONFIG` is raised, since at most 63 fit. Outside the guaranteed settings a waiting packet can still wait while other classes hold idle credit, as the specification allows. |
 | Late drops and swaps | A copy that fits no window of its class is dropped as `DROP_LATE` only while no swap is armed, so a swap armed far ahead keeps such a copy, and the copies behind it in its queue, waiting until two cycles of the new list have been read after the swap. A class that never opens, or whose longest interval cannot hold the guard band alone, keeps its copies queued, uncounted, until the list or the guard band changes. Both are specified behaviour (see the interface specification, Frames that fit no interval). |
-| Copy counts at resets and faults | Every copy handed to a port that a reset of the port's domain loses is counted as `DROP_PORT_DOWN` by the core (`link_loss`, `egress`, `hub_reset_link_counts`), but counts that were still in the port's event crossing at the reset are lost with it, so their copies count as port-down drops even if the peer acknowledged them. Found by reasoning, not by a test, and still counted twice: an express link copy that is poisoned and then lost with the link (`DROP_PORT_DOWN` by the link, `DROP_POISON` by the core), a poisoned uplink copy discarded for its window or a fault (counted by the MAC and by the core, which also lowers the held count twice, so a later reset of that uplink can miss one copy), and a poisoned link copy whose link frame is replaced while its packet is still being sent (`DROP_POISON` and a replaced copy). An uplink copy ended by an underrun, which is never expected, is counted only at the next reset of that uplink. After a core reset the counts of copies cut by it can lower the held count of a new copy, so a later domain reset can miss one. No top-level test resets an uplink or the host domain with copies in flight and checks the counts; the unit tests do. |
+| Copy counts at resets and faults | Every copy handed to a port that a reset of the port's domain loses is counted as `DROP_PORT_DOWN` by the core (`link_loss`, `egress`, `hub_reset_link_counts`), but counts that were still in the port's event crossing at the reset are lost with it, so their copies count as port-down drops even if the peer acknowledged them. Found by reasoning, not by a test, and still counted twice: an express link copy that is poisoned and then lost with the link (`DROP_PORT_DOWN` by the link, `DROP_POISON` by the core), a poisoned uplink copy discarded for its window or a fault (counted by the MAC and by the core, which also lowers the held count twice, so a later reset of that uplink can miss one copy), and a poisoned link copy whose link frame is replaced while its packet is still being sent (`DROP_POISON` and a replaced copy). An uplink copy ended by an underrun, which is never expected, is counted only at the next reset of that uplink. After a core reset the counts of copies cut by it can lower the held count of a new copy, so a later domain reset can miss one. `hub_reset_uplink_counts` (five lines over both uplinks) and `hub_reset_host_counts` (two lines) reset an uplink's or the host's domain with copies in flight and check every port's counts against the model. |
 | Replay during a hold | A replayed preemptable link frame with payload starts only if it ends before the next hold's tag, and otherwise waits for the release (`link_hold_replay`, `link_replay_hold`, `hub_hold_replay`). Express link frames behind it wait too, as the specification says, so a nak or replay timeout shortly before a hold can make an express copy miss its window, and it is then dropped as `DROP_LATE` (19 of 40 cycles of `hub_hold_replay` on its list seed). A hold that reaches the link less than two link clocks before the decision to send a replayed link frame's start word is not seen by that frame's check. |
 | Port counts | A link copy with a link frame replaced after an uncorrectable replay RAM word is counted as a replaced copy (64p + 20), because the endpoint may hold the original frame and the link cannot tell whether the copy arrived. A host or uplink copy whose last beat was presented while the core was down is counted as sent only after `init_done`. A transmit timestamp request on a host beat held across a core reset was not tested. |
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
-| Gate window margin | The fit check asks for the projected time plus 14 ns on a link and 22 ns on an uplink. The uplink figure adds three bytes of deficit idle and half a column to the link's by reasoning, and no test measures how late an uplink frame behind another starts against its projection. The latest start of a window has no margin for the port's copy of local time, which is within 0.75 port clock of the core's, so a frame can end that much after its gate closes as the core counts time, as it can start that much before the gate opens. |
+| Gate window margin | The fit check asks for the projected time plus 14 ns on a link and 22 ns on an uplink. On the links the fit tests (`hub_link_fit`, three lines) left at least 13.3 ns between the start plus projected time plus guard band of the last frame admitted and the close, and the last byte ended at least 41.7 ns before the close with no guard band. The uplink figure adds three bytes of deficit idle and half a column to the link's by reasoning, and the uplink fit tests show that it does not hold while the uplinks pass their lateness along (see Uplink start timing). The latest start of a window has no margin for the port's copy of local time, which is within 0.75 port clock of the core's, so a frame can end that much after its gate closes as the core counts time, as it can start that much before the gate opens. |
 | State in flops | The FRER flight queue is behind the RAM wrapper as two circular queues, but at eight entries both stay under 4,096 bits and are built in flops, which costs 1,835 more registers than before. |
 | Ingress random start | `ingress_x` failed once while its cases were being reordered. Each case passes alone and the committed order passes. The cause was not found. |
 | Ring test scope | The tool controller model never answers a cut with a remote fault, the ring testbench sends nothing into the host ports, and the CI lines damage about one frame per channel direction before the errors stop. |
