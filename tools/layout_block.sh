@@ -2,12 +2,16 @@
 # One block through gatesyn, the OpenROAD flow on laypnr, the report check and
 # eqcheck of the routed netlist against the RTL. The step synth stops after
 # gatesyn and proves its netlist instead, which takes minutes, not a layout.
-#   [PNR_TOP=MODULE] [PNR_BLACKBOX='MODULE ..'] tools/layout_block.sh all|eqcheck|synth BLOCK OUT_DIR
-#     [NAME=VALUE ..]
+#   [PNR_TOP=MODULE] [PNR_BLACKBOX='MODULE ..'] [PNR_PARTS='MODULE ..']
+#     tools/layout_block.sh all|eqcheck|synth BLOCK OUT_DIR [NAME=VALUE ..]
 # PNR_BLACKBOX leaves the named modules black boxes in synthesis and in the
 # reference, for a block proved in parts. A box with parameters is then named
 # by their values (box__hash), since eqcheck takes no parameters on an
 # instance.
+# PNR_PARTS keeps the named modules as modules with the ports of their text,
+# through gatesyn (-keep_ports) and the layout (link_design -hier, with
+# set_opt_config -keep_module_ports in keep_modules.tcl). Each part of the netlist is then proved against its own
+# RTL, and the top with the parts as black boxes.
 set -euo pipefail
 
 step=$1
@@ -42,6 +46,10 @@ if [ ${#boxes[@]} -gt 0 ]; then
   boxes+=(-boxes_by_parameters yes)
   ref_boxes+=(--boxes-by-parameters)
 fi
+parts=(${PNR_PARTS:-})
+for part in "${parts[@]}"; do
+  boxes+=(-keep_ports "$part")
+done
 
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 cell_libs=(
@@ -76,10 +84,14 @@ if [ "$step" = all ]; then
   echo "[$block] layout, log in $out/flow.log"
   rm -rf "$out/results" "$out/logs" "$out/reports" "$out/objects"
   start=$(date +%s)
+  hooks=()
+  if [ ${#parts[@]} -gt 0 ]; then
+    hooks+=(POST_SYNTH_TCL="$root/tools/keep_modules.tcl")
+  fi
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$out" -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$root/syn/config.mk" PTL_BLOCK="ptl_$block" PTL_REDUCED=$reduced \
     OPENROAD_EXE="$(command -v laypnr)" SYNTH_NETLIST_FILES="$out/synth/$top.v" \
-    WORK_HOME="$out" NUM_CORES="$threads" > "$out/flow.log" 2>&1 ||
+    WORK_HOME="$out" NUM_CORES="$threads" "${hooks[@]}" > "$out/flow.log" 2>&1 ||
     { tail -30 "$out/flow.log"; echo "FAIL $block: layout flow"; exit 1; }
   echo "[$block] layout took $(( ($(date +%s) - start) / 60 )) min"
 
@@ -98,69 +110,155 @@ else
   netlist=$results/6_final.v
 fi
 rm -rf "$eq"
-mkdir -p "$eq/in"
+mkdir -p "$eq"
 test -s "$netlist" || { echo "FAIL $block: no netlist at $netlist"; exit 1; }
-cp "$netlist" "$eq/in/routed.v"
-cp -r "$out/synth/stages" "$eq/in/stages"
-gatesyn ref --top "$top" "${lib_flags[@]}" \
-  -D PTL_PDK_MACROS "${params[@]}" "${ref_boxes[@]}" -F "$root/rtl/ptl_hub.f" -o "$eq/in/ref.v" \
-  --findings "$eq/in/findings.txt" > "$eq/ref.log" 2>&1 ||
-  { tail -20 "$eq/ref.log"; echo "FAIL $block: reference"; exit 1; }
 
-# Clocks from the layout's own report, resets by name. Without a layout the
-# clocks are the scalar inputs that the SDC can clock (clk, core_clk, port_clk,
-# apb_clk, host_clk), and a block with a clock bus must go through layout.
-if [ "$step" = synth ]; then
-  grep -qE "^\s*input\s+\[[^]]*\]\s*(link|xgmii)_clk\b" "$eq/in/routed.v" &&
-    { echo "FAIL $block: clock bus, prove it after layout"; exit 1; }
-  clocks=$(grep -oE "^\s*input\s+(clk|core_clk|port_clk|apb_clk|host_clk)\b" "$eq/in/routed.v" |
-    awk '{print $NF}' | sort -u)
-  test -n "$clocks" || { echo "FAIL $block: no clock input in the netlist"; exit 1; }
-else
-  clocks=$(sed -n '/^== clock ports/,/^== /{/^== /d;p}' "$reports/6_signoff.rpt")
-  test -n "$clocks" || { echo "FAIL $block: no clock ports in the sign-off report"; exit 1; }
-fi
-resets=$(grep -oE "^\s*input\s+(\[[^]]*\]\s*)?[a-z_]*rst_n\b" "$eq/in/routed.v" | awk '{print $NF}' | sort -u)
 quote() { sed "s/.*/'&'/" | paste -sd, -; }
 
-# An x of the reference (a read past the end of an array that is not 2^n
-# deep) must match the netlist, so the proof has to show that no such read is
-# ever reached. EQCHECK_X=dont_care lets the netlist take any value there
-# instead. That is a weaker check, run by hand only, and its result is never
-# counted as a pass of make pnr.
-golden_x=${EQCHECK_X:-free}
-x_count=$(grep -c "^x " "$eq/in/findings.txt" || true)
-if [ "$x_count" -gt 0 ]; then
-  echo "[$block]   $x_count x sources in the reference, listed in $eq/in/findings.txt"
-fi
-{
-  echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/routed.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: '$top'"
-  echo "verilog_design2_top: '$top'"
-  echo "liberty_files: [$(printf '%s\n' "${cell_libs[@]}" "${macro_libs[@]}" | quote)]"
-  echo "mode: replace"
-  echo "golden_x: $golden_x"
-  echo "coarse_cells: true"
-  echo "clock: [$(echo "$clocks" | quote)]"
-  echo "reset: {$(echo "$resets" | sed 's/.*/&: 0/' | paste -sd, - | sed 's/,/, /g')}"
-  echo "reset_cycles: 2"
-  echo "hints: ['in/stages']"
-  echo "budget_wall_s: ${EQCHECK_WALL:-1800}"
-  if [ "$(echo "$clocks" | wc -l)" -gt 1 ]; then
-    echo "control_rule: off"
+# One module of a netlist file, for a part proved alone
+module_text() {
+  awk -v name="$1" '$1 == "module" && $2 ~ "^" name "([ (;]|$)" {keep = 1}
+    keep {print} keep && $1 == "endmodule" {exit}' "$2"
+}
+
+# Reference of the RTL with gatesyn
+reference() {
+  local dir=$1 ref_top=$2
+  shift 2
+  gatesyn ref --top "$ref_top" "${lib_flags[@]}" -D PTL_PDK_MACROS "$@" \
+    -F "$root/rtl/ptl_hub.f" -o "$dir/in/ref.v" --findings "$dir/in/findings.txt" \
+    > "$dir/ref.log" 2>&1 ||
+    { tail -20 "$dir/ref.log"; echo "FAIL $block: reference of $ref_top"; return 1; }
+}
+
+# One proof in DIR, of the module NET_TOP of DIR/in/routed.v against REF_TOP
+# of DIR/in/ref.v, with the boxes of DIR/in/ref.v.boxes
+prove() {
+  local label=$1 dir=$2 ref_top=$3 net_top=$4
+  local clocks resets golden_x x_count rc
+
+  # Clocks from the layout's own report, resets by name. Without a layout the
+  # clocks are the scalar inputs that the SDC can clock (clk, core_clk,
+  # port_clk, apb_clk, host_clk), and a block with a clock bus must go through
+  # layout.
+  if [ "$step" = synth ]; then
+    grep -qE "^\s*input\s+\[[^]]*\]\s*(link|xgmii)_clk\b" "$dir/in/routed.v" &&
+      { echo "FAIL $label: clock bus, prove it after layout"; return 1; }
+    clocks=$(grep -oE "^\s*input\s+(clk|core_clk|port_clk|apb_clk|host_clk)\b" "$dir/in/routed.v" |
+      awk '{print $NF}' | sort -u)
+    test -n "$clocks" || { echo "FAIL $label: no clock input in the netlist"; return 1; }
+  else
+    clocks=$(sed -n '/^== clock ports/,/^== /{/^== /d;p}' "$reports/6_signoff.rpt")
+    test -n "$clocks" || { echo "FAIL $label: no clock ports in the sign-off report"; return 1; }
+    # A part takes only the clocks that it has as ports
+    if [ "$net_top" != "$top" ]; then
+      clocks=$(for clock in $clocks; do
+        grep -qE "^\s*input\s+(\[[^]]*\]\s*)?$clock\s*;" "$dir/in/routed.v" && echo "$clock"
+      done || true)
+      test -n "$clocks" || { echo "FAIL $label: no clock of the block is a port of $net_top"; return 1; }
+    fi
   fi
-} > "$eq/job.yaml"
-rc=0
-(cd "$eq" && eqcheck --config job.yaml > eqcheck.log 2>&1) || rc=$?
-grep "Verdict" "$eq/eqcheck.log" | sed "s/.*Verdict: /[$block]   /" | cut -c1-240 || true
-if [ $rc -ne 0 ]; then
-  echo "FAIL $block: equivalence (exit $rc, log $eq/eqcheck.log)"
+  resets=$(grep -oE "^\s*input\s+(\[[^]]*\]\s*)?[a-z_]*rst_n\b" "$dir/in/routed.v" | awk '{print $NF}' | sort -u)
+
+  # An x of the reference (a read past the end of an array that is not 2^n
+  # deep) must match the netlist, so the proof has to show that no such read
+  # is ever reached. EQCHECK_X=dont_care lets the netlist take any value there
+  # instead. That is a weaker check, run by hand only, and its result is never
+  # counted as a pass of make pnr.
+  golden_x=${EQCHECK_X:-free}
+  x_count=$(grep -c "^x " "$dir/in/findings.txt" || true)
+  if [ "$x_count" -gt 0 ]; then
+    echo "[$label]   $x_count x sources in the reference, listed in $dir/in/findings.txt"
+  fi
+  {
+    echo "input_paths:"
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+    echo "  - ['in/routed.v', 'in/ref.v.boxes']"
+    echo "verilog_design1_top: '$ref_top'"
+    echo "verilog_design2_top: '$net_top'"
+    echo "liberty_files: [$(printf '%s\n' "${cell_libs[@]}" "${macro_libs[@]}" | quote)]"
+    echo "mode: replace"
+    echo "golden_x: $golden_x"
+    echo "coarse_cells: true"
+    echo "clock: [$(echo "$clocks" | quote)]"
+    echo "reset: {$(echo "$resets" | sed 's/.*/&: 0/' | paste -sd, - | sed 's/,/, /g')}"
+    echo "reset_cycles: 2"
+    if [ -d "$dir/in/stages" ]; then
+      echo "hints: ['in/stages']"
+    fi
+    echo "budget_wall_s: ${EQCHECK_WALL:-1800}"
+    if [ "$(echo "$clocks" | wc -l)" -gt 1 ]; then
+      echo "control_rule: off"
+    fi
+  } > "$dir/job.yaml"
+  rc=0
+  (cd "$dir" && eqcheck --config job.yaml > eqcheck.log 2>&1) || rc=$?
+  grep "Verdict" "$dir/eqcheck.log" | sed "s/.*Verdict: /[$label]   /" | cut -c1-240 || true
+  if [ $rc -ne 0 ]; then
+    echo "FAIL $label: equivalence (exit $rc, log $dir/eqcheck.log)"
+    return 1
+  fi
+  if [ "$golden_x" != free ]; then
+    echo "FAIL $label: equivalence proved only with golden_x: $golden_x, a weaker check"
+    return 1
+  fi
+  echo "PASS $label equivalence"
+}
+
+# Whole block
+if [ ${#parts[@]} -eq 0 ]; then
+  mkdir -p "$eq/in"
+  cp "$netlist" "$eq/in/routed.v"
+  cp -r "$out/synth/stages" "$eq/in/stages"
+  reference "$eq" "$top" "${params[@]}" "${ref_boxes[@]}" || exit 1
+  prove "$block" "$eq" "$top" "$top" || exit 1
+  exit 0
+fi
+
+# Block in parts. The top is proved with every part as a black box, named by
+# its parameter values as in the netlist. The stages of synthesis are flat, so
+# they serve as hints for none of these proofs.
+failed=0
+top_boxes=()
+for part in "${parts[@]}"; do
+  top_boxes+=(--blackbox "$part")
+done
+mkdir -p "$eq/$top/in"
+module_text "$top" "$netlist" > "$eq/$top/in/routed.v"
+test -s "$eq/$top/in/routed.v" || { echo "FAIL $block: no module $top in $netlist"; exit 1; }
+reference "$eq/$top" "$top" "${params[@]}" "${top_boxes[@]}" --boxes-by-parameters || exit 1
+prove "$block/$top" "$eq/$top" "$top" "$top" || failed=1
+
+# Each part against its own RTL, at the parameter values that the block gives
+# it, with the other parts that it holds as black boxes. A part built with
+# parameters is named part__hash in both the netlist and the box file of the
+# top, whose comments give the values behind each hash.
+for part in "${parts[@]}"; do
+  modules=$(grep -oE "^module ${part}(__[0-9a-z]+)?\b" "$netlist" | awk '{print $2}' | sort -u)
+  test -n "$modules" || { echo "FAIL $block/$part: no module $part in the netlist"; failed=1; continue; }
+  for module in $modules; do
+    part_params=()
+    if [ "$module" != "$part" ]; then
+      for value in $(grep -E "^//.*\b$module\b" "$eq/$top/in/ref.v.boxes" | grep -oE "[A-Za-z_0-9]+=[^ ,;]+"); do
+        part_params+=(-G "$value")
+      done
+      test ${#part_params[@]} -gt 0 ||
+        { echo "FAIL $block/$module: no parameter values for it in $eq/$top/in/ref.v.boxes"; failed=1; continue; }
+    fi
+    part_boxes=()
+    for other in "${parts[@]}"; do
+      [ "$other" = "$part" ] || part_boxes+=(--blackbox "$other")
+    done
+    mkdir -p "$eq/$module/in"
+    module_text "$module" "$netlist" > "$eq/$module/in/routed.v"
+    reference "$eq/$module" "$part" "${part_params[@]}" "${part_boxes[@]}" --boxes-by-parameters ||
+      { failed=1; continue; }
+    prove "$block/$module" "$eq/$module" "$part" "$module" || failed=1
+  done
+done
+
+if [ $failed -ne 0 ]; then
+  echo "FAIL $block: equivalence in parts"
   exit 1
 fi
-if [ "$golden_x" != free ]; then
-  echo "FAIL $block: equivalence proved only with golden_x: $golden_x, a weaker check"
-  exit 1
-fi
-echo "PASS $block equivalence"
+echo "PASS $block equivalence in parts"

@@ -4,6 +4,8 @@
 #   make pnr PNR_BLOCKS=fdb      one block
 #   make eqcheck                 equivalence only, on layouts already built
 #   make eqcheck-synth           gatesyn and eqcheck of its netlist, no layout
+# A block with parts in PTL_SPLIT_ptl_<block> keeps them as modules through
+# gatesyn and layout, and each part of its netlist is proved alone.
 #   make eqcheck-split PNR_BLOCKS=credit
 #                                the block's sub-units of syn/blocks.mk proved
 #                                alone, the rest with them as black boxes
@@ -15,9 +17,11 @@ PNR_THREADS ?= 4
 PNR_SCRIPT  := tools/layout_block.sh
 pnr_empty   :=
 pnr_space   := $(pnr_empty) $(pnr_empty)
-# Each block with its top module and its sizes joined by '+', as
-# fdb:ptl_fdb:SETS=128+VLANS=512
-PNR_SPECS    = $(foreach block,$(PNR_BLOCKS),$(block):$(or $(PTL_TOP_ptl_$(block)),ptl_$(block)):$(subst $(pnr_space),+,$(strip $(PTL_SIZE_ptl_$(block)))))
+# Each block with its top module, its sizes and the parts it is proved in,
+# each list joined by '+', as fdb:ptl_fdb:SETS=128+VLANS=512: or
+# credit:ptl_credit::ptl_credit_grant+ptl_credit_tx+ptl_credit_window
+pnr_join     = $(subst $(pnr_space),+,$(strip $(1)))
+PNR_SPECS    = $(foreach block,$(PNR_BLOCKS),$(block):$(or $(PTL_TOP_ptl_$(block)),ptl_$(block)):$(call pnr_join,$(PTL_SIZE_ptl_$(block))):$(call pnr_join,$(PTL_SPLIT_ptl_$(block))))
 
 .PHONY: pnr eqcheck eqcheck-synth eqcheck-split
 
@@ -25,8 +29,10 @@ PNR_SPECS    = $(foreach block,$(PNR_BLOCKS),$(block):$(or $(PTL_TOP_ptl_$(block
 define pnr_run
 	@mkdir -p $(PNR_DIR); failed=0; \
 	for spec in $(PNR_SPECS); do \
-	  block=$${spec%%:*}; rest=$${spec#*:}; top=$${rest%%:*}; sizes=$$(echo $${rest#*:} | tr + ' '); \
-	  PNR_THREADS=$(PNR_THREADS) PNR_TOP=$$top $(PNR_SCRIPT) $(1) $$block $(PNR_DIR)/$$block $$sizes \
+	  block=$${spec%%:*}; rest=$${spec#*:}; top=$${rest%%:*}; rest=$${rest#*:}; \
+	  sizes=$$(echo $${rest%%:*} | tr + ' '); parts=$$(echo $${rest#*:} | tr + ' '); \
+	  PNR_THREADS=$(PNR_THREADS) PNR_TOP=$$top PNR_PARTS="$$parts" \
+	    $(PNR_SCRIPT) $(1) $$block $(PNR_DIR)/$$block $$sizes \
 	    > $(PNR_DIR)/$$block.$(1).txt 2>&1 || failed=1; \
 	  cat $(PNR_DIR)/$$block.$(1).txt; \
 	done; \
