@@ -62,6 +62,12 @@ export GDS_ALLOW_EMPTY  = fake.*
 # Sign-off figures for syn/check_layout.py
 export POST_FINAL_REPORT_TCL = $(PTL_ROOT)/syn/signoff.tcl
 
+# A block proved in parts keeps them as modules through the layout, so that
+# each part of the routed netlist can be proved against its own RTL
+ifneq ($(PTL_SPLIT_$(PTL_BLOCK)),)
+export OPENROAD_HIERARCHICAL = 1
+endif
+
 # Pins and reduced sizes for layout runs
 ifneq ($(PTL_PINS_$(PTL_BLOCK)),)
 export PLACE_PINS_ARGS = $(PTL_PINS_$(PTL_BLOCK))
