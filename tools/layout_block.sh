@@ -10,8 +10,9 @@
 # instance.
 # PNR_PARTS keeps the named modules as modules with the ports of their text,
 # through gatesyn (-keep_ports) and the layout (link_design -hier, with
-# set_opt_config -keep_module_ports in keep_modules.tcl). Each part of the netlist is then proved against its own
-# RTL, and the top with the parts as black boxes.
+# set_opt_config -keep_module_ports in keep_modules.tcl). Each part of the
+# netlist is then proved against its own RTL, and the top with the parts as
+# black boxes.
 set -euo pipefail
 
 step=$1
@@ -193,7 +194,7 @@ prove() {
   } > "$dir/job.yaml"
   rc=0
   (cd "$dir" && eqcheck --config job.yaml > eqcheck.log 2>&1) || rc=$?
-  grep "Verdict" "$dir/eqcheck.log" | sed "s/.*Verdict: /[$label]   /" | cut -c1-240 || true
+  grep "Verdict" "$dir/eqcheck.log" | sed "s|.*Verdict: |[$label]   |" | cut -c1-240 || true
   if [ $rc -ne 0 ]; then
     echo "FAIL $label: equivalence (exit $rc, log $dir/eqcheck.log)"
     return 1
@@ -215,10 +216,45 @@ if [ ${#parts[@]} -eq 0 ]; then
   exit 0
 fi
 
-# Block in parts. The top is proved with every part as a black box, named by
-# its parameter values as in the netlist. The stages of synthesis are flat, so
-# they serve as hints for none of these proofs.
+# Block in parts. The stages of synthesis are flat, so they serve as hints for
+# none of these proofs.
 failed=0
+declare -A values
+
+# Pairs the parts that the netlist in DIR instantiates with the boxes of its
+# reference. gatesyn names a part by its parameter values (part__hash) where
+# a block builds it more than once, but keeps the plain name for its only
+# build, while the reference always names a box that is given parameters by
+# their values. A part with one build and one box is renamed to that box in
+# the copy of the netlist. The values behind each box, from the comments of
+# the box file, are kept for the proof of that part.
+pair_boxes() {
+  local dir=$1 part built named module box
+  for part in "${parts[@]}"; do
+    built=$(awk -v part="$part" '$1 == part || index($1, part "__") == 1 {print $1}' "$dir/in/routed.v" | sort -u)
+    named=$(grep -oE "^module ${part}(__[0-9a-f]+)?\b" "$dir/in/ref.v.boxes" | awk '{print $2}' | sort -u)
+    if [ -z "$built" ] && [ -z "$named" ]; then
+      continue
+    fi
+    if [ "$(echo "$built" | wc -w)" -eq 1 ] && [ "$(echo "$named" | wc -w)" -eq 1 ]; then
+      if [ "$built" != "$named" ]; then
+        awk -v from="$built" -v to="$named" '$1 == from {sub(from, to)} {print}' "$dir/in/routed.v" \
+          > "$dir/in/routed.v.new" && mv "$dir/in/routed.v.new" "$dir/in/routed.v"
+      fi
+      values[$built]=$(grep -E "^// $named: " "$dir/in/ref.v.boxes" | grep -oE "\.[A-Za-z_0-9]+\([^)]*\)" |
+        sed -E 's/^\.([A-Za-z_0-9]+)\((.*)\)$/\1=\2/' | paste -sd' ' - || true)
+      continue
+    fi
+    for module in $built; do
+      echo "$named" | grep -qx "$module" ||
+        { echo "FAIL $block: $module of the netlist is no box of the reference in $dir"; return 1; }
+      values[$module]=$(grep -E "^// $module: " "$dir/in/ref.v.boxes" | grep -oE "\.[A-Za-z_0-9]+\([^)]*\)" |
+        sed -E 's/^\.([A-Za-z_0-9]+)\((.*)\)$/\1=\2/' | paste -sd' ' - || true)
+    done
+  done
+}
+
+# The top with every part as a black box
 top_boxes=()
 for part in "${parts[@]}"; do
   top_boxes+=(--blackbox "$part")
@@ -227,32 +263,38 @@ mkdir -p "$eq/$top/in"
 module_text "$top" "$netlist" > "$eq/$top/in/routed.v"
 test -s "$eq/$top/in/routed.v" || { echo "FAIL $block: no module $top in $netlist"; exit 1; }
 reference "$eq/$top" "$top" "${params[@]}" "${top_boxes[@]}" --boxes-by-parameters || exit 1
+pair_boxes "$eq/$top" || exit 1
 prove "$block/$top" "$eq/$top" "$top" "$top" || failed=1
 
-# Each part against its own RTL, at the parameter values that the block gives
-# it, with the other parts that it holds as black boxes. A part built with
-# parameters is named part__hash in both the netlist and the box file of the
-# top, whose comments give the values behind each hash.
+# Each part against its own RTL, at the parameter values that its place
+# gives it, with the parts that it holds as black boxes. A part inside
+# another part takes its values from the proof of that one, so it must be
+# listed after it.
 for part in "${parts[@]}"; do
-  modules=$(grep -oE "^module ${part}(__[0-9a-z]+)?\b" "$netlist" | awk '{print $2}' | sort -u)
-  test -n "$modules" || { echo "FAIL $block/$part: no module $part in the netlist"; failed=1; continue; }
+  modules=$(grep -oE "^module ${part}(__[0-9a-f]+)?\b" "$netlist" | awk '{print $2}' | sort -u)
+  test -n "$modules" || { echo "FAIL $block/$part: no module $part in $netlist"; failed=1; continue; }
   for module in $modules; do
-    part_params=()
-    if [ "$module" != "$part" ]; then
-      for value in $(grep -E "^//.*\b$module\b" "$eq/$top/in/ref.v.boxes" | grep -oE "[A-Za-z_0-9]+=[^ ,;]+"); do
-        part_params+=(-G "$value")
-      done
-      test ${#part_params[@]} -gt 0 ||
-        { echo "FAIL $block/$module: no parameter values for it in $eq/$top/in/ref.v.boxes"; failed=1; continue; }
+    if [ -z "${values[$module]+set}" ]; then
+      echo "FAIL $block/$module: no place of it was proved before, so its parameter values are unknown"
+      failed=1
+      continue
     fi
+    part_params=()
+    for value in ${values[$module]}; do
+      part_params+=(-G "$value")
+    done
     part_boxes=()
     for other in "${parts[@]}"; do
       [ "$other" = "$part" ] || part_boxes+=(--blackbox "$other")
     done
+    if [ ${#part_params[@]} -gt 0 ]; then
+      echo "[$block/$module]   reference at ${values[$module]}"
+    fi
     mkdir -p "$eq/$module/in"
     module_text "$module" "$netlist" > "$eq/$module/in/routed.v"
     reference "$eq/$module" "$part" "${part_params[@]}" "${part_boxes[@]}" --boxes-by-parameters ||
       { failed=1; continue; }
+    pair_boxes "$eq/$module" || { failed=1; continue; }
     prove "$block/$module" "$eq/$module" "$part" "$module" || failed=1
   done
 done
