@@ -8,11 +8,11 @@
 # reference, for a block proved in parts. A box with parameters is then named
 # by their values (box__hash), since eqcheck takes no parameters on an
 # instance.
-# PNR_PARTS keeps the named modules as modules with the ports of their text,
-# through gatesyn (-keep_ports) and the layout (link_design -hier, with
-# set_opt_config -keep_module_ports in keep_modules.tcl). Each part of the
-# netlist is then proved against its own RTL, and the top with the parts as
-# black boxes.
+# PNR_PARTS lays the block out in the named parts. gatesyn builds each part
+# on its own and the top with the parts as black boxes, and the layout keeps
+# them as modules (link_design -hier, with set_opt_config -keep_module_ports
+# in keep_modules.tcl). Each part of the routed netlist is then proved against
+# its own RTL, and the top with the parts as black boxes.
 set -euo pipefail
 
 step=$1
@@ -48,9 +48,6 @@ if [ ${#boxes[@]} -gt 0 ]; then
   ref_boxes+=(--boxes-by-parameters)
 fi
 parts=(${PNR_PARTS:-})
-for part in "${parts[@]}"; do
-  boxes+=(-keep_ports "$part")
-done
 
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 cell_libs=(
@@ -71,13 +68,175 @@ case $step in
   *) echo "FAIL $block: unknown step $step"; exit 1 ;;
 esac
 
+quote() { sed "s/.*/'&'/" | paste -sd, -; }
+
+# One module of a netlist file, for a part proved alone
+module_text() {
+  awk -v name="$1" '$1 == "module" && $2 ~ "^" name "([ (;]|$)" {keep = 1}
+    keep {print} keep && $1 == "endmodule" {exit}' "$2"
+}
+
+# Reference of the RTL with gatesyn
+reference() {
+  local dir=$1 ref_top=$2
+  shift 2
+  gatesyn ref --top "$ref_top" "${lib_flags[@]}" -D PTL_PDK_MACROS "$@" \
+    -F "$root/rtl/ptl_hub.f" -o "$dir/in/ref.v" --findings "$dir/in/findings.txt" \
+    > "$dir/ref.log" 2>&1 ||
+    { tail -20 "$dir/ref.log"; echo "FAIL $block: reference of $ref_top"; return 1; }
+}
+
+declare -A values
+declare -A design_of
+
+# Pairs the parts that the netlist in DIR instantiates with the boxes of its
+# reference. gatesyn names a part by its parameter values (part__hash) where
+# a block builds it more than once, but keeps the plain name for its only
+# build, while the reference always names a box that is given parameters by
+# their values. A part with one build and one box is renamed to that box in
+# the copy of the netlist. The values behind each box, from the comments of
+# the box file, are kept for the proof of that part.
+pair_boxes() {
+  local dir=$1 part built named module box
+  for part in "${parts[@]}"; do
+    built=$(awk -v part="$part" '$1 == part || index($1, part "__") == 1 {print $1}' "$dir/in/routed.v" | sort -u)
+    named=$(grep -oE "^module ${part}(__[0-9a-f]+)?\b" "$dir/in/ref.v.boxes" | awk '{print $2}' | sort -u)
+    if [ -z "$built" ] && [ -z "$named" ]; then
+      continue
+    fi
+    if [ "$(echo "$built" | wc -w)" -eq 1 ] && [ "$(echo "$named" | wc -w)" -eq 1 ]; then
+      if [ "$built" != "$named" ]; then
+        awk -v from="$built" -v to="$named" '$1 == from {sub(from, to)} {print}' "$dir/in/routed.v" \
+          > "$dir/in/routed.v.new" && mv "$dir/in/routed.v.new" "$dir/in/routed.v"
+      fi
+      values[$built]=$(grep -E "^// $named: " "$dir/in/ref.v.boxes" | grep -oE "\.[A-Za-z_0-9]+\([^)]*\)" |
+        sed -E 's/^\.([A-Za-z_0-9]+)\((.*)\)$/\1=\2/' | paste -sd' ' - || true)
+      continue
+    fi
+    for module in $built; do
+      echo "$named" | grep -qx "$module" ||
+        { echo "FAIL $block: $module of the netlist is no box of the reference in $dir"; return 1; }
+      values[$module]=$(grep -E "^// $module: " "$dir/in/ref.v.boxes" | grep -oE "\.[A-Za-z_0-9]+\([^)]*\)" |
+        sed -E 's/^\.([A-Za-z_0-9]+)\((.*)\)$/\1=\2/' | paste -sd' ' - || true)
+    done
+  done
+}
+
+# One run of gatesyn on DESIGN into parts/MODULE, for a block in parts
+part_synth() {
+  local module=$1 design=$2 dir=$out/parts/$1
+  shift 2
+  mkdir -p "$dir"
+  NUM_CORES=$threads gatesyn "$root/tools/synth.tcl" "$design" "$root/rtl/ptl_hub.f" \
+    "$root/syn/ptl_hub.sdc" "$dir" "$@" > "$dir/synth.log" 2>&1 ||
+    { tail -20 "$dir/synth.log"; echo "FAIL $block: synthesis of $module"; return 1; }
+  grep -h "^cells\|^registers\|^worst slack" "$dir/results.txt" | sed "s|^|[$block/$module]   |"
+}
+
+# Synthesis in parts. The top is built with its parts as black boxes, and
+# each part alone at the values that its place gives it, with the parts that
+# it holds as boxes again. A part with one set of values keeps its plain name,
+# and the instances in the module around it are renamed to match. The
+# netlists are then joined into one, so every module of the layout comes from
+# a run of its own, whose stages guide its proof.
+synth_parts() {
+  local box_options=() ref_boxes_all=() queue=("$top") children=() pids=()
+  local module design dir part child built names count found options value pid
+  for part in "${parts[@]}"; do
+    box_options+=(-blackbox "$part")
+    ref_boxes_all+=(--blackbox "$part")
+  done
+  rm -rf "$out/parts" "$out/synth"
+  mkdir -p "$out/parts" "$out/synth"
+  design_of[$top]=$top
+  values[$top]=""
+  part_synth "$top" "$top" "${params[@]}" "${box_options[@]}" -boxes_by_parameters yes || return 1
+
+  while [ ${#queue[@]} -gt 0 ]; do
+    module=${queue[0]}
+    queue=("${queue[@]:1}")
+    design=${design_of[$module]}
+    dir=$out/parts/$module
+    built=$(awk -v parts="${parts[*]}" 'BEGIN {n = split(parts, list, " ")}
+      $1 != "module" {for (i = 1; i <= n; i++) if ($1 == list[i] || index($1, list[i] "__") == 1) print $1}' \
+      "$dir/$design.v" | sort -u)
+    test -n "$built" || continue
+
+    # Values of its boxes, from a reference of the same design
+    options=()
+    if [ "$module" = "$top" ]; then
+      options=("${params[@]}")
+    else
+      for value in ${values[$module]}; do
+        options+=(-G "$value")
+      done
+    fi
+    mkdir -p "$dir/boxes/in"
+    reference "$dir/boxes" "$design" "${options[@]}" "${ref_boxes_all[@]}" --boxes-by-parameters || return 1
+    children=()
+    for part in "${parts[@]}"; do
+      names=$(echo "$built" | awk -v part="$part" '$1 == part || index($1, part "__") == 1')
+      test -n "$names" || continue
+      count=$(echo "$names" | wc -l)
+      for child in $names; do
+        found=$(grep -E "^// $child: " "$dir/boxes/in/ref.v.boxes" | grep -oE "\.[A-Za-z_0-9]+\([^)]*\)" |
+          sed -E 's/^\.([A-Za-z_0-9]+)\((.*)\)$/\1=\2/' | paste -sd' ' - || true)
+        if [ "$count" -eq 1 ] && [ "$child" != "$part" ]; then
+          awk -v from="$child" -v to="$part" '$1 == from {sub(from, to)} {print}' "$dir/$design.v" \
+            > "$dir/$design.v.new" && mv "$dir/$design.v.new" "$dir/$design.v"
+          child=$part
+        fi
+        values[$child]=$found
+        design_of[$child]=$part
+        children+=("$child")
+      done
+    done
+
+    # The parts of one module are built side by side
+    pids=()
+    for child in "${children[@]}"; do
+      options=()
+      for value in ${values[$child]}; do
+        options+=(-G "$value")
+      done
+      for part in "${parts[@]}"; do
+        [ "$part" = "${design_of[$child]}" ] || options+=(-blackbox "$part")
+      done
+      part_synth "$child" "${design_of[$child]}" "${options[@]}" -boxes_by_parameters yes &
+      pids+=($!)
+    done
+    for pid in "${pids[@]}"; do
+      wait "$pid" || return 1
+    done
+    for child in "${children[@]}"; do
+      if [ "$child" != "${design_of[$child]}" ]; then
+        sed -i -E "s/^module ${design_of[$child]}\b/module $child/" "$out/parts/$child/${design_of[$child]}.v"
+      fi
+      queue+=("$child")
+    done
+  done
+
+  # One netlist of every module, the top first
+  {
+    module_text "$top" "$out/parts/$top/$top.v"
+    for module in "${!design_of[@]}"; do
+      [ "$module" = "$top" ] || module_text "$module" "$out/parts/$module/${design_of[$module]}.v"
+    done
+  } > "$out/synth/$top.v"
+  echo "[$block]   $(grep -c "^module" "$out/synth/$top.v") modules joined into one netlist"
+}
+
 if [ "$step" != eqcheck ]; then
   # Synthesis at the layout size
   echo "[$block] synthesis"
-  NUM_CORES=$threads gatesyn "$root/tools/synth.tcl" "$top" "$root/rtl/ptl_hub.f" \
-    "$root/syn/ptl_hub.sdc" "$out/synth" "${params[@]}" "${boxes[@]}" > "$out/synth.log" 2>&1 ||
-    { tail -20 "$out/synth.log"; exit 1; }
-  grep -h "^cells\|^registers\|^worst slack" "$out/synth/results.txt" | sed "s/^/[$block]   /"
+  if [ ${#parts[@]} -gt 0 ]; then
+    synth_parts || exit 1
+  else
+    NUM_CORES=$threads gatesyn "$root/tools/synth.tcl" "$top" "$root/rtl/ptl_hub.f" \
+      "$root/syn/ptl_hub.sdc" "$out/synth" "${params[@]}" "${boxes[@]}" > "$out/synth.log" 2>&1 ||
+      { tail -20 "$out/synth.log"; exit 1; }
+    grep -h "^cells\|^registers\|^worst slack" "$out/synth/results.txt" | sed "s/^/[$block]   /"
+  fi
 fi
 
 if [ "$step" = all ]; then
@@ -113,24 +272,6 @@ fi
 rm -rf "$eq"
 mkdir -p "$eq"
 test -s "$netlist" || { echo "FAIL $block: no netlist at $netlist"; exit 1; }
-
-quote() { sed "s/.*/'&'/" | paste -sd, -; }
-
-# One module of a netlist file, for a part proved alone
-module_text() {
-  awk -v name="$1" '$1 == "module" && $2 ~ "^" name "([ (;]|$)" {keep = 1}
-    keep {print} keep && $1 == "endmodule" {exit}' "$2"
-}
-
-# Reference of the RTL with gatesyn
-reference() {
-  local dir=$1 ref_top=$2
-  shift 2
-  gatesyn ref --top "$ref_top" "${lib_flags[@]}" -D PTL_PDK_MACROS "$@" \
-    -F "$root/rtl/ptl_hub.f" -o "$dir/in/ref.v" --findings "$dir/in/findings.txt" \
-    > "$dir/ref.log" 2>&1 ||
-    { tail -20 "$dir/ref.log"; echo "FAIL $block: reference of $ref_top"; return 1; }
-}
 
 # One proof in DIR, of the module NET_TOP of DIR/in/routed.v against REF_TOP
 # of DIR/in/ref.v, with the boxes of DIR/in/ref.v.boxes
@@ -216,43 +357,9 @@ if [ ${#parts[@]} -eq 0 ]; then
   exit 0
 fi
 
-# Block in parts. The stages of synthesis are flat, so they serve as hints for
-# none of these proofs.
+# Block in parts, each module proved with the stages of its own synthesis as
+# hints
 failed=0
-declare -A values
-
-# Pairs the parts that the netlist in DIR instantiates with the boxes of its
-# reference. gatesyn names a part by its parameter values (part__hash) where
-# a block builds it more than once, but keeps the plain name for its only
-# build, while the reference always names a box that is given parameters by
-# their values. A part with one build and one box is renamed to that box in
-# the copy of the netlist. The values behind each box, from the comments of
-# the box file, are kept for the proof of that part.
-pair_boxes() {
-  local dir=$1 part built named module box
-  for part in "${parts[@]}"; do
-    built=$(awk -v part="$part" '$1 == part || index($1, part "__") == 1 {print $1}' "$dir/in/routed.v" | sort -u)
-    named=$(grep -oE "^module ${part}(__[0-9a-f]+)?\b" "$dir/in/ref.v.boxes" | awk '{print $2}' | sort -u)
-    if [ -z "$built" ] && [ -z "$named" ]; then
-      continue
-    fi
-    if [ "$(echo "$built" | wc -w)" -eq 1 ] && [ "$(echo "$named" | wc -w)" -eq 1 ]; then
-      if [ "$built" != "$named" ]; then
-        awk -v from="$built" -v to="$named" '$1 == from {sub(from, to)} {print}' "$dir/in/routed.v" \
-          > "$dir/in/routed.v.new" && mv "$dir/in/routed.v.new" "$dir/in/routed.v"
-      fi
-      values[$built]=$(grep -E "^// $named: " "$dir/in/ref.v.boxes" | grep -oE "\.[A-Za-z_0-9]+\([^)]*\)" |
-        sed -E 's/^\.([A-Za-z_0-9]+)\((.*)\)$/\1=\2/' | paste -sd' ' - || true)
-      continue
-    fi
-    for module in $built; do
-      echo "$named" | grep -qx "$module" ||
-        { echo "FAIL $block: $module of the netlist is no box of the reference in $dir"; return 1; }
-      values[$module]=$(grep -E "^// $module: " "$dir/in/ref.v.boxes" | grep -oE "\.[A-Za-z_0-9]+\([^)]*\)" |
-        sed -E 's/^\.([A-Za-z_0-9]+)\((.*)\)$/\1=\2/' | paste -sd' ' - || true)
-    done
-  done
-}
 
 # The top with every part as a black box
 top_boxes=()
@@ -263,6 +370,9 @@ mkdir -p "$eq/$top/in"
 module_text "$top" "$netlist" > "$eq/$top/in/routed.v"
 test -s "$eq/$top/in/routed.v" || { echo "FAIL $block: no module $top in $netlist"; exit 1; }
 reference "$eq/$top" "$top" "${params[@]}" "${top_boxes[@]}" --boxes-by-parameters || exit 1
+if [ -d "$out/parts/$top/stages" ]; then
+  cp -r "$out/parts/$top/stages" "$eq/$top/in/stages"
+fi
 pair_boxes "$eq/$top" || exit 1
 prove "$block/$top" "$eq/$top" "$top" "$top" || failed=1
 
@@ -294,6 +404,9 @@ for part in "${parts[@]}"; do
     module_text "$module" "$netlist" > "$eq/$module/in/routed.v"
     reference "$eq/$module" "$part" "${part_params[@]}" "${part_boxes[@]}" --boxes-by-parameters ||
       { failed=1; continue; }
+    if [ -d "$out/parts/$module/stages" ]; then
+      cp -r "$out/parts/$module/stages" "$eq/$module/in/stages"
+    fi
     pair_boxes "$eq/$module" || { failed=1; continue; }
     prove "$block/$module" "$eq/$module" "$part" "$module" || failed=1
   done
