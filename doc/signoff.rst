@@ -591,14 +591,14 @@ on them reads it.
      - ``e3b2422``
    * - ``ptl_credit``
      - full
-     - 112,573
-     - 279 ps
-     - 43.9 ps
-     - 920 ps
-     - 22.0 ps
+     - 124,942
+     - 273.7 ps
+     - 58.2 ps
+     - 952.5 ps
+     - 21.7 ps
      - 0, 0
-     - no answer in 30 minutes with x matched
-     - ``bd98269``
+     - proved in its four parts
+     - ``77ea916``
    * - ``ptl_ingress``
      - full
      - 123,441
@@ -611,14 +611,14 @@ on them reads it.
      - ``bd98269``
    * - ``ptl_sched``
      - full
-     - 468,651
-     - 60.8 ps
-     - 37.9 ps
-     - 664 ps
-     - 10.6 ps
+     - 466,348
+     - 20.3 ps
+     - 31.3 ps
+     - 674.0 ps
+     - 7.9 ps
      - 0, 0
-     - not run, stopped before it began
-     - ``bd98269``
+     - not proved, every part refused by the checker (see Scheduler)
+     - ``95c6860``
 
 No layout failed its report check, and no path had to be fixed in the RTL.
 
@@ -700,20 +700,20 @@ proof) and the wall time of the proof.
      - 23 minutes
      - 1.6 minutes
    * - ``ptl_credit``
-     - 17,232 um²
+     - 18,688 um²
      - 38%
      - 20 minutes
-     - 30 minutes
+     - 8 minutes in four parts
    * - ``ptl_ingress``
      - 20,578 um²
      - 40%
      - 33 minutes
      - 6.8 minutes
    * - ``ptl_sched``
-     - 93,292 um²
+     - 93,215 um²
      - 39%
-     - 97 minutes
-     - not run
+     - 106 minutes
+     - not run, refused
 
 Blocks kept from earlier rounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -753,31 +753,42 @@ buffer until the check.
 Scheduler
 ~~~~~~~~~
 
-The scheduler is laid out whole, as one block with the gate walkers,
-shapers and put-back. It fits in one run, so it was not split into its
-sub-units.
+The scheduler is laid out with its gate unit (``ptl_gate``) and shapers
+(``ptl_cbs``) kept as modules, so that each part of the routed netlist can be
+proved against its own RTL, as for the credit manager (see Credit manager in
+parts). The scheduler gives the gate unit ``HORIZON_NS`` and
+``FETCH_LEAD_NS`` of 8000 and 400, and the proof of the gate unit reads
+these values from the box of the scheduler's reference, so they need not be
+the defaults.
 
-Its latest layout is of ``bd98269``. The final tree of the fixes,
-``e3b2422``, changed the gate unit, the shapers, the put-back and the
-scheduler again to keep their reads in range, and it came while that layout
-was in its clock tree step. A layout of the new tree could not have finished
-before the end of this round, so the scheduler of ``e3b2422`` is not laid
-out. On ``bd98269`` the layout took 97 minutes on 3 threads at a load average
-of 50 to 110. Synthesis gave 468,651 cells, 9% more than on ``563eb6e``. By
-ideal clocks, before any repair, its worst path missed the clock by 271 ps,
-from the step counter of a port's phase finder into ``ref_ahead``, and the
-layout closed it. After the clock tree the worst setup slack at WC was 2.6
-ps, on the path from the head lengths of the queue manager
-(``eqm_sched_head_len``) to the dequeue request (``sched_eqm_deq_valid``).
-After routing it was 60.8 ps, from ``eqm_sched_nonempty`` into the zero time
-of a shaper (``u_cbs.zero_at``), and the worst hold slack at BC was 10.6 ps.
-The margin after the clock tree is thin, so the scheduler of ``e3b2422``
-should be laid out before it is relied on.
+Its latest layout is of ``95c6860``, whose RTL is that of the release tree.
+In that tree both parts were kept inside one synthesis run of the whole
+block, the first form of the method, not yet built in runs of their own. The
+run gave 466,348 cells, of which 378,202 are in the gate unit, 34,638 in the
+shapers and 53,508 in the scheduler's own logic. By ideal clocks, before any
+repair, its worst path missed the clock by 293 ps. The layout took 106
+minutes on 4 threads at a load average of 20 to 80 and closed timing at
+both corners, with a worst setup slack of 20.3 ps at WC and a worst hold
+slack of 7.9 ps at BC.
 
-We stopped the proof of this layout before it began. On ``bd98269`` the
-scheduler still reads past the end of an array in two places, and even
-without them the whole scheduler gave no answer in 60 minutes (see Scheduler
-without reads past the end).
+None of its three proofs ran. The equivalence checker refused each module
+of the routed netlist because a compared net had no driver:
+
+* ``ptl_cbs``, at its output ``cbs_sched_ready[1319]``,
+* ``ptl_gate``, at its output ``gate_sched_shift_ns[95]``,
+* the scheduler with the two parts as boxes, at a bit of the box input
+  ``sched_gate_start``.
+
+The flow's floorplan step removes logic whose outputs are not used. Under
+the kept hierarchy it sees that the module around a part leaves some outputs
+of the part unconnected, and that a part reads only some bits of an input,
+so it removes the drivers of both. The parts then no longer have every output of their RTL driven, and a proof of
+a part alone cannot pass. The routed netlist has 332 unconnected pins, where
+the synthesized one had none. The credit manager has no such pins, so its
+layout was not touched by this. The scheduler must be laid out again with
+its parts built in runs of their own and with the drivers of every part pin
+kept through that step before its routed netlist can be proved, and this
+was not run.
 
 Proofs without an answer
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -973,65 +984,89 @@ those of the proof alone, without synthesis and reference.
 The whole scheduler counts as not proved. The split run passed and took
 28.8 minutes in all with its three syntheses and references. It proves a
 netlist of the scheduler built from its three parts, which is not the
-netlist that the layout flow builds in one piece. The routed netlist of the
-scheduler was not rebuilt on this RTL.
+netlist that the layout flow builds in one piece. The layout of this RTL
+with its parts kept is described under Scheduler.
 
 Credit manager in parts
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The whole credit manager gave no answer within 30 minutes, so we prove it in
-parts with the split equivalence target of the tools notes. Each of its three
-sub-units (``ptl_credit_grant``, ``ptl_credit_tx`` and ``ptl_credit_window``)
-is synthesized alone and proved against its own RTL. Then ``ptl_credit`` is
-synthesized with the three as black boxes and proved against its RTL with
-the same boxes, so its own logic and every pin of the boxes are compared.
-Together these prove a netlist of the credit manager built from the four
-parts. That netlist is not the one ``make pnr`` lays out, whose synthesis
-optimizes across the sub-unit boundaries, and it was not laid out. Every
-part was proved with x matched, at full size. The credit window is
-instantiated with its default parameters, which are the ones its own proof
-used.
+The whole credit manager gave no answer within 30 minutes, so we build,
+lay out and prove it in parts. Its three sub-units (``ptl_credit_grant``,
+``ptl_credit_tx`` and ``ptl_credit_window``) are each synthesized alone, at
+the parameter values that ``ptl_credit`` gives them, and ``ptl_credit`` is
+synthesized with the three as black boxes. The four netlists are joined
+into one, in which each sub-unit is a module with the ports of its RTL. The
+layout flow keeps that hierarchy (``OPENROAD_HIERARCHICAL`` in
+``syn/config.mk``) and gives no module a new port, so buffers, ties and the
+clock tree stay on one side of each boundary. The routed netlist
+``6_final.v`` then holds the same four modules. ``make pnr`` cuts each one
+out of it and proves it with x matched:
+
+* ``ptl_credit`` against its RTL, with the three sub-units as black boxes on
+  both sides, so its own logic and every pin of the boxes are compared;
+* each sub-unit against its own RTL, at the values that ``ptl_credit`` gives
+  it. For the credit window these are ``BASE``, ``SPACE_RESET`` and
+  ``WINDOW_RESET`` (``16'h11c0``, 32 and 32), which are also its defaults.
+
+So the parts that are proved are the parts of the netlist that was laid
+out. Each proof is guided by the stages of the synthesis run of its own
+module, as the proof of a whole block is by those of its run. The table
+gives the proofs of the layout in the layout table. Cells are those of each
+synthesis run.
 
 .. list-table::
    :header-rows: 1
 
-   * - Part
+   * - Module of the routed netlist
      - Cells
      - x sources in the reference
      - Compare points
      - Result with x matched
      - Proof time
    * - ``ptl_credit`` with the three sub-units as boxes
-     - 1,830
+     - 1,878
      - 0
      - 8,471 (7,870 of them box pins)
      - proved
-     - 6 s
+     - 8 s
    * - ``ptl_credit_window``
      - 8,736
      - 0
      - 1,954
      - proved
-     - 11 s
+     - 17 s
    * - ``ptl_credit_tx``
      - 33,843
      - 0
      - 2,152
      - proved
-     - 209 s (276 s of processor time, 1.5 GB)
+     - 248 s (266 s of processor time, 1.5 GB)
    * - ``ptl_credit_grant``
-     - 53,941
+     - 80,485
      - 1
-     - 1,444
+     - 1,448
      - proved
-     - 92 s (101 s of processor time, 1.7 GB)
+     - 190 s (166 s of processor time, 2.4 GB)
 
-The figures come from one run of the split target on 2 threads, which took
-6.3 minutes in all with the four syntheses, while the machine's load average
-was near 60. The one x source that
-the reference of ``ptl_credit_grant`` names was matched like any other. The
-products and sums of its promise tree did not hold the proof up
-once the unit stood alone, so no RTL change was needed.
+The whole run of ``make pnr PNR_BLOCKS=credit PNR_THREADS=2`` took 36
+minutes, of which the four syntheses took 10, the layout 20 and the proofs
+under 8, while the machine's load average fell from about 45 to 20. The one
+x source that the reference of ``ptl_credit_grant`` names was matched like
+any other.
+
+We first kept the sub-units as modules inside one synthesis run of the
+whole block. That layout also passed its report check, and its top and
+credit window were proved. The stages of such a run are flat, though, so
+they guide no proof of a single module, and ``ptl_credit_grant`` and
+``ptl_credit_tx`` gave no answer in 30 minutes each (1,929 s of processor
+time and 3.2 GB, and 970 s and 2.6 GB, at a load average of 60 to 80). The
+stages of a separate synthesis of the grant unit did not help either, and
+that proof was stopped without an answer after 23 minutes. The layout in
+separate parts replaced that one.
+
+The split target of the tools notes still proves the parts of separate
+syntheses without a layout, in minutes, which suits a change to the RTL
+before the next layout.
 
 Gate-level simulation
 ---------------------
@@ -1238,24 +1273,25 @@ Not run
 * The hub was not laid out whole. At 1.5 M cells it is more than three
   times the scheduler, the largest block laid out in one run, and its RAM
   depths are package constants, so it cannot be reduced as a whole.
-* The routed netlist of ``ptl_credit`` is not proved equal to its RTL. Its
-  proof gave no answer in 30 minutes, with x matched or as don't care, and
-  again with x matched on ``bd98269``. A
-  netlist built from its four parts is proved instead (see Credit manager in
-  parts).
-* The scheduler of ``e3b2422`` was not laid out, and the proof of its
-  layout on ``bd98269`` was stopped before it began (see Scheduler).
+* The routed netlist of ``ptl_credit`` is proved in its four parts, each
+  module against its own RTL, not as one design. The whole proof gave no
+  answer in 30 minutes on earlier layouts, and it was not run on the layout
+  of ``77ea916`` (see Credit manager in parts).
+* The routed netlist of ``ptl_sched`` on ``95c6860`` is not proved. The
+  checker refused each of its three parts, because the layout flow removed
+  the drivers of part pins that the other side leaves unused, and the block
+  was not laid out again with its parts built apart (see Scheduler).
 * ``ptl_xgmac`` and ``ptl_host`` changed in the fixes and were not laid out
   again before the end of this round. Their latest layouts are of
   ``01b2602`` and ``397a60d``.
 * ``make synth`` was not rerun after the link crossing began to publish
   whole frames, so the figures of the whole hub are from the RTL before it.
-* The routed netlist of ``ptl_sched`` was proved only in the run by hand
+* A routed netlist of ``ptl_sched`` was proved only once, in the run by hand
   described above, with x as don't care and a budget of 60 minutes, on the
   RTL before its reads past the end of an array were removed. On the current
   RTL the whole synthesized scheduler gave no answer in 60 minutes with x
-  matched, and a netlist built from its three parts is proved instead (see
-  Scheduler without reads past the end).
+  matched, and only a netlist built from its three parts by separate
+  syntheses is proved (see Scheduler without reads past the end).
 * No equivalence check covers the hub netlist of ``make synth`` as a whole.
   Each laid-out block is proved against its own RTL instead.
 * On the release tree only ``hub_smoke`` (seed 1) and ``hub_fcs_errors``
