@@ -148,8 +148,8 @@ elab was clean.
 | Shaped class of 64-byte frames on an uplink | 2.504 Gb/s for an idle slope of 2.500 Gb/s, within idle slope times time plus hiCredit in every window | 802.1Qav | `make test` (`hub_cbs`) |
 | Shaped class of 1,500-byte frames on a link with a hold in every gate cycle, aborted attempts charged | 675.7 kbit on the wire (622.1 kbit whole, 53.6 kbit in 8 aborted attempts) where idle slope times open time plus hiCredit minus loCredit and one frame allows 727.6 kbit | 802.1Qav | `make test` (`hub_cbs_abort_charge`) |
 | Saturation, 1 ms of traffic on three seeds: each port's share of what its gates allow | every port at least 100.00% on all three seeds, no hold-class frame lost, and the drains done in 1,293 to 1,543 us within the windows of 3,193 to 3,799 us that the testbench computed from what was still queued | at least 99%, no hold-class frame lost | `make test` (`hub_saturation`, `_2`, `_3`) |
-| Saturation, 1 ms of traffic on seven more seeds | every port at least 100.00% on all seven seeds, no hold-class frame lost, every drain done within its computed window (1,243 to 1,757 us within 2,951 to 4,104 us over all ten seeds) | at least 99%, no hold-class frame lost | `hub_saturation_4` to `_10` of `make test-long`, run singly on commit 0b64dfb, which has this tree's drain rule but not its credit, link, scheduler and egress changes |
-| Saturation until every network port has carried 10,000 frames, received and sent together | passed after 65.6 ms of traffic, in 16 minutes. Endpoint link 4 carried the fewest (10,071 frames, 1,771 received and 8,300 sent), every port sent 100.00% of what it was allowed, no hold-class frame was lost, and at least 117 cells and 3,010 descriptors stayed unpromised | at least 99%, no hold-class frame lost | `make test-long` on commit 49b2329 (`hub_saturation_long`) |
+| Saturation, 1 ms of traffic on seven more seeds | every port at least 100.00% on all seven seeds, no hold-class frame lost, every drain done within its computed window (1,209 to 1,610 us within 2,910 to 3,860 us), lowest unpromised 109 cells and 2,414 descriptors | at least 99%, no hold-class frame lost | `hub_saturation_4` to `_10` of `make test-long` on commit 6b31620 |
+| Saturation until every network port has carried 10,000 frames, received and sent together | passed after 35.9 ms of traffic and a drain of 697 us (window 2,398 us). Endpoint link 5 carried the fewest (10,145 frames, 1,373 received and 8,772 sent), every port sent 100.00% to 100.01% of what it was allowed, no hold-class frame was lost, and at least 115 cells and 2,444 descriptors stayed unpromised | at least 99%, no hold-class frame lost | `make test-long` on commit 6b31620 (`hub_saturation_long`, 1 h 58 min at a load average of 17 to 107) |
 | Credit promise, saturation with the pool check in every cycle: lowest unpromised cells and descriptors | 102 cells and 2,425 descriptors (seed 22), 116 and 2,455 (seed 38), 117 and 2,470 (seed 39), 118 and 2,486 (seed 40), never below zero | free cells at least the promised cells and free descriptors at least the promised descriptors in every cycle | `make test` (`hub_saturation_pool`, `_2`, `_3`, `_4`) |
 | Credit for one long packet | `hub_pool_thresh_live` on five seeds with random reservations under traffic: 670 to 792 frames each, no endpoint frame lost or held (the uplink frames lost were dropped for space and counted). 102 long packets on 34 hold classes at fan-out 8, whose equal descriptor share is 13 cells, all delivered, lowest unpromised 1,574 descriptors | a hold class with a packet of up to 1,522 bytes waiting is granted credit for it | `make test` (`hub_pool_thresh_live`, `_2` to `_5`, `hub_pool_desc_fanout`, `hub_pool_floor_inside`) |
 | Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 109 to 110 windows each, later frames 0 to 6.4 ns after the end of the frame before, counted in port clocks. A put-back copy first in its window: 1.5 to 7.2 ns over 39 windows | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`, `hub_gate_accuracy_putback`) |
@@ -159,16 +159,13 @@ elab was clean.
 | Cell rate, 65-byte frames on all ten ports with a full-rate host | 143.4 M cells/s written (89.6% of the cell slots), no drop on any port, two audit sweeps finished | no drop on the network ports | `make test` (`hub_cell_rate`) |
 | Recovery, four hubs and a tool controller in a ring, 1e-5 bit error rate on the links, 5% of credit returns dropped, one ring direction cut | every stream delivered exactly once and in order, errors reported, every cell and descriptor free after traffic. In the long runs `hub_recovery_long` carried 640 frames in 16 streams with 21 ring frames corrupted, and `hub_recovery_full_long` carried 3,889 frames in 28 streams with 90 ring frames corrupted and 288 credit returns lost | as stated | `make test` (`hub_recovery`, 335.8 us, and `hub_recovery_full` and `hub_recovery_tool_cut` with all eight links of each hub, background traffic, bit errors in both ring directions and a cut next to the tool controller), `make test-long` on commit 49b2329 (`hub_recovery_long`, 1,180.6 us, and `hub_recovery_full_long`, 1,239.9 us) |
 | Endpoint receive latency, terminator to the packet leaving the link receiver | 4.1 core cycles | 8 core cycles in the architecture's budget | `make test` (`hub_rx_latency`) |
-| Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 169 ps to spare by the synthesis layout estimate, the latest estimated path (18.7 ps of slack) in a gate track of the scheduler, 1,697,620 cells, 371,303 registers. The port clock paths have at least 2.6 ns of slack in the same estimate | 320 MHz | `make synth` on commit 4eea6dd, whose RTL differs from this tree's only in the scheduler's two-line flush of start records at a link crossing reset (41 minutes at a load average of about 40) |
-| Layout, unit by unit | 24 blocks routed to GDS with no router DRC violation and no negative slack at either corner, each whole or, for the FDB, statistics, buffer manager and queue manager, at the reduced sizes of the sign-off document. The scheduler was laid out whole on the first tree of the last fixes (468,651 cells, setup slack 60.8 ps at the slow corner, hold slack 10.6 ps at the fast corner, 2.6 ps of setup slack after the clock tree), and not on their final tree. The MAC and the host port changed in the last fixes and their latest layouts are of earlier RTL (see Known issues). The sign-off document names the commit of each layout | no violation at 320 and 156.25 MHz | `make pnr` |
-| Equivalence of routed netlists | 22 blocks proved with the x of the reference matched, among them the queue manager and egress on the final tree of the last fixes. The credit manager's routed netlist gives no answer in 30 minutes, and the proof of the scheduler's latest layout was not run | every block | `make pnr` |
-| Equivalence of synthesized netlists, current RTL | queue manager (`DESC_DEPTH=1024`) proved with x matched in 110 s, egress in 51 s, with no read past the end of an array left in either | every block | `make eqcheck-synth PNR_BLOCKS="eqm egress"` |
-| Equivalence of the scheduler in parts | the gate unit with its shapers as a black box, the shapers, and the rest with the gate unit as a black box, every part at full size and proved with x matched, the longest (the gate unit) in 1,344 s, 28.8 minutes in all with synthesis. The whole scheduler gave no answer in 60 minutes. Not rerun since the window fit changed and the scheduler and the gate port were split into sub-units, which fall inside the same three parts | every block | `make eqcheck-split PNR_BLOCKS=sched` |
-| Equivalence of the credit manager in parts | its three sub-units proved alone and the rest with them as black boxes, every part with x matched, the longest (`ptl_credit_tx`) in 209 s, 6.3 minutes in all with synthesis | every block | `make eqcheck-split PNR_BLOCKS=credit` |
-| Netlist simulation from X | the whole hub netlist (1,700,987 cells, each unit synthesized once per parameter set) passes `hub_smoke` (seed 1) and `hub_fcs_errors` (seed 8) with every control output known after reset, on commit `e3b2422` with the FRER input change and the banked link crossing FIFO of `01b2602` | the whole hub | `make gatesim` (settings in `tools/README.rst`) |
+| Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 189 ps to spare by the synthesis layout estimate, the latest estimated path in gate track 11 of the scheduler (`now_s1` to `offset_s2`), 1,691,125 cells, 371,343 registers, 535 RAM macros. At 156.25 MHz the estimate's latest paths have 2,451 ps (host crossing to `s_axis_tready`) and 3,809 ps (link 1 to `link_tx_k`) to spare. Under ideal clocks with unbuffered nets the core misses by 10,429 ps, at nets from one gate to 64 data pins of a free list macro, which with their buffers have 804 ps to spare (see the sign-off document) | 320 MHz and 156.25 MHz | `make synth` on commit 6b31620 (25.5 minutes, 10.5 GB) |
+| Layout, unit by unit | every block of the hub routed to GDS with no router DRC violation, no unrouted net and no negative setup or hold slack at either corner, each whole or, for the FDB, statistics, buffer manager and queue manager, at the reduced sizes of the sign-off document. The least setup slack is 20.3 ps (scheduler, slow corner) and the least hold slack 3.4 ps (buffer manager, fast corner). The layout of every block ran on the RTL of commit 6b31620 (table below) | no violation at 320 and 156.25 MHz | `make pnr` |
+| Equivalence of routed netlists | 22 blocks proved whole with the x of the reference matched, and the credit manager in its four parts (each module of its routed netlist against its own RTL, the longest 248 s). The scheduler's routed netlist is not proved, because the layout flow removed the drivers of 332 pins between its kept parts (see Known issues) | every block | `make pnr` |
+| Netlist simulation from X | the whole hub netlist of commit 6b31620 (1,735,414 cells, each unit synthesized once per parameter set) passes `hub_smoke` (660 of 660 frames), `hub_fcs_errors` (477 of 477, every drop counter equal to the model) and `hub_link_errors` (1,071 of 1,071, 27 replays, 34 naks) on the seeds of their list lines, with every control output known after reset. The RTL run with each netlist run's stimulus seed gave the same counts and the same uplink captures byte for byte | the whole hub | `make gatesim` (34, 33 and 67 minutes) |
 | Mutants | 30 of 30 rows killed by their catching tests, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
 | Formal proofs | full proofs of the FIFO, asynchronous FIFO, arbiter, SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12), queue order with one copy of a queue link damaged (depth 14), a queue cut by two damaged copies with every copy behind it released once with its cells by the end of the sweep (depth 16, at 2 descriptors), FRER at most once and in order (depth 24, depth 28 across recovery resets, and depth 20 with frames through the flight queue RAM) and the link crossing FIFO that publishes whole frames, with its store in one bank and in two (depth 20 each) | | `make formal` (the queue manager and FRER proofs rerun after their property files changed, and the crossing FIFO after its store was split, the others not rerun) |
-| Protocol models | link messages (5.4 M states), drain (2.2 M), link-domain reset (2.4 M), any two faults at two packets (31.3 M), put-back (4,132), credit pipeline (382 k) and replay pipeline (37 k) states, no error. The model files are unchanged on this tree. Their latest run, at a load average of 50 to 90 on 8 cores, took 5 s (replay pipeline) to 1,248 s (drain), and the link message, drain and two-fault runs passed five minutes under that load. An earlier run at a load average of about 40 took at most 280 s for any model | each under five minutes | `make model` with `MODEL_THREADS=2` |
+| Protocol models | link messages (5.4 M states), drain (2.2 M), link-domain reset (2.4 M), any two faults at two packets (31.3 M), put-back (4,132), credit pipeline (382 k) and replay pipeline (37 k) states, no error, on commit 6b31620 at a load average of 22 to 75. Checking took 254 s, 271 s, 115 s, 1,328 s, under 1 s, 359 s and 2 s, so the two-fault run and the credit pipeline passed five minutes on that machine. No idle machine was available | each under five minutes | `make model` with `MODEL_THREADS=2` |
 
 Line and branch coverage is measured by `make coverage`, which runs outside
 CI (see Known issues). No coverage figure stands for this tree. The
