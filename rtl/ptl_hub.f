@@ -74,6 +74,7 @@ core/ptl_credit_sums.sv
 core/ptl_credit_grant.sv
 core/ptl_credit.sv
 core/ptl_link_loss.sv
+core/ptl_host_loss.sv
 core/ptl_port_events.sv
 core/ptl_count_sampler.sv
 ptl_hub.sv

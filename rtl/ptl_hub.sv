@@ -100,6 +100,16 @@ module ptl_hub
       .rst_n_out(host_rst_sync_n)
   );
 
+  // Core reset on the host clock, for the host state that a reset of the
+  // host domain must not clear
+  logic host_keep_rst_n;
+
+  ptl_rst_sync u_host_keep_rst_sync (
+      .clk      (host_clk),
+      .rst_n_in (core_rst_sync_n),
+      .rst_n_out(host_keep_rst_n)
+  );
+
   // Time base
   ptp_time_t                 timebase_time;
   ptp_time_t                 timebase_local_time;
@@ -413,6 +423,10 @@ module ptl_hub
   ctime_t    xing_host_ctime;
   logic      xing_host_core_up;
   port_cfg_t xing_host_cfg;
+  logic      host_core_taken;
+  logic      xing_loss_evt_valid;
+  port_evt_t xing_loss_evt;
+  logic      loss_xing_evt_ready;
 
   // The host port publishes every word as it is written
   /* verilator lint_off UNUSEDSIGNAL */
@@ -432,9 +446,9 @@ module ptl_hub
       .egress_xing_word        (egress_xing_word[HOST_CTX]),
       .xing_egress_ready       (xing_egress_ready[HOST_CTX]),
       .xing_egress_free        (xing_egress_free[HOST_CTX]),
-      .xing_core_evt_valid     (xing_core_evt_valid[HOST_PORT]),
-      .xing_core_evt           (xing_core_evt[HOST_PORT]),
-      .core_xing_evt_ready     (core_xing_evt_ready[HOST_PORT]),
+      .xing_core_evt_valid     (xing_loss_evt_valid),
+      .xing_core_evt           (xing_loss_evt),
+      .core_xing_evt_ready     (loss_xing_evt_ready),
       .core_xing_evt_valid     (1'b0),
       .core_xing_evt           ('0),
       .xing_core_evt_ready     (xing_core_evt_ready[HOST_PORT]),
@@ -471,6 +485,7 @@ module ptl_hub
   ptl_host u_host (
       .clk                (host_clk),
       .rst_n              (host_rst_sync_n),
+      .keep_rst_n         (host_keep_rst_n),
       .s_axis_tdata       (s_axis_tdata),
       .s_axis_tkeep       (s_axis_tkeep),
       .s_axis_tlast       (s_axis_tlast),
@@ -486,6 +501,7 @@ module ptl_hub
       .port_xing_in_valid (host_xing_in_valid),
       .port_xing_in_word  (host_xing_in_word),
       .xing_port_in_ready (xing_host_in_ready),
+      .port_core_taken    (host_core_taken),
       .xing_port_eg_valid (xing_host_eg_valid),
       .xing_port_eg_word  (xing_host_eg_word),
       .port_xing_eg_ready (host_xing_eg_ready),
@@ -499,6 +515,23 @@ module ptl_hub
       .xing_port_ctime    (xing_host_ctime),
       .xing_port_core_up  (xing_host_core_up),
       .xing_port_cfg      (xing_host_cfg)
+  );
+
+  // Host frames lost in a reset of the host domain
+  ptl_host_loss u_host_loss (
+      .clk               (core_clk),
+      .rst_n             (core_rst_sync_n),
+      .port_taken        (host_core_taken),
+      .port_up           (xing_core_port_up[HOST_PORT]),
+      .xing_ingress_valid(xing_ingress_valid[HOST_PORT]),
+      .xing_ingress_word (xing_ingress_word[HOST_PORT]),
+      .ingress_xing_ready(ingress_xing_ready[HOST_PORT]),
+      .xing_evt_valid    (xing_loss_evt_valid),
+      .xing_evt          (xing_loss_evt),
+      .xing_evt_ready    (loss_xing_evt_ready),
+      .loss_evt_valid    (xing_core_evt_valid[HOST_PORT]),
+      .loss_evt          (xing_core_evt[HOST_PORT]),
+      .loss_evt_ready    (core_xing_evt_ready[HOST_PORT])
   );
 
   // Port events, status and flush

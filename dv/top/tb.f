@@ -11,3 +11,4 @@ bfm/ptl_tb_axis_sink.sv
 bfm/ptl_tb_apb_master.sv
 tb_hub.sv
 ../checkers/ptl_pool_chk.sv
+../checkers/ptl_host_loss_chk.sv

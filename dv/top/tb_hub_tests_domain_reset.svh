@@ -924,11 +924,103 @@ task automatic test_reset_host_counts();
   domain_check_cuts(HOST_PORT);
 endtask
 
+// Host frames cut by a reset of the host domain after each number of beats
+// from 1 to 6, with the first beat offered and not yet taken, between frames,
+// and just after the last beat. The source offers a cut frame again from its
+// start. A frame whose first beat was taken must arrive or count once as
+// truncated at the host port, and one cut in mid-frame must do both.
+localparam int HOST_CUT_OFFERED = -1;
+localparam int HOST_CUT_BETWEEN = 0;
+localparam int HOST_CUT_LAST = 7;
+
+task automatic test_reset_host_beats();
+  int targets[$];
+
+  check_tx_stats = 0;
+  allowed_errors = 32'(1 << ERR_PORT_DOWN);
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'hC0, 8'h00);
+  learn_stations();
+  targets = '{rand_range(0, NUM_LINKS - 1), UPLINK_PORT_BASE + rand_range(0, NUM_UPLINKS - 1)};
+  $display("reset host beats: directed frames to ports %0d and %0d", targets[0], targets[1]);
+
+  for (int round = 0; round < 3; round++) begin
+    for (int cut = HOST_CUT_OFFERED; cut <= HOST_CUT_LAST; cut++) begin
+      tb_frame         frame;
+      int              target;
+      int unsigned     length;
+      longint unsigned truncated_start;
+      longint unsigned truncated_end;
+      longint          truncated;
+      bit              arrived_before;
+      bit              arrived;
+
+      target = targets[rand_range(0, 1)];
+      length = (cut == HOST_CUT_LAST) ? rand_range(60, 120) : rand_range(100, 1500);
+      stat_read(stat_index(HOST_PORT, STAT_DROP_BASE + DROP_TRUNCATED), truncated_start);
+      frame = make_frame(HOST_PORT, station_mac(target, rand_range(0, 3)), length,
+                         3'(rand_range(0, 7)));
+      frame.directed  = 1;
+      frame.dest_mask = 1 << target;
+      void'(send(frame));
+
+      // The source counts a beat at the falling edge before the rising edge
+      // that takes it, so we reset just after that rising edge
+      case (cut)
+        HOST_CUT_OFFERED: wait (u_axis_source.current == frame && s_axis_tvalid === 1'b1);
+        HOST_CUT_BETWEEN: begin
+          for (int wait_us = 0; wait_us < 50 && !egress_start.exists({32'(target), frame.id}); wait_us++)
+            #1000;
+          #(rand_range(10, 500));
+        end
+        HOST_CUT_LAST: begin
+          wait (tx_queue[HOST_PORT].size() == 0);
+          @(posedge host_clk);
+          #(rand_range(1, 30));
+        end
+        default: begin
+          wait (u_axis_source.current == frame && u_axis_source.beat == cut);
+          @(posedge host_clk);
+          #1;
+        end
+      endcase
+      arrived_before = egress_start.exists({32'(target), frame.id});
+      domain_reset_host();
+      drain();
+
+      // A frame at risk in a reset is optional to the drain
+      if (cut != HOST_CUT_LAST) begin
+        for (int wait_us = 0; wait_us < 50 && !egress_start.exists({32'(target), frame.id}); wait_us++)
+          #1000;
+      end
+      #2000;
+      stat_read(stat_index(HOST_PORT, STAT_DROP_BASE + DROP_TRUNCATED), truncated_end);
+      truncated = longint'(truncated_end - truncated_start);
+      arrived = egress_start.exists({32'(target), frame.id});
+      $display("reset host beats: cut %0d, frame %0d of %0d bytes to port %0d %s, %0d truncated",
+               cut, frame.id, length, target, arrived ? "arrived" : "lost", truncated);
+      if (!arrived && cut != HOST_CUT_LAST)
+        tb_error($sformatf("reset host beats: frame %0d cut at %0d never arrived", frame.id, cut));
+      if (cut == HOST_CUT_LAST) begin
+        if (truncated != (arrived ? 0 : 1))
+          tb_error($sformatf("reset host beats: frame %0d reset after its last beat %s and counts %0d truncated",
+                             frame.id, arrived ? "arrived" : "was lost", truncated));
+      end else if (truncated != ((cut > 0) ? 1 : 0)) begin
+        tb_error($sformatf("reset host beats: frame %0d cut after %0d beats counts %0d truncated, expected %0d",
+                           frame.id, cut, truncated, (cut > 0) ? 1 : 0));
+      end
+      if (cut == HOST_CUT_BETWEEN && !arrived_before)
+        tb_error($sformatf("reset host beats: frame %0d had not arrived before the reset between frames",
+                           frame.id));
+    end
+  end
+endtask
+
 task automatic run_domain_reset_test(input string name, output bit found);
   found = 1;
   case (name)
     "reset_uplink_counts": test_reset_uplink_counts();
     "reset_host_counts": test_reset_host_counts();
+    "reset_host_beats": test_reset_host_beats();
     default: found = 0;
   endcase
 endtask

@@ -8,6 +8,8 @@ module ptl_host
 (
     input logic clk,
     input logic rst_n,
+    // Core reset, released on clk
+    input logic keep_rst_n,
 
     // Host to hub
     input  logic [      WORD_BITS-1:0] s_axis_tdata,
@@ -29,6 +31,7 @@ module ptl_host
     output logic   port_xing_in_valid,
     output xword_t port_xing_in_word,
     input  logic   xing_port_in_ready,
+    output logic   port_core_taken,
 
     // Egress crossing
     input  logic   xing_port_eg_valid,
@@ -57,6 +60,7 @@ module ptl_host
   ptl_host_in u_in (
       .clk               (clk),
       .rst_n             (rst_n),
+      .keep_rst_n        (keep_rst_n),
       .s_axis_tdata      (s_axis_tdata),
       .s_axis_tkeep      (s_axis_tkeep),
       .s_axis_tlast      (s_axis_tlast),
@@ -68,7 +72,8 @@ module ptl_host
       .xing_port_in_ready(xing_port_in_ready),
       .port_ctime        (xing_port_ctime),
       .core_up           (xing_port_core_up),
-      .frame_cut         (in_frame_cut)
+      .frame_cut         (in_frame_cut),
+      .frames_taken      (port_core_taken)
   );
 
   ptl_host_out u_out (

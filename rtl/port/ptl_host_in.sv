@@ -8,6 +8,7 @@ module ptl_host_in
 (
     input  logic                         clk,
     input  logic                         rst_n,
+    input  logic                         keep_rst_n,
     input  logic   [      WORD_BITS-1:0] s_axis_tdata,
     input  logic   [                7:0] s_axis_tkeep,
     input  logic                         s_axis_tlast,
@@ -19,7 +20,8 @@ module ptl_host_in
     input  logic                         xing_port_in_ready,
     input  ctime_t                       port_ctime,
     input  logic                         core_up,
-    output logic                         frame_cut
+    output logic                         frame_cut,
+    output logic                         frames_taken
 );
 
   localparam int unsigned COUNT_W = LEN_W + 1;
@@ -202,6 +204,17 @@ module ptl_host_in
   end
 
   assign frame_cut = frame_open && !core_up;
+
+  // Frames taken, as a toggle for the core. It is reset with the core and
+  // never with this domain, so a reset here cannot take back a first beat
+  // that the core has not yet heard of.
+  always_ff @(posedge clk or negedge keep_rst_n) begin
+    if (!keep_rst_n) begin
+      frames_taken <= 1'b0;
+    end else if (first_take) begin
+      frames_taken <= !frames_taken;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (beat_take && (state != IN_DISCARD)) begin

@@ -34,6 +34,7 @@ module tb;
   // Clock, reset, time copy
   logic                                   clk;
   logic                                   rst_n;
+  logic                                   keep_rst_n;
   longint unsigned                        now_ps;
   longint unsigned                        cycle;
 
@@ -52,6 +53,7 @@ module tb;
   logic                                   port_xing_in_valid;
   xword_t                                 port_xing_in_word;
   logic                                   xing_port_in_ready;
+  logic                                   port_core_taken;
   logic                                   xing_port_eg_valid;
   xword_t                                 xing_port_eg_word;
   logic                                   port_xing_eg_ready;
@@ -74,6 +76,7 @@ module tb;
   ptl_host dut (
       .clk                (clk),
       .rst_n              (rst_n),
+      .keep_rst_n         (keep_rst_n),
       .s_axis_tdata       (s_axis_tdata),
       .s_axis_tkeep       (s_axis_tkeep),
       .s_axis_tlast       (s_axis_tlast),
@@ -89,6 +92,7 @@ module tb;
       .port_xing_in_valid (port_xing_in_valid),
       .port_xing_in_word  (port_xing_in_word),
       .xing_port_in_ready (xing_port_in_ready),
+      .port_core_taken    (port_core_taken),
       .xing_port_eg_valid (xing_port_eg_valid),
       .xing_port_eg_word  (xing_port_eg_word),
       .port_xing_eg_ready (port_xing_eg_ready),
@@ -135,6 +139,10 @@ module tb;
   longint    copy_cut;
   longint    frame_cut;
   bit        ts_enable = 1'b1;
+
+  // First beats taken, and the toggles the core would see for them
+  longint    first_taken = 0;
+  longint    taken_toggles = 0;
 
   // Hub to host: words at the egress crossing, then expected at the AXI slave
   xword_t    eg_queue             [$];
@@ -303,7 +311,10 @@ module tb;
     end
     if (s_axis_tvalid && s_axis_tready === 1'b1 && s_frames.size() != 0) begin
       if (s_first_accept_cycle < 0) s_first_accept_cycle = longint'(cycle);
-      if (s_beat == 0) s_frames[0].ts = ctime_of(now_ps + PERIOD_PS);
+      if (s_beat == 0) begin
+        s_frames[0].ts = ctime_of(now_ps + PERIOD_PS);
+        first_taken++;
+      end
       s_last_accept_cycle = longint'(cycle);
       if (s_axis_tlast) begin
         void'(s_frames.pop_front());
@@ -312,6 +323,10 @@ module tb;
         s_beat++;
       end
     end
+  end
+
+  always @(port_core_taken) begin
+    if (keep_rst_n === 1'b1) taken_toggles++;
   end
 
   // Port-side view of the core coming up two clocks after a reset
@@ -475,6 +490,10 @@ module tb;
   task automatic host_reset();
     @(negedge clk);
     #1;
+    host_reset_now();
+  endtask
+
+  task automatic host_reset_now();
     rst_n = 1'b0;
     xing_port_core_up = 1'b0;
     wait_cycles(4);
@@ -501,6 +520,7 @@ module tb;
     now_ps               = 64'd10 * PS_PER_SEC + 64'd300_000_000 * PS_PER_NS;
     cycle                = 0;
     rst_n                = 1'b0;
+    keep_rst_n           = 1'b0;
     xing_port_core_up    = 1'b0;
     xing_port_evt_ready  = 1'b1;
     xing_port_evt_valid  = 1'b0;
@@ -519,7 +539,9 @@ module tb;
     s_first_accept_cycle = -1;
     // A frame is already offered while the port is in reset
     host_send(64, 1'b0);
-    wait_cycles(5);
+    wait_cycles(2);
+    keep_rst_n = 1'b1;
+    wait_cycles(3);
     rst_n = 1'b1;
     wait_idle();
     check_in("first frame after reset");
@@ -671,6 +693,34 @@ module tb;
     wait_idle();
     check_in("reset");
     check_m("reset");
+
+    // Reset after each number of beats of a frame, and between frames. The
+    // toggle for the core keeps every first beat taken.
+    $display("%0t phase: %s", $time, "reset after 0 to 6 beats");
+    for (int beats = 0; beats <= 6; beats++) begin
+      host_send(200, 1'b0);
+      if (beats == 0) begin
+        wait_idle();
+      end else begin
+        do begin
+          @(negedge clk);
+          #2;
+        end while (s_beat != beats);
+      end
+      host_reset_now();
+      wait_cycles(10);
+      host_send(100, 1'b0);
+      wait_idle();
+      check_in($sformatf("reset after %0d beats", beats));
+      if (taken_toggles != first_taken) begin
+        `TB_ERROR(("reset after %0d beats: %0d toggles for %0d first beats taken", beats,
+                   taken_toggles, first_taken));
+      end
+    end
+    $display("first beats taken: %0d, toggles: %0d", first_taken, taken_toggles);
+    if (taken_toggles != first_taken) begin
+      `TB_ERROR(("%0d toggles for %0d first beats taken", taken_toggles, first_taken));
+    end
 
     if (error_count == 0) $display("PASS tb_host");
     $finish;
