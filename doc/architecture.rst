@@ -732,6 +732,28 @@ every copy that waits to start while the core is down, as it does at a
 fault. A cut copy then counts as a port-down drop either at that discard or
 when its end word leaves the encoder, and the copy behind it starts clean.
 
+A reset of the host domain empties the host crossings too. A frame whose
+metadata word the ingress had read is then truncated there, as for a link. A
+frame taken just before the reset may have no word in the core yet, and the
+host side that took it is in reset, so the core learns of it another way. The
+input side toggles a flag for every first beat it takes, in a flop that is
+reset with the core and not with the host domain. In the core
+``ptl_host_loss`` keeps the number of frames taken whose metadata word the
+ingress has not read. In the fourth core clock in which it sees the port down,
+it counts that number as ``DROP_TRUNCATED`` at the host port, as a statistics
+event put ahead of the port's own events, and starts again from zero. For
+example, a reset two beats into a frame, while a short frame before it still
+waits whole in the crossing, leaves 2 in that number and adds 2 to the
+counter.
+
+The flag and the port's up signal cross in separate synchronizers, so the last
+toggle before a reset can arrive one clock after the port is seen down, which
+the four clocks cover with room to spare. The port takes no new frame until
+five host clocks after its reset began (reset release, core-up synchronizer,
+accept enable), which is well after the count. So a toggle that arrives after
+the count belongs to a new frame, and it waits in the number for its metadata
+word.
+
 Unit interfaces
 ---------------
 

@@ -677,11 +677,23 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        three beats after its first, before any of its words has crossed to
        the core. The core never sees it and the host side that took it is in
        reset, so it is counted nowhere. Frames cut five beats in or later are
-       counted as ``DROP_TRUNCATED``.
+       counted as ``DROP_TRUNCATED``. Run on the earlier RTL, the test of the
+       fix showed that a frame cut just after its first beat was not counted
+       either, nor were frames cut after 2 or 3 beats, while those cut after 4
+       to 6 beats were.
      - Medium
-     - None yet. The count needs state that lives through the reset of the
-       host domain, on the core side of the crossing.
-     - ``hub_reset_host_counts_2`` (fails), ``hub_reset_host_counts``
+     - The host port toggles a flag for every first beat it takes. The flag
+       is reset with the core and not with the host domain. The core keeps
+       the number of frames taken whose metadata word the ingress has not
+       read, and in the fourth core clock in which it sees the port down it
+       counts that number once as ``DROP_TRUNCATED`` at the host port. A frame
+       whose metadata word was read is truncated by the ingress as before. A
+       frame whose words had all entered the crossing without being read is
+       now counted too.
+     - ``hub_reset_host_beats`` (reset with the first beat offered, after 1
+       to 6 beats, between frames and just after the last beat),
+       ``hub_reset_host_counts``, ``hub_reset_host_counts_2``, ``host``
+       (the flag keeps every first beat across a reset)
    * - 63
      - After a reset of an uplink's domain, the uplink's copy of local time
        sits about 4 ns earlier against the core's than before it, and a gated

@@ -218,7 +218,7 @@ Each reset affects only its own domain, and the rest of the hub keeps running. N
      - ``xgmii_txd`` carries idle columns (0x07 in every lane, ``txc`` all ones). Received data is ignored. The port is down as for a link. Every copy handed to it that it has not yet counted, and every copy the egress reader drops for it meanwhile, is counted by the core as ``DROP_PORT_DOWN`` (see Reset of the uplink domain).
      - The first frame received is one whose start character arrives after the port is up. The transmitter starts with idles and a full deficit idle count.
    * - ``host_rst_n``
-     - ``s_axis_tready`` and ``m_axis_tvalid`` are low. Frames in flight on the host port are dropped and released. Every copy handed to the host port that it has not yet counted, and every copy the egress reader drops for it meanwhile, is counted by the core as ``DROP_PORT_DOWN`` (see Host port). Frames queued for the host stay queued.
+     - ``s_axis_tready`` and ``m_axis_tvalid`` are low. Frames in flight on the host port are dropped and released. Every frame from the host whose first beat was taken and whose end the core had not read is counted once as ``DROP_TRUNCATED`` at the host port (see Host port). Every copy handed to the host port that it has not yet counted, and every copy the egress reader drops for it meanwhile, is counted by the core as ``DROP_PORT_DOWN`` (see Host port). Frames queued for the host stay queued.
      - ``s_axis_tready`` rises once both sides of the crossing are out of reset and the core is up, and the first beat offered then is accepted as the start of a frame. ``m_axis_tvalid`` rises with the first beat of a whole frame.
    * - ``apb_rst_n``
      - An access in progress is abandoned, ``apb_pready`` is low and ``irq`` is low. Core registers keep their values.
@@ -724,6 +724,8 @@ Suppose instead that the host holds ``m_axis_tready`` low from the fifth beat of
 
 A reset of the host port's domain (``host_rst_n``) loses the copies in its egress crossing and on ``m_axis``, and the counts that have not yet reached the core. The core counts them as for an uplink (see Reset of the uplink domain): every copy handed to the host port that is not accounted for by a copy count of the port (64p + 2 or ``DROP_PORT_DOWN``) or by a poisoned end counted as ``DROP_POISON``, and every copy the egress reader drops while the crossing is in reset, is counted once as ``DROP_PORT_DOWN`` at the host port.
 
+The same reset cuts the frames from the host. Every frame whose first beat was taken (``s_axis_tvalid`` and ``s_axis_tready`` high) and whose last word the core had not read from the ingress crossing is counted once as ``DROP_TRUNCATED`` at the host port by the core. This holds whatever beat the reset lands on, the clock right after the first beat included, and also for a frame whose words had all entered the crossing. A first beat that was offered but not taken belongs to no frame, and the host offers its frame again once ``s_axis_tready`` rises. For example, a reset two beats into a 500-byte frame, while a 60-byte frame before it still waits whole in the crossing, adds 2 to counter 64 × 10 + 32 + ``DROP_TRUNCATED``.
+
 The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space (see Flow control and admission). The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
 
 .. list-table::
@@ -917,7 +919,7 @@ Every dropped frame or copy is counted once, by reason, at the port given here, 
      - ingress
      - 
    * - ``DROP_TRUNCATED``
-     - Frame cut because its port went down or was reset, host frame cut by a core reset, link packet left open by a new first link frame or by a re-sync without state, or frame longer than 30 cells (1,920 bytes) as stored.
+     - Frame cut because its port went down or was reset, host frame lost whole in its crossing at a reset of the host domain, host frame cut by a core reset, link packet left open by a new first link frame or by a re-sync without state, or frame longer than 30 cells (1,920 bytes) as stored.
      - ingress
      - 
    * - ``DROP_NO_ROUTE``

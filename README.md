@@ -81,8 +81,8 @@ This is not release 1.0. Every feature of the requirements is built and
 tested at the top level, and the sign-off steps of a release ran on commit
 6b31620, whose RTL is that of this tree (see Measured results for what each
 step gave and what it did not reach). That round found faults that hold the
-release back, all listed in the design review (rows 60 to 63) and under Known
-issues:
+release back, listed in the design review (rows 60, 61 and 63) and under
+Known issues:
 
 - On the uplinks, a gated frame queued behind another starts up to one port
   clock after the start of the frame before plus that frame's projected time,
@@ -91,8 +91,10 @@ issues:
   port clocks (12.8 ns), and 0 to 3 short frames in 110 full windows are
   dropped as `DROP_LATE` with no fault present. A hold class in such a window
   would lose frames the same way.
-- A frame from the host cut by a reset of the host domain in its first two or
-  three beats is counted nowhere.
+
+A host frame cut by a reset of the host domain in its first beats was counted
+nowhere (row 62). That is fixed in the host port and in a new core unit,
+`ptl_host_loss`, which have not been through sign-off.
 
 No hang and no corruption of a frame's data is known.
 
@@ -183,10 +185,9 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 |---|---|
 | `hub_late_swap` | Its list opens class 7 of link 0 for 276 ns, which was too short for a 60-byte packet while the fit check asked for its projected time plus 32 ns. The check now asks for 14 ns on a link, so the packet fits a 276 ns window and is sent instead of being dropped as late, as the specification now requires, and the test reports it as leaving through that window. The test is unchanged and listed. `hub_late_swap_narrow` runs the same test with a 260 ns window, which no 60-byte link packet fits, and passes. |
 | Uplink start timing (`hub_uplink_fit`, `hub_uplink_fit_2`) | Measured by the fit tests, which fill the gated windows of both uplinks with frames queued back to back (design review, rows 60 and 61). An uplink starts each frame in lane 0 on the first clock on which its window is open, up to one clock after the start of the frame before plus that frame's projected time, and the start reports move the scheduler's projection later by that much. Over a window of short frames the run falls up to 196 ns behind its projected times, and frames behind another start up to 35.2 ns after the end of the frame before, against 12.8 ns in the requirements. Gaps between queued frames are 12 to 23 bytes, and the deficit idle count never removes an idle. At the end of a full window the scheduler then admits a frame that the wire has no room for, and the uplink drops it as `DROP_LATE` (0 to 3 frames of 103 to 159 bytes in 110 windows). `hub_uplink_fit_3` passes, with the same lateness but no drop. Endpoint links start within 0.003 to 6.44 ns of the end of the frame before and pass every fit test. Not fixed. |
-| Host frame cut in its first beats (`hub_reset_host_counts_2`) | A frame from the host that a reset of the host domain cuts two or three beats after its first, before any of its words has crossed to the core, is counted nowhere, where the interface specification counts it as `DROP_TRUNCATED` (design review, row 62). Frames cut five beats in or later are counted. Not fixed. |
 | Uplink time copy after a reset (`hub_reset_uplink_counts_2`, `hub_reset_uplink9_counts_2`) | After a reset of an uplink's domain its copy of local time sits about 4 ns earlier against the core's, and a gated frame then starts up to 1.9 ns before its gate opens by the core's time. The tests measure against the core's time base, as `hub_gate_accuracy` does. By the port's copy the frame starts inside its window, and the specification allows that copy 0.75 port clock of error, so the tests ask for more than the specification. Their check was left as written (design review, row 63). Every copy was counted once in these runs. |
 | `hub_reset_core` | Listed because it failed in an earlier Verilator run of `make coverage`. The cause found was fixed (grants and syncs of a link that is down after a core reset), and it passes in the simulator. Its Verilator run on this tree was not reached, because the hub testbench's coverage build was still in Verilator's front end after 43 CPU minutes, and an entry leaves the list only when both simulators pass it. `hub_recovery` passed in both simulators on the same two stimulus seeds, line for line the same log, and left the list. |
-| Sign-off of this tree | The credit manager, the link, the scheduler and gate unit, egress and the port events changed after the last sign-off round. Line and branch coverage, `make pnr`, the equivalence proofs, `make gatesim`, `make model`, `make test-long` and the coverage of the cover bins were not run on this tree, so every figure of these in the table above is of the earlier commit it names. `make synth` ran on nearly this tree's RTL (see the table). Its report by ideal clocks before any repair gives -10,437 ps at the write data of a free list RAM macro, which the layout estimate does not show, and that path was not analysed. `make formal` and `make mutants` run in CI. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split. |
+| Sign-off of this tree | The credit manager, the link, the scheduler and gate unit, egress, the port events, the host port and the hub's top level (with the new `ptl_host_loss`) changed after the last sign-off round. Line and branch coverage, `make pnr`, the equivalence proofs, `make gatesim`, `make model`, `make test-long` and the coverage of the cover bins were not run on this tree, so every figure of these in the table above is of the earlier commit it names. `make synth` ran on nearly this tree's RTL (see the table). Its report by ideal clocks before any repair gives -10,437 ps at the write data of a free list RAM macro, which the layout estimate does not show, and that path was not analysed. `make formal` and `make mutants` run in CI. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split. |
 | Coverage not measured on this tree | `make coverage` stays outside CI, because the rest of CI took 22 minutes on an idle 8-core machine and coverage adds an estimated 25 to 30 minutes there and about 80 on a 2-core machine, against the 120 minutes of a CI run. Its run on commit bd98269 took 107 minutes on 8 cores at a load average of 73 and gave no usable result: the hub testbench did not build in Verilator (a method call on an array slice in the pool tests, fixed since), so no top-level test ran, none of the 95 cover bins has data, and the 97.9% of lines and 96.3% of branches it printed leave out every file that only the hub instantiates. `gate_x`, `sched` and the three ring tests hit its 1,800 s wall-clock limit under that load. The last complete run, on a tree from before this release's changes, gave 98.6% of the lines and 97.1% of the branches and hit 57 of the 95 bins. No coverage figure stands for this tree. On this tree every unit testbench, the ring, loop and model-check testbenches built in Verilator (the longest, the link's, in 1,694 s at a load average of 50 to 90), but the hub testbench, which alone binds the cover module, was still in Verilator's front end after 43 CPU minutes and was stopped, so a coverage run must allow for that or find the slow pass first. |
 | Cover points | The uplink FIFO overflow bins (`uplink_fifo_overflow`, `drops.fifo_overflow`, `error_kinds.fifo_overflow`) and `ERR_LEAK` (`error_kinds.leak`) cannot be reached from the ports, and the cover module gives the reason next to each. A FRER reset by a frame and one by the sweep can both happen, but no test can aim at either. Every other bin can be reached from the ports, and tests were written for most of the bins that the last complete run missed, but no coverage run has counted them. |
 | Testbench seed | The seed of a test list line seeds the simulator, and the top-level testbenches draw their own seed from the simulator's random numbers unless `+seed=` is given, so Verilator runs other stimulus than the simulator for the same line. Each log starts with the testbench seed, and `+seed=N` repeats that stimulus in the other simulator. |
