@@ -184,6 +184,8 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | `hub_late_swap` | Its list opens class 7 of link 0 for 276 ns, which was too short for a 60-byte packet while the fit check asked for its projected time plus 32 ns. The check now asks for 14 ns on a link, so the packet fits a 276 ns window and is sent instead of being dropped as late, as the specification now requires, and the test reports it as leaving through that window. The test is unchanged and listed. `hub_late_swap_narrow` runs the same test with a 260 ns window, which no 60-byte link packet fits, and passes. |
 | Uplink start timing (`hub_uplink_fit`, `hub_uplink_fit_2`) | Measured by the fit tests, which fill the gated windows of both uplinks with frames queued back to back (design review, rows 60 and 61). An uplink starts each frame in lane 0 on the first clock on which its window is open, up to one clock after the start of the frame before plus that frame's projected time, and the start reports move the scheduler's projection later by that much. Over a window of short frames the run falls up to 196 ns behind its projected times, and frames behind another start up to 35.2 ns after the end of the frame before, against 12.8 ns in the requirements. Gaps between queued frames are 12 to 23 bytes, and the deficit idle count never removes an idle. At the end of a full window the scheduler then admits a frame that the wire has no room for, and the uplink drops it as `DROP_LATE` (0 to 3 frames of 103 to 159 bytes in 110 windows). `hub_uplink_fit_3` passes, with the same lateness but no drop. Endpoint links start within 0.003 to 6.44 ns of the end of the frame before and pass every fit test. Not fixed. |
 | Host frame cut in its first beats (`hub_reset_host_counts_2`) | A frame from the host that a reset of the host domain cuts two or three beats after its first, before any of its words has crossed to the core, is counted nowhere, where the interface specification counts it as `DROP_TRUNCATED` (design review, row 62). Frames cut five beats in or later are counted. Not fixed. |
+| Uplink gaps in gated windows (`hub_uplink_wire_gated`, `_2`, `_3`) | Each 15 us cycle opens class 5 of both uplinks for 3 us and then class 3 for 2.5 us, and every window is filled with frames queued back to back. On all three seeds every frame behind another starts in lane 0, after a gap of 12 to 19 bytes and up to 29 bytes, where the interface specification (Uplinks, Transmit) allows 9 to 15 bytes with a sum that a deficit idle count of 3 bytes keeps near 12 a gap. In each port and class 100 to 218 gaps fall outside 9 to 15 bytes, and 29 to 39 of the 40 windows stray from 12 a gap by more than 3 bytes. 1 to 7 frames per port and class start more than 12.8 ns after the end of the frame before plus the shortest gap (up to 28.8 ns), 0 to 9 frames wait for the next window although their projected time fits with the 34 ns of the check (up to 85.6 ns to spare), and seeds 2 and 3 each drop one short frame as `DROP_LATE` that fits by 57 to 59 ns. First frames start 1.37 to 7.75 ns after the opening, and no frame starts before its opening or ends after its close. Ungated, both uplinks keep every gap within 9 to 15 bytes, start in lane 4 about half the time and run at line rate (`hub_uplink_wire_rate`, three seeds, passes). Not fixed. |
+| Host frame cut after beats 1 to 3 (`hub_host_cut_beats`, `_2`, `_3`) | A reset of the host domain lands just after beat k of a frame from the host, for k from 1 to 8. On all three seeds the frames cut after beats 1, 2 and 3 are counted nowhere, where the interface specification (Drop reasons) counts them once as `DROP_TRUNCATED`. Those cut after beats 4 to 8 are counted once, no cut frame is counted under any other reason, and every cut frame and the three frames behind it arrive whole after the reset. `hub_reset_host_counts` fails on its list seed in the same way, with a frame cut after its first beat. Not fixed. |
 | Uplink time copy after a reset (`hub_reset_uplink_counts_2`, `hub_reset_uplink9_counts_2`) | After a reset of an uplink's domain its copy of local time sits about 4 ns earlier against the core's, and a gated frame then starts up to 1.9 ns before its gate opens by the core's time. The tests measure against the core's time base, as `hub_gate_accuracy` does. By the port's copy the frame starts inside its window, and the specification allows that copy 0.75 port clock of error, so the tests ask for more than the specification. Their check was left as written (design review, row 63). Every copy was counted once in these runs. |
 | `hub_reset_core` | Listed because it failed in an earlier Verilator run of `make coverage`. The cause found was fixed (grants and syncs of a link that is down after a core reset), and it passes in the simulator. Its Verilator run on this tree was not reached, because the hub testbench's coverage build was still in Verilator's front end after 43 CPU minutes, and an entry leaves the list only when both simulators pass it. `hub_recovery` passed in both simulators on the same two stimulus seeds, line for line the same log, and left the list. |
 | Sign-off of this tree | The credit manager, the link, the scheduler and gate unit, egress and the port events changed after the last sign-off round. Line and branch coverage, `make pnr`, the equivalence proofs, `make gatesim`, `make model`, `make test-long` and the coverage of the cover bins were not run on this tree, so every figure of these in the table above is of the earlier commit it names. `make synth` ran on nearly this tree's RTL (see the table). Its report by ideal clocks before any repair gives -10,437 ps at the write data of a free list RAM macro, which the layout estimate does not show, and that path was not analysed. `make formal` and `make mutants` run in CI. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split. |
