@@ -2051,6 +2051,7 @@ endtask
 `include "tb_hub_tests_timing.svh"
 `include "tb_hub_tests_domain_reset.svh"
 `include "tb_hub_tests_fit.svh"
+`include "tb_hub_tests_accounting.svh"
 `endif
 
 // Every test and test group runs in a fork of its own. This changes nothing in the
@@ -2204,6 +2205,9 @@ task automatic run_test(input string name);
       join
       if (!found) fork
         run_fit_test(name, found);
+      join
+      if (!found) fork
+        run_accounting_test(name, found);
       join
 `endif
       if (!found) $fatal(1, "unknown test %s", name);
