@@ -185,6 +185,10 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Uplink start timing (`hub_uplink_fit`, `hub_uplink_fit_2`) | Measured by the fit tests, which fill the gated windows of both uplinks with frames queued back to back (design review, rows 60 and 61). An uplink starts each frame in lane 0 on the first clock on which its window is open, up to one clock after the start of the frame before plus that frame's projected time, and the start reports move the scheduler's projection later by that much. Over a window of short frames the run falls up to 196 ns behind its projected times, and frames behind another start up to 35.2 ns after the end of the frame before, against 12.8 ns in the requirements. Gaps between queued frames are 12 to 23 bytes, and the deficit idle count never removes an idle. At the end of a full window the scheduler then admits a frame that the wire has no room for, and the uplink drops it as `DROP_LATE` (0 to 3 frames of 103 to 159 bytes in 110 windows). `hub_uplink_fit_3` passes, with the same lateness but no drop. Endpoint links start within 0.003 to 6.44 ns of the end of the frame before and pass every fit test. Not fixed. |
 | Host frame cut in its first beats (`hub_reset_host_counts_2`) | A frame from the host that a reset of the host domain cuts two or three beats after its first, before any of its words has crossed to the core, is counted nowhere, where the interface specification counts it as `DROP_TRUNCATED` (design review, row 62). Frames cut five beats in or later are counted. Not fixed. |
 | Uplink time copy after a reset (`hub_reset_uplink_counts_2`, `hub_reset_uplink9_counts_2`) | After a reset of an uplink's domain its copy of local time sits about 4 ns earlier against the core's, and a gated frame then starts up to 1.9 ns before its gate opens by the core's time. The tests measure against the core's time base, as `hub_gate_accuracy` does. By the port's copy the frame starts inside its window, and the specification allows that copy 0.75 port clock of error, so the tests ask for more than the specification. Their check was left as written (design review, row 63). Every copy was counted once in these runs. |
+| Poisoned uplink copy at a fault (`hub_ledger_uplink_poison_fault`, `_2`) | A poisoned copy that waits in the uplink MAC for its window when a local or remote fault arrives is counted as `DROP_PORT_DOWN` by the MAC and as `DROP_POISON` by the core, where the interface specification (Transmit, under Uplinks) counts it once. The test damages every cell while a lone class 7 copy for uplink 9 waits for its 1 us window and starts fault ordered sets 45 to 155 ns before the window opens. All six copies of each line were counted twice (12 counts for 6 copies on both seeds). Not fixed. |
+| Poisoned express copy lost with its link (`hub_ledger_express_poison_loss`, `_2`) | An express copy to a link whose damaged cell the egress reader has already found, and which is still in progress when `link_pcs_up` falls, is counted as `DROP_POISON` by the core and as `DROP_PORT_DOWN` by the link, where the interface specification (Copy counts) counts it once. All four PCS losses of each line did so (13 counts for 9 copies on both seeds). The same copy lost in a reset of the link's domain was counted once in all eight such rounds, each time as `DROP_PORT_DOWN`. Not fixed. |
+| Poisoned link copy with a replaced link frame (`hub_ledger_replaced_poison`, `_2`) | A preemptable copy whose first link frame is replaced after an uncorrectable replay RAM word while its packet is still being sent, and whose remaining cells the egress reader found damaged, is counted as a replaced copy (64p + 20) and as `DROP_POISON`, where the interface specification (Copy counts) counts it once. All three copies of each line were counted twice (7 counts for 4 copies on both seeds). Not fixed. |
+| Accounting random test (`hub_ledger_random`, `_2`, `_3`) | Each round resets the domains of a link, an uplink and the host port, sends faults to the uplink, damages every stored cell and may begin with a core reset, and then checks every port's counts against the model. Ports whose domains a round disturbs send nothing in it, so that every frame reaches the core whole. At 800 Mb/s per port most resets met an idle port, and the three lines counted only 1, 2 and 6 port-down drops in their 4 rounds, against 12 to 36 poisoned copies, so the test checks resets with copies in flight far less than the directed tests. The counts that a core reset leaves to the host port and the uplinks are taken before the round's traffic starts, so the random test does not check them. |
 | `hub_reset_core` | Listed because it failed in an earlier Verilator run of `make coverage`. The cause found was fixed (grants and syncs of a link that is down after a core reset), and it passes in the simulator. Its Verilator run on this tree was not reached, because the hub testbench's coverage build was still in Verilator's front end after 43 CPU minutes, and an entry leaves the list only when both simulators pass it. `hub_recovery` passed in both simulators on the same two stimulus seeds, line for line the same log, and left the list. |
 | Sign-off of this tree | The credit manager, the link, the scheduler and gate unit, egress and the port events changed after the last sign-off round. Line and branch coverage, `make pnr`, the equivalence proofs, `make gatesim`, `make model`, `make test-long` and the coverage of the cover bins were not run on this tree, so every figure of these in the table above is of the earlier commit it names. `make synth` ran on nearly this tree's RTL (see the table). Its report by ideal clocks before any repair gives -10,437 ps at the write data of a free list RAM macro, which the layout estimate does not show, and that path was not analysed. `make formal` and `make mutants` run in CI. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split. |
 | Coverage not measured on this tree | `make coverage` stays outside CI, because the rest of CI took 22 minutes on an idle 8-core machine and coverage adds an estimated 25 to 30 minutes there and about 80 on a 2-core machine, against the 120 minutes of a CI run. Its run on commit bd98269 took 107 minutes on 8 cores at a load average of 73 and gave no usable result: the hub testbench did not build in Verilator (a method call on an array slice in the pool tests, fixed since), so no top-level test ran, none of the 95 cover bins has data, and the 97.9% of lines and 96.3% of branches it printed leave out every file that only the hub instantiates. `gate_x`, `sched` and the three ring tests hit its 1,800 s wall-clock limit under that load. The last complete run, on a tree from before this release's changes, gave 98.6% of the lines and 97.1% of the branches and hit 57 of the 95 bins. No coverage figure stands for this tree. On this tree every unit testbench, the ring, loop and model-check testbenches built in Verilator (the longest, the link's, in 1,694 s at a load average of 50 to 90), but the hub testbench, which alone binds the cover module, was still in Verilator's front end after 43 CPU minutes and was stopped, so a coverage run must allow for that or find the slow pass first. |
@@ -193,7 +197,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Pool margins | The cell margin covers packets of at least 60 bytes. A flood of runt packets on one link, each reported as a whole cell, can make the credited frames of that link wait for cells, but it never breaks the promise. An uncorrectable free list entry lowers the free cells, and so the unpromised cells, by one without a take. The ring testbench (`hub_recovery*`) binds no checkers, so its runs do not check the promise. |
 | Credit floor and `ERR_CONFIG` | The floor of 24 cells covers packets of up to 1,522 bytes, so a `max_frame` above 1,536 bytes and an endpoint receive space below 24 cells for a hold class fall outside the guarantee, which the hub cannot see. Credit is granted ahead of demand and cannot be taken back, so after a write that raises a floor or adds hold classes while other classes hold credit above their floors, the guarantee returns only once that credit is used or the link re-syncs (the specification gives a safe order of writes). Writing `hold_classes` one link at a time at a high fan-out can raise `ERR_CONFIG` with no traffic, because the classes set first take large descriptor shares and keep them, so the floor tests reset every link domain after their settings. A class below its floor can be granted the cells that sit between the link's report and their commit, which can raise `ERR_CONFIG` without a register write (design review, row 59), and only the unit checker watches for it. With all 64 endpoint classes made hold classes at the reset reservation of 128 cells, `ERR_CONFIG` is raised, since at most 63 fit. Outside the guaranteed settings a waiting packet can still wait while other classes hold idle credit, as the specification allows. |
 | Late drops and swaps | A copy that fits no window of its class is dropped as `DROP_LATE` only while no swap is armed, so a swap armed far ahead keeps such a copy, and the copies behind it in its queue, waiting until two cycles of the new list have been read after the swap. A class that never opens, or whose longest interval cannot hold the guard band alone, keeps its copies queued, uncounted, until the list or the guard band changes. Both are specified behaviour (see the interface specification, Frames that fit no interval). |
-| Copy counts at resets and faults | Every copy handed to a port that a reset of the port's domain loses is counted as `DROP_PORT_DOWN` by the core (`link_loss`, `egress`, `hub_reset_link_counts`), but counts that were still in the port's event crossing at the reset are lost with it, so their copies count as port-down drops even if the peer acknowledged them. Found by reasoning, not by a test, and still counted twice: an express link copy that is poisoned and then lost with the link (`DROP_PORT_DOWN` by the link, `DROP_POISON` by the core), a poisoned uplink copy discarded for its window or a fault (counted by the MAC and by the core, which also lowers the held count twice, so a later reset of that uplink can miss one copy), and a poisoned link copy whose link frame is replaced while its packet is still being sent (`DROP_POISON` and a replaced copy). An uplink copy ended by an underrun, which is never expected, is counted only at the next reset of that uplink. After a core reset the counts of copies cut by it can lower the held count of a new copy, so a later domain reset can miss one. `hub_reset_uplink_counts` (five lines over both uplinks) and `hub_reset_host_counts` (two lines) reset an uplink's or the host's domain with copies in flight and check every port's counts against the model. |
+| Copy counts at resets and faults | Every copy handed to a port that a reset of the port's domain loses is counted as `DROP_PORT_DOWN` by the core (`link_loss`, `egress`, `hub_reset_link_counts`), but counts that were still in the port's event crossing at the reset are lost with it, so their copies count as port-down drops even if the peer acknowledged them. Still counted twice: an express link copy that is poisoned and then lost with the link (`DROP_POISON` by the core, `DROP_PORT_DOWN` by the link), a poisoned uplink copy discarded for its window or a fault (counted by the MAC and by the core), and a poisoned link copy whose link frame is replaced while its packet is still being sent (`DROP_POISON` and a replaced copy). The accounting tests show each of them (see their rows above), the uplink one at a fault only. By reasoning the core also lowers the held count of such an uplink copy twice, so a later reset of that uplink can miss one copy, but the resets that follow the double counts in `hub_ledger_uplink_poison_fault` counted every copy once. An uplink copy ended by an underrun, which is never expected, is counted only at the next reset of that uplink. After a core reset the counts of copies cut by it can lower the held count of a new copy, so a later domain reset can miss one. This was found by reasoning. `hub_ledger_core_reset_held` (two lines of three rounds) cuts a copy on uplink 9 and one on `m_axis` with new copies handed right after the reset and then resets both domains, and it counted every copy once on both lines. `hub_reset_uplink_counts` (five lines over both uplinks) and `hub_reset_host_counts` (two lines) reset an uplink's or the host's domain with copies in flight and check every port's counts against the model. |
 | Replay during a hold | A replayed preemptable link frame with payload starts only if it ends before the next hold's tag, and otherwise waits for the release (`link_hold_replay`, `link_replay_hold`, `hub_hold_replay`). Express link frames behind it wait too, as the specification says, so a nak or replay timeout shortly before a hold can make an express copy miss its window, and it is then dropped as `DROP_LATE` (19 of 40 cycles of `hub_hold_replay` on its list seed). A hold that reaches the link less than two link clocks before the decision to send a replayed link frame's start word is not seen by that frame's check. |
 | Port counts | A link copy with a link frame replaced after an uncorrectable replay RAM word is counted as a replaced copy (64p + 20), because the endpoint may hold the original frame and the link cannot tell whether the copy arrived. A host or uplink copy whose last beat was presented while the core was down is counted as sent only after `init_done`. A transmit timestamp request on a host beat held across a core reset was not tested. |
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
