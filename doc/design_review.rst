@@ -692,3 +692,33 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - None yet. The fit check and the window opening have no margin for the
        error of the port's copy of time.
      - ``hub_reset_uplink_counts_2`` and ``hub_reset_uplink9_counts_2`` (fail), ``hub_reset_uplink_counts``, ``_3``, ``hub_reset_uplink9_counts``
+   * - 64
+     - A poisoned uplink copy discarded unsent for its window or a fault is
+       counted by the uplink as ``DROP_LATE`` or ``DROP_PORT_DOWN`` and by
+       the core as ``DROP_POISON``. Both counts lower the number of handed
+       copies that the core keeps for the uplink, so a later reset of the
+       uplink's domain misses one copy in flight.
+     - Medium
+     - The uplink counts a discarded copy when its last word has been
+       drained, where the poison is known, and counts nothing for a poisoned
+       one.
+     - ``xgmac`` (poisoned copies that miss their windows and poisoned
+       copies discarded in a remote fault count nothing at the uplink),
+       ``hub_poison_copy_counts``, ``hub_uplink_late_counts``
+   * - 65
+     - After a core reset the host port and the uplinks send the counts of
+       copies cut by it, or sent whole across it, once the core is up. A
+       host that holds ``m_axis_tready`` low past the init sweep sends its
+       count after new copies were handed to it, and that count lowers the
+       number kept for a new copy, so a later reset of the host domain
+       misses that copy.
+     - Medium
+     - The ports mark the counts of copies handed before a core reset with
+       bit 7 of the ``EVT_STAT`` code. The core adds them to their counter
+       and keeps them out of the number of handed copies. The endpoint links
+       do not mark theirs yet, which needs a new copy to be handed before the
+       link's count of a copy lost at the core reset reaches the core.
+     - ``hub_reset_core_host_held_counts`` (cut copy held, next copy handed
+       and then lost in a host domain reset, two port-down drops), ``host``
+       (cut copies and a held ``tlast`` beat counted with the mark, the next
+       copy without), ``xgmac`` (cut copy counted with the mark)

@@ -666,7 +666,7 @@ A frame starts in lane 0 or lane 4, whichever comes first after the gap. The tra
 
 A gated copy carries a start window. The frame starts on the first clock inside the window at which the gap allows it. A frame that cannot start before the window closes is discarded unsent and counted as ``DROP_LATE`` at the port. A copy that is waiting to start when a fault is received, gated or not, is discarded unsent too, because no frame may start while the fault lasts. The fault takes the port down, so that copy is counted as ``DROP_PORT_DOWN`` at the port, even when its window had also passed.
 
-The uplink counts its own copies, each exactly once, when the copy leaves the transmitter. A copy whose last byte went out is counted as sent (64p + 2 and + 3, with its bytes as stored, so neither padding, R-tag nor FCS is counted). A copy discarded for its window is counted as ``DROP_LATE``, and one discarded for a fault as ``DROP_PORT_DOWN``. A poisoned copy is counted only as ``DROP_POISON``, by the core, and one ended by an underrun only by its ``ERR_FIFO_OVERFLOW``. The counts reach the core as ``EVT_STAT`` events in the same way as the link's (see Copy counts).
+The uplink counts its own copies, each exactly once, when the copy leaves the transmitter. A copy whose last byte went out is counted as sent (64p + 2 and + 3, with its bytes as stored, so neither padding, R-tag nor FCS is counted). A copy discarded for its window is counted as ``DROP_LATE``, and one discarded for a fault as ``DROP_PORT_DOWN``. A poisoned copy is counted only as ``DROP_POISON``, by the core, also when it is discarded for its window or a fault, and one ended by an underrun only by its ``ERR_FIFO_OVERFLOW``. A discarded copy is therefore counted only when its last word has been drained from the transmitter, because the poison is marked on that word. The counts reach the core as ``EVT_STAT`` events in the same way as the link's (see Copy counts).
 
 Core reset on an uplink
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -684,7 +684,11 @@ A core reset cuts the uplink frames that are in flight, and the uplink counts ea
    * - Copy whose metadata word was taken from the egress crossing and whose last word had not been taken
      - ``DROP_PORT_DOWN``
 
-The rest of a cut received frame is discarded. A cut copy that had started on the wire ends within a few clocks, with an error character and a terminate if its data runs dry first and otherwise with an inverted FCS, so the peer drops it either way. Every copy that waits to start while the core is down is discarded unsent and counts as ``DROP_PORT_DOWN``, as at a fault, whether it was cut or whole. A gated copy that had already been discarded for its window keeps its ``DROP_LATE``, and a copy that had started on the wire with all its words past the crossing goes out whole and counts as sent. No ``ERR_FIFO_OVERFLOW`` is raised for a cut copy, and the first copy after the reset is sent whole. The uplink keeps these counts while the core is down and sends them after ``init_done``, so they are the first counts of the uplink after the reset. For example, a core reset in the middle of a 1,518-byte frame received on uplink 9 and of a 1,500-byte copy being sent on it leaves counters 64 × 9 + 32 + ``DROP_TRUNCATED`` and 64 × 9 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
+The rest of a cut received frame is discarded. A cut copy that had started on the wire ends within a few clocks, with an error character and a terminate if its data runs dry first and otherwise with an inverted FCS, so the peer drops it either way. Every copy that waits to start while the core is down is discarded unsent and counts as ``DROP_PORT_DOWN``, as at a fault, whether it was cut or whole. A gated copy that had already been discarded for its window keeps its ``DROP_LATE``, and a copy that had started on the wire with all its words past the crossing goes out whole and counts as sent. No ``ERR_FIFO_OVERFLOW`` is raised for a cut copy, and the first copy after the reset is sent whole. The uplink keeps these counts while the core is down and sends them after ``init_done``, so they are the first counts of the uplink after the reset.
+
+The counts of copies handed before a core reset carry bit 7 set in their ``EVT_STAT`` code. The core adds such a count to the counter given by bits 5 to 0 like any other, but it does not take it from the number of handed copies that it keeps for a reset of the port's domain (see Reset of the uplink domain), because the core reset cleared that number and it stands only for copies handed since. Without the mark, a count that arrives after a new copy was handed would account for the new copy, and a later reset of the domain would leave that copy uncounted. The uplink takes every copy that ends while the core is down as handed before the reset, because the transmitter ends every such copy within a few microseconds, far inside the init sweep.
+
+For example, a core reset in the middle of a 1,518-byte frame received on uplink 9 and of a 1,500-byte copy being sent on it leaves counters 64 × 9 + 32 + ``DROP_TRUNCATED`` and 64 × 9 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
 
 Reset of the uplink domain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -718,7 +722,7 @@ A core reset cuts the host frames that are in flight, and the host port counts e
    * - Copy to the host whose metadata word was taken from the egress crossing and whose ``tlast`` beat had not yet been presented
      - ``DROP_PORT_DOWN``
 
-The rest of a cut frame from the host is taken and discarded once the core is up again. A cut copy to the host that had started on ``m_axis`` is ended with a one-byte ``tlast`` beat that carries the bad-frame flag. That beat is presented in the clock after the beat already on ``m_axis`` is transferred, or at once if no beat is waiting. This holds however long the host keeps ``m_axis_tready`` low, also when the core is up again before then, and no beat of a later copy is presented before the flagged beat. A copy whose ``tlast`` beat had been presented counts as sent when that beat is transferred. The host port keeps these counts while the core is down and sends them after ``init_done``, when the statistics have been cleared, so they are the first counts of the host port after the reset. A copy whose flagged beat is presented only after ``init_done`` is counted then, once and still as ``DROP_PORT_DOWN``. For example, a core reset in the middle of a 1,500-byte frame from the host and of a 1,000-byte copy to the host leaves counters 64 × 10 + 32 + ``DROP_TRUNCATED`` and 64 × 10 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
+The rest of a cut frame from the host is taken and discarded once the core is up again. A cut copy to the host that had started on ``m_axis`` is ended with a one-byte ``tlast`` beat that carries the bad-frame flag. That beat is presented in the clock after the beat already on ``m_axis`` is transferred, or at once if no beat is waiting. This holds however long the host keeps ``m_axis_tready`` low, also when the core is up again before then, and no beat of a later copy is presented before the flagged beat. A copy whose ``tlast`` beat had been presented counts as sent when that beat is transferred. The host port keeps these counts while the core is down and sends them after ``init_done``, when the statistics have been cleared, so they are the first counts of the host port after the reset. A copy whose flagged beat is presented only after ``init_done`` is counted then, once and still as ``DROP_PORT_DOWN``. These counts, and the sent count of a copy whose ``tlast`` beat was on ``m_axis`` while the core was down, are marked as counts of copies handed before the reset, as on an uplink (see Core reset on an uplink). This matters most here, because the host can hold such a beat until long after new copies were handed to the port. For example, a core reset in the middle of a 1,500-byte frame from the host and of a 1,000-byte copy to the host leaves counters 64 × 10 + 32 + ``DROP_TRUNCATED`` and 64 × 10 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
 
 Suppose instead that the host holds ``m_axis_tready`` low from the fifth beat of a copy until after ``init_done``, and a new copy to the host is queued meanwhile. When ``m_axis_tready`` rises, the fifth beat is transferred, then the flagged one-byte ``tlast`` beat, and then the new copy from its first beat with its own ``tuser``. The cut copy adds 1 to ``DROP_PORT_DOWN`` and the new copy 1 to the frames sent.
 

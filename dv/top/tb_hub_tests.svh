@@ -482,6 +482,72 @@ task automatic test_reset_core_host_held();
   drain();
 endtask
 
+// As above, but the host takes only the held beat and the flagged close and
+// then holds tready low again inside the next copy, whose host domain is then
+// reset. The cut copy's port-down count comes after the next copy was handed,
+// and it must not stand for that copy, so the domain reset counts the next
+// copy as one more port-down drop.
+task automatic test_reset_core_host_held_counts();
+  tb_frame         to_host;
+  tb_frame         next_copy;
+  longint unsigned port_down;
+  longint unsigned sent;
+  realtime         start;
+  bit              closed;
+
+  drop_counts_exact = 0;
+  check_tx_stats = 0;
+  allowed_errors = 32'(1 << ERR_PORT_DOWN);
+  learn_stations();
+
+  // Stall the copy to the host in mid-frame
+  to_host = make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, 0), 1000, 3'd0);
+  void'(send(to_host));
+  start = $realtime;
+  while ((u_axis_sink.in_frame == 0 || u_axis_sink.collected.size() < 40) &&
+         $realtime - start < 50_000)
+    @(posedge host_clk);
+  host_sink_hold = 1'b1;
+  if (u_axis_sink.in_frame == 0) tb_error("host held counts: the copy to the host never started");
+  reset_one(RESET_CORE, 0);
+
+  // Next copy handed while the cut one still waits for its close
+  board.make_all_optional();
+  for (int p = 0; p < NUM_PORTS; p++) port_disturbed[p] = 0;
+  traffic_stop = 0;
+  fdb_insert(station_mac(HOST_PORT, 1), 12'd1, port_mask_t'(1) << HOST_PORT, 0);
+  next_copy = make_frame(UPLINK_PORT_BASE, station_mac(HOST_PORT, 1), 300, 3'd0);
+  void'(send(next_copy));
+  #5000;
+
+  // Release up to the flagged close, then hold inside the next copy
+  host_sink_hold = 1'b0;
+  closed = 0;
+  start = $realtime;
+  while (!closed && $realtime - start < 20_000) begin
+    @(negedge host_clk);
+    closed = m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1 && m_axis_tlast === 1'b1;
+  end
+  host_sink_hold = 1'b1;
+  if (!closed) tb_error("host held counts: the cut copy was never closed");
+  #2000;
+  if (m_axis_tvalid !== 1'b1 || m_axis_tlast !== 1'b0)
+    tb_error("host held counts: the next copy is not held on m_axis");
+
+  reset_one(RESET_HOST, 0);
+  host_sink_hold = 1'b0;
+  drain();
+  #2000;
+
+  stat_read(stat_index(HOST_PORT, STAT_DROP_BASE + DROP_PORT_DOWN), port_down);
+  stat_read(stat_index(HOST_PORT, STAT_TX_FRAMES), sent);
+  $display("host held counts: %0d port-down, %0d sent after the core and host resets", port_down,
+           sent);
+  if (port_down != 2 || sent != 0)
+    tb_error($sformatf("host held counts: %0d port-down and %0d sent, expected 2 and 0", port_down,
+                       sent));
+endtask
+
 // Start character in lane 0 or 4 of one XGMII column
 function automatic bit xgmii_start(input logic [63:0] data, input logic [7:0] ctrl);
   return (ctrl[0] === 1'b1 && data[7:0] == 8'hFB) || (ctrl[4] === 1'b1 && data[39:32] == 8'hFB);
@@ -2110,6 +2176,9 @@ task automatic run_test(input string name);
     join
     "reset_core_uplink_cut": fork
       test_reset_core_uplink_cut();
+    join
+    "reset_core_host_held_counts": fork
+      test_reset_core_host_held_counts();
     join
     "latency_express": fork
       test_latency_express();

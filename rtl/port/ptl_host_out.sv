@@ -31,9 +31,13 @@ module ptl_host_out
 
   localparam int unsigned ERR_BIT = HOST_TUSER_OUT_W - 3;
   localparam int unsigned COUNT_W = 16;
-  localparam logic [3:0][7:0] COPY_STAT_CODE = {
+  // Copies handed before the last core reset count with the code's top bit
+  // set, so that the core does not take them from the copies it now holds
+  localparam logic [7:0] COUNT_BEFORE_RESET = 8'h80;
+  localparam logic [4:0][7:0] COPY_STAT_CODE = {
+    COUNT_BEFORE_RESET | 8'(STATS_TX_FRAMES),
     8'(STATS_DROP_BASE + DROP_TRUNCATED),
-    8'(STATS_DROP_BASE + DROP_PORT_DOWN),
+    COUNT_BEFORE_RESET | 8'(STATS_DROP_BASE + DROP_PORT_DOWN),
     8'(STATS_TX_BYTES),
     8'(STATS_TX_FRAMES)
   };
@@ -191,23 +195,39 @@ module ptl_host_out
 
   // Copy counts at the tlast transfer, none for a flagged frame. A copy cut
   // by the core going down counts once, when the flagged beat that closes it
-  // is loaded, or at once if none of its beats was taken yet.
+  // is loaded, or at once if none of its beats was taken yet. A beat that was
+  // on m_axis while the core was down belongs to a copy handed before the
+  // reset, however long the host holds it.
   logic                         copy_counted;
   logic                         copy_cut;
-  logic      [3:0][COUNT_W-1:0] copy_add;
+  logic                         beat_before_reset;
+  logic                         copy_old;
+  logic      [4:0][COUNT_W-1:0] copy_add;
   logic                         stat_valid;
   port_evt_t                    stat_evt;
   logic                         stat_take;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_before_reset <= 1'b0;
+    end else if (!core_up) begin
+      beat_before_reset <= 1'b1;
+    end else if (out_advance) begin
+      beat_before_reset <= 1'b0;
+    end
+  end
+
   assign copy_counted = m_axis_tvalid && m_axis_tready && m_axis_tlast && !m_axis_tuser[ERR_BIT];
-  assign copy_add[0]  = COUNT_W'(copy_counted);
+  assign copy_old     = beat_before_reset || !core_up;
+  assign copy_add[0]  = COUNT_W'(copy_counted && !copy_old);
   assign copy_add[1]  = copy_counted ? out_copy_bytes : '0;
   assign copy_cut     = close_frame || (!core_up && first_pending && !in_frame);
   assign copy_add[2]  = COUNT_W'(copy_cut);
   assign copy_add[3]  = COUNT_W'(in_frame_cut);
+  assign copy_add[4]  = COUNT_W'(copy_counted && copy_old);
 
   ptl_link_stats #(
-      .NUM_LANES(4),
+      .NUM_LANES(5),
       .COUNT_W  (COUNT_W),
       .LANE_CODE(COPY_STAT_CODE)
   ) u_copy_stats (

@@ -53,11 +53,13 @@ module ptl_xgmac
   localparam int unsigned COPY_LEN_DEPTH = 8;
   localparam int unsigned COPY_LEN_COUNT_W = $clog2(COPY_LEN_DEPTH + 1);
   localparam int unsigned COUNT_W = 16;
-  // Padded to eight lanes, so that every lane index read is in range
+  // Copies handed before the last core reset count with the code's top bit
+  // set, so that the core does not take them from the copies it now holds
+  localparam logic [7:0] COUNT_BEFORE_RESET = 8'h80;
   localparam logic [7:0][7:0] COPY_STAT_CODE = {
-    8'd0,
-    8'd0,
-    8'd0,
+    COUNT_BEFORE_RESET | 8'(STATS_DROP_BASE + DROP_PORT_DOWN),
+    COUNT_BEFORE_RESET | 8'(STATS_DROP_BASE + DROP_LATE),
+    COUNT_BEFORE_RESET | 8'(STATS_TX_FRAMES),
     8'(STATS_DROP_BASE + DROP_TRUNCATED),
     8'(STATS_DROP_BASE + DROP_PORT_DOWN),
     8'(STATS_DROP_BASE + DROP_LATE),
@@ -296,38 +298,56 @@ module ptl_xgmac
       .count    (copy_len_count)
   );
 
-  // A cut copy that the encoder did not discard first counts as port-down
-  // when its end word leaves the encoder
-  logic copy_discarded;
-  logic copy_cut_down;
+  // A discarded copy is counted when its end word leaves the encoder, where
+  // its poison is known, because the core counts a poisoned copy itself. A
+  // cut copy that the encoder did not discard first counts as port-down.
+  logic discarded_late;
+  logic discarded_down;
+  logic copy_poisoned;
+  logic copy_old;
+  logic end_sent;
+  logic end_late;
+  logic end_down;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      copy_discarded <= 1'b0;
+      discarded_late <= 1'b0;
+      discarded_down <= 1'b0;
     end else if (copy_end) begin
-      copy_discarded <= 1'b0;
-    end else if (copy_late || copy_down) begin
-      copy_discarded <= 1'b1;
+      discarded_late <= 1'b0;
+      discarded_down <= 1'b0;
+    end else begin
+      if (copy_late) discarded_late <= 1'b1;
+      if (copy_down) discarded_down <= 1'b1;
     end
   end
 
-  assign copy_cut_down = copy_end && copy_len_head.cut && !copy_discarded;
+  assign copy_poisoned = copy_len_head.poisoned && !copy_len_head.cut;
+  assign end_sent = copy_sent && !copy_len_head.poisoned;
+  assign end_late = copy_end && discarded_late && !copy_poisoned;
+  assign end_down = copy_end && !copy_poisoned &&
+                    (discarded_down || (copy_len_head.cut && !discarded_late));
+
+  // Every copy that ends while the core is down was handed before its reset,
+  // and the encoder ends them all well within the init sweep
+  assign copy_old = !xing_port_core_up;
 
   // Copy counts, one lane each for frames, bytes, late and port-down drops,
-  // and received frames cut by the core going down
-  logic                         copy_counted;
+  // received frames cut by the core going down, and the copies handed
+  // before a core reset
   logic      [7:0][COUNT_W-1:0] copy_add;
   logic                         stat_valid;
   port_evt_t                    stat_evt;
   logic                         stat_take;
 
-  assign copy_counted = copy_sent && !copy_len_head.poisoned;
-  assign copy_add[0]  = COUNT_W'(copy_counted);
-  assign copy_add[1]  = copy_counted ? copy_len_head.bytes : '0;
-  assign copy_add[2]  = COUNT_W'(copy_late);
-  assign copy_add[3]  = COUNT_W'(copy_down || copy_cut_down);
-  assign copy_add[4]  = COUNT_W'(rx_cut);
-  assign copy_add[7:5] = '0;
+  assign copy_add[0] = COUNT_W'(end_sent && !copy_old);
+  assign copy_add[1] = end_sent ? copy_len_head.bytes : '0;
+  assign copy_add[2] = COUNT_W'(end_late && !copy_old);
+  assign copy_add[3] = COUNT_W'(end_down && !copy_old);
+  assign copy_add[4] = COUNT_W'(rx_cut);
+  assign copy_add[5] = COUNT_W'(end_sent && copy_old);
+  assign copy_add[6] = COUNT_W'(end_late && copy_old);
+  assign copy_add[7] = COUNT_W'(end_down && copy_old);
 
   ptl_link_stats #(
       .NUM_LANES(8),

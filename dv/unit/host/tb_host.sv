@@ -133,6 +133,7 @@ module tb;
   longint    copy_frames;
   longint    copy_bytes;
   longint    copy_cut;
+  longint    copies_before_reset;
   longint    frame_cut;
   bit        ts_enable = 1'b1;
 
@@ -388,7 +389,15 @@ module tb;
     end
   endtask
 
+  // A copy handed before the last core reset is counted with the code's top
+  // bit set, and the core keeps it out of the copies it holds for the port
   function automatic void count_copy(input port_evt_t evt);
+    if (evt.code[7]) begin
+      copies_before_reset += longint'(evt.value);
+      evt.code[7] = 1'b0;
+      if (evt.code == 8'(STATS_TX_BYTES) || evt.code == 8'(STATS_DROP_BASE + DROP_TRUNCATED))
+        `TB_ERROR(("host port marked a count of %0d in counter %0d", evt.value, evt.code));
+    end
     if (evt.code == 8'(STATS_TX_FRAMES)) copy_frames += longint'(evt.value);
     else if (evt.code == 8'(STATS_TX_BYTES)) copy_bytes += longint'(evt.value);
     else if (evt.code == 8'(STATS_DROP_BASE + DROP_PORT_DOWN)) copy_cut += longint'(evt.value);
@@ -492,6 +501,7 @@ module tb;
     copy_bytes = 0;
     copy_cut = 0;
     frame_cut = 0;
+    copies_before_reset = 0;
     rst_n = 1'b1;
   endtask
 
@@ -601,6 +611,10 @@ module tb;
       `TB_ERROR(("core down: %0d port-down copies and %0d truncated frames, expected 1 and 1",
                  copy_cut, frame_cut));
     end
+    if (copies_before_reset != 1)
+      `TB_ERROR(("core down: %0d copies counted as handed before the reset, expected 1",
+                 copies_before_reset));
+    copies_before_reset = 0;
     copy_cut  = 0;
     frame_cut = 0;
     // The closed host frame holds its first beats and one flagged beat
@@ -644,6 +658,10 @@ module tb;
       `TB_ERROR(("core held: %0d port-down copies and %0d truncated frames, expected 1 and 0",
                  copy_cut, frame_cut));
     end
+    if (copies_before_reset != 1)
+      `TB_ERROR(("core held: %0d copies counted as handed before the reset, expected 1",
+                 copies_before_reset));
+    copies_before_reset = 0;
     copy_cut = 0;
     if (m_received.size() != 0) begin
       frame_c closed;
@@ -659,6 +677,31 @@ module tb;
       `TB_ERROR(("core held: no closed host frame"));
     end
     check_m("core held");
+
+    // The last beat of a whole copy held across a core reset. That copy is
+    // sent after the reset but was handed before it, and the next copy is not.
+    $display("%0t phase: %s", $time, "core down with a last beat held");
+    m_ready_percent = 0;
+    ts_enable = 1'b0;
+    hub_send(8, 1'b0, -5);
+    wait_cycles(20);
+    if (m_axis_tvalid !== 1'b1 || m_axis_tlast !== 1'b1)
+      `TB_ERROR(("last beat held: tvalid %b tlast %b, expected the last beat", m_axis_tvalid,
+                 m_axis_tlast));
+    #2;
+    xing_port_core_up = 1'b0;
+    wait_cycles(20);
+    xing_port_core_up = 1'b1;
+    hub_send(200, 1'b0, -5);
+    ts_enable = 1'b1;
+    wait_cycles(40);
+    m_ready_percent = 50;
+    wait_idle();
+    if (copies_before_reset != 1 || copy_cut != 0)
+      `TB_ERROR(("last beat held: %0d copies counted as handed before the reset and %0d cut",
+                 copies_before_reset, copy_cut));
+    copies_before_reset = 0;
+    check_m("last beat held");
 
     // Reset in mid-frame, traffic offered in the first clock after it
     $display("%0t phase: %s", $time, "reset mid-frame");

@@ -333,6 +333,8 @@ module tb;
   longint    copy_late;
   longint    copy_down;
   longint    frames_cut;
+  // Copy counts marked as handed before the last core reset
+  longint    copies_before_reset;
   // Set while copies are pushed into a received fault, which drops them as
   // port-down rather than late
   bit        tx_fault;
@@ -574,8 +576,14 @@ module tb;
 
   // Copies counted by the port: sent once with their stored bytes, poisoned
   // and underrun copies not at all, discarded ones as late or, in a fault, as
-  // port-down
+  // port-down. The core counts a poisoned copy, also one discarded unsent.
   function automatic void count_copy(input port_evt_t evt);
+    if (evt.code[7]) begin
+      copies_before_reset += longint'(evt.value);
+      evt.code[7] = 1'b0;
+      if (evt.code == 8'(STATS_TX_BYTES) || evt.code == 8'(STATS_DROP_BASE + DROP_TRUNCATED))
+        `TB_ERROR(("uplink marked a count of %0d in counter %0d", evt.value, evt.code));
+    end
     if (evt.code == 8'(STATS_TX_FRAMES)) copy_frames += longint'(evt.value);
     else if (evt.code == 8'(STATS_TX_BYTES)) copy_bytes += longint'(evt.value);
     else if (evt.code == 8'(STATS_DROP_BASE + DROP_LATE)) copy_late += longint'(evt.value);
@@ -600,7 +608,9 @@ module tb;
     late = 0;
     down = 0;
     foreach (tx_expected[i]) begin
-      if (tx_expected[i].fault_drop) begin
+      if (tx_expected[i].poison) begin
+        continue;
+      end else if (tx_expected[i].fault_drop) begin
         down++;
       end else if (tx_expected[i].dropped) begin
         late++;
@@ -1123,6 +1133,24 @@ module tb;
       `TB_ERROR(("miss: events wrong"));
     events.delete();
 
+    // Poisoned copies that miss their window are left to the core's count
+    $display("%0t phase: %s", $time, "Transmit: poisoned copies miss their windows");
+    for (int i = 0; i < 3; i++) begin
+      make_frame(bytes, 80 + 300 * i, 1'b0, 1'b0, 16'h0, 16'h0);
+      meta          = plain_meta();
+      meta.gated    = 1'b1;
+      open_ps       = local_ps - 64'd10_000 * PS_PER_NS;
+      meta.win_open = {1'((open_ps / PS_PER_SEC) % 2), 30'((open_ps / PS_PER_NS) % 1_000_000_000)};
+      meta.win_span = 10'(128 / WIN_UNIT_NS);
+      tx_push(bytes, meta, i != 1, 1'b0);
+    end
+    make_frame(bytes, 100, 1'b0, 1'b0, 16'h0, 16'h0);
+    tx_push(bytes, plain_meta(), 1'b0, 1'b1);
+    wait_tx_idle();
+    check_tx("poisoned miss");
+    if (count_events(EVT_MISS) != 3) `TB_ERROR(("poisoned miss: %0d misses", count_events(EVT_MISS)));
+    events.delete();
+
     // Transmit: egress underrun mid-frame
     $display("%0t phase: %s", $time, "Transmit: egress underrun mid-frame");
     make_frame(bytes, 400, 1'b0, 1'b0, 16'h0, 16'h0);
@@ -1177,12 +1205,14 @@ module tb;
     tx_fault = 1'b1;
     tx_push(bytes, meta, 1'b0, 1'b0);
     tx_push(bytes, plain_meta(), 1'b0, 1'b0);
+    tx_push(bytes, meta, 1'b1, 1'b0);
+    tx_push(bytes, plain_meta(), 1'b1, 1'b0);
     tx_fault = 1'b0;
     remote_fault_words = 0;
     wait_rx_idle();
     check_tx("remote fault");
     if (!find_link_event(2)) `TB_ERROR(("remote fault not reported"));
-    if (count_events(EVT_MISS) != 1) `TB_ERROR(("remote fault: gated frame not reported missed"));
+    if (count_events(EVT_MISS) != 2) `TB_ERROR(("remote fault: gated frames not reported missed"));
     if (remote_fault_words != 0) `TB_ERROR(("remote fault answered with remote fault"));
     rx_idles(8 * 100);
     wait_rx_idle();
@@ -1231,6 +1261,8 @@ module tb;
     $display("%0t phase: %s", $time, "Core down in mid-frame both ways");
     frames_cut = 0;
     copy_down  = 0;
+    if (copies_before_reset != 0)
+      `TB_ERROR(("%0d copies counted as handed before a core reset", copies_before_reset));
     make_frame(bytes, 1000, 1'b0, 1'b0, 16'h0, 16'h0);
     tx_push(bytes, plain_meta(), 1'b0, 1'b1);
     void'(tx_expected.pop_back());
@@ -1258,6 +1290,12 @@ module tb;
     if (frames_cut != 1 || copy_down != 1) begin
       `TB_ERROR(("core down: %0d truncated frames and %0d port-down copies, expected 1 and 1",
                  frames_cut, copy_down));
+    end
+    // The core must not take the cut copy's count from the copies handed
+    // after its reset
+    if (copies_before_reset != 1) begin
+      `TB_ERROR(("core down: %0d copies counted as handed before the reset, expected 1",
+                 copies_before_reset));
     end
     copy_down = 0;
     // The cut copy ends on the line with /E/ or a bad FCS
