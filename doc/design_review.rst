@@ -722,3 +722,22 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        and then lost in a host domain reset, two port-down drops), ``host``
        (cut copies and a held ``tlast`` beat counted with the mark, the next
        copy without), ``xgmac`` (cut copy counted with the mark)
+   * - 66
+     - An express link copy is poisoned by an uncorrectable cell and the link
+       then goes down while the copy is on the wire. The egress reader
+       counts it as ``DROP_POISON`` and the link as ``DROP_PORT_DOWN``, and
+       both counts lower the number of handed copies that the core keeps for
+       the link.
+     - Medium
+     - None yet. The link reports no end of an express copy, so the core
+       cannot leave the poison to the link as it does for a preemptable
+       copy, and the link sees the poison only on the copy's last word.
+     - ``hub_poison_link_down`` (fails)
+   * - 67
+     - A poisoned link copy whose first link frame is found uncorrectable in
+       the replay RAM while its packet is still being sent is counted by the
+       link as a replaced copy and by the core as ``DROP_POISON``.
+     - Low
+     - None yet. The link would have to report such a copy so that the core
+       does not count its poison.
+     - ``hub_poison_replaced`` (fails)

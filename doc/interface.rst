@@ -686,7 +686,7 @@ A core reset cuts the uplink frames that are in flight, and the uplink counts ea
 
 The rest of a cut received frame is discarded. A cut copy that had started on the wire ends within a few clocks, with an error character and a terminate if its data runs dry first and otherwise with an inverted FCS, so the peer drops it either way. Every copy that waits to start while the core is down is discarded unsent and counts as ``DROP_PORT_DOWN``, as at a fault, whether it was cut or whole. A gated copy that had already been discarded for its window keeps its ``DROP_LATE``, and a copy that had started on the wire with all its words past the crossing goes out whole and counts as sent. No ``ERR_FIFO_OVERFLOW`` is raised for a cut copy, and the first copy after the reset is sent whole. The uplink keeps these counts while the core is down and sends them after ``init_done``, so they are the first counts of the uplink after the reset.
 
-The counts of copies handed before a core reset carry bit 7 set in their ``EVT_STAT`` code. The core adds such a count to the counter given by bits 5 to 0 like any other, but it does not take it from the number of handed copies that it keeps for a reset of the port's domain (see Reset of the uplink domain), because the core reset cleared that number and it stands only for copies handed since. Without the mark, a count that arrives after a new copy was handed would account for the new copy, and a later reset of the domain would leave that copy uncounted. The uplink takes every copy that ends while the core is down as handed before the reset, because the transmitter ends every such copy within a few microseconds, far inside the init sweep.
+The counts of copies handed before a core reset carry bit 7 set in their ``EVT_STAT`` code. The core adds such a count to the counter given by bits 5 to 0 like any other, but it does not take it from the number of handed copies that it keeps for a reset of the port's domain (see Reset of the uplink domain), because the core reset cleared that number and it stands only for copies handed since. Without the mark, a count that arrives after a new copy was handed would account for the new copy, and a later reset of the domain would leave that copy uncounted. The uplink takes every copy that ends while the core is down as handed before the reset, because the transmitter ends every such copy within a few microseconds, far inside the init sweep. The endpoint links send no marked counts.
 
 For example, a core reset in the middle of a 1,518-byte frame received on uplink 9 and of a 1,500-byte copy being sent on it leaves counters 64 × 9 + 32 + ``DROP_TRUNCATED`` and 64 × 9 + 32 + ``DROP_PORT_DOWN`` at 1 each. A frame that had wholly entered a crossing before the reset is lost with the crossing and is not counted.
 

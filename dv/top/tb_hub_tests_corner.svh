@@ -250,6 +250,59 @@ task automatic test_cell_ecc(input bit double_error);
   corner_check_tx_counters(poisoned);
 endtask
 
+// An express copy to a link is poisoned by double-bit cell errors while it is
+// on the wire, and the link then loses its PCS before the copy ends. The copy
+// is counted once at that link, as a poisoned copy or as a port-down drop.
+task automatic test_poison_link_down();
+  int              link;
+  tb_frame         frame;
+  int unsigned     starts;
+  longint unsigned poison_drops[2];
+  longint unsigned down_drops  [2];
+  longint unsigned counted;
+  realtime         began;
+
+  allowed_errors = (32'(1) << ERR_CELL_ECC) | (32'(1) << ERR_PORT_DOWN);
+  check_tx_stats = 0;
+  drop_counts_exact = 0;
+  link_expect_resync = 1;
+  link = rand_range(0, NUM_LINKS - 1);
+  set_class_mode(link, 8'h02, 8'h00);
+  learn_stations();
+  drain();
+  check_free_lists();
+  stat_read(stat_index(link, STAT_DROP_BASE + DROP_POISON), poison_drops[0]);
+  stat_read(stat_index(link, STAT_DROP_BASE + DROP_PORT_DOWN), down_drops[0]);
+
+  frame = make_frame(UPLINK_PORT_BASE + 1, station_mac(link, 0), 1518, 3'd1);
+  starts = corner_link_starts[link];
+  corner_send_poisoned(frame);
+  board.make_egress_optional(link);
+  began = $realtime;
+  while (corner_link_starts[link] == starts && $realtime - began < 20_000) #10;
+  if (corner_link_starts[link] == starts) tb_error("poison link down: the copy never started");
+  #300;
+  corner_damage_cells(1);
+  #1200;
+  link_pcs_up[link] = 0;
+  #2000;
+  link_pcs_up[link] = 1;
+  wait_ports_up();
+  drain();
+  check_free_lists();
+
+  stat_read(stat_index(link, STAT_DROP_BASE + DROP_POISON), poison_drops[1]);
+  stat_read(stat_index(link, STAT_DROP_BASE + DROP_PORT_DOWN), down_drops[1]);
+  counted = (poison_drops[1] - poison_drops[0]) + (down_drops[1] - down_drops[0]);
+  $display("poison link down: link %0d counts %0d poisoned and %0d port-down", link,
+           poison_drops[1] - poison_drops[0], down_drops[1] - down_drops[0]);
+  if (counted != 1)
+    tb_error($sformatf("poison link down: link %0d counts the poisoned copy %0d times", link,
+                       counted));
+  corner_check_first_error(ERR_CELL_ECC, "poison link down");
+  set_class_mode(link, 8'h00, 8'h00);
+endtask
+
 // The endpoint naks a preemptable fragment cut short by an express packet.
 // The express packet is already on its way when the nak arrives, so the
 // replay resends the fragment, the express packet and the rest in order.
@@ -1291,6 +1344,69 @@ task automatic test_model_replay_ecc(input bit accepted);
   corner_check_tx_counters(ended);
 endtask
 
+// As model case 7, with a 1,518-byte packet whose cells are also damaged
+// once its first link frame has reached the endpoint, so the copy is both
+// poisoned and replaced while it is still being sent. It is counted once at
+// the link, as a poisoned copy or as a replaced copy.
+task automatic test_poison_replaced();
+  localparam int STAT_REPLACED = 20;
+  int              link;
+  tb_frame         frame;
+  copy_c           copies       [$];
+  int unsigned     heads;
+  int unsigned     zero_aborts;
+  longint unsigned poison_drops [2];
+  longint unsigned replaced     [2];
+  longint unsigned counted;
+  realtime         began;
+  bit              found;
+  link_hdr_t       hdr;
+  link = REPLAY_LINK;
+  allowed_errors = (32'(1) << ERR_REPLAY_ECC) | (32'(1) << ERR_CELL_ECC);
+  check_tx_stats = 0;
+  drop_counts_exact = 0;
+  model_case_prepare(link);
+  link_orphans_after_abort[link] = 1;
+  stat_read(stat_index(link, STAT_DROP_BASE + DROP_POISON), poison_drops[0]);
+  stat_read(stat_index(link, STAT_REPLACED), replaced[0]);
+  zero_aborts = link_zero_aborts[link];
+  heads = link_rx_heads[link];
+  reg_write(REG_REPLAY_CFG, 32'h0008_012C);
+  link_drop_ack_pct[link] = 100;
+
+  frame = make_frame(UPLINK_PORT_BASE, station_mac(link, 0), 1518, 3'd1);
+  void'(model.predict(frame, copies));
+  tx_queue[frame.in_port].push_back(frame);
+
+  began = $realtime;
+  while (link_rx_heads[link] == heads && $realtime - began < 20_000) #1;
+  hdr = link_hdr_t'({link_rx_head[link][0], link_rx_head[link][1], link_rx_head[link][2],
+                     link_rx_head[link][3]});
+  if (link_rx_heads[link] == heads || !hdr.first || hdr.express) begin
+    tb_error("poison replaced: first link frame of the packet not seen");
+  end else begin
+    replay_damage_payload(link_rx_head[link], found);
+    if (!found) tb_error("poison replaced: first link frame not found in the replay RAM");
+    corner_damage_cells(1);
+  end
+  while (link_zero_aborts[link] == zero_aborts && $realtime - began < 30_000) #10;
+  link_drop_ack_pct[link] = 0;
+  drain();
+  #10_000;
+  reg_write(REG_REPLAY_CFG, 32'h0008_1770);
+  check_free_lists();
+
+  stat_read(stat_index(link, STAT_DROP_BASE + DROP_POISON), poison_drops[1]);
+  stat_read(stat_index(link, STAT_REPLACED), replaced[1]);
+  counted = (poison_drops[1] - poison_drops[0]) + (replaced[1] - replaced[0]);
+  $display("poison replaced: link %0d counts %0d poisoned and %0d replaced", link,
+           poison_drops[1] - poison_drops[0], replaced[1] - replaced[0]);
+  if (link_zero_aborts[link] == zero_aborts)
+    tb_error("poison replaced: no K_ABORT substitute with zero payload seen");
+  if (counted != 1)
+    tb_error($sformatf("poison replaced: link %0d counts the copy %0d times", link, counted));
+endtask
+
 // One fork per test, as in run_test
 task automatic run_corner_test(input string name, output bit found);
   found = 1;
@@ -1300,6 +1416,12 @@ task automatic run_corner_test(input string name, output bit found);
     join
     "cell_ecc_single": fork
       test_cell_ecc(0);
+    join
+    "poison_link_down": fork
+      test_poison_link_down();
+    join
+    "poison_replaced": fork
+      test_poison_replaced();
     join
     "nak_cut_fragment": fork
       test_nak_cut_fragment();
