@@ -513,9 +513,12 @@ port's ``ptl_gate_port`` holds its registers, list RAM, start and swap jobs
 and hold state, and its ``ptl_gate_walk`` the walker itself, the interval
 queue of each class, the present gate states and the longest interval figure.
 
-The window of a copy opens at the latest of its projection, its gate's
-opening and a fetch floor of 160 ns after the dispatch, and a gated copy's
-window has a finite span.
+The projected start of a copy is the latest of its context's projection,
+its gate's opening and a fetch floor of 160 ns after the dispatch, and a
+gated copy's window has a finite span. A link copy's window opens at the
+projected start. An uplink copy's window opens at the gate's opening (or at
+the dispatch, when the gate is already open), while the projection, the fit
+check, the shaper charge and the start record keep the projected start.
 
 The pick and serve stages of the scheduler stay in ``ptl_sched``. Stages 2
 and 3, which give a dequeued frame its wire time, its window and its shaper
@@ -535,6 +538,19 @@ its projection, and a start that was late by part of a clock is not passed
 on. Until a few clocks past the projected end of a packet the link also
 compares windows with the copy of local time taken at that packet's start
 plus 6.4 ns a clock, so a reload of the copy does not make it miss a clock.
+
+An uplink frame behind another is held by its gap and not by its window. Its
+projected time counts the average gap of 12 bytes, but the deficit idle
+count lets the gap run from 9 to 15 bytes so that the start lands in lane 0
+or 4. We used to open the uplink window at the projection as on a link. The
+encoder then started every such frame on the first whole clock after its
+projection, in lane 0, and the gaps came out at 12 to 19 bytes. The start
+reports passed the lateness on to the projection once it crossed 16 ns, so a
+window of short frames fell up to 190 ns behind, and the fit check admitted
+frames at the end of the window that the wire had no room for. The encoder
+also checks the window of a frame from the cycle that takes its metadata, so
+a frame whose metadata arrives with the last word of the frame ahead can
+start in the next column.
 
 We used to project the first frame of a window from one clock after the
 opening, as the latest clock the link could start it on. The second frame's

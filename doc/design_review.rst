@@ -658,10 +658,22 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        in lane 4. Frames behind another start up to 35.2 ns after the end of
        the frame before.
      - High
-     - None yet. The uplink should start a frame queued behind another as
-       soon as the deficit idle count allows, in lane 0 or 4, and a start
-       late by part of a clock must not move the projection, as on the links.
-     - ``hub_uplink_fit`` (fails), ``hub_uplink_fit_2`` (fails), ``hub_uplink_fit_3``
+     - The window of a gated uplink copy now opens at its gate's opening, or
+       at the dispatch when the gate is already open, and its span runs from
+       there to the same latest start. The projection, the fit check, the
+       shaper charge and the start record keep the projected start. Two
+       causes held the frames back: the window, which opened at the
+       projection, and the encoder's window check, which began a clock after
+       it took the metadata, although the metadata arrives with the last
+       word of the frame ahead. The encoder now checks from the cycle that
+       takes the metadata, so a frame can start in the next column, in lane
+       4. In the fit tests the gaps behind a queued frame are 9 to 15 bytes,
+       about half of those frames start in lane 4, later starts are within
+       5.8 ns either side of the end of the frame before, and no run falls
+       more than 7.7 ns behind the opening plus the projected times.
+     - ``hub_uplink_fit``, ``_2`` and ``_3``, which fail on a later start
+       over 12.8 ns, a gap outside 9 to 15 bytes or no start in lane 4.
+       ``gate`` checks that the projection follows late starts.
    * - 61
      - With the uplink projection late as in row 60, the scheduler admits a
        short frame into the end of a window that the wire no longer has room
@@ -670,8 +682,9 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        class in such a window would lose frames the same way (by reasoning,
        not tested).
      - High
-     - None yet. Follows from row 60.
-     - ``hub_uplink_fit`` and ``hub_uplink_fit_2`` (fail)
+     - Fixed with row 60. The uplinks keep to their projections, and the fit
+       tests count no ``DROP_LATE`` in 110 windows on either uplink.
+     - ``hub_uplink_fit``, ``_2`` and ``_3``
    * - 62
      - A frame from the host is cut by a reset of the host domain two or
        three beats after its first, before any of its words has crossed to
@@ -753,3 +766,16 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
      - None yet. The link would have to report such a copy so that the core
        does not count its poison.
      - ``hub_poison_replaced`` (fails)
+   * - 68
+     - With the fix of row 60, an uplink frame queued behind another starts
+       when its gap of 9 to 15 bytes allows, up to 2.4 ns before the start of
+       the frame before plus that frame's projected time, which counts a gap
+       of 12 bytes. ``hub_gate_accuracy`` takes that point as the schedule of
+       a later frame and counts starts in whole clocks between the edges of
+       the start columns, so a lane-4 start counts 3.2 ns early. It fails 85
+       later starts on uplink 8 at -0.8 to -5.6 ns.
+     - Medium
+     - None yet. The schedule of a frame behind another on an uplink, and so
+       the point from which the two port clocks of the requirements count,
+       has to be settled between the deficit idle count and the test.
+     - ``hub_gate_accuracy`` (fails)

@@ -16,6 +16,7 @@ module ptl_gate_chk
     input logic                                      gated_s3,
     input logic                                      no_close_s3,
     input logic      [                     NS_W-1:0] open_offset,
+    input logic      [                     NS_W-1:0] window_offset,
     input rel_t                                      open_lagged,
     input rel_t                                      latest_lagged,
     input logic      [               WIN_SPAN_W-1:0] span,
@@ -96,17 +97,22 @@ module ptl_gate_chk
                 LATE_BOUND);
   end
 
-  // The window opens no earlier than its gate interval
+  // The window opens no earlier than its gate interval and no later than the
+  // projected start
   window_after_open :
-  assert property (dispatch_valid_s3 && gated_s3 |-> open_offset >= NS_W'(open_lagged))
+  assert property (dispatch_valid_s3 && gated_s3 |-> window_offset >= NS_W'(open_lagged))
   else $error("ptl_gate_chk: window opens before its gate");
+
+  window_by_projection :
+  assert property (dispatch_valid_s3 |-> window_offset <= open_offset)
+  else $error("ptl_gate_chk: window opens after the projected start");
 
   // The window closes no later than the last start that still fits. A gate
   // still open at the walker's reach gives a window with no close.
   window_before_close :
   assert property (dispatch_valid_s3 && gated_s3 && !no_close_s3
-                   && (NS_W'(latest_lagged) > open_offset)
-                   |-> (open_offset + (NS_W'(span) << WIN_UNIT_SHIFT)) <= NS_W'(latest_lagged))
+                   && (NS_W'(latest_lagged) > window_offset)
+                   |-> (window_offset + (NS_W'(span) << WIN_UNIT_SHIFT)) <= NS_W'(latest_lagged))
   else $error("ptl_gate_chk: window of %0d units runs past the gate close", span);
 
   gated_window_closes :
@@ -136,6 +142,7 @@ bind ptl_sched ptl_gate_chk gate_chk (
     .gated_s3              (gated_s3),
     .no_close_s3           (u_window.no_close_s3),
     .open_offset           (u_window.open_offset),
+    .window_offset         (u_window.window_offset),
     .open_lagged           (u_window.open_lagged),
     .latest_lagged         (u_window.latest_lagged),
     .span                  (u_window.span),

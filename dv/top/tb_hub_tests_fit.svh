@@ -163,6 +163,7 @@ real         fit_wait_slack[FIT_SLOTS];
 real         fit_last_slack[FIT_SLOTS];
 int unsigned fit_gaps      [FIT_SLOTS] [32];
 int unsigned fit_very_late [FIT_SLOTS];
+int unsigned fit_gap_off   [FIT_SLOTS];
 longint unsigned fit_late_seen[FIT_SLOTS];
 
 // Counter reads from the port loops take turns, since a read is three
@@ -329,6 +330,9 @@ task automatic fit_settle(input int slot, input int window, input tb_frame list[
         if (slack < fit_sent_slack[slot]) fit_sent_slack[slot] = slack;
         if (slack < fit_room_ns[slot]) fit_tight[slot]++;
         if (port >= UPLINK_PORT_BASE && gap[n] < 32) fit_gaps[slot][gap[n]]++;
+        // The deficit idle count keeps every gap behind a queued frame
+        // within 12 bytes, less 3 or plus 3
+        if (port >= UPLINK_PORT_BASE && (gap[n] < 9 || gap[n] > 15)) fit_gap_off[slot]++;
       end
       if (n == last_sent && count != 0) begin
         if (slack < fit_last_slack[slot]) fit_last_slack[slot] = slack;
@@ -471,6 +475,7 @@ task automatic test_gate_fit(input bit uplinks, input bit link);
     fit_short[k]      = 0;
     fit_near[k]       = 0;
     fit_very_late[k]  = 0;
+    fit_gap_off[k]    = 0;
     fit_first_min[k]  = 1e9;
     fit_first_max[k]  = -1e9;
     fit_late_min[k]   = 1e9;
@@ -564,6 +569,14 @@ task automatic test_gate_fit(input bit uplinks, input bit link);
       $display("gate fit: port %0d gaps behind another frame, bytes:count%s, %0d starts in lane 4, %0d frames unreadable, %0d later starts over 12.8 ns",
                fit_port[k], gaps, fit_lane4[k], fit_uplink_bad[fit_port[k]-UPLINK_PORT_BASE],
                fit_very_late[k]);
+    if (fit_very_late[k] != 0)
+      tb_error($sformatf("gate fit: port %0d started %0d frames more than 12.8 ns after the end of the frame before",
+                         fit_port[k], fit_very_late[k]));
+    if (fit_port[k] >= UPLINK_PORT_BASE && fit_gap_off[k] != 0)
+      tb_error($sformatf("gate fit: port %0d left %0d gaps behind a queued frame outside 9 to 15 bytes",
+                         fit_port[k], fit_gap_off[k]));
+    if (fit_port[k] >= UPLINK_PORT_BASE && fit_lane4[k] == 0)
+      tb_error($sformatf("gate fit: port %0d started no frame in lane 4", fit_port[k]));
     if (late_after != late_before[k])
       tb_error($sformatf("gate fit: port %0d counted %0d copies as DROP_LATE", fit_port[k],
                          late_after - late_before[k]));

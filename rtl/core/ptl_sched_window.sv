@@ -1,8 +1,10 @@
 // Stages 2 and 3 of the dispatch pipeline. Each dequeued frame gets its wire
-// size and time, and its start window opens at the latest of its context's
-// projection, the fetch floor and its gate's opening. The span runs to the
-// latest start its gate interval allows. The shaper charge of the dispatch
-// and the give-back of a copy pushed back to its queue are formed here too.
+// size and time, and its projected start is the latest of its context's
+// projection, the fetch floor and its gate's opening. A link frame's window
+// opens at its projected start, and an uplink frame's at its gate's opening.
+// The span runs to the latest start its gate interval allows. The shaper
+// charge of the dispatch and the give-back of a copy pushed back to its queue
+// are formed here too.
 module ptl_sched_window
   import ptl_pkg::*;
   import ptl_gate_pkg::*;
@@ -228,6 +230,7 @@ module ptl_sched_window
 
   // A gated frame waits for its gate when that opens after the projection
   logic [      NS_W-1:0] open_offset;
+  logic [      NS_W-1:0] window_offset;
   rel_t                  open_lagged;
   rel_t                  latest_lagged;
   logic [WIN_SPAN_W-1:0] span;
@@ -242,25 +245,35 @@ module ptl_sched_window
     if (gated_s3 && (NS_W'(open_lagged) > open_offset)) begin
       open_offset = NS_W'(open_lagged);
     end
+
+    // An uplink frame behind another starts once its gap and deficit idle
+    // count allow, up to three bytes before its projection and seldom on a
+    // whole clock. We open its window with the gate, so the port does not
+    // hold it back to the first clock after its projection.
+    window_offset = open_offset;
+    if (gated_s3 && (kind_s3 == KIND_UPLINK)) begin
+      window_offset = NS_W'(open_lagged);
+    end
+
     if (!gated_s3 || no_close_s3) begin
       span = '1;
-    end else if (NS_W'(latest_lagged) <= open_offset) begin
+    end else if (NS_W'(latest_lagged) <= window_offset) begin
       span = '0;
-    end else if (((NS_W'(latest_lagged) - open_offset) >> WIN_UNIT_SHIFT) >=
+    end else if (((NS_W'(latest_lagged) - window_offset) >> WIN_UNIT_SHIFT) >=
                  NS_W'(SPAN_LONGEST)) begin
       span = SPAN_LONGEST;
     end else begin
-      span = WIN_SPAN_W'((NS_W'(latest_lagged) - open_offset) >> WIN_UNIT_SHIFT);
+      span = WIN_SPAN_W'((NS_W'(latest_lagged) - window_offset) >> WIN_UNIT_SHIFT);
     end
   end
 
-  // The window opens within the horizon, so its offset fits the backlog
+  // The projected start is within the horizon, so its offset fits the backlog
   assign open_units = (BACKLOG_W + 1)'(open_offset) * 80;
 
   // Nanoseconds wrap at one second, and the seconds bit follows
   always_comb begin
-    open_sum         = ns_s3 + open_offset;
-    open_sum_wrapped = {2'b0, ns_s3} + {2'b0, open_offset} - NS_WRAP;
+    open_sum         = ns_s3 + window_offset;
+    open_sum_wrapped = {2'b0, ns_s3} + {2'b0, window_offset} - NS_WRAP;
     if (open_sum_wrapped[NS_W+1]) begin
       open_wrapped = {sec_s3, open_sum};
     end else begin

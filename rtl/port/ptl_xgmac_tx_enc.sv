@@ -58,40 +58,55 @@ module ptl_xgmac_tx_enc
     ENC_DRAIN
   } enc_state_e;
 
-  enc_state_e        state;
-  enc_state_e        state_next;
-  logic              pending;
-  eg_meta_t          meta;
-  logic              lane4;
-  logic       [31:0] carry_data;
-  logic       [ 3:0] carry_ctrl;
-  logic       [ 4:0] ipg_count;
-  logic       [ 1:0] deficit;
-  logic       [ 2:0] carry_term_lane;
+  enc_state_e                  state;
+  enc_state_e                  state_next;
+  logic                        pending;
+  eg_meta_t                    meta;
+  logic                        lane4;
+  logic       [          31:0] carry_data;
+  logic       [           3:0] carry_ctrl;
+  logic       [           4:0] ipg_count;
+  logic       [           1:0] deficit;
+  logic       [           2:0] carry_term_lane;
 
-  // Window check at the time the start would reach the pins
-  logic       [30:0] open_linear;
-  logic       [30:0] now_local;
-  logic       [31:0] now_ahead;
-  logic       [30:0] now_linear;
-  logic       [31:0] since_open;
-  logic       [31:0] since_open_wrapped;
-  logic       [15:0] span_ns;
-  logic              window_before;
-  logic              window_closed;
-  logic              window_valid;
-  logic              window_inside_q;
-  logic              window_closed_q;
+  // Window check at the time the start would reach the pins. The check of a
+  // frame starts with the cycle that takes its metadata, so a frame queued
+  // behind another can start in the first clock after the terminate, in lane
+  // 4, as the deficit idle count allows.
+  eg_meta_t                    in_meta_word;
+  logic                        meta_take;
+  logic       [          30:0] open_linear;
+  logic       [          30:0] in_open_linear;
+  logic       [          30:0] check_open;
+  logic       [WIN_SPAN_W-1:0] check_span;
+  logic       [          30:0] now_local;
+  logic       [          31:0] now_ahead;
+  logic       [          30:0] now_linear;
+  logic       [          31:0] since_open;
+  logic       [          31:0] since_open_wrapped;
+  logic       [          15:0] span_ns;
+  logic                        window_before;
+  logic                        window_closed;
+  logic                        window_valid;
+  logic                        window_inside_q;
+  logic                        window_closed_q;
+
+  assign in_meta_word = eg_meta_t'(in_meta_data);
+  assign meta_take = !pending && in_meta_valid;
+  assign in_open_linear = in_meta_word.win_open[NS_W] ?
+      31'(in_meta_word.win_open[NS_W-1:0]) + NS_SEC : 31'(in_meta_word.win_open[NS_W-1:0]);
+  assign check_open = meta_take ? in_open_linear : open_linear;
+  assign check_span = meta_take ? in_meta_word.win_span : meta.win_span;
 
   assign now_local = local_ctime[NS_W] ? 31'(local_ctime[NS_W-1:0]) + NS_SEC
                                        : 31'(local_ctime[NS_W-1:0]);
   assign now_ahead = {1'b0, now_local} + {1'b0, START_LEAD_NS};
   assign now_linear = (now_ahead >= NS_TWO_SEC) ? 31'(now_ahead - NS_TWO_SEC) : 31'(now_ahead);
-  assign since_open = {1'b0, now_linear} - {1'b0, open_linear};
+  assign since_open = {1'b0, now_linear} - {1'b0, check_open};
   assign since_open_wrapped = since_open[31] ? since_open + NS_TWO_SEC : since_open;
-  assign span_ns = 16'(meta.win_span) << WIN_UNIT_SHIFT;
+  assign span_ns = 16'(check_span) << WIN_UNIT_SHIFT;
   assign window_before = since_open_wrapped >= NS_PER_SEC;
-  assign window_closed = !window_before && (meta.win_span != '1) &&
+  assign window_closed = !window_before && (check_span != '1) &&
                          (since_open_wrapped > 32'(span_ns));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -100,28 +115,24 @@ module ptl_xgmac_tx_enc
       window_inside_q <= 1'b0;
       window_closed_q <= 1'b0;
     end else begin
-      window_valid    <= pending;
+      window_valid    <= pending || meta_take;
       window_inside_q <= !window_before && !window_closed;
       window_closed_q <= window_closed;
     end
   end
 
   // Start decision
-  eg_meta_t       in_meta_word;
-  logic           meta_take;
-  logic           stray_take;
-  logic           discard;
-  logic           window_ok;
-  logic           data_ok;
-  logic     [4:0] ipg_needed;
-  logic           lane0_ok;
-  logic           lane4_ok;
-  logic           start;
-  logic     [4:0] ipg_used;
-  logic     [4:0] deficit_sum;
+  logic       stray_take;
+  logic       discard;
+  logic       window_ok;
+  logic       data_ok;
+  logic [4:0] ipg_needed;
+  logic       lane0_ok;
+  logic       lane4_ok;
+  logic       start;
+  logic [4:0] ipg_used;
+  logic [4:0] deficit_sum;
 
-  assign in_meta_word = eg_meta_t'(in_meta_data);
-  assign meta_take = !pending && in_meta_valid;
   assign stray_take = (state == ENC_IDLE) && !pending && !in_meta_valid && in_valid;
   assign discard    = (state == ENC_IDLE) && pending &&
                       ((link_fault != FAULT_NONE) || !core_up ||
@@ -267,9 +278,8 @@ module ptl_xgmac_tx_enc
 
   always_ff @(posedge clk) begin
     if (meta_take) begin
-      meta <= in_meta_word;
-      open_linear <= in_meta_word.win_open[NS_W] ? 31'(in_meta_word.win_open[NS_W-1:0]) + NS_SEC
-                                                 : 31'(in_meta_word.win_open[NS_W-1:0]);
+      meta        <= in_meta_word;
+      open_linear <= in_open_linear;
     end
   end
 

@@ -412,6 +412,7 @@ module tb;
     longint open_ps;
     longint close_ps;
     longint ready_ps;
+    longint projected_ps;
   } frame_t;
 
   frame_t port_frames[NUM_CTX][$];
@@ -430,6 +431,19 @@ module tb;
   longint shaped_start[$];
   longint shaped_bits[$];
   int shaped_qid = -1;
+
+  // Projected starts of the dispatches, taken in stage 3 in dispatch order,
+  // since an uplink window opens with its gate and not at the projection
+  longint projected_starts[$];
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      projected_starts.delete();
+    end else if (dut.dispatch_valid_s3 && !dut.late_s3) begin
+      projected_starts.push_back((window_local_ns({dut.u_window.sec_s3, dut.u_window.ns_s3})
+                                  + longint'(dut.u_window.open_offset) - LOCAL_BASE_NS) * 1000);
+    end
+  end
 
   // Dispatch checks against the model, sampled mid-cycle since every valid
   // cycle is a transfer
@@ -471,8 +485,9 @@ module tb;
                ));
         end
       end
+      f.projected_ps = projected_starts.size() != 0 ? projected_starts.pop_front() : f.open_ps;
       if (ctx == lag_ctx && local_ps >= lag_from_ps && local_ps < lag_to_ps) begin
-        automatic longint lag = port_done_ps(ctx) - f.open_ps;
+        automatic longint lag = port_done_ps(ctx) - f.projected_ps;
         if (lag > lag_max_ps) lag_max_ps = lag;
       end
       port_frames[ctx].push_back(f);
@@ -809,8 +824,8 @@ module tb;
 
     // The uplink stalls for 3 us while class 0 has a long open interval, as
     // a fault would. Once the late start reports are back the projection
-    // must follow the port, so windows given out then open no earlier than
-    // the port can start them.
+    // must follow the port, so projected starts given out then are no
+    // earlier than the port can start them.
     fill_queues.delete();
     fill_queues.push_back(queue_of(9, 0));
     fill_len[queue_of(9, 0)] = 1518;
@@ -828,9 +843,9 @@ module tb;
       lag_to_ps = local_ps + stall_ps + 8_000_000;
       lag_max_ps = 0;
       run_ns(14_000);
-      $display("uplink 9 after a 3 us stall: %0d windows missed, windows open up to %0d ns early",
+      $display("uplink 9 after a 3 us stall: %0d windows missed, projected starts up to %0d ns early",
                port_missed[UPLINK_CTX_BASE+1] - missed_before, lag_max_ps / 1000);
-      // Without the reports the windows would open most of the stall early
+      // Without the reports the projection would be most of the stall early
       if (lag_max_ps > 300_000) fail("the projection did not follow the late starts");
       if (port_missed[UPLINK_CTX_BASE+1] != missed_before) fail("windows missed after a stall");
       lag_ctx = -1;

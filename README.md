@@ -79,22 +79,14 @@ equivalence and netlist results. The register header for software is
 
 This is not release 1.0. Every feature of the requirements is built and
 tested at the top level, and the sign-off steps of a release ran on commit
-6b31620, whose RTL is that of this tree (see Measured results for what each
-step gave and what it did not reach). That round found faults that hold the
-release back, listed in the design review (rows 60, 61 and 63) and under
-Known issues:
-
-- On the uplinks, a gated frame queued behind another starts up to one port
-  clock after the start of the frame before plus that frame's projected time,
-  and the lateness adds up along the run. Frames behind another start up to
-  35.2 ns after the end of the frame before, where the requirements allow two
-  port clocks (12.8 ns), and 0 to 3 short frames in 110 full windows are
-  dropped as `DROP_LATE` with no fault present. A hold class in such a window
-  would lose frames the same way.
-
-A host frame cut by a reset of the host domain in its first beats was counted
-nowhere (row 62). That is fixed in the host port and in a new core unit,
-`ptl_host_loss`, which have not been through sign-off.
+6b31620 (see Measured results for what each step gave and what it did not
+reach). This tree differs from that commit's RTL in the window stage of the
+scheduler and in the uplink MAC, which fix the uplink start timing (design
+review, rows 60 and 61), in the host port and the new core unit
+`ptl_host_loss`, which count a host frame cut in its first beats (row 62), and
+in the uplink MAC and host port counts of rows 64 and 65. These changes have
+not been through sign-off. The faults that still hold the release back are
+listed in the design review and under Known issues.
 
 No hang and no corruption of a frame's data is known.
 
@@ -154,7 +146,8 @@ elab was clean.
 | Saturation until every network port has carried 10,000 frames, received and sent together | passed after 35.9 ms of traffic and a drain of 697 us (window 2,398 us). Endpoint link 5 carried the fewest (10,145 frames, 1,373 received and 8,772 sent), every port sent 100.00% to 100.01% of what it was allowed, no hold-class frame was lost, and at least 115 cells and 2,444 descriptors stayed unpromised | at least 99%, no hold-class frame lost | `make test-long` on commit 6b31620 (`hub_saturation_long`, 1 h 58 min at a load average of 17 to 107) |
 | Credit promise, saturation with the pool check in every cycle: lowest unpromised cells and descriptors | 102 cells and 2,425 descriptors (seed 22), 116 and 2,455 (seed 38), 117 and 2,470 (seed 39), 118 and 2,486 (seed 40), never below zero | free cells at least the promised cells and free descriptors at least the promised descriptors in every cycle | `make test` (`hub_saturation_pool`, `_2`, `_3`, `_4`) |
 | Credit for one long packet | `hub_pool_thresh_live` on five seeds with random reservations under traffic: 670 to 792 frames each, no endpoint frame lost or held (the uplink frames lost were dropped for space and counted). 102 long packets on 34 hold classes at fan-out 8, whose equal descriptor share is 13 cells, all delivered, lowest unpromised 1,574 descriptors | a hold class with a packet of up to 1,522 bytes waiting is granted credit for it | `make test` (`hub_pool_thresh_live`, `_2` to `_5`, `hub_pool_desc_fanout`, `hub_pool_floor_inside`) |
-| Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 109 to 110 windows each, later frames 0 to 6.4 ns after the end of the frame before, counted in port clocks. A put-back copy first in its window: 1.5 to 7.2 ns over 39 windows | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`, `hub_gate_accuracy_putback`) |
+| Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 108 to 110 windows each. Later frames on link 5 start 0 ns after the end of the frame before, counted in port clocks, and later frames on uplink 8 -5.6 to 5.6 ns, which fails the test (see Known issues). A put-back copy first in its window: 1.4 to 7.7 ns over 39 windows | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`, `hub_gate_accuracy_putback`) |
+| Uplink frames queued back to back in gated windows, both uplinks, 110 windows each | later starts 5.7 ns before to 5.6 ns after the end of the frame before, no run more than 7.7 ns behind the opening plus the projected times, gaps of 9 to 15 bytes with 1,260 to 1,330 starts in lane 4 a port, no `DROP_LATE`, and at least 23.0 ns between the start plus projected time and guard band of every frame and its close | 0 to 12.8 ns, no drop | `make test` (`hub_uplink_fit`, `_2`, `_3`) |
 | Put-back windows, class 0 of link 3 against what its windows allow | 99.98% (list seed 3), 100.57% (seed 5), 99.98% (seed 7) and 99.98% (seed 37) | at least 99% | `make test` (`hub_putback_windows`, `_3`, `_5`, `_7`) |
 | Timestamps against their timestamp points | receive -2.8 to 4.5 ns, transmit -2.2 to 5.0 ns | within 6.4 ns | `make test` (`hub_txts`) |
 | Preemption hold at its time tag | the preemptable stream stops at most 221.9 ns after the tag, the express frame starts 0 to 6.2 ns after its window opens. With a nak forced shortly before the hold in each of 40 cycles, the preemptable stream stops at most 187.5 ns after the tag, and the 19 express frames whose window a replay held were counted as `DROP_LATE` | 224 ns plus one link clock, 12.8 ns | `make test` (`hub_hold_timing`, `hub_hold_replay`) |
@@ -184,7 +177,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Item | Reason |
 |---|---|
 | `hub_late_swap` | Its list opens class 7 of link 0 for 276 ns, which was too short for a 60-byte packet while the fit check asked for its projected time plus 32 ns. The check now asks for 14 ns on a link, so the packet fits a 276 ns window and is sent instead of being dropped as late, as the specification now requires, and the test reports it as leaving through that window. The test is unchanged and listed. `hub_late_swap_narrow` runs the same test with a 260 ns window, which no 60-byte link packet fits, and passes. |
-| Uplink start timing (`hub_uplink_fit`, `hub_uplink_fit_2`) | Measured by the fit tests, which fill the gated windows of both uplinks with frames queued back to back (design review, rows 60 and 61). An uplink starts each frame in lane 0 on the first clock on which its window is open, up to one clock after the start of the frame before plus that frame's projected time, and the start reports move the scheduler's projection later by that much. Over a window of short frames the run falls up to 196 ns behind its projected times, and frames behind another start up to 35.2 ns after the end of the frame before, against 12.8 ns in the requirements. Gaps between queued frames are 12 to 23 bytes, and the deficit idle count never removes an idle. At the end of a full window the scheduler then admits a frame that the wire has no room for, and the uplink drops it as `DROP_LATE` (0 to 3 frames of 103 to 159 bytes in 110 windows). `hub_uplink_fit_3` passes, with the same lateness but no drop. Endpoint links start within 0.003 to 6.44 ns of the end of the frame before and pass every fit test. Not fixed. |
+| Uplink frames behind another (`hub_gate_accuracy`) | The test measures each later frame of a window against the start of the frame before plus that frame's projected time, in whole port clocks between the edges of the start columns, and fails any start before that point. The projected time counts an average gap of 12 bytes. Now that the deficit idle count removes idles, as the interface specification asks (gaps of 9 to 15 bytes), an uplink frame behind another starts up to 2.4 ns before that point, and a start in lane 4 is counted at its column's edge, 3.2 ns before its start character. The test saw 85 later uplink starts at -0.8 to -5.6 ns. First starts (1.4 to 7.7 ns) and the endpoint link pass. Which point the two-clock requirement takes for a frame queued behind another on an uplink is not settled, so the test is unchanged. |
 | Uplink gaps in gated windows (`hub_uplink_wire_gated`, `_2`, `_3`) | Each 15 us cycle opens class 5 of both uplinks for 3 us and then class 3 for 2.5 us, and every window is filled with frames queued back to back. On all three seeds every frame behind another starts in lane 0, after a gap of 12 to 19 bytes and up to 29 bytes, where the interface specification (Uplinks, Transmit) allows 9 to 15 bytes with a sum that a deficit idle count of 3 bytes keeps near 12 a gap. In each port and class 100 to 218 gaps fall outside 9 to 15 bytes, and 29 to 39 of the 40 windows stray from 12 a gap by more than 3 bytes. 1 to 7 frames per port and class start more than 12.8 ns after the end of the frame before plus the shortest gap (up to 28.8 ns), 0 to 9 frames wait for the next window although their projected time fits with the 34 ns of the check (up to 85.6 ns to spare), and seeds 2 and 3 each drop one short frame as `DROP_LATE` that fits by 57 to 59 ns. First frames start 1.37 to 7.75 ns after the opening, and no frame starts before its opening or ends after its close. Ungated, both uplinks keep every gap within 9 to 15 bytes, start in lane 4 about half the time and run at line rate (`hub_uplink_wire_rate`, three seeds, passes). Not fixed. |
 | Uplink time copy after a reset (`hub_reset_uplink_counts_2`, `hub_reset_uplink9_counts_2`) | After a reset of an uplink's domain its copy of local time sits about 4 ns earlier against the core's, and a gated frame then starts up to 1.9 ns before its gate opens by the core's time. The tests measure against the core's time base, as `hub_gate_accuracy` does. By the port's copy the frame starts inside its window, and the specification allows that copy 0.75 port clock of error, so the tests ask for more than the specification. Their check was left as written (design review, row 63). Every copy was counted once in these runs. |
 | Poisoned uplink copy at a fault (`hub_ledger_uplink_poison_fault`, `_2`) | A poisoned copy that waits in the uplink MAC for its window when a local or remote fault arrives is counted as `DROP_PORT_DOWN` by the MAC and as `DROP_POISON` by the core, where the interface specification (Transmit, under Uplinks) counts it once. The test damages every cell while a lone class 7 copy for uplink 9 waits for its 1 us window and starts fault ordered sets 45 to 155 ns before the window opens. All six copies of each line were counted twice (12 counts for 6 copies on both seeds). Not fixed. |
@@ -192,7 +185,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Poisoned link copy with a replaced link frame (`hub_ledger_replaced_poison`, `_2`) | A preemptable copy whose first link frame is replaced after an uncorrectable replay RAM word while its packet is still being sent, and whose remaining cells the egress reader found damaged, is counted as a replaced copy (64p + 20) and as `DROP_POISON`, where the interface specification (Copy counts) counts it once. All three copies of each line were counted twice (7 counts for 4 copies on both seeds). Not fixed. |
 | Accounting random test (`hub_ledger_random`, `_2`, `_3`) | Each round resets the domains of a link, an uplink and the host port, sends faults to the uplink, damages every stored cell and may begin with a core reset, and then checks every port's counts against the model. Ports whose domains a round disturbs send nothing in it, so that every frame reaches the core whole. At 800 Mb/s per port most resets met an idle port, and the three lines counted only 1, 2 and 6 port-down drops in their 4 rounds, against 12 to 36 poisoned copies, so the test checks resets with copies in flight far less than the directed tests. The counts that a core reset leaves to the host port and the uplinks are taken before the round's traffic starts, so the random test does not check them. |
 | `hub_reset_core` | Listed because it failed in an earlier Verilator run of `make coverage`. The cause found was fixed (grants and syncs of a link that is down after a core reset), and it passes in the simulator. Its Verilator run on this tree was not reached, because the hub testbench's coverage build was still in Verilator's front end after 43 CPU minutes, and an entry leaves the list only when both simulators pass it. `hub_recovery` passed in both simulators on the same two stimulus seeds, line for line the same log, and left the list. |
-| Sign-off of this tree | The credit manager, the link, the scheduler and gate unit, egress, the port events, the host port and the hub's top level (with the new `ptl_host_loss`) changed after the last sign-off round. Line and branch coverage, `make pnr`, the equivalence proofs, `make gatesim`, `make model`, `make test-long` and the coverage of the cover bins were not run on this tree, so every figure of these in the table above is of the earlier commit it names. `make synth` ran on nearly this tree's RTL (see the table). Its report by ideal clocks before any repair gives -10,437 ps at the write data of a free list RAM macro, which the layout estimate does not show, and that path was not analysed. `make formal` and `make mutants` run in CI. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split. |
+| Sign-off of this tree | The credit manager, the link, the scheduler and gate unit, egress, the port events, the host port, the uplink MAC and the hub's top level (with the new `ptl_host_loss`) changed after the last sign-off round. Line and branch coverage, `make pnr`, the equivalence proofs, `make gatesim`, `make model`, `make test-long` and the coverage of the cover bins were not run on this tree, so every figure of these in the table above is of the earlier commit it names. `make synth` ran on nearly this tree's RTL (see the table). Its report by ideal clocks before any repair gives -10,437 ps at the write data of a free list RAM macro, which the layout estimate does not show, and that path was not analysed. `make formal` and `make mutants` run in CI. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split. |
 | Coverage not measured on this tree | `make coverage` stays outside CI, because the rest of CI took 22 minutes on an idle 8-core machine and coverage adds an estimated 25 to 30 minutes there and about 80 on a 2-core machine, against the 120 minutes of a CI run. Its run on commit bd98269 took 107 minutes on 8 cores at a load average of 73 and gave no usable result: the hub testbench did not build in Verilator (a method call on an array slice in the pool tests, fixed since), so no top-level test ran, none of the 95 cover bins has data, and the 97.9% of lines and 96.3% of branches it printed leave out every file that only the hub instantiates. `gate_x`, `sched` and the three ring tests hit its 1,800 s wall-clock limit under that load. The last complete run, on a tree from before this release's changes, gave 98.6% of the lines and 97.1% of the branches and hit 57 of the 95 bins. No coverage figure stands for this tree. On this tree every unit testbench, the ring, loop and model-check testbenches built in Verilator (the longest, the link's, in 1,694 s at a load average of 50 to 90), but the hub testbench, which alone binds the cover module, was still in Verilator's front end after 43 CPU minutes and was stopped, so a coverage run must allow for that or find the slow pass first. |
 | Cover points | The uplink FIFO overflow bins (`uplink_fifo_overflow`, `drops.fifo_overflow`, `error_kinds.fifo_overflow`) and `ERR_LEAK` (`error_kinds.leak`) cannot be reached from the ports, and the cover module gives the reason next to each. A FRER reset by a frame and one by the sweep can both happen, but no test can aim at either. Every other bin can be reached from the ports, and tests were written for most of the bins that the last complete run missed, but no coverage run has counted them. |
 | Testbench seed | The seed of a test list line seeds the simulator, and the top-level testbenches draw their own seed from the simulator's random numbers unless `+seed=` is given, so Verilator runs other stimulus than the simulator for the same line. Each log starts with the testbench seed, and `+seed=N` repeats that stimulus in the other simulator. |
@@ -203,7 +196,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Replay during a hold | A replayed preemptable link frame with payload starts only if it ends before the next hold's tag, and otherwise waits for the release (`link_hold_replay`, `link_replay_hold`, `hub_hold_replay`). Express link frames behind it wait too, as the specification says, so a nak or replay timeout shortly before a hold can make an express copy miss its window, and it is then dropped as `DROP_LATE` (19 of 40 cycles of `hub_hold_replay` on its list seed). A hold that reaches the link less than two link clocks before the decision to send a replayed link frame's start word is not seen by that frame's check. |
 | Port counts | A link copy with a link frame replaced after an uncorrectable replay RAM word is counted as a replaced copy (64p + 20), because the endpoint may hold the original frame and the link cannot tell whether the copy arrived. A host or uplink copy whose last beat was presented while the core was down is counted as sent only after `init_done`. A transmit timestamp request on a host beat held across a core reset was not tested. |
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
-| Gate window margin | The fit check asks for the projected time plus 14 ns on a link and 22 ns on an uplink. On the links the fit tests (`hub_link_fit`, three lines) left at least 13.3 ns between the start plus projected time plus guard band of the last frame admitted and the close, and the last byte ended at least 41.7 ns before the close with no guard band. The uplink figure adds three bytes of deficit idle and half a column to the link's by reasoning, and the uplink fit tests show that it does not hold while the uplinks pass their lateness along (see Uplink start timing). The latest start of a window has no margin for the port's copy of local time, which is within 0.75 port clock of the core's, so a frame can end that much after its gate closes as the core counts time, as it can start that much before the gate opens. |
+| Gate window margin | The fit check asks for the projected time plus 14 ns on a link and 22 ns on an uplink. On the links the fit tests (`hub_link_fit`, three lines) left at least 13.3 ns between the start plus projected time plus guard band of the last frame admitted and the close, and the last byte ended at least 41.7 ns before the close with no guard band. On the uplinks the fit tests (`hub_uplink_fit`, three lines) left at least 23.0 ns by the same measure, and the last byte ended at least 30.2 ns before the close with no guard band. The uplink figure adds three bytes of deficit idle and half a column to the link's by reasoning. An uplink reports a start with the local time of the clock that decided it, one clock before the start column leaves, and the scheduler passes on only lateness over 16 ns. A run of uplink frames held back by a late fetch can therefore stay about 19 ns behind its projections uncorrected, which the 22 ns cover with little to spare (by reasoning, not tested). The latest start of a window has no margin for the port's copy of local time, which is within 0.75 port clock of the core's, so a frame can end that much after its gate closes as the core counts time, as it can start that much before the gate opens. |
 | State in flops | The FRER flight queue is behind the RAM wrapper as two circular queues, but at eight entries both stay under 4,096 bits and are built in flops, which costs 1,835 more registers than before. |
 | Ingress random start | `ingress_x` failed once while its cases were being reordered. Each case passes alone and the committed order passes. The cause was not found. |
 | Ring test scope | The tool controller model never answers a cut with a remote fault, the ring testbench sends nothing into the host ports, and the CI lines damage about one frame per channel direction before the errors stop. |
