@@ -5,9 +5,9 @@
 # top module unless PTL_TOP_ptl_<block> names another, for a second form of
 # the same module.
 
-PNR_BLOCKS ?= fdb stats bufmgr eqm psfp frer frer_count timebase parser irq host xgmac \
-              regs port_events admit thresholds link port_xing port_xing_uplink count_sampler \
-              egress credit ingress sched
+PNR_BLOCKS ?= fdb stats bufmgr eqm psfp frer frer_count timebase parser irq host host_loss \
+              xgmac regs port_events admit thresholds link port_xing port_xing_uplink \
+              count_sampler egress credit ingress sched
 
 PTL_SIZE_ptl_bufmgr = NUM_CELLS=1024 NUM_DESC=1024
 PTL_SIZE_ptl_eqm    = DESC_DEPTH=1024
