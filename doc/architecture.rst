@@ -683,11 +683,16 @@ meets an abort marks its packet broken until the next first link frame, and
 the packet's last frame then counts nothing. An abort inside a packet only
 comes from a stored frame replaced after an uncorrectable replay RAM word,
 and whether the endpoint still got that copy whole is unknown to the link.
-The core counts no link copy itself. Every count of the link goes through ``ptl_link_stats``,
-which keeps one lane per counter and adds to a lane while its event waits, so
-two counts that land in the same or in consecutive clocks both arrive. For
-example, a nak outside the window is a nak received and a protocol error in
-the same clock, and both lanes count it.
+A copy whose packet the transmitter ends for such a frame counts as replaced
+when its context has drained its last word. The core counts no link copy
+itself except a poisoned one, and a context that drains a last word with the
+poison flag counts nothing for that copy, whether it was lost with the link
+or replaced. A poisoned preemptable copy lost with the link therefore reports
+its end with ``code`` 0, so that the core counts its poison. Every count of
+the link goes through ``ptl_link_stats``, which keeps one lane per counter and
+adds to a lane while its event waits, so two counts that land in the same or
+in consecutive clocks both arrive. For example, a nak outside the window is a
+nak received and a protocol error in the same clock, and both lanes count it.
 
 The uplinks and the host port count their copies in the same way, with
 ``ptl_link_stats`` lanes for frames, bytes and drops. An uplink pads short

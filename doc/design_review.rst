@@ -741,15 +741,23 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        both counts lower the number of handed copies that the core keeps for
        the link.
      - Medium
-     - None yet. The link reports no end of an express copy, so the core
-       cannot leave the poison to the link as it does for a preemptable
-       copy, and the link sees the poison only on the copy's last word.
-     - ``hub_poison_link_down`` (fails)
+     - The core alone counts a poisoned link copy. Each transmit context of
+       the link keeps the poison flag of the copy's last word and counts
+       nothing for a poisoned copy. A copy abandoned in mid-packet is counted
+       when its last word has been drained, where the flag is known, and a
+       poisoned preemptable copy lost with the link reports its end with
+       ``code`` 0, so the core counts its poison as for one sent.
+     - ``hub_poison_link_down`` (one count, poisoned), ``hub_ledger_express_poison_loss``
+       (two lines of eight rounds, a PCS loss or a domain reset at a random
+       time after the damage, every copy counted once)
    * - 67
      - A poisoned link copy whose first link frame is found uncorrectable in
        the replay RAM while its packet is still being sent is counted by the
        link as a replaced copy and by the core as ``DROP_POISON``.
      - Low
-     - None yet. The link would have to report such a copy so that the core
-       does not count its poison.
-     - ``hub_poison_replaced`` (fails)
+     - The link counts a copy whose packet it ends for a replaced link frame
+       when its context has drained the copy's last word, and counts nothing
+       if that word carries the poison flag (see row 66).
+     - ``hub_poison_replaced`` (one count, poisoned), ``hub_ledger_replaced_poison``
+       (two lines of three rounds), ``link_replace`` (six replaced copies,
+       each counted once)

@@ -463,7 +463,7 @@ The link reports the end of every copy of its preemptable context to the core as
      - 0
      - wire words of the attempt
 
-The ``code`` of ``EVT_DONE`` is 1 for a copy lost with the link, which is a copy in progress when the link went down, one whose metadata word was taken while it was down, or one dispatched before a re-sync without state and taken after it, and 0 for every other copy. The core releases the copy on either code, and the count of the copy is left to the link (see Copy counts).
+The ``code`` of ``EVT_DONE`` is 1 for a copy lost with the link, which is a copy in progress when the link went down, one whose metadata word was taken while it was down, or one dispatched before a re-sync without state and taken after it, and 0 for every other copy. A poisoned copy lost with the link also reports 0, because the core counts it as poisoned (see Copy counts). The core releases the copy on either code, and the count of the copy is left to the link (see Copy counts).
 
 The ``value`` of ``EVT_PUTBACK`` counts the words that the copy's own link frames took on the wire in the attempt that ended with the put-back. Each link frame counts from its start word to the word of its terminator, 1 + ceil((P + 9) / 2) words for P payload bytes, and the abort link frame counts too, with P = 0 if it is the empty one. Control blocks and replays are not counted. A copy that never started, and a copy discarded after a put-back, report 0. For example, a copy sent as link frames of 256 and 256 bytes and then aborted in its third link frame after 192 bytes reports 134 + 134 + 102 = 370 words.
 
@@ -486,24 +486,24 @@ The link, and not the core, counts the copies of both its contexts, because only
      - Counted as
    * - Its last link frame (``K_END_LAST``) is acknowledged, or freed by a kept-state resume
      - Sent (64p + 2 and + 3, with the bytes of all its link frames)
-   * - In progress when the link went down, metadata word taken while it was down, or dispatched before a re-sync without state and taken after it (express or preemptable)
+   * - In progress when the link went down, metadata word taken while it was down, or dispatched before a re-sync without state and taken after it (express or preemptable), and not poisoned
      - ``DROP_PORT_DOWN``
    * - Last link frame sent but still unacknowledged at a re-sync without state
      - ``DROP_PORT_DOWN``
    * - Express copy that misses its start window
      - ``DROP_LATE``
-   * - Ended by ``K_ABORT`` after an uncorrectable cell error
+   * - Poisoned, that is, its last word carries the poison flag, whether it was sent, lost with the link or had a link frame replaced
      - ``DROP_POISON`` (counted by the core)
    * - Put back, or discarded after a put-back
      - Nothing. It is counted when it is sent again, or by the core as ``DROP_PORT_DOWN`` when its queue is flushed.
    * - A link frame of it replaced by an abort after an uncorrectable replay RAM word
-     - Replaced copy (64p + 20), neither sent nor a drop, once its last link frame is acknowledged, or at once if its packet was still being sent
+     - Replaced copy (64p + 20), neither sent nor a drop, once its last link frame is acknowledged, or once its last word is drained if its packet was still being sent
 
-A poisoned preemptable copy is counted as ``DROP_POISON`` only when the link ends it with ``K_ABORT``, and then by the core alone, which takes the count from the copy's ``EVT_DONE`` with ``code`` 0. A poisoned copy that the link puts back, or discards after a put-back, is not counted then, because it returns to its queue and is read again, so it is counted once when it ends after a later dispatch. A poisoned preemptable copy lost with the link is counted by the link as ``DROP_PORT_DOWN`` as in the table, and not as poisoned. An express copy is never put back, and the core counts its poison when the egress reader finds the uncorrectable cell. For example, a poisoned preemptable copy that is aborted at its gate close, put back and sent again in a later window adds 1 to ``DROP_POISON`` when the link reports its second attempt done, and nothing at its put-back.
+A poisoned copy is counted by the core alone, and the link counts nothing for a copy whose last word carries the poison flag. The core counts the poison of an express copy when the egress reader finds the uncorrectable cell, and that of a preemptable copy when the scheduler takes the copy's ``EVT_DONE`` with ``code`` 0. The link sees the poison only on the last word, so it makes its count of a copy abandoned in mid-packet, by the loss of the link or for a replaced link frame, when it has drained that word from the crossing. A poisoned copy that the link puts back, or discards after a put-back, is not counted then, because it returns to its queue and is read again, so it is counted once when it ends after a later dispatch. For example, a poisoned preemptable copy that is aborted at its gate close, put back and sent again in a later window adds 1 to ``DROP_POISON`` when the link reports its second attempt done, and nothing at its put-back. A poisoned express copy whose link goes down while it is on the wire adds 1 to ``DROP_POISON`` when the reader reads its last cell, and the link counts nothing for it when it drains the copy's last word.
 
 A copy cut by the loss of the link is lost even if the link resumes with kept state, because the cut ends its packet at the peer. Its link frames that were sent before the loss are replayed and acknowledged as usual, and they count toward nothing. A copy whose last link frame was cut in its CRC or terminator has sent all its payload and is recorded whole (see Init and re-sync), so it is counted as sent once that frame is acknowledged, or as ``DROP_PORT_DOWN`` at a re-sync without state. For example, a 600-byte copy goes as link frames of 256, 256 and 88 bytes. If the link goes down while the second frame is on the wire, the copy is one port-down drop, whatever the re-sync decides. If it goes down after the third frame's terminator and before its ack, the copy is counted as sent after a kept-state resume and as one port-down drop after a re-sync without state.
 
-A copy with a replaced link frame has a counter of its own, because the link cannot know its fate. If the endpoint had accepted the original frame before the replay, it discards the substitute as a duplicate and can still receive the copy whole. If it had not, the abort drops the packet there. So the copy is counted neither as sent nor as a drop, but once as a replaced copy. The link counts it when the last link frame of the copy is acknowledged, whether that is the replaced frame or a later one, and a second replaced frame of the same copy adds nothing. When the replaced frame belongs to the packet still being sent, the link ends the packet (see Replay) and counts the copy at once, since it will have no last link frame. A re-sync without state while the last link frame of the copy is still unacknowledged counts it as ``DROP_PORT_DOWN`` as in the table, and not as replaced. ``ERR_REPLAY_ECC`` reports every replaced link frame as well. For example, a 600-byte copy goes as link frames of 256, 256 and 88 bytes, and the endpoint naks the first one while the second is on the wire. The replay then finds the stored payload of the first frame uncorrectable, so the copy is counted as replaced at once and ended by an empty abort link frame after the replay. Had the nak come after the third frame went out, the copy would be counted as replaced when the third frame is acknowledged.
+A copy with a replaced link frame has a counter of its own, because the link cannot know its fate. If the endpoint had accepted the original frame before the replay, it discards the substitute as a duplicate and can still receive the copy whole. If it had not, the abort drops the packet there. So the copy is counted neither as sent nor as a drop, but once as a replaced copy. The link counts it when the last link frame of the copy is acknowledged, whether that is the replaced frame or a later one, and a second replaced frame of the same copy adds nothing. When the replaced frame belongs to the packet still being sent, the link ends the packet (see Replay) and counts the copy when it has drained the copy's last word, since it will have no last link frame. If that word carries the poison flag, the copy is counted only as ``DROP_POISON``, by the core. A re-sync without state while the last link frame of the copy is still unacknowledged counts it as ``DROP_PORT_DOWN`` as in the table, and not as replaced. ``ERR_REPLAY_ECC`` reports every replaced link frame as well. For example, a 600-byte copy goes as link frames of 256, 256 and 88 bytes, and the endpoint naks the first one while the second is on the wire. The replay then finds the stored payload of the first frame uncorrectable, so the copy is ended by an empty abort link frame after the replay and counted as replaced once its last word is drained. Had the nak come after the third frame went out, the copy would be counted as replaced when the third frame is acknowledged.
 
 A sent copy is counted when its last ack arrives, which is a few microseconds after its last byte left. The counts reach the core as ``EVT_STAT`` events, one per kind of count. Counts of one kind that arrive while the previous event of that kind still waits for the crossing are added to it, so no count is lost however close together they come.
 
@@ -1114,7 +1114,7 @@ Put-back
 
 Every copy dispatched to a link's preemptable context ends with exactly one report from the link, ``EVT_DONE`` when it was sent or lost with the link (``code`` 1) or ``EVT_PUTBACK`` when it was put back, in dispatch order. A put-back report has ``express`` 0, the copy's class in ``tclass``, ``code`` 0 and the wire words of the aborted attempt in ``value``. A copy that started before it was put back has already reported ``EVT_STARTED``, and a copy put back before it started reports neither ``EVT_STARTED`` nor ``EVT_MISS``.
 
-The scheduler keeps each copy of these contexts, with its queue and buffer reference, until its report arrives. A copy reported done is released then, so its cells stay in use while the link may still need them. The core counts no copy of an endpoint link as sent, neither at its dispatch nor at its report. The link counts every copy of both contexts itself, as sent or as a drop (see Copy counts under the endpoint link protocol), so a copy put back and sent again counts once. A copy with a link frame replaced after an uncorrectable replay RAM word is counted by the link as a replaced copy instead. When a link puts a copy back, it also discards every later copy already dispatched to that context and reports each as put back. The scheduler stops dispatching to the context at the first ``EVT_PUTBACK`` and waits until every copy it dispatched there has been reported and read out by the egress reader. It then puts the reported copies back at the heads of their queues, in their original order and ahead of everything queued there, and resumes. The first copy dispatched to the context after that carries the resume flag (bit ``META_RESUME_BIT`` of ``seq_or_tag`` in the metadata word), and the link discards the words of that context until it sees the flag. For example, copies A (class 3), B (class 5) and C (class 3) are dispatched in that order and the link puts A back while sending it. Queue 3 then starts with A and C and queue 5 with B, and whichever is dispatched first carries the resume flag. The context's projection starts again from the present time, and the express context and the other ports are not held meanwhile.
+The scheduler keeps each copy of these contexts, with its queue and buffer reference, until its report arrives. A copy reported done is released then, so its cells stay in use while the link may still need them. The core counts no copy of an endpoint link as sent, neither at its dispatch nor at its report. The link counts every copy of both contexts itself, as sent or as a drop (see Copy counts under the endpoint link protocol), so a copy put back and sent again counts once. A copy with a link frame replaced after an uncorrectable replay RAM word is counted by the link as a replaced copy instead, and a poisoned copy only by the core. When a link puts a copy back, it also discards every later copy already dispatched to that context and reports each as put back. The scheduler stops dispatching to the context at the first ``EVT_PUTBACK`` and waits until every copy it dispatched there has been reported and read out by the egress reader. It then puts the reported copies back at the heads of their queues, in their original order and ahead of everything queued there, and resumes. The first copy dispatched to the context after that carries the resume flag (bit ``META_RESUME_BIT`` of ``seq_or_tag`` in the metadata word), and the link discards the words of that context until it sees the flag. For example, copies A (class 3), B (class 5) and C (class 3) are dispatched in that order and the link puts A back while sending it. Queue 3 then starts with A and C and queue 5 with B, and whichever is dispatched first carries the resume flag. The context's projection starts again from the present time, and the express context and the other ports are not held meanwhile.
 
 The credit of a copy is consumed when it is dispatched. The link gives back the credit of the cells it did not send, and the copy consumes its credit again when it is dispatched again.
 

@@ -502,7 +502,7 @@ module ptl_link
   logic                         end_hold;
   logic                         cut_event;
   logic                         resend_event;
-  logic                         abandon_replaced_valid;
+  logic   [1:0]                 abandon_replaced_valid;
 
   ptl_link_tx #(
       .ROOM_W(HOLD_ROOM_W)
@@ -722,7 +722,8 @@ module ptl_link
     lane_add[LANE_TX_FRAMES]    = LANE_COUNT_W'(sent_valid);
     lane_add[LANE_TX_BYTES]     = sent_valid ? LANE_COUNT_W'(sent_bytes) : '0;
     lane_add[LANE_REPLACED]     = LANE_COUNT_W'(walk_replaced_valid) +
-                                  LANE_COUNT_W'(abandon_replaced_valid);
+                                  LANE_COUNT_W'(abandon_replaced_valid[0]) +
+                                  LANE_COUNT_W'(abandon_replaced_valid[1]);
   end
 
   ptl_link_stats #(

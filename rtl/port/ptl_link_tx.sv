@@ -92,7 +92,7 @@ module ptl_link_tx
     output class_t                       end_class,
     output logic                         cut_event,
     output logic                         resend_event,
-    output logic                         replaced_valid
+    output logic   [1:0]                 replaced_valid
 );
 
   // Packet contexts, index 0 express and 1 preemptable
@@ -118,6 +118,7 @@ module ptl_link_tx
   logic   [8:0]                  pay_count_n;
   logic   [1:0]                  abandon_kill;
   logic   [1:0]                  abandon_now;
+  logic   [1:0]                  ctx_spoil;
   logic   [1:0]                  late_abort;
   logic   [1:0]                  on_wire;
   logic   [1:0][            8:0] wire_bytes;
@@ -155,6 +156,7 @@ module ptl_link_tx
         .packet_end      (packet_end),
         .abandon         (ctx_abandon[c]),
         .abandon_kill    (abandon_kill[c]),
+        .spoil           (ctx_spoil[c]),
         .late_abort      (late_abort[c]),
         .kill_sent       (ctx_kill_sent[c]),
         .on_wire         (on_wire[c]),
@@ -179,7 +181,8 @@ module ptl_link_tx
         .end_putback     (ctx_end_putback[c]),
         .end_lost        (ctx_end_lost[c]),
         .end_words       (ctx_end_words[c]),
-        .lost_valid      (lost_valid[c])
+        .lost_valid      (lost_valid[c]),
+        .replaced_valid  (replaced_valid[c])
     );
     assign giveback_class[c] = ctx_class[c];
   end
@@ -361,7 +364,8 @@ module ptl_link_tx
   end
 
   // A packet whose stored frame turned bad is abandoned and closed by an empty
-  // abort frame. It is counted here, because it never reaches a last link frame.
+  // abort frame. Its context counts it, because it never reaches a last link
+  // frame.
   logic [3:0] replay_packet_q;
   logic       spoil_hits;
 
@@ -376,12 +380,13 @@ module ptl_link_tx
 
   always_comb begin
     ctx_abandon = abandon_now;
+    ctx_spoil   = '0;
     if (spoil_end && spoil_hits) begin
       ctx_abandon[!frame_hdr.express] = 1'b1;
+      ctx_spoil[!frame_hdr.express]   = 1'b1;
     end
   end
 
-  assign replaced_valid     = spoil_end && spoil_hits;
   assign replay_spoiled     = spoil_end;
   assign spoiled_seq        = frame_hdr.seq;
   assign resend_event       = replay_take;

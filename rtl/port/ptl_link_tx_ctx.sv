@@ -22,7 +22,7 @@ module ptl_link_tx_ctx
     input ctime_t port_local_ctime,
 
     input  logic   eg_valid,
-    // The poison flag and kind of a word are read by the transmitter
+    // The express flag of a word is not used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  xword_t eg_word,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -36,6 +36,7 @@ module ptl_link_tx_ctx
     input  logic                     packet_end,
     input  logic                     abandon,
     input  logic                     abandon_kill,
+    input  logic                     spoil,
     input  logic                     late_abort,
     input  logic                     kill_sent,
     input  logic                     on_wire,
@@ -62,7 +63,8 @@ module ptl_link_tx_ctx
     output logic                  end_putback,
     output logic                  end_lost,
     output logic [          15:0] end_words,
-    output logic                  lost_valid
+    output logic                  lost_valid,
+    output logic                  replaced_valid
 );
 
   localparam int unsigned NS_PER_2SEC = 2 * NS_PER_SEC;
@@ -109,6 +111,10 @@ module ptl_link_tx_ctx
   logic                      putting_back;
   logic                      putback_copy;
   logic                      lost_copy;
+  logic                      replaced_copy;
+  logic                      poison_word;
+  logic                      poisoned;
+  logic                      poison_end;
   logic                      mute;
   logic                      resume_flag;
   logic                      skip_copy;
@@ -397,14 +403,46 @@ module ptl_link_tx_ctx
     end
   end
 
-  // One end report for every copy taken
-  assign normal_end  = active && frame_end && packet_end && !abandon && !late_abandon;
-  assign end_valid   = PUT_BACK && !mute && (normal_end || discard_end);
+  // Copies abandoned for a spoiled replay word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replaced_copy <= 1'b0;
+    end else if (pop_meta) begin
+      replaced_copy <= 1'b0;
+    end else if (active && abandon && spoil) begin
+      replaced_copy <= 1'b1;
+    end
+  end
+
+  // Poison flag of the copy's last word
+  assign poison_word = (pop_data || pop_discard) && eg_word.eof && (eg_word.err != WERR_NONE);
+  assign poison_end  = poisoned || poison_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poisoned <= 1'b0;
+    end else if (pop_meta) begin
+      poisoned <= 1'b0;
+    end else if (poison_word) begin
+      poisoned <= 1'b1;
+    end
+  end
+
+  // One end report for every copy taken. The core counts a poisoned copy
+  // itself, so we count it neither as lost nor as replaced, and a poisoned
+  // copy lost with the link is reported as sent.
+  assign normal_end = active && frame_end && packet_end && !abandon && !late_abandon;
+  assign end_valid = PUT_BACK && !mute && (normal_end || discard_end);
   assign end_putback = discard_end && putback_copy;
-  assign end_lost    = end_valid && !end_putback && lost_copy;
+  assign end_lost = end_valid && !end_putback && lost_copy && !poison_end;
 
   // Copies lost with the link are counted by both contexts
-  assign lost_valid  = !mute && (normal_end || (discard_end && !putback_copy)) && lost_copy;
+  assign lost_valid = !mute && (normal_end || (discard_end && !putback_copy)) && lost_copy &&
+                      !poison_end;
+
+  // A copy whose packet was abandoned for a spoiled word is counted once its
+  // last word is drained, when we know whether the core counts it as poisoned
+  assign replaced_valid = discard_end && replaced_copy && !poison_end;
 
   // Wire words of the present attempt. The empty abort link frame of a
   // packet abandoned between link frames is counted when it is decided,

@@ -199,9 +199,9 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Pool margins | The cell margin covers packets of at least 60 bytes. A flood of runt packets on one link, each reported as a whole cell, can make the credited frames of that link wait for cells, but it never breaks the promise. An uncorrectable free list entry lowers the free cells, and so the unpromised cells, by one without a take. The ring testbench (`hub_recovery*`) binds no checkers, so its runs do not check the promise. |
 | Credit floor and `ERR_CONFIG` | The floor of 24 cells covers packets of up to 1,522 bytes, so a `max_frame` above 1,536 bytes and an endpoint receive space below 24 cells for a hold class fall outside the guarantee, which the hub cannot see. Credit is granted ahead of demand and cannot be taken back, so after a write that raises a floor or adds hold classes while other classes hold credit above their floors, the guarantee returns only once that credit is used or the link re-syncs (the specification gives a safe order of writes). Writing `hold_classes` one link at a time at a high fan-out can raise `ERR_CONFIG` with no traffic, because the classes set first take large descriptor shares and keep them, so the floor tests reset every link domain after their settings. A class below its floor can be granted the cells that sit between the link's report and their commit, which can raise `ERR_CONFIG` without a register write (design review, row 59), and only the unit checker watches for it. With all 64 endpoint classes made hold classes at the reset reservation of 128 cells, `ERR_CONFIG` is raised, since at most 63 fit. Outside the guaranteed settings a waiting packet can still wait while other classes hold idle credit, as the specification allows. |
 | Late drops and swaps | A copy that fits no window of its class is dropped as `DROP_LATE` only while no swap is armed, so a swap armed far ahead keeps such a copy, and the copies behind it in its queue, waiting until two cycles of the new list have been read after the swap. A class that never opens, or whose longest interval cannot hold the guard band alone, keeps its copies queued, uncounted, until the list or the guard band changes. Both are specified behaviour (see the interface specification, Frames that fit no interval). |
-| Copy counts at resets and faults (`hub_poison_link_down`, `hub_poison_replaced`, `hub_ledger_express_poison_loss`, `hub_ledger_replaced_poison`) | Every copy handed to a port that a reset of the port's domain loses is counted as `DROP_PORT_DOWN` by the core (`link_loss`, `egress`, `hub_reset_link_counts`), but counts that were still in the port's event crossing at the reset are lost with it, so their copies count as port-down drops even if the peer acknowledged them. A poisoned uplink copy discarded for its window or a fault is counted only as `DROP_POISON` (design review, row 64), and the host port and the uplinks mark their counts of copies handed before a core reset, so that those counts no longer stand for copies handed after it (row 65, `hub_reset_core_host_held_counts`). Two cases found by reasoning are still counted twice, and each now has a test that fails: an express link copy that is poisoned and then lost with the link (`DROP_PORT_DOWN` by the link and `DROP_POISON` by the core, `hub_poison_link_down` and both lines of `hub_ledger_express_poison_loss`), and a poisoned link copy whose link frame is replaced while its packet is still being sent (`DROP_POISON` and a replaced copy, `hub_poison_replaced` and both lines of `hub_ledger_replaced_poison`). Both need the link to tell the core the fate of a poisoned copy, and neither is fixed (rows 66 and 67). The endpoint links do not mark their counts of copies lost at a core reset. Such a count would stand for a new copy only if that copy were handed before the count reached the core, which the link's re-sync makes unlikely, and this was not tested. Nor are the counts that any port made in the last clocks before a core reset and sends after it. An uplink copy ended by an underrun, which is never expected, is counted only at the next reset of that uplink. `hub_ledger_core_reset_held` (two lines of three rounds) cuts a copy on uplink 9 and one on `m_axis`, hands new copies right after the core reset and then resets both domains, and counted every copy once. `hub_reset_uplink_counts` (five lines over both uplinks) and `hub_reset_host_counts` (two lines) reset an uplink's or the host's domain with copies in flight and check every port's counts against the model. |
+| Copy counts at resets and faults | Every copy handed to a port that a reset of the port's domain loses is counted as `DROP_PORT_DOWN` by the core (`link_loss`, `egress`, `hub_reset_link_counts`), but counts that were still in the port's event crossing at the reset are lost with it, so their copies count as port-down drops even if the peer acknowledged them. A poisoned uplink copy discarded for its window or a fault is counted only as `DROP_POISON` (design review, row 64), and the host port and the uplinks mark their counts of copies handed before a core reset, so that those counts no longer stand for copies handed after it (row 65, `hub_reset_core_host_held_counts`). A poisoned link copy is counted only by the core, also when it is lost with the link or has a link frame replaced while its packet is still being sent (rows 66 and 67, `hub_poison_link_down`, `hub_poison_replaced` and both lines each of `hub_ledger_express_poison_loss` and `hub_ledger_replaced_poison`). A poisoned link copy lost in a reset of the link's domain is still counted once, but under a reason that depends on its context: a preemptable one whose end report the scheduler had not taken counts as `DROP_PORT_DOWN`, and an express one as `DROP_POISON` only if the reader had read its last cell before the reset. The endpoint links do not mark their counts of copies lost at a core reset. Such a count would stand for a new copy only if that copy were handed before the count reached the core, which the link's re-sync makes unlikely, and this was not tested. Nor are the counts that any port made in the last clocks before a core reset and sends after it. An uplink copy ended by an underrun, which is never expected, is counted only at the next reset of that uplink. `hub_ledger_core_reset_held` (two lines of three rounds) cuts a copy on uplink 9 and one on `m_axis`, hands new copies right after the core reset and then resets both domains, and counted every copy once. `hub_reset_uplink_counts` (five lines over both uplinks) and `hub_reset_host_counts` (two lines) reset an uplink's or the host's domain with copies in flight and check every port's counts against the model. |
 | Replay during a hold | A replayed preemptable link frame with payload starts only if it ends before the next hold's tag, and otherwise waits for the release (`link_hold_replay`, `link_replay_hold`, `hub_hold_replay`). Express link frames behind it wait too, as the specification says, so a nak or replay timeout shortly before a hold can make an express copy miss its window, and it is then dropped as `DROP_LATE` (19 of 40 cycles of `hub_hold_replay` on its list seed). A hold that reaches the link less than two link clocks before the decision to send a replayed link frame's start word is not seen by that frame's check. |
-| Port counts | A link copy with a link frame replaced after an uncorrectable replay RAM word is counted as a replaced copy (64p + 20), because the endpoint may hold the original frame and the link cannot tell whether the copy arrived. A host or uplink copy whose last beat was presented while the core was down is counted as sent only after `init_done`. A transmit timestamp request on a host beat held across a core reset was not tested. |
+| Port counts | A link copy with a link frame replaced after an uncorrectable replay RAM word is counted as a replaced copy (64p + 20), because the endpoint may hold the original frame and the link cannot tell whether the copy arrived. A poisoned one is counted only as `DROP_POISON`. A host or uplink copy whose last beat was presented while the core was down is counted as sent only after `init_done`. A transmit timestamp request on a host beat held across a core reset was not tested. |
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
 | Gate window margin | The fit check asks for the projected time plus 14 ns on a link and 22 ns on an uplink. On the links the fit tests (`hub_link_fit`, three lines) left at least 13.3 ns between the start plus projected time plus guard band of the last frame admitted and the close, and the last byte ended at least 41.7 ns before the close with no guard band. The uplink figure adds three bytes of deficit idle and half a column to the link's by reasoning, and the uplink fit tests show that it does not hold while the uplinks pass their lateness along (see Uplink start timing). The latest start of a window has no margin for the port's copy of local time, which is within 0.75 port clock of the core's, so a frame can end that much after its gate closes as the core counts time, as it can start that much before the gate opens. |
 | State in flops | The FRER flight queue is behind the RAM wrapper as two circular queues, but at eight entries both stay under 4,096 bits and are built in flops, which costs 1,835 more registers than before. |
