@@ -180,9 +180,6 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Uplink frames behind another (`hub_gate_accuracy`) | The test measures each later frame of a window against the start of the frame before plus that frame's projected time, in whole port clocks between the edges of the start columns, and fails any start before that point. The projected time counts an average gap of 12 bytes. Now that the deficit idle count removes idles, as the interface specification asks (gaps of 9 to 15 bytes), an uplink frame behind another starts up to 2.4 ns before that point, and a start in lane 4 is counted at its column's edge, 3.2 ns before its start character. The test saw 85 later uplink starts at -0.8 to -5.6 ns. First starts (1.4 to 7.7 ns) and the endpoint link pass. Which point the two-clock requirement takes for a frame queued behind another on an uplink is not settled, so the test is unchanged. |
 | Uplink gaps in gated windows (`hub_uplink_wire_gated`, `_2`, `_3`) | Each 15 us cycle opens class 5 of both uplinks for 3 us and then class 3 for 2.5 us, and every window is filled with frames queued back to back. On all three seeds every frame behind another starts in lane 0, after a gap of 12 to 19 bytes and up to 29 bytes, where the interface specification (Uplinks, Transmit) allows 9 to 15 bytes with a sum that a deficit idle count of 3 bytes keeps near 12 a gap. In each port and class 100 to 218 gaps fall outside 9 to 15 bytes, and 29 to 39 of the 40 windows stray from 12 a gap by more than 3 bytes. 1 to 7 frames per port and class start more than 12.8 ns after the end of the frame before plus the shortest gap (up to 28.8 ns), 0 to 9 frames wait for the next window although their projected time fits with the 34 ns of the check (up to 85.6 ns to spare), and seeds 2 and 3 each drop one short frame as `DROP_LATE` that fits by 57 to 59 ns. First frames start 1.37 to 7.75 ns after the opening, and no frame starts before its opening or ends after its close. Ungated, both uplinks keep every gap within 9 to 15 bytes, start in lane 4 about half the time and run at line rate (`hub_uplink_wire_rate`, three seeds, passes). Not fixed. |
 | Uplink time copy after a reset (`hub_reset_uplink_counts_2`, `hub_reset_uplink9_counts_2`) | After a reset of an uplink's domain its copy of local time sits about 4 ns earlier against the core's, and a gated frame then starts up to 1.9 ns before its gate opens by the core's time. The tests measure against the core's time base, as `hub_gate_accuracy` does. By the port's copy the frame starts inside its window, and the specification allows that copy 0.75 port clock of error, so the tests ask for more than the specification. Their check was left as written (design review, row 63). Every copy was counted once in these runs. |
-| Poisoned uplink copy at a fault (`hub_ledger_uplink_poison_fault`, `_2`) | A poisoned copy that waits in the uplink MAC for its window when a local or remote fault arrives is counted as `DROP_PORT_DOWN` by the MAC and as `DROP_POISON` by the core, where the interface specification (Transmit, under Uplinks) counts it once. The test damages every cell while a lone class 7 copy for uplink 9 waits for its 1 us window and starts fault ordered sets 45 to 155 ns before the window opens. All six copies of each line were counted twice (12 counts for 6 copies on both seeds). Not fixed. |
-| Poisoned express copy lost with its link (`hub_ledger_express_poison_loss`, `_2`) | An express copy to a link whose damaged cell the egress reader has already found, and which is still in progress when `link_pcs_up` falls, is counted as `DROP_POISON` by the core and as `DROP_PORT_DOWN` by the link, where the interface specification (Copy counts) counts it once. All four PCS losses of each line did so (13 counts for 9 copies on both seeds). The same copy lost in a reset of the link's domain was counted once in all eight such rounds, each time as `DROP_PORT_DOWN`. Not fixed. |
-| Poisoned link copy with a replaced link frame (`hub_ledger_replaced_poison`, `_2`) | A preemptable copy whose first link frame is replaced after an uncorrectable replay RAM word while its packet is still being sent, and whose remaining cells the egress reader found damaged, is counted as a replaced copy (64p + 20) and as `DROP_POISON`, where the interface specification (Copy counts) counts it once. All three copies of each line were counted twice (7 counts for 4 copies on both seeds). Not fixed. |
 | Accounting random test (`hub_ledger_random`, `_2`, `_3`) | Each round resets the domains of a link, an uplink and the host port, sends faults to the uplink, damages every stored cell and may begin with a core reset, and then checks every port's counts against the model. Ports whose domains a round disturbs send nothing in it, so that every frame reaches the core whole. At 800 Mb/s per port most resets met an idle port, and the three lines counted only 1, 2 and 6 port-down drops in their 4 rounds, against 12 to 36 poisoned copies, so the test checks resets with copies in flight far less than the directed tests. The counts that a core reset leaves to the host port and the uplinks are taken before the round's traffic starts, so the random test does not check them. |
 | `hub_reset_core` | Listed because it failed in an earlier Verilator run of `make coverage`. The cause found was fixed (grants and syncs of a link that is down after a core reset), and it passes in the simulator. Its Verilator run on this tree was not reached, because the hub testbench's coverage build was still in Verilator's front end after 43 CPU minutes, and an entry leaves the list only when both simulators pass it. `hub_recovery` passed in both simulators on the same two stimulus seeds, line for line the same log, and left the list. |
 | Sign-off of this tree | The credit manager, the link, the scheduler and gate unit, egress, the port events, the host port, the uplink MAC and the hub's top level (with the new `ptl_host_loss`) changed after the last sign-off round. Line and branch coverage, `make pnr`, the equivalence proofs, `make gatesim`, `make model`, `make test-long` and the coverage of the cover bins were not run on this tree, so every figure of these in the table above is of the earlier commit it names. `make synth` ran on nearly this tree's RTL (see the table). Its report by ideal clocks before any repair gives -10,437 ps at the write data of a free list RAM macro, which the layout estimate does not show, and that path was not analysed. `make formal` and `make mutants` run in CI. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split. |
@@ -192,9 +189,9 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Pool margins | The cell margin covers packets of at least 60 bytes. A flood of runt packets on one link, each reported as a whole cell, can make the credited frames of that link wait for cells, but it never breaks the promise. An uncorrectable free list entry lowers the free cells, and so the unpromised cells, by one without a take. The ring testbench (`hub_recovery*`) binds no checkers, so its runs do not check the promise. |
 | Credit floor and `ERR_CONFIG` | The floor of 24 cells covers packets of up to 1,522 bytes, so a `max_frame` above 1,536 bytes and an endpoint receive space below 24 cells for a hold class fall outside the guarantee, which the hub cannot see. Credit is granted ahead of demand and cannot be taken back, so after a write that raises a floor or adds hold classes while other classes hold credit above their floors, the guarantee returns only once that credit is used or the link re-syncs (the specification gives a safe order of writes). Writing `hold_classes` one link at a time at a high fan-out can raise `ERR_CONFIG` with no traffic, because the classes set first take large descriptor shares and keep them, so the floor tests reset every link domain after their settings. A class below its floor can be granted the cells that sit between the link's report and their commit, which can raise `ERR_CONFIG` without a register write (design review, row 59), and only the unit checker watches for it. With all 64 endpoint classes made hold classes at the reset reservation of 128 cells, `ERR_CONFIG` is raised, since at most 63 fit. Outside the guaranteed settings a waiting packet can still wait while other classes hold idle credit, as the specification allows. |
 | Late drops and swaps | A copy that fits no window of its class is dropped as `DROP_LATE` only while no swap is armed, so a swap armed far ahead keeps such a copy, and the copies behind it in its queue, waiting until two cycles of the new list have been read after the swap. A class that never opens, or whose longest interval cannot hold the guard band alone, keeps its copies queued, uncounted, until the list or the guard band changes. Both are specified behaviour (see the interface specification, Frames that fit no interval). |
-| Copy counts at resets and faults (`hub_poison_link_down`, `hub_poison_replaced`, `hub_ledger_express_poison_loss`, `hub_ledger_replaced_poison`) | Every copy handed to a port that a reset of the port's domain loses is counted as `DROP_PORT_DOWN` by the core (`link_loss`, `egress`, `hub_reset_link_counts`), but counts that were still in the port's event crossing at the reset are lost with it, so their copies count as port-down drops even if the peer acknowledged them. A poisoned uplink copy discarded for its window or a fault is counted only as `DROP_POISON` (design review, row 64), and the host port and the uplinks mark their counts of copies handed before a core reset, so that those counts no longer stand for copies handed after it (row 65, `hub_reset_core_host_held_counts`). Two cases found by reasoning are still counted twice, and each now has a test that fails: an express link copy that is poisoned and then lost with the link (`DROP_PORT_DOWN` by the link and `DROP_POISON` by the core, `hub_poison_link_down` and both lines of `hub_ledger_express_poison_loss`), and a poisoned link copy whose link frame is replaced while its packet is still being sent (`DROP_POISON` and a replaced copy, `hub_poison_replaced` and both lines of `hub_ledger_replaced_poison`). Both need the link to tell the core the fate of a poisoned copy, and neither is fixed (rows 66 and 67). The endpoint links do not mark their counts of copies lost at a core reset. Such a count would stand for a new copy only if that copy were handed before the count reached the core, which the link's re-sync makes unlikely, and this was not tested. Nor are the counts that any port made in the last clocks before a core reset and sends after it. An uplink copy ended by an underrun, which is never expected, is counted only at the next reset of that uplink. `hub_ledger_core_reset_held` (two lines of three rounds) cuts a copy on uplink 9 and one on `m_axis`, hands new copies right after the core reset and then resets both domains, and counted every copy once. `hub_reset_uplink_counts` (five lines over both uplinks) and `hub_reset_host_counts` (two lines) reset an uplink's or the host's domain with copies in flight and check every port's counts against the model. |
+| Copy counts at resets and faults | Every copy handed to a port that a reset of the port's domain loses is counted as `DROP_PORT_DOWN` by the core (`link_loss`, `egress`, `hub_reset_link_counts`), but counts that were still in the port's event crossing at the reset are lost with it, so their copies count as port-down drops even if the peer acknowledged them. A poisoned uplink copy discarded for its window or a fault is counted only as `DROP_POISON` (design review, row 64), and the host port and the uplinks mark their counts of copies handed before a core reset, so that those counts no longer stand for copies handed after it (row 65, `hub_reset_core_host_held_counts`). A poisoned link copy is counted only by the core, also when it is lost with the link or has a link frame replaced while its packet is still being sent (rows 66 and 67, `hub_poison_link_down`, `hub_poison_replaced` and both lines each of `hub_ledger_express_poison_loss` and `hub_ledger_replaced_poison`). A poisoned link copy lost in a reset of the link's domain is still counted once, but under a reason that depends on its context: a preemptable one whose end report the scheduler had not taken counts as `DROP_PORT_DOWN`, and an express one as `DROP_POISON` only if the reader had read its last cell before the reset. The endpoint links do not mark their counts of copies lost at a core reset. Such a count would stand for a new copy only if that copy were handed before the count reached the core, which the link's re-sync makes unlikely, and this was not tested. Nor are the counts that any port made in the last clocks before a core reset and sends after it. An uplink copy ended by an underrun, which is never expected, is counted only at the next reset of that uplink. `hub_ledger_core_reset_held` (two lines of three rounds) cuts a copy on uplink 9 and one on `m_axis`, hands new copies right after the core reset and then resets both domains, and counted every copy once. `hub_reset_uplink_counts` (five lines over both uplinks) and `hub_reset_host_counts` (two lines) reset an uplink's or the host's domain with copies in flight and check every port's counts against the model. |
 | Replay during a hold | A replayed preemptable link frame with payload starts only if it ends before the next hold's tag, and otherwise waits for the release (`link_hold_replay`, `link_replay_hold`, `hub_hold_replay`). Express link frames behind it wait too, as the specification says, so a nak or replay timeout shortly before a hold can make an express copy miss its window, and it is then dropped as `DROP_LATE` (19 of 40 cycles of `hub_hold_replay` on its list seed). A hold that reaches the link less than two link clocks before the decision to send a replayed link frame's start word is not seen by that frame's check. |
-| Port counts | A link copy with a link frame replaced after an uncorrectable replay RAM word is counted as a replaced copy (64p + 20), because the endpoint may hold the original frame and the link cannot tell whether the copy arrived. A host or uplink copy whose last beat was presented while the core was down is counted as sent only after `init_done`. A transmit timestamp request on a host beat held across a core reset was not tested. |
+| Port counts | A link copy with a link frame replaced after an uncorrectable replay RAM word is counted as a replaced copy (64p + 20), because the endpoint may hold the original frame and the link cannot tell whether the copy arrived. A poisoned one is counted only as `DROP_POISON`. A host or uplink copy whose last beat was presented while the core was down is counted as sent only after `init_done`. A transmit timestamp request on a host beat held across a core reset was not tested. |
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
 | Gate window margin | The fit check asks for the projected time plus 14 ns on a link and 22 ns on an uplink. On the links the fit tests (`hub_link_fit`, three lines) left at least 13.3 ns between the start plus projected time plus guard band of the last frame admitted and the close, and the last byte ended at least 41.7 ns before the close with no guard band. On the uplinks the fit tests (`hub_uplink_fit`, three lines) left at least 23.0 ns by the same measure, and the last byte ended at least 30.2 ns before the close with no guard band. The uplink figure adds three bytes of deficit idle and half a column to the link's by reasoning. An uplink reports a start with the local time of the clock that decided it, one clock before the start column leaves, and the scheduler passes on only lateness over 16 ns. A run of uplink frames held back by a late fetch can therefore stay about 19 ns behind its projections uncorrected, which the 22 ns cover with little to spare (by reasoning, not tested). The latest start of a window has no margin for the port's copy of local time, which is within 0.75 port clock of the core's, so a frame can end that much after its gate closes as the core counts time, as it can start that much before the gate opens. |
 | State in flops | The FRER flight queue is behind the RAM wrapper as two circular queues, but at eight entries both stay under 4,096 bits and are built in flops, which costs 1,835 more registers than before. |
