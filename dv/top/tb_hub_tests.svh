@@ -1830,6 +1830,14 @@ task automatic test_gate_accuracy();
   end
   foreach (ports[k]) do reg_read(gcl_reg(ports[k], GCL_CTRL), data); while (data[1]);
 
+  // With +reset_link the link's domain is reset once before the windows,
+  // which puts its time copy at another point of the copy's error
+  if ($test$plusargs("reset_link")) begin
+    allowed_errors |= 32'(1 << ERR_PORT_DOWN);
+    #(rand_range(0, 800));
+    reset_link_domain(LINK);
+  end
+
   // Background from the endpoint at 80% of its line rate, and bit errors
   // both ways on its link
   link_ber_ppm[LINK] = 10;
