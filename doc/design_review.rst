@@ -708,15 +708,41 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        ``hub_reset_host_counts``, ``hub_reset_host_counts_2``, ``host``
        (the flag keeps every first beat across a reset)
    * - 63
-     - After a reset of an uplink's domain, the uplink's copy of local time
-       sits about 4 ns earlier against the core's than before it, and a gated
-       frame starts up to 1.9 ns before its gate opens by the core's time. By
-       the port's copy it starts inside its window, and the specification
-       allows the copy 0.75 port clock of error.
-     - Low
-     - None yet. The fit check and the window opening have no margin for the
-       error of the port's copy of time.
-     - ``hub_reset_uplink_counts_2`` and ``hub_reset_uplink9_counts_2`` (fail), ``hub_reset_uplink_counts``, ``_3``, ``hub_reset_uplink9_counts``
+     - A gated uplink frame first in its window starts up to 1.9 ns before
+       its gate opens by the core's time, most often after a reset of the
+       uplink's domain. The port's copy of time has no fault. Its error
+       against the core's time is a sawtooth of -3.7 to +3.7 ns that repeats
+       every 800 ns, because the snapshot reaches the port through the
+       synchronizer in two or three port clocks, and a reset or a small clock
+       offset only moves the point of it that an opening sees. The encoder's
+       start decision sees that error as -2.7 to +3.7 ns, 0.5 ns early from
+       the half nanosecond the copy adds to centre its truncation. With a
+       look-ahead of 12 ns for a start column that reaches the pins 12.8 ns
+       after the decision, the first start fell 2.9 ns before to 9.9 ns after
+       the opening. The endpoint links have the same copy and looked ahead
+       19 ns for 19.2 ns. Link 5 in ``hub_gate_accuracy`` with a reset of its
+       domain started 15 first frames 0.0 to 1.1 ns before the opening.
+     - Medium
+     - The uplink encoder looks ahead 9 ns to the opening, which leaves
+       3.8 ns for the copy running ahead, and keeps 12 ns for the latest
+       start. A start column is then never before the opening by the core's
+       time and at most 12.9 ns after it, by the error above. A copy running
+       late can put a start at most 3.5 ns past the latest start, as before,
+       and the frame still ends inside the 12-byte gap that its projected
+       time counts after it, so the close takes no margin and the 22 ns of
+       the uplink fit check are not spent on it. A first start in lane 4
+       gains nothing, because the window check, the start record and the
+       tests all time a start at its column. The link opens a window 4 ns
+       later on its copy and holds control blocks back until then, so its
+       first start falls 0.5 to 13.3 ns after the opening, 0.5 ns over the
+       two port clocks of the requirements at the worst point of the copy's
+       error. Without that hold a control block took the 4 ns and put two
+       first starts 24.5 and 27.3 ns late.
+     - ``hub_reset_uplink_counts`` and ``hub_reset_uplink9_counts`` (first
+       starts 1.1 to 10.8 ns, none outside its gate, both fail on row 68),
+       ``hub_gate_accuracy`` with
+       ``+reset_link`` (link 5 first starts 4.1 to 10.4 ns over 106 windows,
+       no list line yet)
    * - 64
      - A poisoned uplink copy discarded unsent for its window or a fault is
        counted by the uplink as ``DROP_LATE`` or ``DROP_PORT_DOWN`` and by

@@ -1102,7 +1102,7 @@ Because a control block slot is counted before every link frame, back-to-back sh
 
 A frame whose window opens after its projection (it waits for its gate or its fetch) is projected from that opening, and a frame dispatched behind another from that one's projected end. The port starts the first on its first port clock inside the window, up to one clock after the opening, and the fit check allows for that clock. The link starts every packet no earlier than the start of the packet before it in the same context plus that packet's projected time counted in whole port clocks, unless that packet was abandoned. A window that opens before the packet ahead has had its projected time on the wire therefore never lets a packet start early, even with no control block pending. Frames queued back to back go out back to back, and a start that was late by part of a clock is not passed on along the run. An uplink cannot start the next frame before the wire is free, and it starts it in the first lane (0 or 4) that the gap and the deficit idle count allow. A run of uplink frames so keeps the average gap of 12 bytes that its projections assume. For example, take 60-byte frames on a link whose gate opens at 10,000 ns. The first has its window open at 10,000 ns and is projected from there, so the second's window opens at 10,256 ns (40 words of 6.4 ns later) and the third's at 10,512 ns. If the first starts on the clock at 10,003.1 ns, the second starts 40 clocks later at 10,259.1 ns, back to back with it, and the third at 10,515.1 ns.
 
-A dispatched copy carries a start window. The copy's projected start is the latest of its context's projection, the gate's opening and 160 ns after the dispatch, which is the time the port needs to fetch the first words. On a link the window opens at the projected start. On an uplink it opens at the gate's opening, or at the dispatch when the gate is already open, and the port starts the frame as soon as the gap allows. An uplink frame behind another may start up to three bytes before its projection and seldom on a whole clock, and a window that opened at the projection would hold it to the next clock. For a gated copy it closes at the latest start that still lets the frame end (plus guard band) before the gate closes. An ungated copy has a window with no close, and so does a copy whose gate interval is still open at the end of the look-ahead horizon, such as one of a class that is open in every entry of the list. A hold, a replay or express traffic can delay such a copy but never puts it back. The port starts the frame on the first port clock whose local time is inside the window and reports the start. That clock is the one that carries the start character or start word on the port's pins, so a port compares the window with its copy of local time advanced by its own start latency, rounded down to whole nanoseconds. Until eight port clocks past the projected end of a packet, an endpoint link uses instead the copy at that packet's start advanced by 6.4 ns for every port clock since, for the windows of the same context. The copy is reloaded from the core every 16 core cycles and can move by a few nanoseconds at a reload, and a packet queued right behind another must not miss the clock on which the one before has had its projected time. The start report carries the local time of the clock at which the port chose the start. The scheduler takes the start and miss reports of each context in dispatch order, against the projected starts of its dispatches. A copy that started late moves the projection of its context later by that much, and a copy that missed its window pulls it back by the part of its projected time still ahead. While the core sees a port's crossing in reset, the scheduler forgets the dispatches of that port's contexts that have not been reported, because their reports never come. A copy that cannot start in its window (a replay or an express frame held the link, or a fault) is handled as follows:
+A dispatched copy carries a start window. The copy's projected start is the latest of its context's projection, the gate's opening and 160 ns after the dispatch, which is the time the port needs to fetch the first words. On a link the window opens at the projected start. On an uplink it opens at the gate's opening, or at the dispatch when the gate is already open, and the port starts the frame as soon as the gap allows. An uplink frame behind another may start up to three bytes before its projection and seldom on a whole clock, and a window that opened at the projection would hold it to the next clock. For a gated copy it closes at the latest start that still lets the frame end (plus guard band) before the gate closes. An ungated copy has a window with no close, and so does a copy whose gate interval is still open at the end of the look-ahead horizon, such as one of a class that is open in every entry of the list. A hold, a replay or express traffic can delay such a copy but never puts it back. The port starts the frame on the first port clock whose local time is inside the window and reports the start. That clock is the one that carries the start character or start word on the port's pins, so a port compares the window with its copy of local time advanced by its own start latency, rounded down to whole nanoseconds. The copy can run up to 3.7 ns ahead of the core's time, so for the opening a port looks ahead that much less (9 ns on an uplink, whose start column reaches the pins 12.8 ns after the decision, and 15 ns on a link, whose start word takes 19.2 ns). A first start is then never before the opening by the core's time. The latest start keeps the whole look-ahead. Until eight port clocks past the projected end of a packet, an endpoint link uses instead the copy at that packet's start advanced by 6.4 ns for every port clock since, for the windows of the same context. The copy is reloaded from the core every 16 core cycles and can move by a few nanoseconds at a reload, and a packet queued right behind another must not miss the clock on which the one before has had its projected time. The start report carries the local time of the clock at which the port chose the start. The scheduler takes the start and miss reports of each context in dispatch order, against the projected starts of its dispatches. A copy that started late moves the projection of its context later by that much, and a copy that missed its window pulls it back by the part of its projected time still ahead. While the core sees a port's crossing in reset, the scheduler forgets the dispatches of that port's contexts that have not been reported, because their reports never come. A copy that cannot start in its window (a replay or an express frame held the link, or a fault) is handled as follows:
 
 * On an uplink or a link's express context it is discarded unsent and counted as ``DROP_LATE`` by the port.
 * On a link's preemptable context it is put back at the head of its queue, keeping its buffer reference, and sent later in a new window (see Put-back under the endpoint link protocol). It is not counted as a drop. It can only happen when a replay or express traffic delays the packet past its window.

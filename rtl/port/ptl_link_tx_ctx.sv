@@ -68,6 +68,11 @@ module ptl_link_tx_ctx
   localparam int unsigned NS_PER_2SEC = 2 * NS_PER_SEC;
   // Start word reaches the PCS three link clocks after the start decision
   localparam int unsigned START_LEAD_NS = 19;
+  // The time copy can run up to 3.7 ns ahead of the core's time, so a window
+  // opens 4 ns later on the copy. The first start is then never before the
+  // opening by the core's time, and up to 13.3 ns after it. The block guard
+  // runs on to that later opening.
+  localparam int unsigned COPY_EARLY_NS = 4;
   // A block started this close before a window opens would delay the frame,
   // and so would one started while the frame's window is open and it waits
   // for the packet ahead to have had its projected time
@@ -245,11 +250,14 @@ module ptl_link_tx_ctx
       window_missed <= 1'b0;
       window_soon   <= 1'b0;
     end else begin
-      window_open <= !gated || (delta < linear_t'(NS_PER_SEC));
+      window_open <= !gated ||
+                     ((delta >= linear_t'(COPY_EARLY_NS)) &&
+                      (delta < linear_t'(NS_PER_SEC + COPY_EARLY_NS)));
       window_missed <= gated && active && !started && (win_span != '1) &&
                        (delta >= span_ns) && (delta < linear_t'(NS_PER_SEC));
       window_soon <= gated && active && !started &&
                      ((delta >= linear_t'(NS_PER_2SEC - BLOCK_GUARD_NS)) ||
+                      (delta < linear_t'(COPY_EARLY_NS)) ||
                       (follow_hold && (delta < linear_t'(NS_PER_SEC))));
     end
   end

@@ -1,8 +1,8 @@
 // Transmit line encoder. A frame waits with its metadata until its window is
 // open on local time, the gap is long enough and two of its words are
-// buffered, and then goes out without a break. The deficit idle count lets a start move to lane
-// 0 or 4 by up to three bytes, so the gap averages 12 bytes. A lane-4 frame
-// runs half a word late through a carry register.
+// buffered, and then goes out without a break. The deficit idle count lets a
+// start move to lane 0 or 4 by up to three bytes, so the gap averages 12
+// bytes. A lane-4 frame runs half a word late through a carry register.
 module ptl_xgmac_tx_enc
   import ptl_pkg::*;
 (
@@ -46,10 +46,15 @@ module ptl_xgmac_tx_enc
   localparam logic [4:0] IPG_SATURATE = 5'd16;
   localparam logic [30:0] NS_SEC = 31'(NS_PER_SEC);
   localparam logic [31:0] NS_TWO_SEC = 32'(2 * 64'(NS_PER_SEC));
-  // The start character reaches the pins two clocks (12.8 ns) after the time
-  // copy that decides it. We look ahead by the whole nanoseconds of that, so
-  // the pin edge is never before the opening and at most one clock after it.
-  localparam logic [30:0] START_LEAD_NS = 31'd12;
+  // The start column reaches the pins two clocks (12.8 ns) after the time
+  // copy that decides it. The copy can run up to 3.7 ns ahead of the core's
+  // time as the start sees it, so the look-ahead to the opening takes that
+  // off and rounds down to 9 ns, and the first start is never before the
+  // opening by the core's time. The latest start keeps the whole 12 ns,
+  // because a start that passes it by a copy running late still ends inside
+  // the 12-byte gap that the projected time counts after the frame.
+  localparam logic [30:0] OPEN_LEAD_NS = 31'd9;
+  localparam logic [30:0] CLOSE_LEAD_NS = 31'd12;
 
   typedef enum logic [1:0] {
     ENC_IDLE,
@@ -58,38 +63,48 @@ module ptl_xgmac_tx_enc
     ENC_DRAIN
   } enc_state_e;
 
-  enc_state_e                  state;
-  enc_state_e                  state_next;
-  logic                        pending;
-  eg_meta_t                    meta;
-  logic                        lane4;
-  logic       [          31:0] carry_data;
-  logic       [           3:0] carry_ctrl;
-  logic       [           4:0] ipg_count;
-  logic       [           1:0] deficit;
-  logic       [           2:0] carry_term_lane;
+  enc_state_e        state;
+  enc_state_e        state_next;
+  logic              pending;
+  eg_meta_t          meta;
+  logic              lane4;
+  logic       [31:0] carry_data;
+  logic       [ 3:0] carry_ctrl;
+  logic       [ 4:0] ipg_count;
+  logic       [ 1:0] deficit;
+  logic       [ 2:0] carry_term_lane;
+
+  // Time since the opening at local time plus a lead, modulo two seconds
+  function automatic logic [31:0] since_open(input logic [30:0] now, input logic [30:0] lead,
+                                             input logic [30:0] open);
+    logic [31:0] ahead;
+    logic [30:0] linear;
+    logic [31:0] since;
+    ahead  = {1'b0, now} + {1'b0, lead};
+    linear = (ahead >= NS_TWO_SEC) ? 31'(ahead - NS_TWO_SEC) : 31'(ahead);
+    since  = {1'b0, linear} - {1'b0, open};
+    return since[31] ? since + NS_TWO_SEC : since;
+  endfunction
 
   // Window check at the time the start would reach the pins. The check of a
   // frame starts with the cycle that takes its metadata, so a frame queued
   // behind another can start in the first clock after the terminate, in lane
   // 4, as the deficit idle count allows.
-  eg_meta_t                    in_meta_word;
-  logic                        meta_take;
-  logic       [          30:0] open_linear;
-  logic       [          30:0] in_open_linear;
-  logic       [          30:0] check_open;
-  logic       [WIN_SPAN_W-1:0] check_span;
-  logic       [          30:0] now_local;
-  logic       [          31:0] now_ahead;
-  logic       [          30:0] now_linear;
-  logic       [          31:0] since_open;
-  logic       [          31:0] since_open_wrapped;
-  logic       [          15:0] span_ns;
-  logic                        window_before;
-  logic                        window_closed;
-  logic                        window_valid;
-  logic                        window_inside_q;
-  logic                        window_closed_q;
+  eg_meta_t                  in_meta_word;
+  logic                      meta_take;
+  logic     [          30:0] open_linear;
+  logic     [          30:0] in_open_linear;
+  logic     [          30:0] check_open;
+  logic     [WIN_SPAN_W-1:0] check_span;
+  logic     [          30:0] now_local;
+  logic     [          31:0] open_since;
+  logic     [          31:0] close_since;
+  logic     [          15:0] span_ns;
+  logic                      window_before;
+  logic                      window_closed;
+  logic                      window_valid;
+  logic                      window_inside_q;
+  logic                      window_closed_q;
 
   assign in_meta_word = eg_meta_t'(in_meta_data);
   assign meta_take = !pending && in_meta_valid;
@@ -100,14 +115,12 @@ module ptl_xgmac_tx_enc
 
   assign now_local = local_ctime[NS_W] ? 31'(local_ctime[NS_W-1:0]) + NS_SEC
                                        : 31'(local_ctime[NS_W-1:0]);
-  assign now_ahead = {1'b0, now_local} + {1'b0, START_LEAD_NS};
-  assign now_linear = (now_ahead >= NS_TWO_SEC) ? 31'(now_ahead - NS_TWO_SEC) : 31'(now_ahead);
-  assign since_open = {1'b0, now_linear} - {1'b0, check_open};
-  assign since_open_wrapped = since_open[31] ? since_open + NS_TWO_SEC : since_open;
+  assign open_since = since_open(now_local, OPEN_LEAD_NS, check_open);
+  assign close_since = since_open(now_local, CLOSE_LEAD_NS, check_open);
   assign span_ns = 16'(check_span) << WIN_UNIT_SHIFT;
-  assign window_before = since_open_wrapped >= NS_PER_SEC;
-  assign window_closed = !window_before && (check_span != '1) &&
-                         (since_open_wrapped > 32'(span_ns));
+  assign window_before = open_since >= NS_PER_SEC;
+  assign window_closed = (close_since < NS_PER_SEC) && (check_span != '1) &&
+                         (close_since > 32'(span_ns));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

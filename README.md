@@ -179,7 +179,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | `hub_late_swap` | Its list opens class 7 of link 0 for 276 ns, which was too short for a 60-byte packet while the fit check asked for its projected time plus 32 ns. The check now asks for 14 ns on a link, so the packet fits a 276 ns window and is sent instead of being dropped as late, as the specification now requires, and the test reports it as leaving through that window. The test is unchanged and listed. `hub_late_swap_narrow` runs the same test with a 260 ns window, which no 60-byte link packet fits, and passes. |
 | Uplink frames behind another (`hub_gate_accuracy`) | The test measures each later frame of a window against the start of the frame before plus that frame's projected time, in whole port clocks between the edges of the start columns, and fails any start before that point. The projected time counts an average gap of 12 bytes. Now that the deficit idle count removes idles, as the interface specification asks (gaps of 9 to 15 bytes), an uplink frame behind another starts up to 2.4 ns before that point, and a start in lane 4 is counted at its column's edge, 3.2 ns before its start character. The test saw 85 later uplink starts at -0.8 to -5.6 ns. First starts (1.4 to 7.7 ns) and the endpoint link pass. Which point the two-clock requirement takes for a frame queued behind another on an uplink is not settled, so the test is unchanged. |
 | Uplink gaps in gated windows (`hub_uplink_wire_gated`, `_2`, `_3`) | Each 15 us cycle opens class 5 of both uplinks for 3 us and then class 3 for 2.5 us, and every window is filled with frames queued back to back. On all three seeds every frame behind another starts in lane 0, after a gap of 12 to 19 bytes and up to 29 bytes, where the interface specification (Uplinks, Transmit) allows 9 to 15 bytes with a sum that a deficit idle count of 3 bytes keeps near 12 a gap. In each port and class 100 to 218 gaps fall outside 9 to 15 bytes, and 29 to 39 of the 40 windows stray from 12 a gap by more than 3 bytes. 1 to 7 frames per port and class start more than 12.8 ns after the end of the frame before plus the shortest gap (up to 28.8 ns), 0 to 9 frames wait for the next window although their projected time fits with the 34 ns of the check (up to 85.6 ns to spare), and seeds 2 and 3 each drop one short frame as `DROP_LATE` that fits by 57 to 59 ns. First frames start 1.37 to 7.75 ns after the opening, and no frame starts before its opening or ends after its close. Ungated, both uplinks keep every gap within 9 to 15 bytes, start in lane 4 about half the time and run at line rate (`hub_uplink_wire_rate`, three seeds, passes). Not fixed. |
-| Uplink time copy after a reset (`hub_reset_uplink_counts_2`, `hub_reset_uplink9_counts_2`) | After a reset of an uplink's domain its copy of local time sits about 4 ns earlier against the core's, and a gated frame then starts up to 1.9 ns before its gate opens by the core's time. The tests measure against the core's time base, as `hub_gate_accuracy` does. By the port's copy the frame starts inside its window, and the specification allows that copy 0.75 port clock of error, so the tests ask for more than the specification. Their check was left as written (design review, row 63). Every copy was counted once in these runs. |
+| Uplink starts after a reset of its domain (`hub_reset_uplink_counts`, `_2`, `_3`, `hub_reset_uplink9_counts`, `_2`) | The port's copy of time runs 2.7 ns behind to 3.7 ns ahead of the core's time as the start decision sees it, and a reset of the uplink's domain moves the point of that error that an opening meets. The uplink MAC now takes the copy's early error off its look-ahead to the opening (design review, row 63). First starts then fell 1.1 to 10.8 ns after the opening by the core's time on `hub_reset_uplink_counts` (1.9 ns early to 7.1 ns after before the change) and 1.4 to 10.6 ns on `hub_reset_uplink9_counts`, and no frame was sent outside its gate. The lines stay listed because the test measures a frame behind another as `hub_gate_accuracy` does (see Uplink frames behind another), and 18 and 16 such starts fell 0.8 to 5.6 ns before that point. The run of `hub_reset_uplink_counts` was stopped at the 900 s limit of the runner under a load average of about 110, after its window checks. `_2`, `_3` and `hub_reset_uplink9_counts_2` were not rerun on this change. Every copy was counted once in these runs. |
 | Poisoned uplink copy at a fault (`hub_ledger_uplink_poison_fault`, `_2`) | A poisoned copy that waits in the uplink MAC for its window when a local or remote fault arrives is counted as `DROP_PORT_DOWN` by the MAC and as `DROP_POISON` by the core, where the interface specification (Transmit, under Uplinks) counts it once. The test damages every cell while a lone class 7 copy for uplink 9 waits for its 1 us window and starts fault ordered sets 45 to 155 ns before the window opens. All six copies of each line were counted twice (12 counts for 6 copies on both seeds). Not fixed. |
 | Poisoned express copy lost with its link (`hub_ledger_express_poison_loss`, `_2`) | An express copy to a link whose damaged cell the egress reader has already found, and which is still in progress when `link_pcs_up` falls, is counted as `DROP_POISON` by the core and as `DROP_PORT_DOWN` by the link, where the interface specification (Copy counts) counts it once. All four PCS losses of each line did so (13 counts for 9 copies on both seeds). The same copy lost in a reset of the link's domain was counted once in all eight such rounds, each time as `DROP_PORT_DOWN`. Not fixed. |
 | Poisoned link copy with a replaced link frame (`hub_ledger_replaced_poison`, `_2`) | A preemptable copy whose first link frame is replaced after an uncorrectable replay RAM word while its packet is still being sent, and whose remaining cells the egress reader found damaged, is counted as a replaced copy (64p + 20) and as `DROP_POISON`, where the interface specification (Copy counts) counts it once. All three copies of each line were counted twice (7 counts for 4 copies on both seeds). Not fixed. |
@@ -196,7 +196,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Replay during a hold | A replayed preemptable link frame with payload starts only if it ends before the next hold's tag, and otherwise waits for the release (`link_hold_replay`, `link_replay_hold`, `hub_hold_replay`). Express link frames behind it wait too, as the specification says, so a nak or replay timeout shortly before a hold can make an express copy miss its window, and it is then dropped as `DROP_LATE` (19 of 40 cycles of `hub_hold_replay` on its list seed). A hold that reaches the link less than two link clocks before the decision to send a replayed link frame's start word is not seen by that frame's check. |
 | Port counts | A link copy with a link frame replaced after an uncorrectable replay RAM word is counted as a replaced copy (64p + 20), because the endpoint may hold the original frame and the link cannot tell whether the copy arrived. A host or uplink copy whose last beat was presented while the core was down is counted as sent only after `init_done`. A transmit timestamp request on a host beat held across a core reset was not tested. |
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
-| Gate window margin | The fit check asks for the projected time plus 14 ns on a link and 22 ns on an uplink. On the links the fit tests (`hub_link_fit`, three lines) left at least 13.3 ns between the start plus projected time plus guard band of the last frame admitted and the close, and the last byte ended at least 41.7 ns before the close with no guard band. On the uplinks the fit tests (`hub_uplink_fit`, three lines) left at least 23.0 ns by the same measure, and the last byte ended at least 30.2 ns before the close with no guard band. The uplink figure adds three bytes of deficit idle and half a column to the link's by reasoning. An uplink reports a start with the local time of the clock that decided it, one clock before the start column leaves, and the scheduler passes on only lateness over 16 ns. A run of uplink frames held back by a late fetch can therefore stay about 19 ns behind its projections uncorrected, which the 22 ns cover with little to spare (by reasoning, not tested). The latest start of a window has no margin for the port's copy of local time, which is within 0.75 port clock of the core's, so a frame can end that much after its gate closes as the core counts time, as it can start that much before the gate opens. |
+| Gate window margin | The fit check asks for the projected time plus 14 ns on a link and 22 ns on an uplink. On the links the fit tests (`hub_link_fit`, three lines) left at least 13.3 ns between the start plus projected time plus guard band of the last frame admitted and the close, and the last byte ended at least 41.7 ns before the close with no guard band. On the uplinks the fit tests (`hub_uplink_fit`, three lines) left at least 23.0 ns by the same measure, and the last byte ended at least 30.2 ns before the close with no guard band. The uplink figure adds three bytes of deficit idle and half a column to the link's by reasoning. An uplink reports a start with the local time of the clock that decided it, one clock before the start column leaves, and the scheduler passes on only lateness over 16 ns. A run of uplink frames held back by a late fetch can therefore stay about 19 ns behind its projections uncorrected, which the 22 ns cover with little to spare (by reasoning, not tested). The latest start of a window takes no margin for the port's copy of local time. A copy running 2.7 ns late lets an uplink start up to 3.5 ns after its latest start by the core's time, and the frame still ends 6 ns before its gate closes, because the projected time counts a 12-byte gap after the frame. The opening does take the copy's early error (design review, row 63), which puts a first start up to 12.9 ns after the opening on an uplink and 13.3 ns on a link by the analysis of that row, where the fit check allows 7 ns for the first clock. A link first start over 12.8 ns misses the target of the requirements by up to 0.5 ns. With a reset of its domain, link 5 of `hub_gate_accuracy` started first frames 4.1 to 10.4 ns after the opening over 106 windows. On a link a frame that fits with no more than the check's room can therefore miss its latest start at the worst point of the copy's error (by reasoning, not tested). |
 | State in flops | The FRER flight queue is behind the RAM wrapper as two circular queues, but at eight entries both stay under 4,096 bits and are built in flops, which costs 1,835 more registers than before. |
 | Ingress random start | `ingress_x` failed once while its cases were being reordered. Each case passes alone and the committed order passes. The cause was not found. |
 | Ring test scope | The tool controller model never answers a cut with a remote fault, the ring testbench sends nothing into the host ports, and the CI lines damage about one frame per channel direction before the errors stop. |
