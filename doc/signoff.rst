@@ -565,7 +565,9 @@ The link form publishes whole link frames to the core and has two egress
 FIFOs, and the uplink form has one egress FIFO and no publishing. The host
 crossing has the same parameters as the uplink form. The thresholds window
 (``ptl_thresholds``), which the hub instantiates beside admission, is a block
-of its own. Together the blocks hold every unit of the hub. Only the top
+of its own, and so is the count of host frames lost in a reset of the host
+domain (``ptl_host_loss``), which sits between the host crossing and the port
+events. Together the blocks hold every unit of the hub. Only the top
 level itself, the reset synchronizers and wiring of about 500 cells, is not
 laid out alone, and synthesis of the whole hub and the netlist simulation
 cover it. Cells are counted after synthesis, before layout adds buffers and
@@ -589,6 +591,18 @@ earlier layouts. ``ptl_credit`` and ``ptl_sched`` were laid out in the same
 round with the boundaries of their proved parts kept (see Scheduler and
 Credit manager in parts), on ``77ea916`` and ``95c6860``. Both commits hold
 the RTL of ``6b31620`` and differ from it only in the layout scripts.
+
+The port side changed again after the release tree, and four blocks were
+laid out in a later round with the same command and limits. The host port
+(``ptl_host``, with ``ptl_host_in`` and ``ptl_host_out``) was laid out on
+``1be9641``, and the new host loss count (``ptl_host_loss``) on ``078e11f``,
+whose host RTL is that of ``1be9641``. The transmit sides of the MAC and the
+link now keep a gated first start from going out before its window opens by
+the core's time, and the link leaves the count of a poisoned copy to the
+core. Both were laid out on ``078e11f`` as well. All four passed their report
+check, and each routed netlist was proved with x matched, which covers the x
+sources that the references of ``ptl_host``, ``ptl_xgmac`` and ``ptl_link``
+list.
 
 .. list-table::
    :header-rows: 1
@@ -705,24 +719,34 @@ the RTL of ``6b31620`` and differ from it only in the layout scripts.
      - ``6b31620``
    * - ``ptl_host``
      - full
-     - 2,465
-     - 1606 ps
-     - 66.5 ps
-     - 2271 ps
+     - 2,535
+     - 1477 ps
+     - 66.8 ps
+     - 2272 ps
      - 25.0 ps
      - 0, 0
-     - proved in 6 s
-     - ``6b31620``
+     - proved in 9 s
+     - ``1be9641``
+   * - ``ptl_host_loss``
+     - full
+     - 135
+     - 1077 ps
+     - 57.4 ps
+     - 1136 ps
+     - 21.4 ps
+     - 0, 0
+     - proved in 3 s
+     - ``078e11f``
    * - ``ptl_xgmac``
      - full
-     - 12,373
-     - 2199 ps
-     - 46.0 ps
-     - 2410 ps
-     - 14.6 ps
+     - 12,807
+     - 2300 ps
+     - 45.5 ps
+     - 2420 ps
+     - 13.0 ps
      - 0, 0
-     - proved in 75 s
-     - ``6b31620``
+     - proved in 78 s
+     - ``078e11f``
    * - ``ptl_regs``
      - full
      - 6,522
@@ -765,14 +789,14 @@ the RTL of ``6b31620`` and differ from it only in the layout scripts.
      - ``6b31620``
    * - ``ptl_link``
      - full
-     - 26,860
-     - 1416 ps
-     - 58.9 ps
-     - 1975 ps
-     - 21.8 ps
+     - 27,010
+     - 1461 ps
+     - 57.0 ps
+     - 1996 ps
+     - 20.7 ps
      - 0, 0
-     - proved in 78 s
-     - ``6b31620``
+     - proved in 74 s
+     - ``078e11f``
    * - ``ptl_port_xing``
      - ``NUM_EG=2``, ``IN_FRAMES=1``, ``IN_ADDR_W=6``
      - 39,668
@@ -846,14 +870,13 @@ the RTL of ``6b31620`` and differ from it only in the layout scripts.
 
 No layout failed its report check, and no path had to be fixed in the RTL.
 
-The table below gives the placed area of each final layout of the latest
-round, its utilization, the time of the flow alone (without synthesis or the
-proof) and the wall time of the proof.
-
-The next table is kept from the earlier rounds and gives their area,
-utilization and times. In this round on ``6b31620`` the layouts took 1 to
-27 minutes each on 2 threads (``ptl_ingress`` the longest) and their proofs
-2 s to 5.3 minutes.
+The table below gives the placed area of each layout, its utilization, the
+time of the flow alone (without synthesis or the proof) and the wall time of
+the proof. The rows of ``ptl_host``, ``ptl_host_loss``, ``ptl_xgmac`` and
+``ptl_link`` are from the round after the release tree, and the others are
+kept from the earlier rounds. In the round on ``6b31620`` the layouts took 1
+to 27 minutes each on 2 threads (``ptl_ingress`` the longest) and their
+proofs 2 s to 5.3 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -888,11 +911,21 @@ utilization and times. In this round on ``6b31620`` the layouts took 1 to
      - 50%
      - 3 minutes
      - 3 s
+   * - ``ptl_host``
+     - 437 um²
+     - 41%
+     - 2 minutes
+     - 9 s
+   * - ``ptl_host_loss``
+     - 28 um²
+     - 56%
+     - 1 minute
+     - 3 s
    * - ``ptl_xgmac``
-     - 1,960 um²
+     - 2,059 um²
      - 38%
-     - 3 minutes
-     - 54 s
+     - 4 minutes
+     - 78 s
    * - ``ptl_port_events``
      - 2,091 um²
      - 40%
@@ -909,10 +942,10 @@ utilization and times. In this round on ``6b31620`` the layouts took 1 to
      - 2 minutes
      - 20 s
    * - ``ptl_link``
-     - 6,377 um²
+     - 6,480 um²
      - 37%
-     - 3 minutes
-     - 58 s
+     - 6 minutes
+     - 74 s
    * - ``ptl_port_xing``
      - 6,389 um²
      - 38%
