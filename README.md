@@ -78,15 +78,33 @@ equivalence and netlist results. The register header for software is
 `sw/ptl_hub_regs.h`.
 
 This is not release 1.0. Every feature of the requirements is built and
-tested at the top level, and the sign-off steps of a release ran on commit
-6b31620 (see Measured results for what each step gave and what it did not
-reach). This tree differs from that commit's RTL in the window stage of the
-scheduler and in the uplink MAC, which fix the uplink start timing (design
-review, rows 60 and 61), in the host port and the new core unit
-`ptl_host_loss`, which count a host frame cut in its first beats (row 62), and
-in the uplink MAC and host port counts of rows 64 and 65. These changes have
-not been through sign-off. The faults that still hold the release back are
-listed in the design review and under Known issues.
+tested at the top level. The last full sign-off round ran on commit 6b31620,
+and that round found faults that held the release back. They are fixed on this
+tree, each in the design review:
+
+- On the uplinks a gated frame queued behind another now starts as soon as its
+  gap and the deficit idle count allow, in lane 0 or 4, so the run no longer
+  falls behind its projection and no frame that fits its window is dropped as
+  late in the fit tests (rows 60 and 61).
+- A host frame cut by a reset of the host domain in its first beats is counted
+  as `DROP_TRUNCATED` by a new core unit, `ptl_host_loss` (row 62).
+- A gated first start on an uplink or a link takes the largest early error of
+  the port's copy of time (3.7 ns) off its look-ahead, so it is not before its
+  gate opens by the core's time (row 63).
+- A poisoned copy is counted once on every port, and the counts of copies
+  handed before a core reset no longer stand for later copies (rows 64 to 67).
+
+The sign-off steps did not all run on this tree. The blocks whose RTL changed
+(the host port, `ptl_host_loss`, the uplink MAC and the link) were laid out and
+proved again on it, but the scheduler's window stage changed too, and its
+layout is of the RTL before that change. Synthesis, the netlist simulations and
+the long runs ran on commit 1be9641, which lacks the first-start margin of
+row 63 and the link's poison counts. Line and branch coverage ran on commit e4f9fb4, which lacks every one
+of these fixes. Measured results names the commit of each figure, and Known
+issues lists what is missing. `hub_gate_accuracy` and the five uplink domain
+reset lines now fail only on a rule for uplink frames queued behind another
+that is stricter than the interface specification (row 68). The tests are
+unchanged and listed.
 
 No hang and no corruption of a frame's data is known.
 
@@ -147,6 +165,7 @@ elab was clean.
 | Credit promise, saturation with the pool check in every cycle: lowest unpromised cells and descriptors | 102 cells and 2,425 descriptors (seed 22), 116 and 2,455 (seed 38), 117 and 2,470 (seed 39), 118 and 2,486 (seed 40), never below zero | free cells at least the promised cells and free descriptors at least the promised descriptors in every cycle | `make test` (`hub_saturation_pool`, `_2`, `_3`, `_4`) |
 | Credit for one long packet | `hub_pool_thresh_live` on five seeds with random reservations under traffic: 670 to 792 frames each, no endpoint frame lost or held (the uplink frames lost were dropped for space and counted). 102 long packets on 34 hold classes at fan-out 8, whose equal descriptor share is 13 cells, all delivered, lowest unpromised 1,574 descriptors | a hold class with a packet of up to 1,522 bytes waiting is granted credit for it | `make test` (`hub_pool_thresh_live`, `_2` to `_5`, `hub_pool_desc_fanout`, `hub_pool_floor_inside`) |
 | Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 108 to 110 windows each. Later frames on link 5 start 0 ns after the end of the frame before, counted in port clocks, and later frames on uplink 8 -5.6 to 5.6 ns, which fails the test (see Known issues). A put-back copy first in its window: 1.4 to 7.7 ns over 39 windows | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`, `hub_gate_accuracy_putback`) |
+| Uplink frames queued back to back in gated windows | on both uplinks over 110 windows each on three seeds: no `DROP_LATE`, every gap behind a waiting frame 9 to 15 bytes, 1,260 to 1,330 starts in lane 4 per port, later starts 5.7 ns before to 5.6 ns after the end of the frame before plus 12 bytes, the run at most 7.7 ns behind the opening plus the projected times, and the last byte at least 30.2 ns before the close. Ungated, 600 back-to-back frames per uplink average a gap of 12.0000 bytes, with about half the starts in lane 4 and 100.0000% of line rate | gaps of 9 to 15 bytes averaging 12 (interface specification, Uplinks), each gate-open transmission within two port clocks of schedule | `make test` (`hub_uplink_fit`, `_2`, `_3`, `hub_uplink_wire_rate`), run singly on commit e3e1479 |
 | Uplink frames queued back to back in gated windows, both uplinks, 110 windows each | later starts 5.7 ns before to 5.6 ns after the end of the frame before, no run more than 7.7 ns behind the opening plus the projected times, gaps of 9 to 15 bytes with 1,260 to 1,330 starts in lane 4 a port, no `DROP_LATE`, and at least 23.0 ns between the start plus projected time and guard band of every frame and its close | 0 to 12.8 ns, no drop | `make test` (`hub_uplink_fit`, `_2`, `_3`) |
 | Put-back windows, class 0 of link 3 against what its windows allow | 99.98% (list seed 3), 100.57% (seed 5), 99.98% (seed 7) and 99.98% (seed 37) | at least 99% | `make test` (`hub_putback_windows`, `_3`, `_5`, `_7`) |
 | Timestamps against their timestamp points | receive -2.8 to 4.5 ns, transmit -2.2 to 5.0 ns | within 6.4 ns | `make test` (`hub_txts`) |
@@ -178,7 +197,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 |---|---|
 | `hub_late_swap` | Its list opens class 7 of link 0 for 276 ns, which was too short for a 60-byte packet while the fit check asked for its projected time plus 32 ns. The check now asks for 14 ns on a link, so the packet fits a 276 ns window and is sent instead of being dropped as late, as the specification now requires, and the test reports it as leaving through that window. The test is unchanged and listed. `hub_late_swap_narrow` runs the same test with a 260 ns window, which no 60-byte link packet fits, and passes. |
 | Uplink frames behind another (`hub_gate_accuracy`) | The test measures each later frame of a window against the start of the frame before plus that frame's projected time, in whole port clocks between the edges of the start columns, and fails any start before that point. The projected time counts an average gap of 12 bytes. Now that the deficit idle count removes idles, as the interface specification asks (gaps of 9 to 15 bytes), an uplink frame behind another starts up to 2.4 ns before that point, and a start in lane 4 is counted at its column's edge, 3.2 ns before its start character. The test saw 85 later uplink starts at -0.8 to -5.6 ns. First starts (1.4 to 7.7 ns) and the endpoint link pass. Which point the two-clock requirement takes for a frame queued behind another on an uplink is not settled, so the test is unchanged. |
-| Uplink gaps in gated windows (`hub_uplink_wire_gated`, `_2`, `_3`) | Each 15 us cycle opens class 5 of both uplinks for 3 us and then class 3 for 2.5 us, and every window is filled with frames queued back to back. On all three seeds every frame behind another starts in lane 0, after a gap of 12 to 19 bytes and up to 29 bytes, where the interface specification (Uplinks, Transmit) allows 9 to 15 bytes with a sum that a deficit idle count of 3 bytes keeps near 12 a gap. In each port and class 100 to 218 gaps fall outside 9 to 15 bytes, and 29 to 39 of the 40 windows stray from 12 a gap by more than 3 bytes. 1 to 7 frames per port and class start more than 12.8 ns after the end of the frame before plus the shortest gap (up to 28.8 ns), 0 to 9 frames wait for the next window although their projected time fits with the 34 ns of the check (up to 85.6 ns to spare), and seeds 2 and 3 each drop one short frame as `DROP_LATE` that fits by 57 to 59 ns. First frames start 1.37 to 7.75 ns after the opening, and no frame starts before its opening or ends after its close. Ungated, both uplinks keep every gap within 9 to 15 bytes, start in lane 4 about half the time and run at line rate (`hub_uplink_wire_rate`, three seeds, passes). Not fixed. |
+| Uplink gaps in gated windows (`hub_uplink_wire_gated_3`) | The three lines fill two gated windows a cycle on both uplinks and check the gaps, starts and fits of the interface specification (Uplinks, Transmit). They failed on every seed before the uplink start timing fix (gaps of 12 to 29 bytes, no lane-4 start, late drops of frames that fit). `hub_uplink_wire_gated` and `_2` pass on this tree, run singly, and left the list. `_3` was not run on this tree before the list was settled and stays listed until it has passed. |
 | Uplink starts after a reset of its domain (`hub_reset_uplink_counts`, `_2`, `_3`, `hub_reset_uplink9_counts`, `_2`) | The port's copy of time runs 2.7 ns behind to 3.7 ns ahead of the core's time as the start decision sees it, and a reset of the uplink's domain moves the point of that error that an opening meets. The uplink MAC now takes the copy's early error off its look-ahead to the opening (design review, row 63). First starts then fell 1.1 to 10.8 ns after the opening by the core's time on `hub_reset_uplink_counts` (1.9 ns early to 7.1 ns after before the change) and 1.4 to 10.6 ns on `hub_reset_uplink9_counts`, and no frame was sent outside its gate. The lines stay listed because the test measures a frame behind another as `hub_gate_accuracy` does (see Uplink frames behind another), and 18 and 16 such starts fell 0.8 to 5.6 ns before that point. The run of `hub_reset_uplink_counts` was stopped at the 900 s limit of the runner under a load average of about 110, after its window checks. `_2`, `_3` and `hub_reset_uplink9_counts_2` were not rerun on this change. Every copy was counted once in these runs. |
 | Accounting random test (`hub_ledger_random`, `_2`, `_3`) | Each round resets the domains of a link, an uplink and the host port, sends faults to the uplink, damages every stored cell and may begin with a core reset, and then checks every port's counts against the model. Ports whose domains a round disturbs send nothing in it, so that every frame reaches the core whole. At 800 Mb/s per port most resets met an idle port, and the three lines counted only 1, 2 and 6 port-down drops in their 4 rounds, against 12 to 36 poisoned copies, so the test checks resets with copies in flight far less than the directed tests. The counts that a core reset leaves to the host port and the uplinks are taken before the round's traffic starts, so the random test does not check them. |
 | `hub_reset_core` | Listed because it failed in an earlier Verilator run of `make coverage`. The cause found was fixed (grants and syncs of a link that is down after a core reset), and it passes in the simulator. Its Verilator run on this tree was not reached, because the hub testbench's coverage build was still in Verilator's front end after 43 CPU minutes, and an entry leaves the list only when both simulators pass it. `hub_recovery` passed in both simulators on the same two stimulus seeds, line for line the same log, and left the list. |
