@@ -672,8 +672,11 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        5.8 ns either side of the end of the frame before, and no run falls
        more than 7.7 ns behind the opening plus the projected times.
      - ``hub_uplink_fit``, ``_2`` and ``_3``, which fail on a later start
-       over 12.8 ns, a gap outside 9 to 15 bytes or no start in lane 4.
-       ``gate`` checks that the projection follows late starts.
+       over 12.8 ns, a gap outside 9 to 15 bytes or no start in lane 4,
+       ``hub_uplink_wire_gated`` and ``_2`` (gaps, lane-4 starts and fits in
+       two gated windows a cycle), ``hub_uplink_wire_rate`` (ungated, 12.0000
+       bytes a gap on average). ``gate`` checks that the projection follows
+       late starts.
    * - 61
      - With the uplink projection late as in row 60, the scheduler admits a
        short frame into the end of a window that the wire no longer has room
@@ -705,8 +708,10 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        now counted too.
      - ``hub_reset_host_beats`` (reset with the first beat offered, after 1
        to 6 beats, between frames and just after the last beat),
-       ``hub_reset_host_counts``, ``hub_reset_host_counts_2``, ``host``
-       (the flag keeps every first beat across a reset)
+       ``hub_reset_host_counts``, ``hub_reset_host_counts_2``,
+       ``hub_host_cut_beats`` (three lines, a reset after each of beats 1 to
+       8, each cut frame counted once and sent again), ``host`` (the flag
+       keeps every first beat across a reset)
    * - 63
      - A gated uplink frame first in its window starts up to 1.9 ns before
        its gate opens by the core's time, most often after a reset of the
@@ -755,7 +760,9 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        one.
      - ``xgmac`` (poisoned copies that miss their windows and poisoned
        copies discarded in a remote fault count nothing at the uplink),
-       ``hub_poison_copy_counts``, ``hub_uplink_late_counts``
+       ``hub_poison_copy_counts``, ``hub_uplink_late_counts``,
+       ``hub_ledger_uplink_poison_fault`` and ``_2`` (six copies poisoned
+       while waiting for their window at a fault, each counted once)
    * - 65
      - After a core reset the host port and the uplinks send the counts of
        copies cut by it, or sent whole across it, once the core is up. A

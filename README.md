@@ -165,7 +165,7 @@ elab was clean.
 | Credit promise, saturation with the pool check in every cycle: lowest unpromised cells and descriptors | 102 cells and 2,425 descriptors (seed 22), 116 and 2,455 (seed 38), 117 and 2,470 (seed 39), 118 and 2,486 (seed 40), never below zero | free cells at least the promised cells and free descriptors at least the promised descriptors in every cycle | `make test` (`hub_saturation_pool`, `_2`, `_3`, `_4`) |
 | Credit for one long packet | `hub_pool_thresh_live` on five seeds with random reservations under traffic: 670 to 792 frames each, no endpoint frame lost or held (the uplink frames lost were dropped for space and counted). 102 long packets on 34 hold classes at fan-out 8, whose equal descriptor share is 13 cells, all delivered, lowest unpromised 1,574 descriptors | a hold class with a packet of up to 1,522 bytes waiting is granted credit for it | `make test` (`hub_pool_thresh_live`, `_2` to `_5`, `hub_pool_desc_fanout`, `hub_pool_floor_inside`) |
 | Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 108 to 110 windows each. Later frames on link 5 start 0 ns after the end of the frame before, counted in port clocks, and later frames on uplink 8 -5.6 to 5.6 ns, which fails the test (see Known issues). A put-back copy first in its window: 1.4 to 7.7 ns over 39 windows | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`, `hub_gate_accuracy_putback`) |
-| Uplink frames queued back to back in gated windows | on both uplinks over 110 windows each on three seeds: no `DROP_LATE`, every gap behind a waiting frame 9 to 15 bytes, 1,260 to 1,330 starts in lane 4 per port, later starts 5.7 ns before to 5.6 ns after the end of the frame before plus 12 bytes, the run at most 7.7 ns behind the opening plus the projected times, and the last byte at least 30.2 ns before the close. Ungated, 600 back-to-back frames per uplink average a gap of 12.0000 bytes, with about half the starts in lane 4 and 100.0000% of line rate | gaps of 9 to 15 bytes averaging 12 (interface specification, Uplinks), each gate-open transmission within two port clocks of schedule | `make test` (`hub_uplink_fit`, `_2`, `_3`, `hub_uplink_wire_rate`), run singly on commit e3e1479 |
+| Uplink frames queued back to back in gated windows | on both uplinks over 110 windows each on three seeds: no `DROP_LATE`, every gap behind a waiting frame 9 to 15 bytes, 1,260 to 1,330 starts in lane 4 per port, later starts -5.7 to 5.6 ns after the end of the frame before as the fit tests count it (a lane-4 start at its column's edge), the run at most 7.7 ns behind the opening plus the projected times, and the last byte at least 30.2 ns before the close. Ungated, 600 back-to-back frames per uplink average a gap of 12.0000 bytes, with about half the starts in lane 4 and 100.0000% of line rate | gaps of 9 to 15 bytes averaging 12 (interface specification, Uplinks), each gate-open transmission within two port clocks of schedule | `make test` (`hub_uplink_fit`, `_2`, `_3`, `hub_uplink_wire_rate`), run singly on commit e3e1479 |
 | Uplink frames queued back to back in gated windows, both uplinks, 110 windows each | later starts 5.7 ns before to 5.6 ns after the end of the frame before, no run more than 7.7 ns behind the opening plus the projected times, gaps of 9 to 15 bytes with 1,260 to 1,330 starts in lane 4 a port, no `DROP_LATE`, and at least 23.0 ns between the start plus projected time and guard band of every frame and its close | 0 to 12.8 ns, no drop | `make test` (`hub_uplink_fit`, `_2`, `_3`) |
 | Put-back windows, class 0 of link 3 against what its windows allow | 99.98% (list seed 3), 100.57% (seed 5), 99.98% (seed 7) and 99.98% (seed 37) | at least 99% | `make test` (`hub_putback_windows`, `_3`, `_5`, `_7`) |
 | Timestamps against their timestamp points | receive -2.8 to 4.5 ns, transmit -2.2 to 5.0 ns | within 6.4 ns | `make test` (`hub_txts`) |
