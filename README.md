@@ -181,6 +181,17 @@ elab was clean.
 | Formal proofs | full proofs of the FIFO, asynchronous FIFO, arbiter, SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12), queue order with one copy of a queue link damaged (depth 14), a queue cut by two damaged copies with every copy behind it released once with its cells by the end of the sweep (depth 16, at 2 descriptors), FRER at most once and in order (depth 24, depth 28 across recovery resets, and depth 20 with frames through the flight queue RAM) and the link crossing FIFO that publishes whole frames, with its store in one bank and in two (depth 20 each) | | `make formal` (the queue manager and FRER proofs rerun after their property files changed, and the crossing FIFO after its store was split, the others not rerun) |
 | Protocol models | link messages (5.4 M states), drain (2.2 M), link-domain reset (2.4 M), any two faults at two packets (31.3 M), put-back (4,132), credit pipeline (382 k) and replay pipeline (37 k) states, no error, on commit 6b31620 at a load average of 22 to 75. Checking took 254 s, 271 s, 115 s, 1,328 s, under 1 s, 359 s and 2 s, so the two-fault run and the credit pipeline passed five minutes on that machine. No idle machine was available | each under five minutes | `make model` with `MODEL_THREADS=2` |
 
+The layout of each block (`make pnr`) ran on the commit below. A block laid
+out on an earlier commit has the same RTL on this tree, except the scheduler.
+
+| Block | Layout commit |
+|---|---|
+| `ptl_fdb`, `ptl_stats`, `ptl_bufmgr`, `ptl_eqm`, `ptl_psfp`, `ptl_frer`, `ptl_frer_count`, `ptl_timebase`, `ptl_parser`, `ptl_irq`, `ptl_regs`, `ptl_port_events`, `ptl_admit`, `ptl_thresholds`, `ptl_port_xing` (both forms), `ptl_count_sampler`, `ptl_egress`, `ptl_ingress` | 6b31620 |
+| `ptl_credit` (parts kept) | 77ea916, with the RTL of 6b31620 |
+| `ptl_sched` (parts kept) | 95c6860, with the RTL of 6b31620, before the window stage change of this tree |
+| `ptl_host` | 1be9641 |
+| `ptl_host_loss`, `ptl_xgmac`, `ptl_link` | 078e11f, with the RTL of this tree |
+
 Line and branch coverage is measured by `make coverage`, which runs outside
 CI (see Known issues). No coverage figure stands for this tree. The
 last complete run, on a tree from before this release's changes, gave 98.6%
@@ -201,7 +212,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Uplink starts after a reset of its domain (`hub_reset_uplink_counts`, `_2`, `_3`, `hub_reset_uplink9_counts`, `_2`) | The port's copy of time runs 2.7 ns behind to 3.7 ns ahead of the core's time as the start decision sees it, and a reset of the uplink's domain moves the point of that error that an opening meets. The uplink MAC now takes the copy's early error off its look-ahead to the opening (design review, row 63). First starts then fell 1.1 to 10.8 ns after the opening by the core's time on `hub_reset_uplink_counts` (1.9 ns early to 7.1 ns after before the change) and 1.4 to 10.6 ns on `hub_reset_uplink9_counts`, and no frame was sent outside its gate. The lines stay listed because the test measures a frame behind another as `hub_gate_accuracy` does (see Uplink frames behind another), and 18 and 16 such starts fell 0.8 to 5.6 ns before that point. The run of `hub_reset_uplink_counts` was stopped at the 900 s limit of the runner under a load average of about 110, after its window checks. `_2`, `_3` and `hub_reset_uplink9_counts_2` were not rerun on this change. Every copy was counted once in these runs. |
 | Accounting random test (`hub_ledger_random`, `_2`, `_3`) | Each round resets the domains of a link, an uplink and the host port, sends faults to the uplink, damages every stored cell and may begin with a core reset, and then checks every port's counts against the model. Ports whose domains a round disturbs send nothing in it, so that every frame reaches the core whole. At 800 Mb/s per port most resets met an idle port, and the three lines counted only 1, 2 and 6 port-down drops in their 4 rounds, against 12 to 36 poisoned copies, so the test checks resets with copies in flight far less than the directed tests. The counts that a core reset leaves to the host port and the uplinks are taken before the round's traffic starts, so the random test does not check them. |
 | `hub_reset_core` | Listed because it failed in an earlier Verilator run of `make coverage`. The cause found was fixed (grants and syncs of a link that is down after a core reset), and it passes in the simulator. Its Verilator run on this tree was not reached, because the hub testbench's coverage build was still in Verilator's front end after 43 CPU minutes, and an entry leaves the list only when both simulators pass it. `hub_recovery` passed in both simulators on the same two stimulus seeds, line for line the same log, and left the list. |
-| Sign-off of this tree | The credit manager, the link, the scheduler and gate unit, egress, the port events, the host port, the uplink MAC and the hub's top level (with the new `ptl_host_loss`) changed after the last sign-off round. Line and branch coverage, `make pnr`, the equivalence proofs, `make gatesim`, `make model`, `make test-long` and the coverage of the cover bins were not run on this tree, so every figure of these in the table above is of the earlier commit it names. `make synth` ran on nearly this tree's RTL (see the table). Its report by ideal clocks before any repair gives -10,437 ps at the write data of a free list RAM macro, which the layout estimate does not show, and that path was not analysed. `make formal` and `make mutants` run in CI. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split. |
+| Sign-off of this tree | The RTL changed after the sign-off round on 6b31620 in the scheduler's window stage, the uplink MAC, the link, the host port and the hub's top level with the new `ptl_host_loss`. On this tree the changed port blocks and `ptl_host_loss` were laid out and proved, and the test list runs in CI. The scheduler's layout is of the RTL before its window stage changed (see Layout). `make synth`, `make gatesim` and `make test-long` ran on commit 1be9641, which has the window stage, the uplink gap fix and the host and uplink counts of this tree but not the first-start margin of the MAC and the link or the link's poison counts. Line and branch coverage ran on commit e4f9fb4, before every fix of this round. `make model` was not run again, because no model file and no modelled protocol changed. Because of these gaps release 1.0 is not declared. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split |
 | Coverage not measured on this tree | `make coverage` stays outside CI, because the rest of CI took 22 minutes on an idle 8-core machine and coverage adds an estimated 25 to 30 minutes there and about 80 on a 2-core machine, against the 120 minutes of a CI run. Its run on commit bd98269 took 107 minutes on 8 cores at a load average of 73 and gave no usable result: the hub testbench did not build in Verilator (a method call on an array slice in the pool tests, fixed since), so no top-level test ran, none of the 95 cover bins has data, and the 97.9% of lines and 96.3% of branches it printed leave out every file that only the hub instantiates. `gate_x`, `sched` and the three ring tests hit its 1,800 s wall-clock limit under that load. The last complete run, on a tree from before this release's changes, gave 98.6% of the lines and 97.1% of the branches and hit 57 of the 95 bins. No coverage figure stands for this tree. On this tree every unit testbench, the ring, loop and model-check testbenches built in Verilator (the longest, the link's, in 1,694 s at a load average of 50 to 90), but the hub testbench, which alone binds the cover module, was still in Verilator's front end after 43 CPU minutes and was stopped, so a coverage run must allow for that or find the slow pass first. |
 | Cover points | The uplink FIFO overflow bins (`uplink_fifo_overflow`, `drops.fifo_overflow`, `error_kinds.fifo_overflow`) and `ERR_LEAK` (`error_kinds.leak`) cannot be reached from the ports, and the cover module gives the reason next to each. A FRER reset by a frame and one by the sweep can both happen, but no test can aim at either. Every other bin can be reached from the ports, and tests were written for most of the bins that the last complete run missed, but no coverage run has counted them. |
 | Testbench seed | The seed of a test list line seeds the simulator, and the top-level testbenches draw their own seed from the simulator's random numbers unless `+seed=` is given, so Verilator runs other stimulus than the simulator for the same line. Each log starts with the testbench seed, and `+seed=N` repeats that stimulus in the other simulator. |
@@ -212,13 +223,15 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Replay during a hold | A replayed preemptable link frame with payload starts only if it ends before the next hold's tag, and otherwise waits for the release (`link_hold_replay`, `link_replay_hold`, `hub_hold_replay`). Express link frames behind it wait too, as the specification says, so a nak or replay timeout shortly before a hold can make an express copy miss its window, and it is then dropped as `DROP_LATE` (19 of 40 cycles of `hub_hold_replay` on its list seed). A hold that reaches the link less than two link clocks before the decision to send a replayed link frame's start word is not seen by that frame's check. |
 | Port counts | A link copy with a link frame replaced after an uncorrectable replay RAM word is counted as a replaced copy (64p + 20), because the endpoint may hold the original frame and the link cannot tell whether the copy arrived. A poisoned one is counted only as `DROP_POISON`. A host or uplink copy whose last beat was presented while the core was down is counted as sent only after `init_done`. A transmit timestamp request on a host beat held across a core reset was not tested. |
 | Queue cut sweep | A queue cut seven times during one sweep is held until the sweep ends, up to about 77 us. A copy behind a cut whose own tag is uncorrectable keeps its cells until a core reset. |
+| Host cut test draw | The host stream source of the testbench counts a beat at the falling clock edge before the rising edge that takes it. `hub_reset_host_counts` resets the host domain 3 to 40 ns after its busy flag, so a draw of 3 ns can count a first beat that was never taken and expect one truncated frame too many, about one draw in 38, without a fault in the design. Found by reasoning. `hub_reset_host_beats` waits for the rising edge instead. The test is unchanged. |
+| Host loss checker | In one run of `hub_gate_accuracy` with `+start_shift_ps=3100` on an intermediate version of the uplink encoder, the checker of `ptl_host_loss` reported an unknown value. The cause was not looked into, and the run was not repeated on this tree. |
 | Gate window margin | The fit check asks for the projected time plus 14 ns on a link and 22 ns on an uplink. On the links the fit tests (`hub_link_fit`, three lines) left at least 13.3 ns between the start plus projected time plus guard band of the last frame admitted and the close, and the last byte ended at least 41.7 ns before the close with no guard band. On the uplinks the fit tests (`hub_uplink_fit`, three lines) left at least 23.0 ns by the same measure, and the last byte ended at least 30.2 ns before the close with no guard band. The uplink figure adds three bytes of deficit idle and half a column to the link's by reasoning. An uplink reports a start with the local time of the clock that decided it, one clock before the start column leaves, and the scheduler passes on only lateness over 16 ns. A run of uplink frames held back by a late fetch can therefore stay about 19 ns behind its projections uncorrected, which the 22 ns cover with little to spare (by reasoning, not tested). The latest start of a window takes no margin for the port's copy of local time. A copy running 2.7 ns late lets an uplink start up to 3.5 ns after its latest start by the core's time, and the frame still ends 6 ns before its gate closes, because the projected time counts a 12-byte gap after the frame. The opening does take the copy's early error (design review, row 63), which puts a first start up to 12.9 ns after the opening on an uplink and 13.3 ns on a link by the analysis of that row, where the fit check allows 7 ns for the first clock. A link first start over 12.8 ns misses the target of the requirements by up to 0.5 ns. With a reset of its domain, link 5 of `hub_gate_accuracy` started first frames 4.1 to 10.4 ns after the opening over 106 windows. On a link a frame that fits with no more than the check's room can therefore miss its latest start at the worst point of the copy's error (by reasoning, not tested). |
 | State in flops | The FRER flight queue is behind the RAM wrapper as two circular queues, but at eight entries both stay under 4,096 bits and are built in flops, which costs 1,835 more registers than before. |
 | Ingress random start | `ingress_x` failed once while its cases were being reordered. Each case passes alone and the committed order passes. The cause was not found. |
 | Ring test scope | The tool controller model never answers a cut with a remote fault, the ring testbench sends nothing into the host ports, and the CI lines damage about one frame per channel direction before the errors stop. |
 | Cover module | The cover module takes every code it decodes from the packages, but it still reaches into the RTL by hierarchical path (the interrupt unit, the gate ports, the shaper, the link transmitters and the FRER unit) and takes index 1 of a link transmitter's contexts as the preemptable one. A renamed signal breaks only the coverage build. |
-| Equivalence | The queue manager and egress read their arrays that are not 2^n deep through copies padded to 2^n entries, and their routed netlists are proved with x matched. The scheduler no longer reads past the end of an array either, but its synthesized netlist gave no answer in 60 minutes with x matched, so it is proved in three parts, which covers a netlist built from the parts. Its routed netlist was not proved on this RTL. The credit manager's routed netlist gives no answer in 30 minutes. It is proved in parts instead, which covers a netlist built from the parts and not the one that is laid out. Blocks with several clocks are proved with the checks of clock pulses and crossings switched off. |
-| Layout | The hub has not been laid out whole. The final RTL of the scheduler, the MAC and the host port was not laid out before the end of the sign-off round, and the scheduler's latest layout (on the first tree of the last fixes) had 2.6 ps of setup slack after its clock tree. The lowest hold slack at the fast corner is 3.4 ps, on the buffer manager (laid out on the final tree of the last fixes). Until the store of the link crossing was split into two banks, synthesis stopped at it, a 4,672-bit memory built from registers. `make synth` of this tree's RTL passes it. |
+| Equivalence | The queue manager and egress read their arrays that are not 2^n deep through copies padded to 2^n entries, and their routed netlists are proved with x matched. The credit manager is laid out with its four parts kept and each part of its routed netlist is proved alone. The scheduler is laid out the same way, but its parts were refused by the checker in the layout of commit 95c6860, because the floorplan removed the drivers of 332 pins between them (see Layout for the run with that step skipped). Blocks with several clocks are proved with the checks of clock pulses and crossings switched off |
+| Layout | The hub has not been laid out whole. The scheduler's window stage changed on this tree (a 2:1 select in front of the span), and no layout of the scheduler has that RTL. Its layout on 95c6860 had 20.3 ps of setup slack at the slow corner. The lowest hold slack at the fast corner is 3.4 ps, on the buffer manager. `ptl_host_loss` takes its toggle from the host clock domain into a synchronizer, and the block's constraints time that input as an ordinary input of the core clock, which is stricter than needed and passes |
 | Netlist simulation | Only `hub_smoke` and `hub_fcs_errors` were run on the whole hub netlist, which keeps one copy of each unit per parameter set. They ran on commit e3b2422 with the FRER input check and the banked link crossing store, which is the RTL of the release. `hub_link_errors` and the netlist of the default `make synth` were not run. Netlist runs leave out the pool checker, whose nets the netlist does not keep. |
 | Formal | The queue link fault proofs wire only queues 0 and 8 and keep every port up, and the cut proof runs at 2 descriptors, so a sweep over more tags, a cut during a port-down flush and damaged tags are checked only by the queue manager's checker in simulation. The last tag check of a sweep is first reached at the last step of the cut proof. The FRER proof with frames through its flight queue RAM reaches no second admission of stream 0 through the RAM within its depth of 20. The link crossing FIFO is proved to depth 20 only. At a load average of 50 to 70 on 8 cores `eqm` took 222 s, `frer_ram` up to 200 s, `frer` 120 s and `eqm_cut` 117 s, so these are near or over 120 s on a loaded machine. In a run of `make formal` at a load average of about 60 the asynchronous FIFO, the banked link crossing FIFO and the 64-bit SECDED proofs hit their 120 s limit. Rerun at a load of about 30, the first two passed in 69 s and 97 s. |
 | Protocol model | The two-fault run of the link message model took 280 s on two threads at a load average of about 40 and 461 s at about 55, so on a loaded machine it can pass its five minutes. Two faults are checked at two packets only, and the drain property with one fault only. The put-back model takes the link below it as lossless and has no link loss or reset during a put-back, so the put-back across a reset of the link domain is checked only in simulation. No model covers the queue of pending hold changes or their time tags, and the express context is left out. |
