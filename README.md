@@ -174,8 +174,8 @@ elab was clean.
 | Recovery, four hubs and a tool controller in a ring, 1e-5 bit error rate on the links, 5% of credit returns dropped, one ring direction cut | every stream delivered exactly once and in order, errors reported, every cell and descriptor free after traffic. In the long runs `hub_recovery_long` carried 640 frames in 16 streams with 21 ring frames corrupted, and `hub_recovery_full_long` carried 3,889 frames in 28 streams with 90 ring frames corrupted and 288 credit returns lost | as stated | `make test` (`hub_recovery`, 335.8 us, and `hub_recovery_full` and `hub_recovery_tool_cut` with all eight links of each hub, background traffic, bit errors in both ring directions and a cut next to the tool controller), `make test-long` on commit 49b2329 (`hub_recovery_long`, 1,180.6 us, and `hub_recovery_full_long`, 1,239.9 us) |
 | Endpoint receive latency, terminator to the packet leaving the link receiver | 4.1 core cycles | 8 core cycles in the architecture's budget | `make test` (`hub_rx_latency`) |
 | Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 189 ps to spare by the synthesis layout estimate, the latest estimated path in gate track 11 of the scheduler (`now_s1` to `offset_s2`), 1,691,125 cells, 371,343 registers, 535 RAM macros. At 156.25 MHz the estimate's latest paths have 2,451 ps (host crossing to `s_axis_tready`) and 3,809 ps (link 1 to `link_tx_k`) to spare. Under ideal clocks with unbuffered nets the core misses by 10,429 ps, at nets from one gate to 64 data pins of a free list macro, which with their buffers have 804 ps to spare (see the sign-off document) | 320 MHz and 156.25 MHz | `make synth` on commit 6b31620 (25.5 minutes, 10.5 GB) |
-| Layout, unit by unit | every block of the hub routed to GDS with no router DRC violation, no unrouted net and no negative setup or hold slack at either corner, each whole or, for the FDB, statistics, buffer manager and queue manager, at the reduced sizes of the sign-off document. The least setup slack is 20.3 ps (scheduler, slow corner) and the least hold slack 3.4 ps (buffer manager, fast corner). The layout of every block ran on the RTL of commit 6b31620 (table below) | no violation at 320 and 156.25 MHz | `make pnr` |
-| Equivalence of routed netlists | 22 blocks proved whole with the x of the reference matched, and the credit manager in its four parts (each module of its routed netlist against its own RTL, the longest 248 s). The scheduler's routed netlist is not proved, because the layout flow removed the drivers of 332 pins between its kept parts (see Known issues) | every block | `make pnr` |
+| Layout, unit by unit | every block of the hub routed to GDS with no router DRC violation, no unrouted net and no negative setup or hold slack at either corner, each whole or, for the FDB, statistics, buffer manager and queue manager, at the reduced sizes of the sign-off document. The least setup slack is 20.3 ps (scheduler, slow corner) and the least hold slack 3.4 ps (buffer manager, fast corner). On this tree the uplink MAC (12,807 cells, setup 2,299.7 ps slow, hold 13.0 ps fast), the link (27,010 cells, 1,460.5 ps, 20.7 ps), the host port (2,535 cells, 1,476.8 ps, 25.0 ps) and `ptl_host_loss` (135 cells, 1,076.7 ps, 21.4 ps) were laid out again. The scheduler's layout is of earlier RTL (table below) | no violation at 320 and 156.25 MHz | `make pnr` |
+| Equivalence of routed netlists | every block proved whole with the x of the reference matched, among them the uplink MAC (78 s), the link (74 s), the host port (9 s) and `ptl_host_loss` (3 s) on this tree, and the credit manager in its four parts (each module of its routed netlist against its own RTL, the longest 248 s). The scheduler's routed netlist on 95c6860 is not proved, because the layout flow removed the drivers of 332 pins between its kept parts (see Known issues) | every block | `make pnr` |
 | Netlist simulation from X | the whole hub netlist of commit 6b31620 (1,735,414 cells, each unit synthesized once per parameter set) passes `hub_smoke` (660 of 660 frames), `hub_fcs_errors` (477 of 477, every drop counter equal to the model) and `hub_link_errors` (1,071 of 1,071, 27 replays, 34 naks) on the seeds of their list lines, with every control output known after reset. The RTL run with each netlist run's stimulus seed gave the same counts and the same uplink captures byte for byte | the whole hub | `make gatesim` (34, 33 and 67 minutes) |
 | Mutants | 30 of 30 rows killed by their catching tests, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
 | Formal proofs | full proofs of the FIFO, asynchronous FIFO, arbiter, SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12), queue order with one copy of a queue link damaged (depth 14), a queue cut by two damaged copies with every copy behind it released once with its cells by the end of the sweep (depth 16, at 2 descriptors), FRER at most once and in order (depth 24, depth 28 across recovery resets, and depth 20 with frames through the flight queue RAM) and the link crossing FIFO that publishes whole frames, with its store in one bank and in two (depth 20 each) | | `make formal` (the queue manager and FRER proofs rerun after their property files changed, and the crossing FIFO after its store was split, the others not rerun) |
