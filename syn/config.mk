@@ -64,10 +64,10 @@ export POST_FINAL_REPORT_TCL = $(PTL_ROOT)/syn/signoff.tcl
 
 # A block proved in parts keeps them as modules through the layout, so that
 # each part of the routed netlist can be proved against its own RTL. Its
-# floorplan keeps the drivers of part pins that nothing reads.
+# floorplan keeps the logic behind part pins that nothing reads.
 ifneq ($(PTL_SPLIT_$(PTL_BLOCK)),)
 export OPENROAD_HIERARCHICAL = 1
-export PRE_FLOORPLAN_TCL     = $(PTL_ROOT)/syn/keep_part_pins.tcl
+export PRE_FLOORPLAN_TCL     = $(PTL_ROOT)/syn/keep_part_logic.tcl
 endif
 
 # Pins and reduced sizes for layout runs
