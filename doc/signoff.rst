@@ -587,8 +587,9 @@ RTL changed, and ``ptl_irq``, which keeps a status and an enable bit for
 each error kind. The other blocks gave the same cells and slacks as in their
 earlier layouts. ``ptl_credit`` and ``ptl_sched`` were laid out in the same
 round with the boundaries of their proved parts kept (see Scheduler and
-Credit manager in parts), on ``77ea916`` and ``95c6860``. Both commits hold
-the RTL of ``6b31620`` and differ from it only in the layout scripts.
+Credit manager in parts), the credit manager on ``77ea916`` and the
+scheduler on ``c3b240a``. Both commits hold the RTL of ``6b31620`` and
+differ from it only in the layout scripts.
 
 .. list-table::
    :header-rows: 1
@@ -835,14 +836,14 @@ the RTL of ``6b31620`` and differ from it only in the layout scripts.
      - ``6b31620``
    * - ``ptl_sched``
      - full
-     - 466,348
-     - 20.3 ps
-     - 31.3 ps
-     - 674.0 ps
-     - 7.9 ps
+     - 471,438
+     - 40.0 ps
+     - 35.0 ps
+     - 670.9 ps
+     - 9.1 ps
      - 0, 0
-     - not proved, every part refused by the checker (see Scheduler)
-     - ``95c6860``
+     - proved in its three parts
+     - ``c3b240a``
 
 No layout failed its report check, and no path had to be fixed in the RTL.
 
@@ -939,10 +940,10 @@ utilization and times. In this round on ``6b31620`` the layouts took 1 to
      - 33 minutes
      - 6.8 minutes
    * - ``ptl_sched``
-     - 93,215 um²
+     - 93,064 um²
      - 39%
-     - 106 minutes
-     - not run, refused
+     - 73 minutes on 4 threads
+     - 13.6 minutes in three parts
 
 Port crossing and link
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -969,34 +970,107 @@ parts). The scheduler gives the gate unit ``HORIZON_NS`` and
 these values from the box of the scheduler's reference, so they need not be
 the defaults.
 
-Its latest layout is of ``95c6860``, whose RTL is that of the release tree.
-In that tree both parts were kept inside one synthesis run of the whole
-block, the first form of the method, not yet built in runs of their own. The
-run gave 466,348 cells, of which 378,202 are in the gate unit, 34,638 in the
-shapers and 53,508 in the scheduler's own logic. By ideal clocks, before any
-repair, its worst path missed the clock by 293 ps. The layout took 106
-minutes on 4 threads at a load average of 20 to 80 and closed timing at
-both corners, with a worst setup slack of 20.3 ps at WC and a worst hold
-slack of 7.9 ps at BC.
+Its latest layout is of ``c3b240a``, whose RTL is that of the release tree.
+Each part was built in a synthesis run of its own, as for the credit
+manager, and the three netlists were joined into one. The gate unit sits
+inside the scheduler and the shapers inside the gate unit, so each run
+below leaves out the part it holds. Slack is by ideal clocks, before any
+repair.
 
-None of its three proofs ran. The equivalence checker refused each module
-of the routed netlist because a compared net had no driver:
+.. list-table::
+   :header-rows: 1
+
+   * - Synthesis run
+     - Cells
+     - Registers
+     - Worst slack
+   * - ``ptl_sched``, gate unit as a box
+     - 53,246
+     - 9,465
+     - 306.9 ps
+   * - ``ptl_gate``, shapers as a box
+     - 381,956
+     - 81,674
+     - -269.5 ps
+   * - ``ptl_cbs``
+     - 36,236
+     - 6,319
+     - -14.1 ps
+
+The layout passed its report check with a worst setup slack of 40.0 ps at
+WC and a worst hold slack of 9.1 ps at BC, no router DRC violation and no
+unrouted net. Its stages took 73 minutes on 4 threads while other jobs kept
+the load average between 30 and 110, and detailed routing peaked at 6.7 GB.
+The run was stopped from outside the flow during clock tree synthesis, 27
+minutes in. We carried it on from the placed design (``3_place.odb``) with
+the same settings, so the clock tree and every later stage come from that
+second part.
+
+The flow's floorplan step removes logic whose outputs are not used. With the
+hierarchy kept, it takes a part output that the module around leaves open,
+or a part input that the part never reads, for unused and removes the logic
+behind it. The part then no longer drives every output of its RTL. On
+``95c6860`` this left 332 part pins without a driver, and the equivalence
+checker refused all three proofs because a compared net had no driver:
 
 * ``ptl_cbs``, at its output ``cbs_sched_ready[1319]``,
 * ``ptl_gate``, at its output ``gate_sched_shift_ns[95]``,
 * the scheduler with the two parts as boxes, at a bit of the box input
   ``sched_gate_start``.
 
-The flow's floorplan step removes logic whose outputs are not used. Under
-the kept hierarchy it sees that the module around a part leaves some outputs
-of the part unconnected, and that a part reads only some bits of an input,
-so it removes the drivers of both. The parts then no longer have every output of their RTL driven, and a proof of
-a part alone cannot pass. The routed netlist has 332 unconnected pins, where
-the synthesized one had none. The credit manager has no such pins, so its
-layout was not touched by this. The scheduler must be laid out again with
-its parts built in runs of their own and with the drivers of every part pin
-kept through that step before its routed netlist can be proved, and this
-was not run.
+Marking the nets that have a driver and no load dont-touch before that step
+was not enough. The joined netlist has 1,733 such nets, and in a first
+layout with them marked (``f6d6fb0``) the step still removed 125 instances. These are the top bit of
+the shift of 17 gate tracks (``shift_ns[31]``) and the adder logic behind
+it. That bit feeds its own next state and an output of the gate unit that
+the scheduler leaves open, so its nets have loads. That layout was stopped
+during clock tree synthesis.
+
+A block laid out in parts now skips the dead-logic step, through a floorplan
+hook that ``syn/config.mk`` sets for such a block, and the marks stay so that
+no later step removes the last driver of an open pin. Every module comes
+from a synthesis run of its own, so the joined netlist holds no other dead
+logic, and the floorplan keeps all 471,438 instances. We counted the bits
+that each module of ``6_final.v`` reads or drives out, and every one of them
+has a driver, as in the synthesized netlist. The credit manager was laid out
+before this change. Its four routed parts were proved, so the step removed
+nothing there that a proof needs.
+
+Because the layout was carried on by hand, we ran its report check and the
+equivalence target of the tools notes on the finished layout. That target
+runs the proofs of ``make pnr``, each module of the routed netlist with x
+matched, one after the other and on a budget of 30 minutes each. The proof
+of the gate unit takes ``HORIZON_NS`` and ``FETCH_LEAD_NS`` of 8000 and 400
+from the box of the scheduler's reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module of the routed netlist
+     - x sources in the reference
+     - Compare points
+     - Result with x matched
+     - Proof time
+   * - ``ptl_sched`` with the gate unit as a box
+     - 1
+     - 4,145 (3,448 of them box pins)
+     - proved
+     - 189 s (162 s of processor time, 1.9 GB)
+   * - ``ptl_gate`` with the shapers as a box
+     - 1
+     - 8,125 (3,428 of them box pins)
+     - proved
+     - 565 s (636 s of processor time, 2.8 GB)
+   * - ``ptl_cbs``
+     - 1
+     - 1,538
+     - proved
+     - 46 s (56 s of processor time, 1.2 GB)
+
+The three proofs took 13.6 minutes with their references, and the largest
+process of that run peaked at 7.7 GB. The gate unit was proved in less than
+half the time that the split proof of its synthesized netlist took (1,344 s),
+at a load average of about 40 against 85 to 93 then.
 
 Proofs without an answer
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1193,9 +1267,9 @@ those of the proof alone, without synthesis and reference.
 
 The whole scheduler counts as not proved. The split run passed and took
 28.8 minutes in all with its three syntheses and references. It proves a
-netlist of the scheduler built from its three parts, which is not the
-netlist that the layout flow builds in one piece. The layout of this RTL
-with its parts kept is described under Scheduler.
+netlist of the scheduler built from its three parts. The layout of this
+RTL from the same three parts, and the proofs of its routed parts, are
+described under Scheduler.
 
 Credit manager in parts
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1517,16 +1591,13 @@ Not run
   module against its own RTL, not as one design. The whole proof gave no
   answer in 30 minutes on earlier layouts, and it was not run on the layout
   of ``77ea916`` (see Credit manager in parts).
-* The routed netlist of ``ptl_sched`` on ``95c6860`` is not proved. The
-  checker refused each of its three parts, because the layout flow removed
-  the drivers of part pins that the other side leaves unused, and the block
-  was not laid out again with its parts built apart (see Scheduler).
-* A routed netlist of ``ptl_sched`` was proved only once, in the run by hand
-  described above, with x as don't care and a budget of 60 minutes, on the
-  RTL before its reads past the end of an array were removed. On the current
-  RTL the whole synthesized scheduler gave no answer in 60 minutes with x
-  matched, and only a netlist built from its three parts by separate
-  syntheses is proved (see Scheduler without reads past the end).
+* The scheduler was laid out and proved on the RTL of the release tree.
+  Commit ``1be9641`` changes its window stages (``ptl_sched_window``) for
+  the uplink start timing, and that RTL was neither laid out nor proved.
+* The routed netlist of ``ptl_sched`` is proved in its three parts, each
+  module against its own RTL, not as one design. The whole synthesized
+  scheduler gave no answer in 60 minutes with x matched (see Scheduler
+  without reads past the end).
 * No equivalence check covers the hub netlist of ``make synth`` as a whole.
   Each laid-out block is proved against its own RTL instead.
 * Of the top-level tests, only ``hub_smoke``, ``hub_fcs_errors`` and
