@@ -656,8 +656,11 @@ task automatic test_reset_uplink_counts();
       cycle  = domain_cycle_of(domain_ptp($realtime)) + 4 + rand_range(0, 1);
       tclass = rand_pct(50) ? 7 : 6;
       domain_wait_ptp(real'(cycle) * DOMAIN_CYCLE_NS + domain_open_ns(tclass));
+      // Polled, since Verilator evaluates the condition of a wait on a local
+      // of a forked block in every time step from time zero, before the block
+      // exists. Steps of 100 ps keep the reset 3 to 40 ns into the frame.
       fork
-        wait (domain_uplink_busy[uplink]);
+        while (!domain_uplink_busy[uplink]) #0.1;
         #(domain_window_ns(tclass));
       join_any
       disable fork;

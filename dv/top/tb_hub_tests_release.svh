@@ -389,8 +389,11 @@ task automatic test_reset_link_counts();
     begin
       #(2 * RESET_CYCLE_NS);
       aborts_before = link_aborts[link];
+      // Polled, since Verilator evaluates the condition of a wait on a
+      // local of a forked block in every time step from time zero, before
+      // the block exists
       fork
-        wait (link_aborts[link] != aborts_before);
+        while (link_aborts[link] == aborts_before) #1;
         #(10 * RESET_CYCLE_NS);
       join_any
       disable fork;
