@@ -469,12 +469,17 @@ def main():
             sys.exit("no test to run")
 
         # Builds of the whole hub (the hub's many tests and the ring's one long test)
-        # take longest, so the largest sources start first
+        # take longest, so the largest sources start first. The build with the most
+        # tests goes ahead of them all, because with a single builder (fewer than
+        # four jobs) the hub's tests would otherwise wait for the ring's build.
         users = defaultdict(int)
         for key, _, _ in runs:
             users[key] += 1
         size = {key: source_bytes(os.path.join(ROOT, builds[key][0]["flist"])) for key in builds}
         order = sorted(builds, key=lambda key: (-size[key], -users[key], key))
+        busiest = max(order, key=lambda key: users[key])
+        order.remove(busiest)
+        order.insert(0, busiest)
         data_files = []
         # Two builds share the jobs, so that the hub and the ring build side by side
         # and tests of finished builds start early. More builds at once would
