@@ -193,10 +193,10 @@ out on an earlier commit has the same RTL on this tree, except the scheduler.
 | `ptl_host_loss`, `ptl_xgmac`, `ptl_link` | 078e11f, with the RTL of this tree |
 
 Line and branch coverage is measured by `make coverage`, which runs outside
-CI (see Known issues). No coverage figure stands for this tree. The
-last complete run, on a tree from before this release's changes, gave 98.6%
-of the lines and 97.1% of the branches of `rtl/` against a gate of 90% each,
-and hit 57 of the 95 cover bins.
+CI (see Known issues). No coverage figure stands for this tree. The last
+complete run, on a tree from before this release's changes, gave 98.6% of the
+lines and 97.1% of the branches of `rtl/` against a gate of 90% each, and hit
+57 of the 95 cover bins.
 
 ## Known issues
 
@@ -211,9 +211,9 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Uplink gaps in gated windows (`hub_uplink_wire_gated_3`) | The three lines fill two gated windows a cycle on both uplinks and check the gaps, starts and fits of the interface specification (Uplinks, Transmit). They failed on every seed before the uplink start timing fix (gaps of 12 to 29 bytes, no lane-4 start, late drops of frames that fit). `hub_uplink_wire_gated` and `_2` pass on this tree, run singly, and left the list. `_3` was not run on this tree before the list was settled and stays listed until it has passed. |
 | Uplink starts after a reset of its domain (`hub_reset_uplink_counts`, `_2`, `_3`, `hub_reset_uplink9_counts`, `_2`) | The port's copy of time runs 2.7 ns behind to 3.7 ns ahead of the core's time as the start decision sees it, and a reset of the uplink's domain moves the point of that error that an opening meets. The uplink MAC now takes the copy's early error off its look-ahead to the opening (design review, row 63). First starts then fell 1.1 to 10.8 ns after the opening by the core's time on `hub_reset_uplink_counts` (1.9 ns early to 7.1 ns after before the change) and 1.4 to 10.6 ns on `hub_reset_uplink9_counts`, and no frame was sent outside its gate. The lines stay listed because the test measures a frame behind another as `hub_gate_accuracy` does (see Uplink frames behind another), and 18 and 16 such starts fell 0.8 to 5.6 ns before that point. The run of `hub_reset_uplink_counts` was stopped at the 900 s limit of the runner under a load average of about 110, after its window checks. `_2`, `_3` and `hub_reset_uplink9_counts_2` were not rerun on this change. Every copy was counted once in these runs. |
 | Accounting random test (`hub_ledger_random`, `_2`, `_3`) | Each round resets the domains of a link, an uplink and the host port, sends faults to the uplink, damages every stored cell and may begin with a core reset, and then checks every port's counts against the model. Ports whose domains a round disturbs send nothing in it, so that every frame reaches the core whole. At 800 Mb/s per port most resets met an idle port, and the three lines counted only 1, 2 and 6 port-down drops in their 4 rounds, against 12 to 36 poisoned copies, so the test checks resets with copies in flight far less than the directed tests. The counts that a core reset leaves to the host port and the uplinks are taken before the round's traffic starts, so the random test does not check them. |
-| `hub_reset_core` | Listed because it failed in an earlier Verilator run of `make coverage`. The cause found was fixed (grants and syncs of a link that is down after a core reset), and it passes in the simulator. Its Verilator run on this tree was not reached, because the hub testbench's coverage build was still in Verilator's front end after 43 CPU minutes, and an entry leaves the list only when both simulators pass it. `hub_recovery` passed in both simulators on the same two stimulus seeds, line for line the same log, and left the list. |
+| `hub_reset_core` | Listed because it failed in an earlier Verilator run of `make coverage`. The cause found was fixed (grants and syncs of a link that is down after a core reset), and it passes in the simulator on this tree (1,392 of 1,393 frames, 1 optional lost). It was not reached in a Verilator run on this tree, and an entry leaves the list only when both simulators pass it. |
 | Sign-off of this tree | The RTL changed after the sign-off round on 6b31620 in the scheduler's window stage, the uplink MAC, the link, the host port and the hub's top level with the new `ptl_host_loss`. On this tree the changed port blocks and `ptl_host_loss` were laid out and proved, and the test list runs in CI. The scheduler's layout is of the RTL before its window stage changed (see Layout). `make synth`, `make gatesim` and `make test-long` ran on commit 1be9641, which has the window stage, the uplink gap fix and the host and uplink counts of this tree but not the first-start margin of the MAC and the link or the link's poison counts. Line and branch coverage ran on commit e4f9fb4, before every fix of this round. `make model` was not run again, because no model file and no modelled protocol changed. Because of these gaps release 1.0 is not declared. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split |
-| Coverage not measured on this tree | `make coverage` stays outside CI, because the rest of CI took 22 minutes on an idle 8-core machine and coverage adds an estimated 25 to 30 minutes there and about 80 on a 2-core machine, against the 120 minutes of a CI run. Its run on commit bd98269 took 107 minutes on 8 cores at a load average of 73 and gave no usable result: the hub testbench did not build in Verilator (a method call on an array slice in the pool tests, fixed since), so no top-level test ran, none of the 95 cover bins has data, and the 97.9% of lines and 96.3% of branches it printed leave out every file that only the hub instantiates. `gate_x`, `sched` and the three ring tests hit its 1,800 s wall-clock limit under that load. The last complete run, on a tree from before this release's changes, gave 98.6% of the lines and 97.1% of the branches and hit 57 of the 95 bins. No coverage figure stands for this tree. On this tree every unit testbench, the ring, loop and model-check testbenches built in Verilator (the longest, the link's, in 1,694 s at a load average of 50 to 90), but the hub testbench, which alone binds the cover module, was still in Verilator's front end after 43 CPU minutes and was stopped, so a coverage run must allow for that or find the slow pass first. |
+| Coverage not measured on this tree | `make coverage` stays outside CI, because the rest of CI took 22 minutes on an idle 8-core machine and coverage adds an estimated 25 to 30 minutes there and about 80 on a 2-core machine, against the 120 minutes of a CI run. No run has completed on a tree of this release, so the target of 90% of lines and branches with every cover bin accounted for is a miss, after three attempts. The last one ran `make coverage JOBS=3` on commit 29f8026 (before this round's fixes) from 13:40, on 8 cores at a load average of 25 to 119 with other jobs running. The hub testbench now builds in Verilator (in 1,297 to 1,849 s under that load, its front end in about 2 minutes) and `hub_smoke` passes in it (660 of 660 frames), after two waits on a local of a forked block were turned into polls, because Verilator evaluates such a condition from time zero. The ring testbench took 3,585 s to build. The three `hub_saturation` and four `hub_saturation_pool` lines hit the 1,800 s wall-clock limit of each test with 327 to 384 s of processor time and left no data, and the run was stopped after 13 of 226 tests, with no line, branch or bin figure. `hub_uplink_fit_3` failed in it on the commit before the uplink start timing fix, as expected of that RTL. |
 | Cover points | The uplink FIFO overflow bins (`uplink_fifo_overflow`, `drops.fifo_overflow`, `error_kinds.fifo_overflow`) and `ERR_LEAK` (`error_kinds.leak`) cannot be reached from the ports, and the cover module gives the reason next to each. A FRER reset by a frame and one by the sweep can both happen, but no test can aim at either. Every other bin can be reached from the ports, and tests were written for most of the bins that the last complete run missed, but no coverage run has counted them. |
 | Testbench seed | The seed of a test list line seeds the simulator, and the top-level testbenches draw their own seed from the simulator's random numbers unless `+seed=` is given, so Verilator runs other stimulus than the simulator for the same line. Each log starts with the testbench seed, and `+seed=N` repeats that stimulus in the other simulator. |
 | Pool margins | The cell margin covers packets of at least 60 bytes. A flood of runt packets on one link, each reported as a whole cell, can make the credited frames of that link wait for cells, but it never breaks the promise. An uncorrectable free list entry lowers the free cells, and so the unpromised cells, by one without a take. The ring testbench (`hub_recovery*`) binds no checkers, so its runs do not check the promise. |
