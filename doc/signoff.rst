@@ -55,9 +55,12 @@ Synthesis
 ``make synth`` synthesizes the whole hub at full size at the slow corner (RVT,
 SS, 0.63 V, 100 C), with every RAM over 4,096 bits mapped to the PDK's macros.
 The units stay modules in the netlist, so that they can be counted one by one.
-The figures below are for the tree of ``6b31620``. The run took 25.5 minutes
-on 4 threads (``NUM_CORES=4``) and peaked at 10.5 GB, while other jobs kept the
-load average of the 8-core machine between 35 and 84.
+The figures below are for the tree of ``1be9641``, which adds the host loss
+unit (``ptl_host_loss``) to the top level and changes the scheduler's window
+stage, the uplink encoder and the host port since the last run on
+``6b31620``. The run took 39 minutes on 4 threads (``NUM_CORES=4``), with 28
+minutes of processor time, and peaked at 10.5 GB, while other jobs kept the
+load average of the 8-core machine between 32 and 119.
 
 Synthesis times its netlist in two ways. The layout estimate (the summary
 line of the log, with its paths in ``estimate.txt``) adds wires, a clock tree
@@ -74,35 +77,35 @@ driving them all.
      - Result
      - Measured by
    * - Cells, with registers and macros
-     - 1,691,125
+     - 1,693,866
      - ``make synth``
    * - Registers
-     - 371,343
+     - 371,480
      - ``make synth``
    * - RAM macros
      - 535
      - ``make synth``
    * - Area
-     - 748,921 um²
+     - 749,238 um²
      - ``make synth``
    * - Worst slack by the layout estimate
-     - 189 ps (``core_clk``)
+     - 155 ps (``core_clk``)
      - ``make synth``
    * - Worst slack under ideal clocks
-     - -10,429 ps (``core_clk``), explained below
+     - -10,621 ps (``core_clk``), explained below
      - ``make synth``
    * - Total negative slack under ideal clocks
-     - -5,571,279 ps
+     - -6,231,388 ps
      - ``make synth``
 
 The next table gives the worst path of each clock that the two reports show.
 The layout estimate lists only four paths of each kind for the whole hub
 (register to register, register to output, input to register), and its slacks
-are taken against the aim, which holds back 150 ps of the core period. The 200
-worst endpoints of the ideal-clock report are all on ``core_clk``. So neither
-report of this run names a path of the XGMII or APB clocks, and only the
-estimate names one of a link clock. Their worst slack is not known from this
-run.
+are taken against the aim, which holds back 150 ps of the core period. Its four register-to-register paths are all in the gate tracks
+of the scheduler. The ideal-clock report also gives the worst path to each
+clock (``clocks.txt``), so every clock of this run has one. At 156.25 MHz the
+least slack of either report is 1,437 ps, in the crossing of uplink 1 under
+ideal clocks.
 
 .. list-table::
    :header-rows: 1
@@ -113,39 +116,56 @@ run.
      - Worst path
    * - ``core_clk``
      - layout estimate
-     - 39 ps against the aim, 189 ps against the period
-     - ``now_s1[0]`` to ``offset_s2[31]`` of gate track 11
-       (``u_gate.g_track[11].g_net.u_track``), inside ``ptl_sched``
+     - 5.5 ps against the aim, 155 ps against the period
+     - ``now_s1[0]`` to ``offset_s2[31]`` of gate track 14
+       (``u_gate.g_track[14].g_net.u_track``), inside ``ptl_sched``
    * - ``core_clk``
      - ideal clocks
-     - -10,429 ps
-     - ``u_walk.link_data_q[12]`` to ``wdata_in[35]`` of the first free-list
+     - -10,621 ps
+     - ``u_walk.link_data_q[12]`` to ``wdata_in[37]`` of the first free-list
        macro (``u_freelist.u_list``), inside ``ptl_bufmgr``
    * - ``host_clk``
      - layout estimate, register to output
-     - 2,451 ps
+     - 2,477 ps
      - ``g_in_words.ingress_fifo.rd_ptr_sync.stage[11]`` of the host crossing
        (``u_host_xing``, a ``ptl_port_xing``) to ``s_axis_tready``
    * - ``host_clk``
      - layout estimate, input to register
-     - 3,095 ps
+     - 2,913 ps
      - ``m_axis_tready`` to ``u_out.u_copy_stats.lane_count[31]`` of
        ``ptl_host``
-   * - ``link_clk[1]``
+   * - ``host_clk``
+     - ideal clocks
+     - 1,543 ps
+     - ``time_copy.copy_time[1]`` to ``time_copy.copy_time[73]`` of the host
+       crossing
+   * - ``link_clk[2]``
      - layout estimate, register to output
-     - 3,809 ps
-     - ``u_tx.u_frame.pcs_tx_k[1]`` of link 1 (``ptl_link``) to
-       ``link_tx_k[3]``
-   * - ``xgmii_clk[j]``, ``apb_clk``
-     - either
-     - not shown
-     - none listed
+     - 3,807 ps
+     - ``u_tx.u_frame.pcs_tx_data[1]`` of link 2 (``ptl_link``) to
+       ``link_tx_data[33]``
+   * - ``link_clk[i]``
+     - ideal clocks
+     - 1,495 ps on link 7, up to 1,720 ps on the others
+     - ``time_copy.copy_time[1]`` to ``time_copy.copy_time[74]`` of the
+       crossing of link 7 (``g_link[7].u_xing``)
+   * - ``xgmii_clk[j]``
+     - ideal clocks
+     - 1,437 ps on uplink 1, 1,478 ps on uplink 0
+     - ``time_copy.copy_time[1]`` to ``time_copy.copy_time[74]`` of the
+       crossing of uplink 1 (``g_uplink[1].u_xing``)
+   * - ``apb_clk``
+     - ideal clocks
+     - 6,405 ps
+     - ``apb_penable`` to ``apb_prdata[0]`` of ``ptl_regs``
 
 The figures per unit come from the same run. ``ptl_sched`` contains the gate
 walkers (``ptl_gate``) and the shapers (``ptl_cbs``), and ``ptl_port_xing``
 is the clock crossing of each port, with its reset synchronizers. The top
-level holds the thresholds window (``ptl_thresholds``), which is not kept as a
-unit, and the 12 reset synchronizers of the ports and the core.
+level holds the thresholds window (``ptl_thresholds``) and the host loss unit
+(``ptl_host_loss``), which are not kept as units, and 13 reset synchronizers.
+The thirteenth brings the core reset to the host clock for the host state
+that a reset of the host domain must keep.
 
 .. list-table::
    :header-rows: 1
@@ -157,118 +177,118 @@ unit, and the 12 reset synchronizers of the ports and the core.
      - RAM macros
    * - ``ptl_sched``
      - 1
-     - 468,731
+     - 469,486
      - 97,219
      - 40
    * - ``ptl_port_xing``
      - 11
-     - 369,977
+     - 370,304
      - 101,689
      - 0
    * - ``ptl_link``
      - 8
-     - 218,097
+     - 218,678
      - 45,416
      - 48
    * - ``ptl_credit``
      - 1
-     - 140,358
+     - 141,266
      - 12,677
      - 0
    * - ``ptl_ingress``
      - 1
-     - 114,687
+     - 114,035
      - 28,937
      - 0
    * - ``ptl_egress``
      - 1
-     - 73,022
+     - 73,041
      - 20,888
      - 0
    * - ``ptl_stats``
      - 1
-     - 50,762
+     - 50,442
      - 12,809
      - 136
    * - ``ptl_eqm``
      - 1
-     - 45,876
+     - 45,595
      - 7,193
      - 80
    * - ``ptl_admit``
      - 1
-     - 40,108
+     - 40,109
      - 5,834
      - 0
    * - ``ptl_frer``
      - 1
-     - 36,081
+     - 36,536
      - 9,988
      - 4
    * - ``ptl_xgmac``
      - 2
-     - 27,372
-     - 4,044
+     - 28,354
+     - 4,142
      - 0
    * - ``ptl_bufmgr``
      - 1
-     - 22,798
+     - 22,767
      - 4,405
      - 212
    * - ``ptl_psfp``
      - 1
-     - 21,723
+     - 21,744
      - 5,741
      - 5
    * - ``ptl_port_events``
      - 1
-     - 19,585
+     - 19,547
      - 4,761
      - 0
    * - ``ptl_fdb``
      - 1
-     - 12,018
+     - 12,011
      - 2,719
      - 10
    * - ``ptl_regs``
      - 1
-     - 6,215
+     - 6,245
      - 1,507
      - 0
    * - ``ptl_timebase``
      - 1
-     - 5,703
+     - 5,679
      - 1,232
      - 0
    * - ``ptl_host``
      - 1
-     - 2,528
-     - 670
+     - 2,644
+     - 688
      - 0
    * - ``ptl_parser``
      - 1
-     - 760
+     - 755
      - 122
      - 0
    * - ``ptl_count_sampler``
      - 1
-     - 700
+     - 693
      - 137
      - 0
    * - ``ptl_irq``
      - 1
-     - 627
+     - 626
      - 77
      - 0
    * - ``ptl_frer_count``
      - 1
-     - 127
+     - 123
      - 29
      - 0
-   * - top level, thresholds window and reset synchronizers
+   * - top level, thresholds window, host loss unit and reset synchronizers
      - 1
-     - 13,270
-     - 3,249
+     - 13,186
+     - 3,270
      - 0
 
 Negative slack under ideal clocks
@@ -290,22 +310,23 @@ each sits on a net that fans out to 64 macro pins.
    * - free list (``u_freelist.u_list``)
      - ``ptl_bufmgr``
      - 32, two 19-bit words to a row
-     - 128, check bits 15 and 16 of both words
-     - -10,429 ps
+     - 192, check bits 15 and 16 and the overall parity (bit 18) of both
+       words, in every macro
+     - -10,621 ps
      - the free walk (``u_walk.link_data_q``), through the SECDED decoder
        and encoder
-   * - tag RAM (``u_tag.u_tag_ram``)
-     - ``ptl_eqm``
-     - 64, one word to a row
-     - 64, bit 41
-     - -9,042 ps
-     - ``u_tag.tag_write_data_q``, through the encoder
    * - owner RAM (``u_frame.u_owner``)
      - ``ptl_bufmgr``
      - 32, two 24-bit words to a row
-     - 8, where the list ends
-     - -9,022 ps
-     - the init counter (``init_count_q``)
+     - 8, the overall parity of both words in the first four macros
+     - -9,051 ps
+     - the phase register (``phase_odd_q``)
+
+The tag RAM of the queue manager (``u_tag.u_tag_ram``), which held 64 of the
+200 on ``6b31620``, is not among them this time, so each of its pins has -9,051 ps
+or more. The RTL of both units is the same as on ``6b31620``, and the
+pins that come out worst differ only because the hub around them was built
+again.
 
 The worst path starts and ends inside ``ptl_bufmgr`` and crosses no other
 unit. ``paths.txt`` gives it stage by stage as follows (loads in fF, times in
@@ -323,53 +344,62 @@ ps).
      - Arrival
    * - 1, launch at ``u_walk.link_data_q[12]``
      - DFFHQNx1
-     - 3
-     - 3
-     - 59
-     - 91
-     - 91
-   * - 2 to 10
-     - INVx1, AO32x1, three FAx1, two AND3x1, INVx1, XOR2x2
+     - 5
+     - 5
+     - 74
+     - 102
+     - 102
+   * - 2 to 9
+     - INVx1, AO32x1, three FAx1, AND3x1, AND2x2, XNOR2x2
      - 1 to 9
-     - 1 to 9
-     - 19 to 382
-     - 861
-     - 952
-   * - 11
+     - 1 to 8
+     - 15 to 253
+     - 858
+     - 960
+   * - 10
      - AO32x1
      - 35
      - 177
      - 2,494
-     - 1,165
-     - 2,117
-   * - 12
+     - 1,167
+     - 2,127
+   * - 11
      - AO221x1
-     - 65
-     - 14
-     - 229
-     - 627
-     - 2,744
-   * - 13 and 14
-     - INVx1, XOR2x2
+     - 66
+     - 15
+     - 244
+     - 635
+     - 2,763
+   * - 12 and 13
+     - XOR2x2, FAx1
      - 2, 1
-     - 3, 2
-     - 82, 24
-     - 145
-     - 2,889
-   * - 15, Hamming check bit 16
+     - 4, 1
+     - 42, 92
+     - 168
+     - 2,931
+   * - 14
+     - XOR2x2
+     - 65
+     - 15
+     - 113
+     - 195
+     - 3,126
+   * - 15, overall parity of the second word
      - FAx1
      - 64
      - 348
-     - 9,243
-     - 10,555
-     - 13,444
+     - 9,236
+     - 10,510
+     - 13,636
 
-The required time is 3,015 ps, so the slack is -10,429 ps. Nearly all of the
-delay is the last stage. The full adder cell that gives the check bit drives
-64 pins and 348 fF on its own, so it takes 10,555 ps and its slew reaches
-9,243 ps. Before it, cell 11 drives 35 pins (177 fF) and takes 1,165 ps
-for the same reason. The tag and owner paths end the same way. The
-report lines of both runs of this path are kept with the notes on the tools.
+The required time is 3,015 ps, so the slack is -10,621 ps. Nearly all of the
+delay is the last stage. The full adder cell that gives the parity bit drives
+64 pins and 348 fF on its own, so it takes 10,510 ps and its slew reaches
+9,236 ps. Before it, cell 10 drives 35 pins (177 fF) and takes 1,167 ps
+for the same reason. The owner path ends the same way. The report lines of
+this path from the runs of ``6b31620`` and ``1be9641`` are kept with the
+notes on the tools. On ``6b31620`` the same path ended at check bit 16
+(``wdata_in[35]``) with -10,429 ps, behind a full adder of the same load.
 
 We ruled out the macro's Liberty. The macro libraries are in ns and pF, and
 synthesis converts them. The required time of 3,015 ps is the period of
@@ -382,10 +412,11 @@ apart and no exception touches the path.
 The logic behind the path is real, and it fits the cycle once the net is
 buffered. It is one step of the free walk: the link entry of the last cell is
 decoded, taken as the next cell, put through the push select of the free list
-and encoded again. We synthesized the buffer manager and the queue manager
-alone with synthesis building the buffer trees itself for nets to four or more
-data pins. The netlist of such a run is only for this look, because layout
-builds its own trees.
+and encoded again. On ``6b31620`` we synthesized the buffer manager and the
+queue manager alone with synthesis building the buffer trees itself for nets
+to four or more data pins. Neither unit has changed since, so these runs were
+not repeated on ``1be9641``. The netlist of such a run is only for this look,
+because layout builds its own trees.
 
 .. list-table::
    :header-rows: 1
@@ -411,7 +442,7 @@ With the trees in place, the free-list path arrives at 2,211 ps, and its
 348 fF is driven by an INVx13 in 261 ps. No pin of the free list or the owner
 RAM is among the 200 worst endpoints of the buffered run, which end at 800 ps.
 The layout estimate counts these buffers, which is why it meets the core
-clock. So the -10,429 ps is load left to layout, not a path that the RTL must
+clock. So the -10,621 ps of the hub run is load left to layout, not a path that the RTL must
 change.
 
 The worst paths that remain in the two buffered runs are load and unit budgets
@@ -1394,6 +1425,70 @@ counted the core clocks after reset in which the ready was unknown.
    * - Result
      - passed, 660 of 660 frames matched
      - passed, 660 of 660 frames matched
+
+Tree of ``1be9641``
+~~~~~~~~~~~~~~~~~~~
+
+The three tests of the release tree ran again on ``1be9641``. Since
+``6b31620`` this tree adds the host loss unit (``ptl_host_loss``) and
+changes the host port, the scheduler's window stage and the uplink encoder.
+The netlist was built once per parameter set as before, by ``make synth``
+with the build option of the tools notes, in 9 minutes and 2.4 GB. Each test
+ran with ``make gatesim`` on one thread of the simulator and the seed of its
+line in ``dv/top/tests.list``, at most two at a time, while other jobs kept
+the load average between 40 and 75. ``hub_link_errors`` overlapped each of
+the other two. The netlist draws the same stimulus seeds as on the release
+tree. We ran the RTL again with each of them (``+seed=N``) and compared the
+results and the uplink captures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``hub_smoke``
+     - ``hub_fcs_errors``
+     - ``hub_link_errors``
+   * - Seed of the list line
+     - 1
+     - 8
+     - 9
+   * - Stimulus seed drawn
+     - 1916532158
+     - 2979803067
+     - 2534942457
+   * - Netlist
+     - 1,736,184 cells, 387,938 registers
+     - the same netlist
+     - the same netlist
+   * - Run time and memory of the simulation
+     - 35 minutes, 4.1 GB
+     - 29 minutes, 3.8 GB
+     - 81 minutes, 4.0 GB
+   * - Frames matched
+     - 660 of 660
+     - 469 of 469
+     - 1,129 of 1,129, with 18 replays and 32 naks
+   * - Result
+     - passed, every control output known
+     - passed, every drop counter equal to the model and every
+       control output known
+     - passed, every control output known
+   * - RTL run with the same stimulus seed
+     - passed, 660 of 660, capture of 120 uplink frames identical
+     - passed, 469 of 469, every drop counter as in the netlist run,
+       capture of 89 uplink frames identical
+     - passed, 1,129 of 1,129, 18 replays and 32 naks, capture of
+       213 uplink frames identical
+
+A result of passed means that the log ends with ``PASS`` and holds no error
+and no failed assertion, and that ``make gatesim`` exited with 0. The
+checker of the control outputs was bound in every run. The host loss unit is
+not kept as a module, so the bind of its own checker (``ptl_host_loss_chk``)
+finds no target in the netlist, and the simulator warns and runs without it.
+The frame and link counts of ``hub_fcs_errors`` and ``hub_link_errors``
+differ from those of the release tree with the same stimulus seeds. The RTL
+of this tree gives the same counts as its netlist, so the difference comes
+with the RTL. The simulated time of each run was not recorded.
 
 Release tree
 ~~~~~~~~~~~~
