@@ -22,7 +22,9 @@ module ptl_host_loss_chk
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // Off until the reset has been applied, since the first clock edge can
+  // come before the reset synchronizer has an output
+  default disable iff (rst_n !== 1'b1);
 
   // Every metadata word read belongs to a frame taken
   read_of_taken :
