@@ -160,8 +160,8 @@ elab was clean.
 | Shaped class of 64-byte frames on an uplink | 2.504 Gb/s for an idle slope of 2.500 Gb/s, within idle slope times time plus hiCredit in every window | 802.1Qav | `make test` (`hub_cbs`) |
 | Shaped class of 1,500-byte frames on a link with a hold in every gate cycle, aborted attempts charged | 675.7 kbit on the wire (622.1 kbit whole, 53.6 kbit in 8 aborted attempts) where idle slope times open time plus hiCredit minus loCredit and one frame allows 727.6 kbit | 802.1Qav | `make test` (`hub_cbs_abort_charge`) |
 | Saturation, 1 ms of traffic on three seeds: each port's share of what its gates allow | every port at least 100.00% on all three seeds, no hold-class frame lost, and the drains done in 1,293 to 1,543 us within the windows of 3,193 to 3,799 us that the testbench computed from what was still queued | at least 99%, no hold-class frame lost | `make test` (`hub_saturation`, `_2`, `_3`) |
-| Saturation, 1 ms of traffic on seven more seeds | every port at least 100.00% on all seven seeds, no hold-class frame lost, every drain done within its computed window (1,209 to 1,610 us within 2,910 to 3,860 us), lowest unpromised 109 cells and 2,414 descriptors | at least 99%, no hold-class frame lost | `hub_saturation_4` to `_10` of `make test-long` on commit 6b31620 |
-| Saturation until every network port has carried 10,000 frames, received and sent together | passed after 35.9 ms of traffic and a drain of 697 us (window 2,398 us). Endpoint link 5 carried the fewest (10,145 frames, 1,373 received and 8,772 sent), every port sent 100.00% to 100.01% of what it was allowed, no hold-class frame was lost, and at least 115 cells and 2,444 descriptors stayed unpromised | at least 99%, no hold-class frame lost | `make test-long` on commit 6b31620 (`hub_saturation_long`, 1 h 58 min at a load average of 17 to 107) |
+| Saturation, 1 ms of traffic on seven more seeds | every port at least 100.00% on all seven seeds, no hold-class frame lost, every drain done within its computed window (1,222 to 1,901 us within 2,987 to 4,553 us), lowest unpromised 116 cells and 2,421 descriptors, the fewest frames on a port 350 | at least 99%, no hold-class frame lost | `hub_saturation_4` to `_10` of `make test-long` on commit 1be9641 |
+| Saturation until every network port has carried 10,000 frames, received and sent together | passed after 35.9 ms of traffic and a drain of 697 us (window 2,398 us). Endpoint link 5 carried the fewest (10,145 frames, 1,373 received and 8,772 sent), every port sent 100.00% to 100.01% of what it was allowed, no hold-class frame was lost, and at least 115 cells and 2,444 descriptors stayed unpromised | at least 99%, no hold-class frame lost | `make test-long` on commit 6b31620 (`hub_saturation_long`, 1 h 58 min at a load average of 17 to 107). Its run on commit 1be9641 was stopped unfinished after 1 h 58 min at a load average of 29 to 119, at 3.0 ms of traffic |
 | Credit promise, saturation with the pool check in every cycle: lowest unpromised cells and descriptors | 102 cells and 2,425 descriptors (seed 22), 116 and 2,455 (seed 38), 117 and 2,470 (seed 39), 118 and 2,486 (seed 40), never below zero | free cells at least the promised cells and free descriptors at least the promised descriptors in every cycle | `make test` (`hub_saturation_pool`, `_2`, `_3`, `_4`) |
 | Credit for one long packet | `hub_pool_thresh_live` on five seeds with random reservations under traffic: 670 to 792 frames each, no endpoint frame lost or held (the uplink frames lost were dropped for space and counted). 102 long packets on 34 hold classes at fan-out 8, whose equal descriptor share is 13 cells, all delivered, lowest unpromised 1,574 descriptors | a hold class with a packet of up to 1,522 bytes waiting is granted credit for it | `make test` (`hub_pool_thresh_live`, `_2` to `_5`, `hub_pool_desc_fanout`, `hub_pool_floor_inside`) |
 | Gate accuracy, first transmission after the gate opens | 1.4 to 7.7 ns on uplink 8 and endpoint link 5 over 108 to 110 windows each. Later frames on link 5 start 0 ns after the end of the frame before, counted in port clocks, and later frames on uplink 8 -5.6 to 5.6 ns, which fails the test (see Known issues). A put-back copy first in its window: 1.4 to 7.7 ns over 39 windows | 0 to 12.8 ns | `make test` (`hub_gate_accuracy`, `hub_gate_accuracy_putback`) |
@@ -171,7 +171,7 @@ elab was clean.
 | Timestamps against their timestamp points | receive -2.8 to 4.5 ns, transmit -2.2 to 5.0 ns | within 6.4 ns | `make test` (`hub_txts`) |
 | Preemption hold at its time tag | the preemptable stream stops at most 221.9 ns after the tag, the express frame starts 0 to 6.2 ns after its window opens. With a nak forced shortly before the hold in each of 40 cycles, the preemptable stream stops at most 187.5 ns after the tag, and the 19 express frames whose window a replay held were counted as `DROP_LATE` | 224 ns plus one link clock, 12.8 ns | `make test` (`hub_hold_timing`, `hub_hold_replay`) |
 | Cell rate, 65-byte frames on all ten ports with a full-rate host | 143.4 M cells/s written (89.6% of the cell slots), no drop on any port, two audit sweeps finished | no drop on the network ports | `make test` (`hub_cell_rate`) |
-| Recovery, four hubs and a tool controller in a ring, 1e-5 bit error rate on the links, 5% of credit returns dropped, one ring direction cut | every stream delivered exactly once and in order, errors reported, every cell and descriptor free after traffic. In the long runs `hub_recovery_long` carried 640 frames in 16 streams with 21 ring frames corrupted, and `hub_recovery_full_long` carried 3,889 frames in 28 streams with 90 ring frames corrupted and 288 credit returns lost | as stated | `make test` (`hub_recovery`, 335.8 us, and `hub_recovery_full` and `hub_recovery_tool_cut` with all eight links of each hub, background traffic, bit errors in both ring directions and a cut next to the tool controller), `make test-long` on commit 49b2329 (`hub_recovery_long`, 1,180.6 us, and `hub_recovery_full_long`, 1,239.9 us) |
+| Recovery, four hubs and a tool controller in a ring, 1e-5 bit error rate on the links, 5% of credit returns dropped, one ring direction cut | every stream delivered exactly once and in order, errors reported, every cell and descriptor free after traffic. In the long runs `hub_recovery_long` carried 640 frames in 16 streams with 21 ring frames corrupted, and `hub_recovery_full_long` carried 3,889 frames in 28 streams with 90 ring frames corrupted and 288 credit returns lost (3,982 frames, 92 and 267 on commit 6b31620) | as stated | `make test` (`hub_recovery`, 335.8 us, and `hub_recovery_full` and `hub_recovery_tool_cut` with all eight links of each hub, background traffic, bit errors in both ring directions and a cut next to the tool controller), `make test-long` on commit 49b2329 (`hub_recovery_long`, 1,180.6 us, and `hub_recovery_full_long`, 1,239.9 us) and on commit 6b31620 (`hub_recovery_full_long`, 1,265.2 us). On commit 1be9641 both long ring runs were stopped unfinished at about 550 us of simulated time |
 | Endpoint receive latency, terminator to the packet leaving the link receiver | 4.1 core cycles | 8 core cycles in the architecture's budget | `make test` (`hub_rx_latency`) |
 | Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 155 ps to spare by the synthesis layout estimate, the latest estimated path in gate track 14 of the scheduler (`now_s1` to `offset_s2`), 1,693,866 cells, 371,480 registers, 535 RAM macros. At 156.25 MHz the estimate's latest paths have 2,477 ps (host crossing to `s_axis_tready`) and 3,807 ps (link 2 to `link_tx_data`) to spare. Under ideal clocks with unbuffered nets the core misses by 10,621 ps, at nets from one gate to 64 data pins of a free list macro, which the layout estimate buffers and meets (see the sign-off document) | 320 MHz and 156.25 MHz | `make synth` on commit 1be9641 (39 minutes at a load average of 32 to 119, 10.5 GB) |
 | Layout, unit by unit | every block of the hub routed to GDS with no router DRC violation, no unrouted net and no negative setup or hold slack at either corner, each whole or, for the FDB, statistics, buffer manager and queue manager, at the reduced sizes of the sign-off document. The least setup slack is 40.0 ps (scheduler, slow corner) and the least hold slack 3.4 ps (buffer manager, fast corner). On this tree the uplink MAC (12,807 cells, setup 2,299.7 ps slow, hold 13.0 ps fast), the link (27,010 cells, 1,460.5 ps, 20.7 ps), the host port (2,535 cells, 1,476.8 ps, 25.0 ps) and `ptl_host_loss` (135 cells, 1,076.7 ps, 21.4 ps) were laid out again. The scheduler's layout is of earlier RTL (table below) | no violation at 320 and 156.25 MHz | `make pnr` |
