@@ -148,7 +148,17 @@ fixed in `ptl_sched` (commit 450e31b). `make elab mutants formal` ran on the
 same clone: elab clean, 30 of 30 mutants killed and 17 proofs passed, in 15
 minutes. After the fix, `make test elab` ran from a clean clone of commit
 a508c75: 212 tests passed, none failed, `hub_late_swap` failed as listed, and
-elab was clean.
+elab was clean. On this tree the lines that the changes of this round touch
+were run singly (the rows name them). A run of the CI command on commit
+7461ebb, with other jobs loading the machine to a load average of 50 to 60,
+had finished 187 of the 250 test lines when the round ended. Every line it
+reached passed or failed as listed, except five. The five `hub_link_down`
+lines with shifted clocks failed in the new checker of `ptl_host_loss`, which
+read its counts before their reset had been applied. The checker is fixed on
+this tree and all five pass there. The three `hub_saturation` lines and
+`hub_recovery` hit the 900 s limit of a test under that load, and the three
+saturation lines passed when run again singly. `make elab mutants formal` had
+not started in that run.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
