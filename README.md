@@ -101,8 +101,8 @@ layout is of the RTL before that change. Synthesis, the netlist simulations and
 the long runs ran on commit 1be9641, which lacks the first-start margin of
 row 63 and the link's poison counts. Line and branch coverage ran on commit e4f9fb4, which lacks every one
 of these fixes. Measured results names the commit of each figure, and Known
-issues lists what is missing. `hub_gate_accuracy` and the five uplink domain
-reset lines now fail only on a rule for uplink frames queued behind another
+issues lists what is missing. `hub_gate_accuracy` and the uplink domain reset
+lines that ran after the change fail only on a rule for uplink frames queued behind another
 that is stricter than the interface specification (row 68). The tests are
 unchanged and listed.
 
@@ -219,7 +219,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | `hub_late_swap` | Its list opens class 7 of link 0 for 276 ns, which was too short for a 60-byte packet while the fit check asked for its projected time plus 32 ns. The check now asks for 14 ns on a link, so the packet fits a 276 ns window and is sent instead of being dropped as late, as the specification now requires, and the test reports it as leaving through that window. The test is unchanged and listed. `hub_late_swap_narrow` runs the same test with a 260 ns window, which no 60-byte link packet fits, and passes. |
 | Uplink frames behind another (`hub_gate_accuracy`) | The test measures each later frame of a window against the start of the frame before plus that frame's projected time, in whole port clocks between the edges of the start columns, and fails any start before that point. The projected time counts an average gap of 12 bytes. Now that the deficit idle count removes idles, as the interface specification asks (gaps of 9 to 15 bytes), an uplink frame behind another starts up to 2.4 ns before that point, and a start in lane 4 is counted at its column's edge, 3.2 ns before its start character. The test saw 85 later uplink starts at -0.8 to -5.6 ns. First starts (1.4 to 7.7 ns) and the endpoint link pass. Which point the two-clock requirement takes for a frame queued behind another on an uplink is not settled, so the test is unchanged. |
 | Uplink gaps in gated windows (`hub_uplink_wire_gated_3`) | The three lines fill two gated windows a cycle on both uplinks and check the gaps, starts and fits of the interface specification (Uplinks, Transmit). They failed on every seed before the uplink start timing fix (gaps of 12 to 29 bytes, no lane-4 start, late drops of frames that fit). `hub_uplink_wire_gated` and `_2` pass on this tree, run singly, and left the list. `_3` was not run on this tree before the list was settled and stays listed until it has passed. |
-| Uplink starts after a reset of its domain (`hub_reset_uplink_counts`, `_2`, `_3`, `hub_reset_uplink9_counts`, `_2`) | The port's copy of time runs 2.7 ns behind to 3.7 ns ahead of the core's time as the start decision sees it, and a reset of the uplink's domain moves the point of that error that an opening meets. The uplink MAC now takes the copy's early error off its look-ahead to the opening (design review, row 63). First starts then fell 1.1 to 10.8 ns after the opening by the core's time on `hub_reset_uplink_counts` (1.9 ns early to 7.1 ns after before the change) and 1.4 to 10.6 ns on `hub_reset_uplink9_counts`, and no frame was sent outside its gate. The lines stay listed because the test measures a frame behind another as `hub_gate_accuracy` does (see Uplink frames behind another), and 18 and 16 such starts fell 0.8 to 5.6 ns before that point. The run of `hub_reset_uplink_counts` was stopped at the 900 s limit of the runner under a load average of about 110, after its window checks. `_2`, `_3` and `hub_reset_uplink9_counts_2` were not rerun on this change. Every copy was counted once in these runs. |
+| Uplink starts after a reset of its domain (`hub_reset_uplink_counts`, `_2`, `_3`, `hub_reset_uplink9_counts`, `_2`) | The port's copy of time runs 2.7 ns behind to 3.7 ns ahead of the core's time as the start decision sees it, and a reset of the uplink's domain moves the point of that error that an opening meets. The uplink MAC now takes the copy's early error off its look-ahead to the opening (design review, row 63). First starts then fell 1.1 to 10.8 ns after the opening by the core's time on `hub_reset_uplink_counts` (1.9 ns early to 7.1 ns after before the change) and 1.4 to 10.6 ns on `hub_reset_uplink9_counts`, and no frame was sent outside its gate. The lines stay listed because the test measures a frame behind another as `hub_gate_accuracy` does (see Uplink frames behind another), and 18 and 16 such starts fell 0.8 to 5.6 ns before that point. The run of `hub_reset_uplink_counts` was stopped at the 900 s limit of the runner under a load average of about 110, after its window checks. `_2`, run on this tree, started first frames 3.6 to 10.2 ns after the opening, sent no frame outside its gate and failed only on 17 later starts. `_3` and `hub_reset_uplink9_counts_2` were not rerun on this change. Every copy was counted once in these runs. |
 | Accounting random test (`hub_ledger_random`, `_2`, `_3`) | Each round resets the domains of a link, an uplink and the host port, sends faults to the uplink, damages every stored cell and may begin with a core reset, and then checks every port's counts against the model. Ports whose domains a round disturbs send nothing in it, so that every frame reaches the core whole. At 800 Mb/s per port most resets met an idle port, and the three lines counted only 1, 2 and 6 port-down drops in their 4 rounds, against 12 to 36 poisoned copies, so the test checks resets with copies in flight far less than the directed tests. The counts that a core reset leaves to the host port and the uplinks are taken before the round's traffic starts, so the random test does not check them. |
 | `hub_reset_core` | Listed because it failed in an earlier Verilator run of `make coverage`. The cause found was fixed (grants and syncs of a link that is down after a core reset), and it passes in the simulator on this tree (1,392 of 1,393 frames, 1 optional lost). It was not reached in a Verilator run on this tree, and an entry leaves the list only when both simulators pass it. |
 | Sign-off of this tree | The RTL changed after the sign-off round on 6b31620 in the scheduler's window stage, the uplink MAC, the link, the host port and the hub's top level with the new `ptl_host_loss`. On this tree the changed port blocks and `ptl_host_loss` were laid out and proved, and the test list runs in CI. The scheduler's layout is of the RTL before its window stage changed (see Layout). `make synth`, `make gatesim` and `make test-long` ran on commit 1be9641, which has the window stage, the uplink gap fix and the host and uplink counts of this tree but not the first-start margin of the MAC and the link or the link's poison counts. Line and branch coverage ran on commit e4f9fb4, before every fix of this round. `make model` was not run again, because no model file and no modelled protocol changed. Because of these gaps release 1.0 is not declared. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split |
