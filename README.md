@@ -99,8 +99,8 @@ The sign-off steps did not all run on this tree. The blocks whose RTL changed
 proved again on it, but the scheduler's window stage changed too, and its
 layout is of the RTL before that change. Synthesis, the netlist simulations and
 the long runs ran on commit 1be9641, which lacks the first-start margin of
-row 63 and the link's poison counts. Line and branch coverage ran on commit e4f9fb4, which lacks every one
-of these fixes. Measured results names the commit of each figure, and Known
+row 63 and the link's poison counts. A line and branch coverage run, on commit
+29f8026 before these fixes, was stopped without a figure. Measured results names the commit of each figure, and Known
 issues lists what is missing. `hub_gate_accuracy` and the uplink domain reset
 lines that ran after the change fail only on a rule for uplink frames queued behind another
 that is stricter than the interface specification (row 68). The tests are
@@ -157,7 +157,9 @@ lines with shifted clocks failed in the new checker of `ptl_host_loss`, which
 read its counts before their reset had been applied. The checker is fixed on
 this tree and all five pass there. The three `hub_saturation` lines and
 `hub_recovery` hit the 900 s limit of a test under that load, and the three
-saturation lines passed when run again singly. `make elab mutants formal` had
+saturation lines passed when run again singly. `hub_recovery` hit the limit
+again when run singly at a load average of about 50, with no error in its log,
+so it has no result on this tree. `make elab mutants formal` had
 not started in that run.
 
 | Figure | Result | Requirement | Measured by |
