@@ -151,7 +151,7 @@ a508c75: 212 tests passed, none failed, `hub_late_swap` failed as listed, and
 elab was clean. On this tree the lines that the changes of this round touch
 were run singly (the rows name them). A run of the CI command on commit
 7461ebb, with other jobs loading the machine to a load average of 50 to 60,
-had finished 187 of the 250 test lines when the round ended. Every line it
+had finished 202 of the 250 test lines when the round ended. Every line it
 reached passed or failed as listed, except five. The five `hub_link_down`
 lines with shifted clocks failed in the new checker of `ptl_host_loss`, which
 read its counts before their reset had been applied. The checker is fixed on
