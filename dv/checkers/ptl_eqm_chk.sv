@@ -41,6 +41,7 @@ module ptl_eqm_chk
     input logic                                   eqm_stats_ecc_lost,
     input logic                                   eqm_irq_err_valid,
     input enq_t                                   enq_head,
+    input logic                                   enq_fifo_empty,
     input qentry_t                                deq_entry,
     input logic     [NUM_QUEUES-1:0]              queue_cut,
     input logic                                   reclaim_fire,
@@ -86,6 +87,11 @@ module ptl_eqm_chk
   push_alone :
   assert property (push_fire |-> !queue_busy[push_queue] && !deq_fire && !enq_fire)
   else $error("ptl_eqm_chk: put-back to queue %0d met a refill, dequeue or enqueue", push_queue);
+
+  // A waiting copy of an uplink frame goes ahead of every put-back
+  push_after_uplink :
+  assert property (push_fire |-> enq_fifo_empty || !enq_head.uplink)
+  else $error("ptl_eqm_chk: put-back to queue %0d ahead of an uplink copy", push_queue);
 
   // The queue of a put-back is not busy, so no cut can meet it, and the tag
   // of the pushed copy is not overwritten by the init

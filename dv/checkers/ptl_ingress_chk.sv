@@ -49,6 +49,8 @@ module ptl_ingress_chk
 
   localparam logic [NUM_CTX-1:0] HOST_MASK = NUM_CTX'(1) << HOST_CTX;
   localparam logic [NUM_CTX-1:0] NET_MASK = ~HOST_MASK;
+  localparam logic [NUM_CTX-1:0] LINK_MASK = (NUM_CTX'(1) << UPLINK_CTX_BASE) - 1'b1;
+  localparam logic [NUM_CTX-1:0] UPLINK_MASK = NET_MASK & ~LINK_MASK;
 
   // Cells popped and not yet written or returned: two held and two staged per
   // context, plus the one in the write register
@@ -91,7 +93,8 @@ module ptl_ingress_chk
     assert property (!bufmgr_ingress_init_done |-> !ingress_xing_ready[p]);
   end
 
-  // One winner per load, and an express network request always wins
+  // One winner per load, and an express network request wins the cell
+  // writes and header requests
   a_cellwr_onehot :
   assert property ($onehot0(cellwr_grant));
   a_hdr_onehot :
@@ -105,9 +108,17 @@ module ptl_ingress_chk
   a_cellwr_host_last :
   assert property (cellwr_load && ((ctx_cellwr_req & NET_MASK) != '0) |->
                    ((cellwr_grant & HOST_MASK) == '0));
-  a_commit_express_first :
-  assert property (commit_load && ((ctx_commit_req & ctx_express & NET_MASK) != '0) |->
-                   ((commit_grant & ctx_express & NET_MASK) != '0));
+  // Commits go to the uplinks first and then to express links
+  a_commit_uplink_first :
+  assert property (commit_load && ((ctx_commit_req & UPLINK_MASK) != '0) |->
+                   ((commit_grant & UPLINK_MASK) != '0));
+  a_commit_express_next :
+  assert property (commit_load && ((ctx_commit_req & UPLINK_MASK) == '0)
+                   && ((ctx_commit_req & ctx_express & LINK_MASK) != '0) |->
+                   ((commit_grant & ctx_express & LINK_MASK) != '0));
+  a_commit_host_last :
+  assert property (commit_load && ((ctx_commit_req & NET_MASK) != '0) |->
+                   ((commit_grant & HOST_MASK) == '0));
   a_hdr_express_first :
   assert property (hdr_load && ((ctx_hdr_req & ctx_express & NET_MASK) != '0) |->
                    ((hdr_grant & ctx_express & NET_MASK) != '0));

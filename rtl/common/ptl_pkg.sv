@@ -347,7 +347,9 @@ package ptl_pkg;
     cell_t     head;
   } qentry_t;
 
+  // A copy of an uplink frame goes ahead of put-backs
   typedef struct packed {
+    logic    uplink;
     queue_t  qid;
     qentry_t entry;
   } enq_t;

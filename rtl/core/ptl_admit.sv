@@ -593,6 +593,8 @@ module ptl_admit
   always_comb begin
     copy_enq                = '0;
     copy_enq.first          = first_copy_s2;
+    copy_enq.enq.uplink     = (frame_s2.in_port >= port_t'(UPLINK_PORT_BASE))
+                              && (frame_s2.in_port < port_t'(HOST_PORT));
     copy_enq.enq.qid        = queue_of(step_port, class_s2);
     copy_enq.enq.entry.desc = bufmgr_admit_desc;
     copy_enq.enq.entry.len  = frame_s2.len;

@@ -217,16 +217,20 @@ module ptl_eqm
     end
   end
 
-  // Put-back to the head. It waits out the tag init, a refill of its queue
-  // and any dequeue, and it takes the link RAM ahead of the flush and the
-  // enqueue.
+  // Put-back to the head. It waits out the tag init, a refill of its queue,
+  // any dequeue and an enqueue of an uplink frame's copy, which cannot be
+  // held back, and it takes the link RAM ahead of the flush and the other
+  // enqueues.
   logic   push_fire;
   queue_t push_queue;
   logic   push_needs_ram;
+  logic   enq_uplink;
 
   assign push_queue = sched_eqm_push_queue;
   assign push_needs_ram = (queue_count_padded[push_queue] != '0);
-  assign eqm_sched_push_ready = !init_active_q && !queue_busy_padded[push_queue] && !sched_fire;
+  assign enq_uplink = !enq_fifo_empty && enq_head.uplink;
+  assign eqm_sched_push_ready = !init_active_q && !queue_busy_padded[push_queue] && !sched_fire
+                                && !enq_uplink;
   assign push_fire = sched_eqm_push_valid && eqm_sched_push_ready;
 
   // The scheduler never targets a down port, so it wins over the flush

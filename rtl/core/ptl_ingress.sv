@@ -5,7 +5,8 @@
 // context stages its own cells. Five shared outputs are arbitrated among the
 // contexts: free-cell pops, held-cell returns, cell writes, header requests and
 // commits. Express network contexts win first, other network contexts next and
-// the host context only takes what they leave. Every pop is checked against
+// the host context only takes what they leave, except at the commit pick,
+// where the uplinks go ahead of the links. Every pop is checked against
 // the unpromised cells: credited frames may take them down to zero and
 // everything else down to the cell margin.
 module ptl_ingress
@@ -58,6 +59,8 @@ module ptl_ingress
   localparam int unsigned HDR_BYTES = 32;
   localparam logic [NUM_CTX-1:0] HOST_MASK = NUM_CTX'(1) << HOST_CTX;
   localparam logic [NUM_CTX-1:0] NET_MASK = ~HOST_MASK;
+  localparam logic [NUM_CTX-1:0] LINK_MASK = (NUM_CTX'(1) << UPLINK_CTX_BASE) - 1'b1;
+  localparam logic [NUM_CTX-1:0] UPLINK_MASK = NET_MASK & ~LINK_MASK;
 
   function automatic port_t port_of_ctx(input int unsigned ctx);
     if (ctx < UPLINK_CTX_BASE) begin
@@ -204,6 +207,13 @@ module ptl_ingress
 
   assign alloc_req = ctx_alloc_req & alloc_allowed;
 
+  // Express network, other network, host
+  logic [2:0][NUM_CTX-1:0] alloc_levels;
+
+  assign alloc_levels[0] = alloc_req & ctx_express & NET_MASK;
+  assign alloc_levels[1] = alloc_req & ~ctx_express & NET_MASK;
+  assign alloc_levels[2] = alloc_req & HOST_MASK & {NUM_CTX{!admit_ingress_host_hold}};
+
   assign alloc_take = bufmgr_ingress_cell_valid && alloc_any;
   assign ingress_bufmgr_cell_pop = alloc_take;
   assign ctx_alloc_grant = alloc_take ? alloc_grant : '0;
@@ -211,14 +221,12 @@ module ptl_ingress
   ptl_ingress_pick #(
       .N(NUM_CTX)
   ) u_alloc_pick (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .req_high(alloc_req & ctx_express & NET_MASK),
-      .req_mid (alloc_req & ~ctx_express & NET_MASK),
-      .req_low (alloc_req & HOST_MASK & {NUM_CTX{!admit_ingress_host_hold}}),
-      .take    (alloc_take),
-      .grant   (alloc_grant),
-      .any     (alloc_any)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (alloc_levels),
+      .take (alloc_take),
+      .grant(alloc_grant),
+      .any  (alloc_any)
   );
 
   // Held-cell returns
@@ -277,17 +285,21 @@ module ptl_ingress
   assign cellwr_load = cellwr_any && (!ingress_bufmgr_cellwr_valid || bufmgr_ingress_cellwr_ready);
   assign ctx_cellwr_grant = cellwr_load ? cellwr_grant : '0;
 
+  logic [2:0][NUM_CTX-1:0] cellwr_levels;
+
+  assign cellwr_levels[0] = ctx_cellwr_req & ctx_express & NET_MASK;
+  assign cellwr_levels[1] = ctx_cellwr_req & ~ctx_express & NET_MASK;
+  assign cellwr_levels[2] = ctx_cellwr_req & HOST_MASK;
+
   ptl_ingress_pick #(
       .N(NUM_CTX)
   ) u_cellwr_pick (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .req_high(ctx_cellwr_req & ctx_express & NET_MASK),
-      .req_mid (ctx_cellwr_req & ~ctx_express & NET_MASK),
-      .req_low (ctx_cellwr_req & HOST_MASK),
-      .take    (cellwr_load),
-      .grant   (cellwr_grant),
-      .any     (cellwr_any)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (cellwr_levels),
+      .take (cellwr_load),
+      .grant(cellwr_grant),
+      .any  (cellwr_any)
   );
 
   always_comb begin
@@ -333,17 +345,21 @@ module ptl_ingress
   assign hdr_load = hdr_any && (!ingress_parser_hdr_valid || parser_ingress_hdr_ready);
   assign ctx_hdr_grant = hdr_load ? hdr_grant : '0;
 
+  logic [2:0][NUM_CTX-1:0] hdr_levels;
+
+  assign hdr_levels[0] = ctx_hdr_req & ctx_express & NET_MASK;
+  assign hdr_levels[1] = ctx_hdr_req & ~ctx_express & NET_MASK;
+  assign hdr_levels[2] = ctx_hdr_req & HOST_MASK;
+
   ptl_ingress_pick #(
       .N(NUM_CTX)
   ) u_hdr_pick (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .req_high(ctx_hdr_req & ctx_express & NET_MASK),
-      .req_mid (ctx_hdr_req & ~ctx_express & NET_MASK),
-      .req_low (ctx_hdr_req & HOST_MASK),
-      .take    (hdr_load),
-      .grant   (hdr_grant),
-      .any     (hdr_any)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (hdr_levels),
+      .take (hdr_load),
+      .grant(hdr_grant),
+      .any  (hdr_any)
   );
 
   always_comb begin
@@ -398,17 +414,27 @@ module ptl_ingress
   assign commit_load = commit_any && (!ingress_admit_commit_valid || admit_ingress_commit_ready);
   assign ctx_commit_grant = commit_load ? commit_grant : '0;
 
+  // Uplinks commit first. Their copies alone can nearly fill the copy stage
+  // of admission, and they cannot be held back, while the links wait on
+  // credit and the host on s_axis_tready. Then express links, other links and
+  // the host.
+  logic [3:0][NUM_CTX-1:0] commit_levels;
+
+  assign commit_levels[0] = ctx_commit_req & UPLINK_MASK;
+  assign commit_levels[1] = ctx_commit_req & ctx_express & LINK_MASK;
+  assign commit_levels[2] = ctx_commit_req & ~ctx_express & LINK_MASK;
+  assign commit_levels[3] = ctx_commit_req & HOST_MASK;
+
   ptl_ingress_pick #(
-      .N(NUM_CTX)
+      .N     (NUM_CTX),
+      .LEVELS(4)
   ) u_commit_pick (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .req_high(ctx_commit_req & ctx_express & NET_MASK),
-      .req_mid (ctx_commit_req & ~ctx_express & NET_MASK),
-      .req_low (ctx_commit_req & HOST_MASK),
-      .take    (commit_load),
-      .grant   (commit_grant),
-      .any     (commit_any)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (commit_levels),
+      .take (commit_load),
+      .grant(commit_grant),
+      .any  (commit_any)
   );
 
   always_comb begin

@@ -1,59 +1,51 @@
-// Three-level round-robin pick: express network, other network, host
+// Round-robin pick over priority levels, level 0 first. Each level keeps a
+// pointer of its own that only its own grants move.
 module ptl_ingress_pick #(
-    parameter int unsigned N = 19
+    parameter int unsigned N      = 19,
+    parameter int unsigned LEVELS = 3
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic [N-1:0] req_high,
-    input  logic [N-1:0] req_mid,
-    input  logic [N-1:0] req_low,
-    input  logic         take,
-    output logic [N-1:0] grant,
-    output logic         any
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic [LEVELS-1:0][N-1:0] req,
+    input  logic                     take,
+    output logic [     N-1:0]        grant,
+    output logic                     any
 );
 
-  logic [N-1:0] grant_high;
-  logic [N-1:0] grant_mid;
-  logic [N-1:0] grant_low;
-  logic         high_any;
-  logic         mid_any;
-  logic         low_any;
+  logic [LEVELS-1:0][N-1:0] level_grant;
+  logic [LEVELS-1:0]        level_any;
+  logic [LEVELS-1:0]        level_won;
 
-  assign high_any = |req_high;
-  assign mid_any  = |req_mid;
-  assign low_any  = |req_low;
-  assign any      = high_any || mid_any || low_any;
+  // Winning level
+  always_comb begin
+    logic above;
+    above = 1'b0;
+    for (int unsigned l = 0; l < LEVELS; l++) begin
+      level_any[l] = |req[l];
+      level_won[l] = level_any[l] && !above;
+      above = above || level_any[l];
+    end
+  end
 
-  ptl_rr_arb #(
-      .N(N)
-  ) u_high (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (req_high),
-      .advance(take && high_any),
-      .grant  (grant_high)
-  );
+  assign any = |level_any;
 
-  ptl_rr_arb #(
-      .N(N)
-  ) u_mid (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (req_mid),
-      .advance(take && !high_any && mid_any),
-      .grant  (grant_mid)
-  );
+  for (genvar l = 0; l < LEVELS; l++) begin : g_level
+    ptl_rr_arb #(
+        .N(N)
+    ) u_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (req[l]),
+        .advance(take && level_won[l]),
+        .grant  (level_grant[l])
+    );
+  end
 
-  ptl_rr_arb #(
-      .N(N)
-  ) u_low (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (req_low),
-      .advance(take && !high_any && !mid_any),
-      .grant  (grant_low)
-  );
-
-  assign grant = high_any ? grant_high : (mid_any ? grant_mid : grant_low);
+  always_comb begin
+    grant = '0;
+    for (int unsigned l = 0; l < LEVELS; l++) begin
+      grant |= level_won[l] ? level_grant[l] : '0;
+    end
+  end
 
 endmodule
