@@ -111,7 +111,9 @@ frame's head, and a context that stays idle for 1 us gives its spare back. As
 soon as the first 32 bytes are staged the header goes to ``ptl_parser`` and
 ``ptl_fdb``, and the lookup result waits in the context. The parser also marks
 the frame express or preemptable from its class at the ingress port, and
-express frames take priority at every shared resource up to admission. Each
+express frames take priority at the cell, write and header picks, which have
+room for every network port at line rate. At the commit pick the uplinks go
+first (see the copy stage below). Each
 copy then takes the mode of its class at its egress port, because preemption
 is set per egress port and class, so one frame can leave express on one link
 and preemptable on another. The host port gets only the
@@ -144,23 +146,29 @@ tag RAM, so the tag clears of egress, of a port-down flush (up to one a
 cycle) and of the sweep take no cycle from an enqueue, whatever the
 descriptor numbers.
 
-An enqueue still gives way in two cases. A put-back takes the link RAM write
-and the tag set for one cycle per copy, and an enqueue that meets a dequeue
-of its own queue waits one cycle (see Requests that meet). A put-back of 16
-copies on each of the 8 links at a common gate close therefore takes 128
-cycles. These cycles, like the copies of every other port, come out of the
-22.4 M a second that the two uplinks leave.
+An enqueue still gives way in two cases. An enqueue that meets a dequeue of
+its own queue waits one cycle (see Requests that meet), and a put-back takes
+the link RAM write and the tag set for one cycle per copy, ahead of every
+enqueue but that of an uplink frame's copy. A put-back of 16 copies on each of
+the 8 links at a common gate close therefore takes 128 cycles.
 
-Nothing reserves the copy stage for the uplinks. Frames reach it in commit
-order, which follows the ingress pick with express frames first, and the
-links and the host are held back only for space, by credit and by the host
-hold. An endpoint link sending 60-byte broadcasts at line rate needs 39.1 M
-destinations a second, so beside both uplinks at line rate the copy stage
-falls 16.7 M a second behind. The uplinks have no back-pressure, and their
-ingress crossings hold 32 words (three 60-byte frames), so uplink frames are
-then lost as ``DROP_FIFO_OVERFLOW``. This is a known limit. The uplinks get
-line rate only while the other ports and the put-backs together need at most
-22.4 M destinations a second.
+The uplinks have no back-pressure, and their ingress crossings hold 32 words
+(three 60-byte frames), so they must get the copy stage whenever they need it.
+Every other port can wait: an endpoint link on credit and on its receive
+crossing, which refuses a link frame that does not fit so that the link
+replays it, the host on ``s_axis_tready`` and a put-back in the scheduler. The
+commit pick therefore serves four levels, each round robin with its own
+pointer: the two uplink contexts, the express link contexts, the preemptable
+link contexts and the host. Frames reach the copy stage in commit order, so
+an uplink frame waits at most for the frames already past the pick, and in
+``ptl_eqm`` a put-back is held while an uplink frame's copy waits to be
+enqueued. The uplinks can take up to 297.6 M destinations a second and the
+other ports share the rest. For example, an endpoint link sending 60-byte
+broadcasts at line rate needs 39.1 M destinations a second, and beside both
+uplinks at line rate it gets at most 22.4 M. Its context then waits at the
+commit pick, its receive crossing fills and refuses link frames, and the
+endpoint slows to the rate the hub takes. The put-backs cannot be starved,
+because the uplinks leave at least one cycle in about fourteen.
 
 ``ptl_sched`` keeps a projected timeline for each egress context: the time at
 which the port will have sent everything dispatched to it. It dispatches to a

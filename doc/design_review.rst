@@ -1139,9 +1139,12 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        destinations a second of its 320 M, and 6 and 14 of 300 uplink frames
        are dropped as ``DROP_FIFO_OVERFLOW``.
      - High
-     - None yet. The interface specification states the copy rate and the
-       load at which the uplinks keep line rate.
-     - ``hub_uplink_rate_beside_link`` (fails)
+     - The commit pick serves the uplink contexts first, then the express
+       link contexts, the other link contexts and the host, and an enqueue
+       of an uplink frame's copy goes ahead of a put-back. The links wait on
+       credit and in their receive crossing, the host on ``s_axis_tready``
+       and the put-back in the scheduler.
+     - ``hub_uplink_rate_beside_link``, ``ingress``, ``eqm``
    * - 93
      - The host sends a directed frame of 7 to 10 bytes. The ingress fills
        its missing source bytes with zeros, so it reads as

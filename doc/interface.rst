@@ -652,7 +652,7 @@ A frame starts with the start character in lane 0 or lane 4, followed by six byt
      - CRC-32 over the frame does not match its FCS.
      - ``DROP_CRC``
 
-When a frame breaks more than one rule, framing is reported first, then length, then FCS. An oversize frame is cut as soon as it crosses the limit, and the rest of it is discarded. Frames are only taken while the core is up. A frame that meets a full port FIFO at its start is discarded whole, and one that meets it later is cut, both counted as ``DROP_FIFO_OVERFLOW`` with ``ERR_FIFO_OVERFLOW``. Neither happens at line rate with the core running while admission has room for the copies (see Copy rate).
+When a frame breaks more than one rule, framing is reported first, then length, then FCS. An oversize frame is cut as soon as it crosses the limit, and the rest of it is discarded. Frames are only taken while the core is up. A frame that meets a full port FIFO at its start is discarded whole, and one that meets it later is cut, both counted as ``DROP_FIFO_OVERFLOW`` with ``ERR_FIFO_OVERFLOW``. Neither happens at line rate with the core running.
 
 R-tag
 ~~~~~
@@ -898,7 +898,7 @@ Descriptors are taken at admission, one per admitted copy, in the same way. The 
 Copy rate
 ~~~~~~~~~
 
-Admission hands out one copy or dropped copy per core cycle, 320 M a second. Both uplinks sending 60-byte broadcasts at line rate need 297.6 M of them. The other ports take their turns in commit order, express frames first, and nothing reserves the rest for the uplinks. A put-back takes one cycle per copy and an enqueue that meets a dequeue of its own queue one more. The endpoint links and the host are held back only for space (by credit and the host hold), while an uplink has no back-pressure and its ingress crossing holds 32 words, three 60-byte frames. The uplinks are therefore taken at line rate only while the other ports and the put-backs need no more than 22.4 M copies a second. An endpoint link sending 60-byte broadcasts at line rate needs 39.1 M, and beside both uplinks at line rate some uplink frames are then dropped as ``DROP_FIFO_OVERFLOW``.
+Admission hands out one copy or dropped copy per core cycle, 320 M a second, and both uplinks sending 60-byte broadcasts at line rate need 297.6 M of them. An uplink cannot be held back, so its frames are committed to admission ahead of those of the other ports, and the copies of an uplink frame are enqueued ahead of put-backs. The endpoint links take their turns next, express frames first, and the host last. They wait for their turn on credit, in their receive crossing (which refuses a link frame that does not fit, and the link replays it) and on ``s_axis_tready``. So the uplinks keep line rate whatever the other ports send, and the other ports share what the uplinks leave. For example, while both uplinks send 60-byte broadcasts at line rate, an endpoint link that broadcasts 60-byte packets at its own line rate (39.1 M destinations a second) gets at most 22.4 M, and its packets are taken more slowly.
 
 The margins keep room for the credited frames between the link and the buffer. The link reports a frame's cells, and so ends its promise, when the frame passes its check. The frame's cells are taken a little before or after that report reaches the counts, and its descriptors only when admission hands out its copies. So up to 112 credited cells (14 per endpoint link) and up to 107 credited frames of 10 copies each can be on their way without a promise, and the margins of 128 cells and 1,088 descriptors cover them. The 200 descriptors of the host hold lie on top of the descriptor margin, and both are kept below the 1,288 at which other copies without credit stop. The derivation is given in the architecture document. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so takes without credit and grants leave the same room.
 
@@ -1282,6 +1282,8 @@ Where two requests can meet on one address or resource, the outcome is fixed as 
      - One cell leaves the free list per cycle, and each take is checked against the counts after the takes before it. Which context wins is free. A frame without credit that loses is cut only if the pool is at its margin when it needs the cell.
    * - Enqueue and dequeue of the same queue in one cycle
      - The dequeue goes first and the enqueue waits one cycle.
+   * - Enqueue and put-back in one cycle
+     - A copy of an uplink frame goes first and the put-back waits. Any other copy waits for the put-back.
    * - Flush of a down port and a dequeue of the same queue
      - The dequeue goes first.
    * - Frames from two ingress contexts committed close together

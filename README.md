@@ -56,7 +56,9 @@ stored once.
   and multicast entries and VLAN member sets, per-stream filters, gates, SDU
   checks and two-rate meters, 802.1CB sequence generation, recovery and latent
   error detection, dynamic thresholds per port and class (thresholds window),
-  a commit pipeline at one frame per cycle, the shared buffer manager
+  a commit pipeline at one frame per cycle that takes the uplinks' frames
+  first, so both uplinks keep line rate whatever the other ports send, the
+  shared buffer manager
   (two-bank cell RAM with SECDED, chains, reference counts, free walk, leak
   audit, init sweep), 88 egress queues with a second coded copy of every queue
   link and a tag sweep that releases the copies behind a queue cut,
@@ -77,41 +79,8 @@ and the tests that cover them, and `doc/signoff.rst` the synthesis, layout,
 equivalence and netlist results. The register header for software is
 `sw/ptl_hub_regs.h`.
 
-This is release 1.0. Every feature of the requirements is built and
-tested at the top level. Tests at the ports and a reading of the clock and
-reset crossings found the faults below, which are fixed on this tree and
-described in the design review (rows 69 to 94):
-
-- A gated express link copy that fits its gate always gets a port clock in its
-  window, because the fit room on a link is 17 ns (row 78).
-- A host frame that the host port took is never lost for descriptors. Copies
-  outside a promise from the network ports stop at the host hold level, and a
-  credited frame goes below it only as far as its credit returns released
-  descriptors (rows 89 and 90).
-- A host frame under 60 bytes leaves an endpoint link padded to 60 bytes, and
-  the scheduler projects it so (rows 72 and 77).
-- Directed host frames and host frames under 12 bytes are not learned, so a
-  short host frame never moves a station to the host port, where later
-  frames to that station would be dropped as having no route (row 93).
-- The recovery reset of a stream that stops is counted within a bound under
-  any traffic, because the timeout sweep holds new frames after 63 cycles
-  without a visit (row 94).
-- Each half of every port crossing stops and clears on its own clock edges
-  when either domain is reset, the settings handshake and the port's view of
-  the core hold across a core reset, and `apb_rst_n` has a synchronizer
-  (rows 79, 82 and 87).
-- Egress reads and the scheduler's serve stage keep a round-robin pointer for
-  each priority level, so preemptable link copies do not run dry under load
-  (rows 85 and 86).
-- Both uplinks keep line rate with 60-byte broadcasts, because admission never
-  waits for egress at the descriptor, free list, queue link or tag RAMs
-  (rows 88 and 91). Another port broadcasting at the same time can still
-  overflow them (see Known issues).
-- Time-outs never fire early, a history length of 1 passes the next number,
-  the global settings cross with the port settings, the constraints bound
-  every clock-crossing path, and faults of the register decode, the time
-  latches, the link and uplink receivers and two link counters are fixed
-  (the other rows).
+This is release 1.0.1. Every feature of the requirements is built and
+tested at the top level.
 
 Every block was laid out and its routed netlist proved with the RTL of this
 tree: admission on commit 9dc880e, FRER on 27b8449, the scheduler on 2fbb6ee,
@@ -240,7 +209,6 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 |---|---|
 | `hub_late_swap` | Its list opens class 7 of link 0 for 276 ns, and the test expects the 60-byte packets in that window to be dropped as late, as they are with a fit room of 32 ns. The fit check asks for the projected time plus 17 ns on a link, so such a packet fits any window of 274 ns or longer and is sent, as the specification requires, and the test reports it as leaving through that window. The test is unchanged and listed. `hub_late_swap_narrow` runs the same test with a 260 ns window, which no 60-byte link packet fits, and passes. |
 | Put-back windows on one stimulus (`hub_putback_windows`) | Class 1 of link 3 sends 98.63% of what its windows allow, against the 99% target. On this tree the list line's seed gives testbench seed 1883588085, and that stimulus gives 98.63% also on RTL without the fixes of this tree (design review, rows 69 to 92). Every frame leaves and no window has a gap, but a frame that the test's ideal packing fits 16 ns before its window closes does not fit the design's 17 ns room and a start 15 to 26 ns after the opening, and the windows after it stay one frame behind. Seed 33 misses in the same way (98.68%). The `_3`, `_5` and `_7` lines pass. The test is unchanged. |
-| Uplinks at line rate beside a broadcasting link (`hub_uplink_rate_beside_link`) | Admission hands out 320 M copies a second, and both uplinks sending 60-byte broadcasts at line rate need 297.6 M. Endpoint link 0 sending 60-byte broadcasts beside them needs 39.1 M more, and nothing gives the uplinks the copy stage ahead of the links and the host, which could be held back while the uplinks cannot. The uplink crossings (32 words) then overflow, and 6 and 14 of 300 frames are dropped as `DROP_FIFO_OVERFLOW`. The interface specification (Copy rate) states the limit. |
 | Uplink frames behind another (`hub_gate_accuracy`) | The test measures each later frame of a window against the start of the frame before plus that frame's projected time, in whole port clocks between the edges of the start columns, and fails any start before that point. The projected time counts an average gap of 12 bytes. Because the deficit idle count removes idles, as the interface specification asks (gaps of 9 to 15 bytes), an uplink frame behind another starts up to 2.4 ns before that point, and a start in lane 4 is counted at its column's edge, 3.2 ns before its start character. The test saw 85 later uplink starts at -0.8 to -5.6 ns. First starts (1.4 to 7.7 ns) and the endpoint link pass. Which point the two-clock requirement takes for a frame queued behind another on an uplink is not settled, so the test is unchanged. |
 | Uplink gaps in gated windows (`hub_uplink_wire_gated_3`) | The three lines fill two gated windows a cycle on both uplinks and check the gaps, starts and fits of the interface specification (Uplinks, Transmit). Without the uplink start timing fix (design review, rows 60 and 61) they fail on every seed (gaps of 12 to 29 bytes, no lane-4 start, late drops of frames that fit). `hub_uplink_wire_gated` and `_2` pass on this tree, run singly, and are not listed. `_3` has not been run on this tree and stays listed until it passes. |
 | Uplink starts after a reset of its domain (`hub_reset_uplink_counts`, `_2`, `_3`, `hub_reset_uplink9_counts`, `_2`) | The port's copy of time runs 2.7 ns behind to 3.7 ns ahead of the core's time as the start decision sees it, and a reset of the uplink's domain moves the point of that error that an opening meets. The uplink MAC takes the copy's early error off its look-ahead to the opening (design review, row 63). With it, first starts fell 1.1 to 10.8 ns after the opening by the core's time on `hub_reset_uplink_counts` and 1.4 to 10.6 ns on `hub_reset_uplink9_counts`, and no frame was sent outside its gate. Without it, `hub_reset_uplink_counts` started first frames 1.9 ns early to 7.1 ns after the opening. The lines stay listed because the test measures a frame behind another as `hub_gate_accuracy` does (see Uplink frames behind another), and 18 and 16 such starts fell 0.8 to 5.6 ns before that point. The run of `hub_reset_uplink_counts` was stopped at the 900 s limit of the runner under a load average of about 110, after its window checks. `_2`, run on this tree, started first frames 3.6 to 10.2 ns after the opening, sent no frame outside its gate and failed only on 17 later starts. `_3` and `hub_reset_uplink9_counts_2` have not been run with the look-ahead. Every copy was counted once in these runs. |
