@@ -142,12 +142,238 @@ task automatic test_uplink_rate_beside_link();
   end
 endtask
 
+// Uplinks at line rate beside endpoint links and the host
+
+// Broadcast of the given stored length from one port
+function automatic tb_frame beside_frame(input int port, input int unsigned length,
+                                         input bit vlan, input logic [2:0] pcp);
+  tb_frame frame;
+  frame = new();
+  frame.id = next_id++;
+  frame.in_port = port;
+  frame.data = build_frame(48'hFFFF_FFFF_FFFF, station_mac(port, rand_range(0, 3)), vlan, pcp,
+                           12'd1, length, frame.id);
+  frame.tclass = model.class_of(port, frame.data);
+  frame.express = model.express_classes[port][frame.tclass];
+  return frame;
+endfunction
+
+task automatic beside_read_drops(output longint unsigned counts[NUM_PORTS][NUM_DROP_REASONS]);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    counts[p][0] = 0;
+    for (int r = 1; r < NUM_DROP_REASONS; r++) drop_count(p, drop_reason_e'(r), counts[p][r]);
+  end
+endtask
+
+// Both uplinks send 60-byte untagged broadcasts back to back while the
+// offered frames go to their ports at once, where credit or s_axis_tready
+// paces them. No uplink frame may meet a full FIFO, and every copy must
+// leave or be counted as a drop at its egress port.
+task automatic beside_run(input string what, input int unsigned uplink_frames,
+                          ref tb_frame offered[$]);
+  tb_frame         flood        [$];
+  longint unsigned at_start     [NUM_PORTS][NUM_DROP_REASONS];
+  longint unsigned at_end       [NUM_PORTS][NUM_DROP_REASONS];
+  longint unsigned delta        [NUM_PORTS][NUM_DROP_REASONS];
+  longint unsigned lost_ingress [NUM_PORTS];
+  longint unsigned room         [NUM_PORTS];
+  longint unsigned uplink_space;
+  int unsigned     missing      [NUM_PORTS];
+  int unsigned     offered_lost [NUM_PORTS];
+  int unsigned     offered_seen;
+  int unsigned     offered_none;
+  bit              senders      [NUM_PORTS];
+  logic     [31:0] status;
+  realtime         start;
+  realtime         flood_done;
+  realtime         offered_first;
+  realtime         offered_last;
+
+  uplink_lossy = 1;
+  foreach (senders[p]) senders[p] = 0;
+  foreach (offered[i]) senders[offered[i].in_port] = 1;
+  beside_read_drops(at_start);
+
+  // Flood and offered frames start together
+  start = $realtime;
+  for (int n = 0; n < uplink_frames; n++)
+    for (int u = 0; u < NUM_UPLINKS; u++) begin
+      tb_frame frame;
+      frame = beside_frame(UPLINK_PORT_BASE + u, 60, 0, 3'd0);
+      void'(send(frame, 1));
+      flood.push_back(frame);
+    end
+  foreach (offered[i]) void'(send(offered[i], 1));
+  wait (tx_queue[UPLINK_PORT_BASE].size() == 0 && tx_queue[UPLINK_PORT_BASE+1].size() == 0);
+  flood_done = $realtime;
+  drain();
+  admission_wait_free();
+
+  // Every copy out, and its last bytes at the far end
+  reg_read(REG_FREE_DESC, status);
+  if (status[13:0] != NUM_DESC)
+    tb_error($sformatf("%s: %0d descriptors still in use %0.1f us after the start", what,
+                       NUM_DESC - status[13:0], ($realtime - start) / 1000.0));
+  #10_000;
+
+  // Uplinks kept line rate
+  for (int u = 0; u < NUM_UPLINKS; u++) begin
+    realtime spacing;
+    spacing = (flood[2*(uplink_frames-1)+u].t_first - flood[u].t_first) / (uplink_frames - 1);
+    $display("%s: uplink %0d sent %0d frames, one every %0.2f ns", what, u, uplink_frames, spacing);
+    if (spacing > 67.25)
+      tb_error($sformatf("%s: uplink %0d sent below line rate, one frame every %0.2f ns", what, u,
+                         spacing));
+  end
+
+  // Every offered frame taken
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (senders[p] && !tx_idle(p))
+      tb_error($sformatf("%s: port %0d still holds %0d frames, %0d outstanding", what, p,
+                         tx_queue[p].size(), p < NUM_LINKS ? link_outstanding[p] : 0));
+  offered_first = 0;
+  offered_last = 0;
+  foreach (offered[i]) begin
+    if (offered_first == 0 || offered[i].t_first < offered_first)
+      offered_first = offered[i].t_first;
+    if (offered[i].t_first > offered_last) offered_last = offered[i].t_first;
+  end
+  $display("%s: %0d offered frames started from %0.1f to %0.1f us, flood over at %0.1f us", what,
+           offered.size(), (offered_first - start) / 1000.0, (offered_last - start) / 1000.0,
+           (flood_done - start) / 1000.0);
+
+  // No FIFO overflow
+  beside_read_drops(at_end);
+  foreach (delta[p, r]) delta[p][r] = at_end[p][r] - at_start[p][r];
+  for (int u = 0; u < NUM_UPLINKS; u++) begin
+    $display("%s: uplink %0d, %0d of %0d frames dropped at its FIFO", what, u,
+             delta[UPLINK_PORT_BASE+u][DROP_FIFO_OVERFLOW], uplink_frames);
+    if (delta[UPLINK_PORT_BASE+u][DROP_FIFO_OVERFLOW] != 0)
+      tb_error($sformatf("%s: uplink %0d dropped %0d of %0d frames at its FIFO", what, u,
+                         delta[UPLINK_PORT_BASE+u][DROP_FIFO_OVERFLOW], uplink_frames));
+  end
+  reg_read(REG_ERR_STATUS, status);
+  $display("%s: ERR_STATUS %08x", what, status);
+  if (status[ERR_FIFO_OVERFLOW]) tb_error($sformatf("%s: ERR_FIFO_OVERFLOW is set", what));
+
+  // Drops by reason and port
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int r = 1; r < NUM_DROP_REASONS; r++) begin
+      drop_reason_e reason;
+      reason = drop_reason_e'(r);
+      if (delta[p][r] != 0)
+        $display("%s: port %0d counted %0d as %s", what, p, delta[p][r], reason.name());
+    end
+
+  // A missing copy was either never admitted because its frame was dropped
+  // at ingress, or dropped for room at its egress port. DROP_NO_SPACE at an
+  // uplink counts frames it received as well as copies to it, which leaves
+  // an uncertainty of that many.
+  uplink_space = 0;
+  for (int u = 0; u < NUM_UPLINKS; u++) uplink_space += delta[UPLINK_PORT_BASE+u][DROP_NO_SPACE];
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    lost_ingress[p] = 0;
+    for (int r = 1; r < NUM_DROP_REASONS; r++)
+      if (!(drop_reason_e'(r) inside {DROP_NO_SPACE, DROP_NO_DESC, DROP_FANOUT, DROP_LATE,
+                                      DROP_PORT_DOWN, DROP_POISON}))
+        lost_ingress[p] += delta[p][r];
+    room[p] = delta[p][DROP_NO_DESC] + delta[p][DROP_FANOUT];
+    if (p < UPLINK_PORT_BASE || p >= HOST_PORT) room[p] += delta[p][DROP_NO_SPACE];
+    if (delta[p][DROP_LATE] + delta[p][DROP_PORT_DOWN] + delta[p][DROP_POISON] != 0)
+      tb_error($sformatf("%s: port %0d counted %0d late, %0d port-down and %0d poisoned copies",
+                         what, p, delta[p][DROP_LATE], delta[p][DROP_PORT_DOWN],
+                         delta[p][DROP_POISON]));
+    if (senders[p] && lost_ingress[p] != 0)
+      tb_error($sformatf("%s: port %0d dropped %0d of its own frames at ingress", what, p,
+                         lost_ingress[p]));
+  end
+  offered_seen = 0;
+  offered_none = 0;
+  foreach (missing[p]) begin
+    missing[p] = 0;
+    offered_lost[p] = 0;
+  end
+  foreach (flood[i])
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (p != flood[i].in_port && !egress_start.exists({32'(p), flood[i].id})) missing[p]++;
+  foreach (offered[i]) begin
+    int unsigned seen;
+    seen = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (p == offered[i].in_port) continue;
+      if (egress_start.exists({32'(p), offered[i].id})) begin
+        seen++;
+      end else begin
+        missing[p]++;
+        offered_lost[p]++;
+      end
+    end
+    offered_seen += seen;
+    if (seen == 0) offered_none++;
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    longint unsigned accounted;
+    accounted = room[p];
+    for (int q = 0; q < NUM_PORTS; q++) if (q != p) accounted += lost_ingress[q];
+    $display("%s: port %0d, %0d copies missing (%0d of offered frames), %0d accounted for", what,
+             p, missing[p], offered_lost[p], accounted);
+    if (missing[p] < accounted || missing[p] > accounted + uplink_space)
+      tb_error($sformatf(
+               "%s: port %0d is missing %0d copies, drops account for %0d to %0d", what, p,
+               missing[p], accounted, accounted + uplink_space));
+  end
+  $display("%s: offered frames %0d, copies delivered %0d of %0d, %0d frames with no copy out",
+           what, offered.size(), offered_seen, offered.size() * (NUM_PORTS - 1), offered_none);
+endtask
+
+// Endpoint link beside_link sends beside_packets 60-byte broadcasts of class
+// 0, preemptable, each in one link frame
+task automatic test_uplink_rate_link_packets();
+  tb_frame     offered[$];
+  int unsigned link;
+  int unsigned packets;
+  if (!$value$plusargs("beside_link=%d", link)) link = 2;
+  if (!$value$plusargs("beside_packets=%d", packets)) packets = 300;
+  if (link >= NUM_LINKS) $fatal(1, "beside_link=%0d is no endpoint link", link);
+  for (int n = 0; n < packets; n++) offered.push_back(beside_frame(link, 60, 0, 3'd0));
+  if (offered[0].tclass != 0 || offered[0].express)
+    $fatal(1, "link %0d packets go in class %0d, express %0b", link, offered[0].tclass,
+           offered[0].express);
+  beside_run($sformatf("beside link %0d", link), 300, offered);
+endtask
+
+// Every endpoint link sends 60-byte broadcasts in express classes 6 and 7
+task automatic test_uplink_rate_express_links();
+  tb_frame     offered[$];
+  int unsigned packets;
+  if (!$value$plusargs("beside_packets=%d", packets)) packets = 300;
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'hC0, 8'h00);
+  for (int n = 0; n < packets; n++)
+    for (int i = 0; i < NUM_LINKS; i++)
+      offered.push_back(beside_frame(i, 60, 1, 3'(rand_range(6, 7))));
+  foreach (offered[i])
+    if (!offered[i].express) $fatal(1, "link packet %0d is not express", offered[i].id);
+  beside_run("beside express links", 300, offered);
+endtask
+
+// The host sends 60-byte broadcasts as fast as s_axis_tready allows
+task automatic test_uplink_rate_host();
+  tb_frame     offered[$];
+  int unsigned packets;
+  if (!$value$plusargs("beside_packets=%d", packets)) packets = 300;
+  for (int n = 0; n < packets; n++) offered.push_back(beside_frame(HOST_PORT, 60, 0, 3'd0));
+  beside_run("beside host", 300, offered);
+endtask
+
 task automatic run_admission_test(input string name, output bit found);
   found = 1;
   case (name)
     "host_desc_hold": test_host_desc_hold();
     "uplink_broadcast_rate": test_uplink_broadcast_rate();
     "uplink_rate_beside_link": test_uplink_rate_beside_link();
+    "uplink_rate_link_packets": test_uplink_rate_link_packets();
+    "uplink_rate_express_links": test_uplink_rate_express_links();
+    "uplink_rate_host": test_uplink_rate_host();
     default: found = 0;
   endcase
 endtask
