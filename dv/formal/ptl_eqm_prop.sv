@@ -259,6 +259,35 @@ module ptl_eqm_prop
     end
   end
 
+  // Uplink flags of the enqueues taken and not yet linked, oldest in entry 0
+  logic [1:0] waiting_uplink;
+  logic [1:0] waiting_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_count <= '0;
+    end else begin
+      if (enq_take && !dut.enq_fire) begin
+        if (waiting_count == '0) begin
+          waiting_uplink[0] <= enq.uplink;
+        end else begin
+          waiting_uplink[1] <= enq.uplink;
+        end
+        waiting_count <= waiting_count + 1'b1;
+      end else if (!enq_take && dut.enq_fire) begin
+        waiting_uplink[0] <= waiting_uplink[1];
+        waiting_count <= waiting_count - 1'b1;
+      end else if (enq_take && dut.enq_fire) begin
+        if (waiting_count == 2'd2) begin
+          waiting_uplink[0] <= waiting_uplink[1];
+          waiting_uplink[1] <= enq.uplink;
+        end else begin
+          waiting_uplink[0] <= enq.uplink;
+        end
+      end
+    end
+  end
+
 `ifdef CUT
   // The sweep's last tag check, unless a cut starts a new pass
   logic             last_check;
@@ -289,6 +318,16 @@ module ptl_eqm_prop
       // A put-back takes a queue that is idle and the tags after their init
       if (dut.push_fire) begin
         assert (!busy[push_queue] && !dut.init_active_q && !dut.enq_fire && !dut.deq_fire);
+      end
+
+      // A put-back never passes the copy of an uplink frame that waits first,
+      // and the enqueue buffer holds at most two
+      if (dut.push_fire) begin
+        assert ((waiting_count == '0) || !waiting_uplink[0]);
+      end
+      assert (waiting_count <= 2'd2);
+      if (dut.enq_fire) begin
+        assert ((waiting_count != '0) && (waiting_uplink[0] == dut.enq_head.uplink));
       end
 
 `ifdef CUT

@@ -135,6 +135,7 @@ module tb;
   int unsigned drops = 0;
   int unsigned fanout_drops = 0;
   int unsigned down_copies = 0;
+  int unsigned uplink_copies = 0;
   longint unsigned cycle = 0;
 
   // Stimulus controls
@@ -235,6 +236,7 @@ module tb;
             automatic enq_t  e;
             automatic desc_t ds;
             admitted++;
+            e.uplink = uplink;
             e.qid = q;
             e.entry.desc = '0;
             e.entry.len = c.len;
@@ -347,6 +349,11 @@ module tb;
                  e.entry.head
                  ));
           end
+          if (enq.uplink !== e.uplink) begin
+            fail($sformatf("enqueue to queue %0d uplink flag %0d, expected %0d", enq.qid,
+                           enq.uplink, e.uplink));
+          end
+          if (e.uplink) uplink_copies++;
           copies++;
           if (!desc_written.exists(enq.entry.desc)) fail("enqueue ahead of its descriptor write");
           else desc_written.delete(enq.entry.desc);
@@ -839,8 +846,12 @@ module tb;
 
     if (expect_learn.size() > 64)
       fail($sformatf("%0d learn requests missing", expect_learn.size()));
+    if (uplink_copies == 0 || uplink_copies == copies) begin
+      fail($sformatf("%0d of %0d copies from the uplinks", uplink_copies, copies));
+    end
     if (errors == 0 && frames > 8000 && copies > 8000) begin
-      $display("frames %0d, copies %0d, drops %0d", frames, copies, drops);
+      $display("frames %0d, copies %0d, %0d of them from the uplinks, drops %0d", frames, copies,
+               uplink_copies, drops);
       $display("PASS tb_admit");
     end else begin
       $error("tb_admit failed: %0d errors, frames %0d copies %0d", errors, frames, copies);

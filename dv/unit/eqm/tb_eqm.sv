@@ -119,6 +119,15 @@ module tb;
   logic        push_taken = 1'b0;
   always @(posedge clk) push_taken <= push_valid && push_ready;
 
+  // Enqueues taken and not yet linked, oldest first. A put-back must not
+  // fire while the oldest is a copy of an uplink frame.
+  enq_t        enq_waiting           [$];
+  int unsigned uplink_percent = 50;
+  int unsigned push_wait = 0;
+  int unsigned push_wait_max = 0;
+  int unsigned push_uplink_waits = 0;
+  int unsigned push_ahead_count = 0;
+
   // Link RAM faults. While injection is on, both RAM outputs are forced from
   // a testbench copy of each read, with two bits flipped for the marked
   // descriptors. The product has no way to do this.
@@ -256,6 +265,32 @@ module tb;
         model[enq.qid].push_back(enq.entry);
         enq_count++;
       end
+
+      // Put-backs against the waiting enqueues
+      if (push_valid && enq_waiting.size() != 0 && enq_waiting[0].uplink) push_uplink_waits++;
+      if (push_valid && push_ready) begin
+        if (enq_waiting.size() != 0 && enq_waiting[0].uplink) begin
+          fail($sformatf("put-back to queue %0d ahead of the uplink copy of desc %0d", push_queue,
+                         enq_waiting[0].entry.desc));
+        end
+        if (enq_waiting.size() != 0) push_ahead_count++;
+        if (push_wait > push_wait_max) push_wait_max = push_wait;
+        push_wait = 0;
+      end else if (push_valid) begin
+        push_wait++;
+      end
+      if (dut.enq_fire) begin
+        if (enq_waiting.size() == 0) begin
+          fail("enqueue linked with none waiting");
+        end else begin
+          if (dut.enq_head !== enq_waiting[0]) begin
+            fail($sformatf("enqueue of desc %0d linked, desc %0d waits first",
+                           dut.enq_head.entry.desc, enq_waiting[0].entry.desc));
+          end
+          void'(enq_waiting.pop_front());
+        end
+      end
+      if (enq_valid && enq_ready) enq_waiting.push_back(enq);
 
       if (deq_valid) begin
         if (!deq_ready) begin
@@ -401,6 +436,7 @@ module tb;
         enq.entry.desc = desc_idx_t'(d);
         enq.entry.len = len_t'($urandom_range(1, MAX_FRAME_BYTES));
         enq.entry.head = cell_t'($urandom());
+        enq.uplink = ($urandom_range(99) < uplink_percent);
         enq_valid = 1'b1;
       end
     end
@@ -461,7 +497,9 @@ module tb;
     desc_return_at.delete();
     held_entry.delete();
     held_queue.delete();
+    enq_waiting.delete();
     push_valid = 1'b0;
+    push_wait = 0;
     expect_pending = 1'b0;
     rst_n = 1'b1;
   endtask
@@ -933,6 +971,60 @@ module tb;
         if (desc_busy[d]) fail($sformatf("descriptor %0d never came back", d));
       end
       $display("put-back cut: %0d copies behind the put-back released", behind);
+    end
+
+    // Put-backs against uplink copies. Most enqueues are copies of uplink
+    // frames, and put-backs must wait for the gaps between them. The first
+    // pass has a few other enqueues, which give way to put-backs, and the
+    // second only uplink copies at a higher rate.
+    for (int pass = 0; pass < 2; pass++) begin
+      automatic int unsigned push_before = push_count;
+      automatic int unsigned waits_before = push_uplink_waits;
+      automatic int unsigned ahead_before = push_ahead_count;
+      automatic int unsigned deq_before = deq_count;
+      automatic int unsigned guard = 0;
+      only_queue     = -1;
+      uplink_percent = (pass == 0) ? 80 : 100;
+      enq_percent    = (pass == 0) ? 60 : 85;
+      deq_percent    = 50;
+      deq_enable     = 1'b1;
+      hold_percent   = 30;
+      push_percent   = 100;
+      push_wait_max  = 0;
+      run(6000);
+      enq_percent  = 0;
+      hold_percent = 0;
+      while ((held_entry.size() != 0 || push_valid) && guard < 20000) begin
+        run(1);
+        guard++;
+      end
+      if (guard >= 20000) fail($sformatf("%0d put-backs still held", held_entry.size()));
+      deq_percent = 100;
+      wait_idle();
+      push_percent   = 0;
+      uplink_percent = 50;
+      run(10);
+      $display("uplink pass %0d: %0d put back, %0d dequeued, %0d cycles behind uplink copies",
+               pass, push_count - push_before, deq_count - deq_before,
+               push_uplink_waits - waits_before);
+      $display("uplink pass %0d: %0d put-backs ahead of other enqueues, longest wait %0d cycles",
+               pass, push_ahead_count - ahead_before, push_wait_max);
+      if (push_count - push_before < 500) begin
+        fail($sformatf("only %0d put-backs against uplink copies", push_count - push_before));
+      end
+      if (push_uplink_waits - waits_before < 100) begin
+        fail($sformatf("put-backs waited behind uplink copies for only %0d cycles",
+                       push_uplink_waits - waits_before));
+      end
+      if (pass == 0 && push_ahead_count == ahead_before) begin
+        fail("no put-back went ahead of a waiting enqueue");
+      end
+      if (push_wait_max > 200) begin
+        fail($sformatf("a put-back waited %0d cycles", push_wait_max));
+      end
+      for (int d = 0; d < DEPTH; d++) begin
+        if (desc_busy[d]) fail($sformatf("descriptor %0d never came back", d));
+      end
     end
 
     if (errors == 0 && deq_count > 10000 && flush_count > 100) begin

@@ -215,6 +215,11 @@ module tb;
   logic watch_express;
   longint express_eof_cycle;
   int express_latency;
+  logic commit_hold;
+  logic order_check;
+  logic order_first;
+  int order_last[4];
+  int unsigned order_checked;
 
   function automatic logic ctx_is_uplink_or_host(input int ctx);
     return ctx >= UPLINK_CTX_BASE;
@@ -228,6 +233,13 @@ module tb;
   function automatic int port_of(input int ctx);
     if (ctx < UPLINK_CTX_BASE) return ctx / 2;
     return ctx - UPLINK_CTX_BASE + UPLINK_PORT_BASE;
+  endfunction
+
+  // Commit pick levels: uplinks, express links, preemptable links, host
+  function automatic int commit_level(input int ctx);
+    if (ctx == HOST_CTX) return 3;
+    if (ctx >= UPLINK_CTX_BASE) return 0;
+    return (ctx % 2 == 0) ? 1 : 2;
   endfunction
 
   // Reference lookup: a fixed function of the header, so a commit shows
@@ -544,6 +556,44 @@ module tb;
     end
   endtask
 
+  // Commit order while every frame of a round waits. The highest level with a
+  // frame waiting must win, and within it the next member after the one the
+  // level served last. The commit that reached the output register first
+  // during the hold is taken as found.
+  task automatic check_commit_order(input int ctx);
+    int level;
+    int expect_level;
+    int expect_ctx;
+    int next;
+    level = commit_level(ctx);
+    if (order_first) begin
+      order_first = 1'b0;
+      order_last[level] = ctx;
+      return;
+    end
+    order_checked++;
+    expect_level = 4;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (expect_q[c].size() > 0 && commit_level(c) < expect_level) expect_level = commit_level(c);
+    end
+    if (level != expect_level) begin
+      $error("ctx %0d committed at level %0d while level %0d waits", ctx, level, expect_level);
+      errors++;
+    end else if (order_last[level] >= 0) begin
+      expect_ctx = -1;
+      for (int k = 1; k <= NUM_CTX && expect_ctx < 0; k++) begin
+        next = (order_last[level] + k) % NUM_CTX;
+        if (commit_level(next) == level && expect_q[next].size() > 0) expect_ctx = next;
+      end
+      if (ctx != expect_ctx) begin
+        $error("ctx %0d committed at level %0d after ctx %0d, expected ctx %0d", ctx, level,
+               order_last[level], expect_ctx);
+        errors++;
+      end
+    end
+    order_last[level] = ctx;
+  endtask
+
   // Synchronous models
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -658,9 +708,10 @@ module tb;
 
       // Commits
       if (ingress_admit_commit_valid && admit_ingress_commit_ready) begin
+        if (order_check) check_commit_order(int'(ingress_admit_commit.ctx));
         check_commit(ingress_admit_commit);
       end
-      admit_ingress_commit_ready <= $urandom_range(99) >= commit_stall_pct;
+      admit_ingress_commit_ready <= ($urandom_range(99) >= commit_stall_pct) && !commit_hold;
 
       free_cells <= (CELL_W + 1)'(free_q.size());
     end
@@ -1018,6 +1069,89 @@ module tb;
     sources_hold = 1'b0;
   endtask
 
+  // Commit pick order. The commit output is held while frames on a set of
+  // contexts with every level present complete, then released. The first
+  // round uses every context, later rounds random sets, so each level's
+  // pointer carries over from the round before.
+  task automatic test_commit_order();
+    int unsigned chosen;
+    int unsigned waited;
+    logic pick[NUM_CTX];
+    logic busy;
+    int level_member;
+    cellwr_stall_pct = 0;
+    commit_stall_pct = 0;
+    hdr_stall_pct = 0;
+    drain(200000);
+    for (int level = 0; level < 4; level++) order_last[level] = -1;
+    for (int round = 0; round < 6; round++) begin
+      @(negedge clk);
+      commit_hold = 1'b1;
+      wait_cycles(2);
+
+      // Contexts of this round, at least one on each level
+      for (int c = 0; c < NUM_CTX; c++) pick[c] = (round == 0) || ($urandom_range(99) < 60);
+      for (int level = 0; level < 4; level++) begin
+        do level_member = $urandom_range(NUM_CTX - 1); while (commit_level(level_member) != level);
+        pick[level_member] = 1'b1;
+      end
+      chosen = 0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (!pick[c]) continue;
+        chosen++;
+        if (c == HOST_CTX || c >= UPLINK_CTX_BASE) begin
+          make_frame(port_of(c), 1'b0, $urandom_range(200, 60), 1'b0, $urandom_range(7));
+        end else if (c % 2 == 0) begin
+          make_frame(port_of(c), 1'b1, $urandom_range(200, 60), 1'b0, 7);
+        end else begin
+          make_frame(port_of(c), 1'b0, $urandom_range(200, 60), 1'b0, $urandom_range(5));
+        end
+      end
+
+      // Every frame taken in, then time for its lookup and last cell write
+      waited = 0;
+      do begin
+        busy = 1'b0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (port_fifo[p].size() > 0 || src_q[p][0].size() > 0 || src_q[p][1].size() > 0) busy = 1;
+        end
+        for (int c = 0; c < NUM_CTX; c++) if (open_valid[c]) busy = 1;
+        @(posedge clk);
+        waited++;
+      end while (busy && waited < 20000);
+      wait_cycles(1000);
+      begin
+        int unsigned ended;
+        ended = 0;
+        for (int c = 0; c < NUM_CTX; c++) ended += expect_q[c].size();
+        if (ended != chosen) begin
+          $error("round %0d: %0d of %0d frames ended before the release", round, ended, chosen);
+          errors++;
+        end
+      end
+      if (!ingress_admit_commit_valid) begin
+        $error("round %0d: no commit waiting at the output", round);
+        errors++;
+      end
+
+      order_checked = 0;
+      order_first = 1'b1;
+      order_check = 1'b1;
+      @(negedge clk);
+      commit_hold = 1'b0;
+      commit_stall_pct = (round % 2 == 0) ? 0 : 40;
+      drain(200000);
+      order_check = 1'b0;
+      commit_stall_pct = 0;
+      $display("commit order round %0d: %0d frames held, %0d picks checked", round, chosen,
+               order_checked);
+      if (order_checked + 1 != chosen) begin
+        $error("round %0d: %0d of %0d commits checked for order", round, order_checked + 1, chosen);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic check_all_free();
     // Idle contexts give their cells back after two idle ticks
     wait_cycles(IDLE_TICK + 40);
@@ -1032,6 +1166,11 @@ module tb;
   initial begin
     errors = 0;
     cellwr_hold = 1'b0;
+    commit_hold = 1'b0;
+    order_check = 1'b0;
+    order_first = 1'b0;
+    order_checked = 0;
+    for (int level = 0; level < 4; level++) order_last[level] = -1;
     watch_express = 1'b0;
     express_eof_cycle = 0;
     traffic_on = 1'b0;
@@ -1106,6 +1245,7 @@ module tb;
     if (test_name == "all" || test_name == "reset") test_reset();
     if (test_name == "all" || test_name == "host_hold") test_host_hold();
     if (test_name == "all" || test_name == "pool") test_pool();
+    if (test_name == "all" || test_name == "commit_order") test_commit_order();
     if (test_name == "lookup_all") begin
       test_short_tail();
       test_random();
@@ -1117,6 +1257,7 @@ module tb;
       test_reset();
       test_host_hold();
       test_pool();
+      test_commit_order();
     end
     check_all_free();
 
