@@ -792,6 +792,261 @@ task automatic test_poison_copy_counts();
   check_tx_counters();
 endtask
 
+// Uplink floods beside put-backs on every link. Class 2 is a hold class,
+// gated open for 4 us of every 8 us on each endpoint link, and a hold from
+// 1 us before its close to 500 ns after it catches the class 2 packet in
+// progress, so the link aborts it at the close and puts it back with every
+// copy behind it. Class 0 is open in every entry and is never put back
+// itself, only discarded behind a class 2 put-back.
+localparam int unsigned UPLINK_PB_CYCLE_NS = 8_000;
+localparam int unsigned UPLINK_PB_HOLD_AT_NS = 3_000;
+localparam int unsigned UPLINK_PB_CLOSE_AT_NS = 4_000;
+localparam int unsigned UPLINK_PB_RELEASE_AT_NS = 4_500;
+
+task automatic uplink_putback_gates(input int link);
+  logic [31:0] data;
+  logic [31:0] now_ns;
+  int          bank;
+  reg_read(gcl_reg(link, GCL_CTRL), data);
+  bank = data[4] ? 0 : 1;
+  gcl_entry(link, bank, 0, 8'hFF, 0, UPLINK_PB_HOLD_AT_NS);
+  gcl_entry(link, bank, 1, 8'hFF, 1, UPLINK_PB_CLOSE_AT_NS - UPLINK_PB_HOLD_AT_NS);
+  gcl_entry(link, bank, 2, 8'hFB, 0, UPLINK_PB_RELEASE_AT_NS - UPLINK_PB_CLOSE_AT_NS);
+  gcl_entry(link, bank, 3, 8'hFB, 2, UPLINK_PB_CYCLE_NS - UPLINK_PB_RELEASE_AT_NS);
+  reg_write(gcl_reg(link, GCL_ADMIN_LEN), 4);
+  reg_write(gcl_reg(link, GCL_ADMIN_BASE_NS), 0);
+  reg_write(gcl_reg(link, GCL_ADMIN_BASE_SEC), 0);
+  reg_write(gcl_reg(link, GCL_ADMIN_CYCLE), UPLINK_PB_CYCLE_NS);
+  reg_write(gcl_reg(link, GCL_GUARD), 0);
+  reg_read(REG_TIME_NS, now_ns);
+  reg_write(gcl_reg(link, GCL_SWAP_NS), now_ns + 20_000);
+  reg_write(gcl_reg(link, GCL_SWAP_SEC), 0);
+  reg_write(gcl_reg(link, GCL_CTRL), 32'h3);
+endtask
+
+// Both uplinks send 60-byte broadcasts at line rate while the host and
+// every link send class 2 frames to the links, whose copies are put back
+// at the holds. The class 0 egress thresholds are kept low, so the flood
+// leaves the pool to the credit grants and the host. Neither uplink FIFO
+// may overflow, every class 2 copy must leave its link once and in order,
+// and every packet seen aborted on a link must leave that link later.
+task automatic test_uplink_rate_putback();
+  int unsigned     flood;
+  tb_frame         none            [$];
+  longint unsigned overflow_before [NUM_UPLINKS];
+  longint unsigned overflow_after  [NUM_UPLINKS];
+  longint unsigned misses_before   [NUM_LINKS];
+  longint unsigned aborts_before   [NUM_LINKS];
+  longint unsigned misses          [NUM_LINKS];
+  longint unsigned aborts          [NUM_LINKS];
+  longint unsigned total_misses;
+  longint unsigned total_aborts;
+  int unsigned     wire_aborts;
+  int unsigned     wire_missing;
+  int unsigned     class2_frames;
+  logic     [31:0] data;
+  logic     [31:0] status;
+
+  if (!$value$plusargs("flood=%d", flood)) flood = 1500;
+  uplink_lossy = 1;
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'h80, 8'h04);
+  learn_stations();
+  for (int p = 0; p < NUM_PORTS; p++) thresh_write(p, 0, THRESH_IN_RESET, thresh_value(16, 0));
+  for (int i = 0; i < NUM_LINKS; i++) uplink_putback_gates(i);
+  for (int i = 0; i < NUM_LINKS; i++)
+    do reg_read(gcl_reg(i, GCL_CTRL), data); while (data[1]);
+
+  // Baselines
+  for (int u = 0; u < NUM_UPLINKS; u++)
+    drop_count(UPLINK_PORT_BASE + u, DROP_FIFO_OVERFLOW, overflow_before[u]);
+  for (int i = 0; i < NUM_LINKS; i++) begin
+    stat_read(stat_index(i, 17), misses_before[i]);
+    stat_read(stat_index(i, 18), aborts_before[i]);
+    link_aborted_ids[i].delete();
+  end
+
+  // Class 2 backlog on every link, then the flood across it
+  class2_frames = 0;
+  fork
+    for (int n = 0; n < flood / 8; n++) begin
+      void'(send(make_frame(HOST_PORT, station_mac(n % NUM_LINKS, rand_range(0, 3)),
+                            rand_range(60, 600), 3'd2)));
+      class2_frames++;
+      #(real'(rand_range(300, 700)));
+    end
+    for (int i = 0; i < NUM_LINKS; i++) begin
+      automatic int link = i;
+      fork
+        for (int n = 0; n < flood / 64; n++) begin
+          void'(send(make_frame(link, station_mac((link + 1) % NUM_LINKS, rand_range(0, 3)),
+                                rand_range(60, 600), 3'd2)));
+          class2_frames++;
+          #(real'(rand_range(3_000, 7_000)));
+        end
+      join_none
+    end
+    begin
+      #(2.0 * UPLINK_PB_CYCLE_NS);
+      admission_flood(flood, 60, 0, none);
+    end
+  join
+  wait fork;
+  drain();
+  admission_wait_free();
+
+  // Figures
+  for (int u = 0; u < NUM_UPLINKS; u++) begin
+    drop_count(UPLINK_PORT_BASE + u, DROP_FIFO_OVERFLOW, overflow_after[u]);
+    $display("uplink putback: uplink %0d sent %0d broadcasts, %0d dropped at its FIFO", u, flood,
+             overflow_after[u] - overflow_before[u]);
+    if (overflow_after[u] != overflow_before[u])
+      tb_error($sformatf("uplink putback: uplink %0d dropped %0d of %0d frames at its FIFO", u,
+                         overflow_after[u] - overflow_before[u], flood));
+  end
+  total_misses = 0;
+  total_aborts = 0;
+  wire_aborts  = 0;
+  wire_missing = 0;
+  for (int i = 0; i < NUM_LINKS; i++) begin
+    stat_read(stat_index(i, 17), misses[i]);
+    stat_read(stat_index(i, 18), aborts[i]);
+    misses[i] -= misses_before[i];
+    aborts[i] -= aborts_before[i];
+    total_misses += misses[i];
+    total_aborts += aborts[i];
+    foreach (link_aborted_ids[i][k]) begin
+      wire_aborts++;
+      if (!egress_start.exists({32'(i), link_aborted_ids[i][k]})) begin
+        wire_missing++;
+        tb_error($sformatf("uplink putback: frame %0d aborted on link %0d never left it",
+                           link_aborted_ids[i][k], i));
+      end
+    end
+    $display("uplink putback: link %0d, %0d window misses, %0d gate aborts, %0d packets aborted on the wire",
+             i, misses[i], aborts[i], link_aborted_ids[i].size());
+  end
+  reg_read(REG_ERR_STATUS, status);
+  $display("uplink putback: %0d class 2 frames, %0d put-backs (%0d window misses, %0d gate aborts), %0d aborted packets seen again %0d times, ERR_STATUS %08x",
+           class2_frames, total_misses + total_aborts, total_misses, total_aborts, wire_aborts,
+           wire_aborts - wire_missing, status);
+  if (total_misses + total_aborts == 0) tb_error("uplink putback: no copy was put back");
+  if (status[ERR_FIFO_OVERFLOW]) tb_error("uplink putback: ERR_FIFO_OVERFLOW set");
+endtask
+
+// Both uplinks carry the same R-tagged 60-byte frames at line rate, as the
+// two directions of a ring deliver them, all of one or two streams with
+// recovery. The frames go to a listener behind the host port, or with
+// +broadcast to every port. Each frame of a stream waits for the update of
+// the one before, and neither uplink FIFO may overflow. Which twin passes
+// is free, so the frames bypass the model and the scoreboard only takes
+// each of them once per port.
+task automatic test_uplink_rate_frer();
+  localparam int STREAM_BASE = 60;
+  localparam int unsigned LENGTH = 60;
+  int unsigned     flood;
+  int unsigned     streams;
+  bit              broadcast;
+  mac_t            listener   [2];
+  tb_frame         frames     [$];
+  logic     [15:0] seq        [2];
+  longint unsigned overflow_before [NUM_UPLINKS];
+  longint unsigned overflow_after  [NUM_UPLINKS];
+  longint unsigned received_before [NUM_UPLINKS];
+  longint unsigned received_after  [NUM_UPLINKS];
+  longint unsigned no_space_before [NUM_UPLINKS];
+  longint unsigned no_space_after  [NUM_UPLINKS];
+  int unsigned     delivered  [NUM_PORTS];
+  logic     [31:0] status;
+
+  if (!$value$plusargs("flood=%d", flood)) flood = 1500;
+  if (!$value$plusargs("streams=%d", streams)) streams = 1;
+  broadcast = $test$plusargs("broadcast");
+  if (streams < 1 || streams > 2) $fatal(1, "uplink frer: %0d streams, 1 or 2 allowed", streams);
+  check_tx_stats = 0;
+  learn_stations();
+
+  // One stream per VID, to the host listener or to every port
+  for (int s = 0; s < int'(streams); s++) begin
+    listener[s] = broadcast ? 48'hFFFF_FFFF_FFFF : 48'h0200_0000_7700 | 48'(s);
+    stream_write(STREAM_BASE + s, 0, 1, 1, 8);
+    fdb_insert(listener[s], 12'(1 + s),
+               broadcast ? port_mask_t'('1) : port_mask_t'(1) << HOST_PORT, broadcast,
+               STREAM_BASE + s);
+    seq[s] = 16'(rand32());
+  end
+  for (int u = 0; u < NUM_UPLINKS; u++) begin
+    drop_count(UPLINK_PORT_BASE + u, DROP_FIFO_OVERFLOW, overflow_before[u]);
+    drop_count(UPLINK_PORT_BASE + u, DROP_NO_SPACE, no_space_before[u]);
+    stat_read(stat_index(UPLINK_PORT_BASE + u, STAT_RX_FRAMES), received_before[u]);
+  end
+
+  // Twins on both uplinks
+  for (int n = 0; n < int'(flood); n++) begin
+    tb_frame frame;
+    int      s;
+    s = n % int'(streams);
+    frame = new();
+    frame.id = next_id++;
+    frame.in_port = UPLINK_PORT_BASE;
+    frame.data = insert_rtag(build_frame(listener[s], 48'h0200_0000_6600, 1, 3'd0, 12'(1 + s),
+                                         LENGTH, frame.id), seq[s]);
+    seq[s]++;
+    board.wild[frame.id] = 1;
+    frames.push_back(frame);
+  end
+  fork
+    foreach (frames[n]) begin
+      while (tx_queue[UPLINK_PORT_BASE].size() > 4) #20;
+      tx_queue[UPLINK_PORT_BASE].push_back(frames[n]);
+    end
+    foreach (frames[n]) begin
+      tb_frame twin;
+      twin = frames[n].copy();
+      twin.in_port = UPLINK_PORT_BASE + 1;
+      while (tx_queue[UPLINK_PORT_BASE+1].size() > 4) #20;
+      tx_queue[UPLINK_PORT_BASE+1].push_back(twin);
+    end
+  join
+  drain();
+  admission_wait_free();
+
+  // Figures
+  foreach (delivered[p]) begin
+    delivered[p] = 0;
+    foreach (frames[n]) if (egress_start.exists({32'(p), frames[n].id})) delivered[p]++;
+  end
+  for (int u = 0; u < NUM_UPLINKS; u++) begin
+    drop_count(UPLINK_PORT_BASE + u, DROP_FIFO_OVERFLOW, overflow_after[u]);
+    drop_count(UPLINK_PORT_BASE + u, DROP_NO_SPACE, no_space_after[u]);
+    stat_read(stat_index(UPLINK_PORT_BASE + u, STAT_RX_FRAMES), received_after[u]);
+    $display("uplink frer: uplink %0d sent %0d frames, %0d received, %0d dropped at its FIFO, %0d cut for space",
+             u, flood, received_after[u] - received_before[u],
+             overflow_after[u] - overflow_before[u], no_space_after[u] - no_space_before[u]);
+  end
+  for (int s = 0; s < int'(streams); s++) begin
+    longint unsigned counts[4];
+    int              index[4] = '{1, 7, 8, 9};
+    foreach (index[k]) stat_read('h1000 + 16 * (STREAM_BASE + s) + index[k], counts[k]);
+    $display("uplink frer: stream %0d passed %0d, duplicates %0d, rogue %0d, out of order %0d",
+             s, counts[0], counts[1], counts[2], counts[3]);
+  end
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (delivered[p] != 0 || p == HOST_PORT)
+      $display("uplink frer: port %0d received %0d of %0d sequence numbers", p, delivered[p], flood);
+  reg_read(REG_ERR_STATUS, status);
+  $display("uplink frer: %0d stream(s), %s, ERR_STATUS %08x", streams,
+           broadcast ? "broadcast" : "unicast to the host", status);
+
+  for (int u = 0; u < NUM_UPLINKS; u++)
+    if (overflow_after[u] != overflow_before[u])
+      tb_error($sformatf("uplink frer: uplink %0d dropped %0d of %0d frames at its FIFO", u,
+                         overflow_after[u] - overflow_before[u], flood));
+  if (status[ERR_FIFO_OVERFLOW]) tb_error("uplink frer: ERR_FIFO_OVERFLOW set");
+  if (!broadcast && delivered[HOST_PORT] != flood)
+    tb_error($sformatf("uplink frer: the host received %0d of %0d sequence numbers",
+                       delivered[HOST_PORT], flood));
+endtask
+
 task automatic run_sched_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -804,6 +1059,8 @@ task automatic run_sched_test(input string name, output bit found);
     "uplink_late_counts": test_uplink_late_counts();
     "gate_fit_margin": test_gate_fit_margin();
     "poison_copy_counts": test_poison_copy_counts();
+    "uplink_rate_putback": test_uplink_rate_putback();
+    "uplink_rate_frer": test_uplink_rate_frer();
     default: found = 0;
   endcase
 endtask
