@@ -1,7 +1,9 @@
 // Handshake, priority and cell-holding checks for ptl_ingress
 module ptl_ingress_chk
   import ptl_pkg::*;
-(
+#(
+    parameter int unsigned COMMIT_WAIT = 32
+) (
     input logic clk,
     input logic rst_n,
 
@@ -108,17 +110,37 @@ module ptl_ingress_chk
   a_cellwr_host_last :
   assert property (cellwr_load && ((ctx_cellwr_req & NET_MASK) != '0) |->
                    ((cellwr_grant & HOST_MASK) == '0));
-  // Commits go to the uplinks first and then to express links
+  // Commits go to the uplinks first. Below them a level that requests is
+  // served within the wait limit of the pick, counting only commits of the
+  // other levels below the uplinks, and one more for each of the two other
+  // levels that may have become due first.
   a_commit_uplink_first :
   assert property (commit_load && ((ctx_commit_req & UPLINK_MASK) != '0) |->
                    ((commit_grant & UPLINK_MASK) != '0));
-  a_commit_express_next :
-  assert property (commit_load && ((ctx_commit_req & UPLINK_MASK) == '0)
-                   && ((ctx_commit_req & ctx_express & LINK_MASK) != '0) |->
-                   ((commit_grant & ctx_express & LINK_MASK) != '0));
-  a_commit_host_last :
-  assert property (commit_load && ((ctx_commit_req & NET_MASK) != '0) |->
-                   ((commit_grant & HOST_MASK) == '0));
+
+  logic [2:0][NUM_CTX-1:0] commit_level_mask;
+  assign commit_level_mask[0] = ctx_express & LINK_MASK;
+  assign commit_level_mask[1] = ~ctx_express & LINK_MASK;
+  assign commit_level_mask[2] = HOST_MASK;
+
+  for (genvar l = 0; l < 3; l++) begin : g_commit_wait
+    int unsigned waited;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waited <= 0;
+      end else if (((ctx_commit_req & commit_level_mask[l]) == '0)
+                   || (commit_load && ((commit_grant & commit_level_mask[l]) != '0))) begin
+        waited <= 0;
+      end else if (commit_load && ((commit_grant & UPLINK_MASK) == '0)) begin
+        waited <= waited + 1;
+      end
+    end
+
+    a_commit_wait :
+    assert property (waited <= COMMIT_WAIT + 2);
+  end
+
   a_hdr_express_first :
   assert property (hdr_load && ((ctx_hdr_req & ctx_express & NET_MASK) != '0) |->
                    ((hdr_grant & ctx_express & NET_MASK) != '0));
@@ -163,4 +185,6 @@ module ptl_ingress_chk
 
 endmodule
 
-bind ptl_ingress ptl_ingress_chk u_ingress_chk (.*);
+bind ptl_ingress ptl_ingress_chk #(
+    .COMMIT_WAIT(COMMIT_WAIT)
+) u_ingress_chk (.*);

@@ -6,7 +6,8 @@
 // contexts: free-cell pops, held-cell returns, cell writes, header requests and
 // commits. Express network contexts win first, other network contexts next and
 // the host context only takes what they leave, except at the commit pick,
-// where the uplinks go ahead of the links. Every pop is checked against
+// where the uplinks go ahead of the links and a waiting level is served
+// within a bound. Every pop is checked against
 // the unpromised cells: credited frames may take them down to zero and
 // everything else down to the cell margin.
 module ptl_ingress
@@ -14,7 +15,8 @@ module ptl_ingress
 #(
     parameter int unsigned IDLE_CYCLES = 320,
     parameter int unsigned MAX_CELLS   = 30,
-    parameter int unsigned CELL_MARGIN = POOL_CELL_MARGIN
+    parameter int unsigned CELL_MARGIN = POOL_CELL_MARGIN,
+    parameter int unsigned COMMIT_WAIT = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -417,7 +419,8 @@ module ptl_ingress
   // Uplinks commit first. Their copies alone can nearly fill the copy stage
   // of admission, and they cannot be held back, while the links wait on
   // credit and the host on s_axis_tready. Then express links, other links and
-  // the host.
+  // the host, where a level that has waited through COMMIT_WAIT commits goes
+  // ahead of the other two once, so express floods shut out no link.
   logic [3:0][NUM_CTX-1:0] commit_levels;
 
   assign commit_levels[0] = ctx_commit_req & UPLINK_MASK;
@@ -426,8 +429,10 @@ module ptl_ingress
   assign commit_levels[3] = ctx_commit_req & HOST_MASK;
 
   ptl_ingress_pick #(
-      .N     (NUM_CTX),
-      .LEVELS(4)
+      .N           (NUM_CTX),
+      .LEVELS      (4),
+      .FIXED_LEVELS(1),
+      .WAIT_LIMIT  (COMMIT_WAIT)
   ) u_commit_pick (
       .clk  (clk),
       .rst_n(rst_n),
