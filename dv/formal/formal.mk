@@ -7,6 +7,7 @@ FORMAL_PROOFS := fifo:ptl_fifo.sby \
                  frame_fifo:ptl_frame_fifo.sby:one_bank \
                  frame_fifo_banks:ptl_frame_fifo.sby:banks \
                  rr_arb:ptl_rr_arb.sby \
+                 ingress_pick:ptl_ingress_pick.sby \
                  secded_13:ptl_secded.sby:w13 \
                  secded_64:ptl_secded.sby:w64 \
                  credit_tx_clamp:ptl_credit_tx.sby:clamp \

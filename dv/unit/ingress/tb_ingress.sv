@@ -8,6 +8,7 @@ module tb;
   localparam int unsigned PORT_FIFO_DEPTH = 512;
   localparam int unsigned NET_FIFO_LIMIT = 24;
   localparam int unsigned MAX_CELLS = 30;
+  localparam int unsigned COMMIT_WAIT = 32;
 
   // Wire rates in 1/1024 byte per core cycle: 2.5 and 10 Gb/s at 320 MHz
   localparam int unsigned LINK_RATE = 1000;
@@ -50,7 +51,8 @@ module tb;
 
   ptl_ingress #(
       .IDLE_CYCLES(IDLE_TICK),
-      .MAX_CELLS  (MAX_CELLS)
+      .MAX_CELLS  (MAX_CELLS),
+      .COMMIT_WAIT(COMMIT_WAIT)
   ) dut (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -220,6 +222,27 @@ module tb;
   logic order_first;
   int order_last[4];
   int unsigned order_checked;
+
+  // Commit wait model. A context requests a commit once its oldest frame
+  // has ended, has its lookup result and has its last cell written, all
+  // counted at the unit's ports. A last cell is matched to its context by the
+  // frame's first eight bytes, so the model takes frames of one cell only.
+  logic wait_model;
+  int unsigned ended_count[NUM_CTX];
+  int unsigned lookup_count[NUM_CTX];
+  int unsigned written_count[NUM_CTX];
+  int unsigned picked_count[NUM_CTX];
+  logic [63:0] unwritten_q[NUM_CTX][$];
+  logic pick_ready[NUM_CTX];
+  logic commit_out_free;
+  int unsigned waited_link[NUM_CTX];
+  int unsigned waited_all[NUM_CTX];
+  int unsigned longest_link[NUM_CTX];
+  int unsigned longest_all[NUM_CTX];
+  int unsigned wait_bound[NUM_CTX];
+  int unsigned uplink_run;
+  int unsigned longest_uplink_run;
+  int unsigned wait_picks;
 
   function automatic logic ctx_is_uplink_or_host(input int ctx);
     return ctx >= UPLINK_CTX_BASE;
@@ -413,6 +436,13 @@ module tb;
     // The end always closes the cell being filled, even an empty one
     frame.cells = frame.cells + 1;
     frame.eof_cycle = cycle;
+    if (wait_model) begin
+      logic [63:0] prefix;
+      prefix = '0;
+      for (int i = 0; i < 8 && i < frame.data.size(); i++) prefix[8*i+:8] = frame.data[i];
+      ended_count[ctx]++;
+      unwritten_q[ctx].push_back(prefix);
+    end
     expect_q[ctx].push_back(frame);
     open_valid[ctx] = 1'b0;
   endtask
@@ -594,12 +624,83 @@ module tb;
     order_last[level] = ctx;
   endtask
 
+  // A commit that reached the output register at the last edge was picked
+  // from the requests of the edge before, which pick_ready holds
+  task automatic note_commit_pick();
+    int ctx;
+    if (commit_out_free && ingress_admit_commit_valid) begin
+      ctx = int'(ingress_admit_commit.ctx);
+      wait_picks++;
+      if (!pick_ready[ctx]) begin
+        $error("ctx %0d picked for commit before its frame was ready", ctx);
+        errors++;
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (c == ctx || !pick_ready[c]) continue;
+        if (commit_level(c) == 0 && commit_level(ctx) != 0) begin
+          $error("ctx %0d picked at level %0d while uplink ctx %0d waited", ctx,
+                 commit_level(ctx), c);
+          errors++;
+        end
+        waited_all[c]++;
+        if (commit_level(ctx) != 0) waited_link[c]++;
+      end
+      if (waited_link[ctx] > longest_link[ctx]) longest_link[ctx] = waited_link[ctx];
+      if (waited_all[ctx] > longest_all[ctx]) longest_all[ctx] = waited_all[ctx];
+      if (wait_bound[ctx] > 0 && waited_link[ctx] > wait_bound[ctx]) begin
+        $error("ctx %0d waited through %0d commits below the uplinks, bound %0d", ctx,
+               waited_link[ctx], wait_bound[ctx]);
+        errors++;
+      end
+      waited_link[ctx] = 0;
+      waited_all[ctx] = 0;
+      picked_count[ctx]++;
+      if (commit_level(ctx) == 0) begin
+        uplink_run++;
+        if (uplink_run > longest_uplink_run) longest_uplink_run = uplink_run;
+      end else begin
+        uplink_run = 0;
+      end
+    end else if (commit_out_free) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (pick_ready[c]) begin
+          $error("no commit picked while ctx %0d was ready", c);
+          errors++;
+        end
+      end
+    end
+
+    for (int c = 0; c < NUM_CTX; c++) begin
+      pick_ready[c] = ended_count[c] > picked_count[c] && lookup_count[c] > picked_count[c] &&
+          written_count[c] > picked_count[c];
+    end
+    commit_out_free = !ingress_admit_commit_valid || admit_ingress_commit_ready;
+  endtask
+
+  // Each context writes the last cells of its frames in order
+  task automatic note_last_write(input cell_wr_t cellwr);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (unwritten_q[c].size() > 0 && unwritten_q[c][0] == cellwr.data[63:0]) begin
+        void'(unwritten_q[c].pop_front());
+        written_count[c]++;
+        return;
+      end
+    end
+    $error("last cell %0d matches no ended frame", cellwr.idx);
+    errors++;
+  endtask
+
   // Synchronous models
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;
     end else begin
       cycle <= cycle + 1;
+
+      if (wait_model) begin
+        note_commit_pick();
+        if (fdb_ingress_lookup_valid) lookup_count[int'(fdb_ingress_lookup.ctx)]++;
+      end
 
       // Port words
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -671,6 +772,7 @@ module tb;
           $error("cell_index %0d written with unknown bits", idx);
           errors++;
         end
+        if (wait_model && ingress_bufmgr_cellwr.last) note_last_write(ingress_bufmgr_cellwr);
         cell_state[idx] = CELL_WRITTEN;
         cell_mem[idx]   = ingress_bufmgr_cellwr;
         held_cells--;
@@ -1152,6 +1254,108 @@ module tb;
     end
   endtask
 
+  // Commit pick under a long express flood with the commit output throttled.
+  // Links 0 to 5 send short express frames back to back, the preemptable
+  // contexts of links 6 and 7 and the host always have frames waiting, and
+  // the uplinks join in for the second half.
+  task automatic test_commit_wait();
+    int watched[3];
+    int unsigned cycles;
+    int unsigned level_picks[4];
+    logic done;
+    cellwr_stall_pct = 0;
+    commit_stall_pct = 85;
+    hdr_stall_pct = 0;
+    sources_hold = 1'b1;
+    drain(200000);
+
+    // Model starts on an idle unit
+    @(negedge clk);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ended_count[c] = 0;
+      lookup_count[c] = 0;
+      written_count[c] = 0;
+      picked_count[c] = 0;
+      unwritten_q[c].delete();
+      pick_ready[c] = 1'b0;
+      waited_link[c] = 0;
+      waited_all[c] = 0;
+      longest_link[c] = 0;
+      longest_all[c] = 0;
+      wait_bound[c] = 0;
+    end
+    commit_out_free = 1'b0;
+    uplink_run = 0;
+    longest_uplink_run = 0;
+    wait_picks = 0;
+    watched[0] = ctx_of(6, 1'b0);
+    watched[1] = ctx_of(7, 1'b0);
+    watched[2] = HOST_CTX;
+
+    // Bounds in commits below the uplinks. A waiting level is passed by at
+    // most COMMIT_WAIT takes before it is due and then by each due level
+    // above it once. The two preemptable contexts share their level, so each
+    // may also wait for one turn of its level to the other.
+    wait_bound[watched[0]] = 2 * (COMMIT_WAIT + 1) + 1;
+    wait_bound[watched[1]] = 2 * (COMMIT_WAIT + 1) + 1;
+    wait_bound[watched[2]] = COMMIT_WAIT + 2;
+    wait_model = 1'b1;
+
+    // Uplinks idle, then busy too
+    for (int phase = 0; phase < 2; phase++) begin
+      for (int n = 0; n < 6; n++) begin
+        make_frame(6, 1'b0, $urandom_range(64, 20), 1'b0, $urandom_range(5));
+        make_frame(7, 1'b0, $urandom_range(64, 20), 1'b0, $urandom_range(5));
+        make_frame(HOST_PORT, 1'b0, $urandom_range(64, 20), 1'b0, $urandom_range(7));
+      end
+      cycles = 0;
+      do begin
+        @(negedge clk);
+        for (int p = 0; p < 6; p++) begin
+          if (src_q[p][0].size() < 2) make_frame(p, 1'b1, $urandom_range(40, 16), 1'b0, 7);
+        end
+        if (phase == 1) begin
+          for (int p = UPLINK_PORT_BASE; p < HOST_PORT; p++) begin
+            if (src_q[p][1].size() < 2) begin
+              make_frame(p, 1'b0, $urandom_range(64, 40), 1'b0, $urandom_range(7));
+            end
+          end
+        end
+        done = 1'b1;
+        for (int k = 0; k < 3; k++) if (picked_count[watched[k]] < 6 * (phase + 1)) done = 1'b0;
+        cycles++;
+      end while (!done && cycles < 30000);
+      $display("commit wait phase %0d: %0d cycles of flood, %0d picks", phase, cycles, wait_picks);
+      if (!done) begin
+        $error("phase %0d: ctx %0d, %0d and %0d committed %0d, %0d and %0d of %0d frames in the flood",
+               phase, watched[0], watched[1], watched[2], picked_count[watched[0]],
+               picked_count[watched[1]], picked_count[watched[2]], 6 * (phase + 1));
+        errors++;
+      end
+    end
+    drain(200000);
+    wait_model = 1'b0;
+
+    for (int level = 0; level < 4; level++) level_picks[level] = 0;
+    for (int c = 0; c < NUM_CTX; c++) level_picks[commit_level(c)] += picked_count[c];
+    $display("commit wait: %0d picks, %0d uplink, %0d express, %0d preemptable, %0d host",
+             wait_picks, level_picks[0], level_picks[1], level_picks[2], level_picks[3]);
+    for (int k = 0; k < 3; k++) begin
+      $display("commit wait: ctx %0d longest wait %0d commits below the uplinks (bound %0d), %0d in all",
+               watched[k], longest_link[watched[k]], wait_bound[watched[k]],
+               longest_all[watched[k]]);
+    end
+    $display("commit wait: longest uplink run %0d commits", longest_uplink_run);
+    // With longer uplink runs a level above could become due again while
+    // the watched one waits, and the bounds above would not hold
+    if (longest_uplink_run >= COMMIT_WAIT / 2) begin
+      $error("uplinks took %0d commits in a row", longest_uplink_run);
+      errors++;
+    end
+    sources_hold = 1'b0;
+    commit_stall_pct = 0;
+  endtask
+
   task automatic check_all_free();
     // Idle contexts give their cells back after two idle ticks
     wait_cycles(IDLE_TICK + 40);
@@ -1170,6 +1374,8 @@ module tb;
     order_check = 1'b0;
     order_first = 1'b0;
     order_checked = 0;
+    wait_model = 1'b0;
+    commit_out_free = 1'b0;
     for (int level = 0; level < 4; level++) order_last[level] = -1;
     watch_express = 1'b0;
     express_eof_cycle = 0;
@@ -1246,6 +1452,7 @@ module tb;
     if (test_name == "all" || test_name == "host_hold") test_host_hold();
     if (test_name == "all" || test_name == "pool") test_pool();
     if (test_name == "all" || test_name == "commit_order") test_commit_order();
+    if (test_name == "all" || test_name == "commit_wait") test_commit_wait();
     if (test_name == "lookup_all") begin
       test_short_tail();
       test_random();
@@ -1258,6 +1465,7 @@ module tb;
       test_host_hold();
       test_pool();
       test_commit_order();
+      test_commit_wait();
     end
     check_all_free();
 
