@@ -365,6 +365,153 @@ task automatic test_uplink_rate_host();
   beside_run("beside host", 300, offered);
 endtask
 
+// Both uplinks flood 60-byte broadcasts while endpoint link 1 broadcasts
+// express frames at its own line rate, link 2 sends preemptable broadcasts
+// of hold class 3 and the host sends class 3 broadcasts. The uplinks and
+// the express frames alone ask for more commits than admission hands out,
+// so link 2 and the host move only on the turns a waiting level is given.
+// Link 2 must keep its link up, and every class 3 frame must reach the hub.
+task automatic test_uplink_rate_starve();
+  localparam int HOLD_LINK = 2;
+  localparam int EXPRESS_LINK = 1;
+  localparam logic [2:0] HOLD_CLASS = 3'd3;
+  tb_frame         offered        [$];
+  tb_frame         hold_frames    [$];
+  tb_frame         host_frames    [$];
+  int unsigned     flood;
+  int unsigned     express_packets;
+  int unsigned     hold_packets;
+  int unsigned     host_packets;
+  longint unsigned received_before[NUM_PORTS];
+  longint unsigned received_after [NUM_PORTS];
+  longint unsigned naks_before;
+  longint unsigned naks_after;
+  longint unsigned ups_before;
+  longint unsigned ups_after;
+  int unsigned     replays_before;
+  int unsigned     resyncs_before;
+  int unsigned     worst_count;
+  bit              sampling;
+  realtime         hold_out       [$];
+  realtime         longest_wait;
+  int unsigned     hold_copies;
+  int unsigned     hold_none;
+  int unsigned     host_short;
+  logic     [31:0] status;
+
+  if (!$value$plusargs("flood=%d", flood)) flood = 1500;
+  if (!$value$plusargs("express_packets=%d", express_packets)) express_packets = flood * 3 / 10;
+  if (!$value$plusargs("hold_packets=%d", hold_packets)) hold_packets = 300;
+  if (!$value$plusargs("host_packets=%d", host_packets)) host_packets = 100;
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'hC0, 8'(1 << HOLD_CLASS));
+
+  // Link 2 still holds credit granted while class 3 was a drop class, so
+  // we let it spend that before the flood.
+  for (int n = 0; n < 64; n++) void'(send(beside_frame(HOLD_LINK, 60, 1, HOLD_CLASS)));
+  drain();
+  admission_wait_free();
+
+  // Offered frames
+  for (int n = 0; n < int'(express_packets); n++)
+    offered.push_back(beside_frame(EXPRESS_LINK, 60, 1, 3'(rand_range(6, 7))));
+  for (int n = 0; n < int'(hold_packets); n++) begin
+    hold_frames.push_back(beside_frame(HOLD_LINK, 60, 1, HOLD_CLASS));
+    offered.push_back(hold_frames[n]);
+  end
+  for (int n = 0; n < int'(host_packets); n++) begin
+    host_frames.push_back(beside_frame(HOST_PORT, 60, 1, HOLD_CLASS));
+    offered.push_back(host_frames[n]);
+  end
+  foreach (offered[i])
+    if (offered[i].express != (offered[i].in_port == EXPRESS_LINK) ||
+        (offered[i].in_port != EXPRESS_LINK && offered[i].tclass != HOLD_CLASS))
+      $fatal(1, "starve: frame %0d from port %0d goes in class %0d, express %0b", offered[i].id,
+             offered[i].in_port, offered[i].tclass, offered[i].express);
+
+  // Baselines
+  for (int p = 0; p < NUM_PORTS; p++)
+    stat_read(stat_index(p, STAT_RX_FRAMES), received_before[p]);
+  stat_read(stat_index(HOLD_LINK, 8), naks_before);
+  stat_read(stat_index(HOLD_LINK, 12), ups_before);
+  replays_before = link_replays[HOLD_LINK];
+  resyncs_before = link_resyncs[HOLD_LINK];
+
+  // Highest replay count the endpoint of link 2 reaches
+  worst_count = 0;
+  sampling = 1;
+  fork
+    while (sampling) begin
+      @(posedge link_clk[HOLD_LINK]);
+      if (g_link[HOLD_LINK].u_bfm.replay_count > worst_count)
+        worst_count = g_link[HOLD_LINK].u_bfm.replay_count;
+    end
+  join_none
+  beside_run("starve", flood, offered);
+  sampling = 0;
+
+  // Figures
+  for (int p = 0; p < NUM_PORTS; p++)
+    stat_read(stat_index(p, STAT_RX_FRAMES), received_after[p]);
+  stat_read(stat_index(HOLD_LINK, 8), naks_after);
+  stat_read(stat_index(HOLD_LINK, 12), ups_after);
+  hold_copies = 0;
+  hold_none = 0;
+  foreach (hold_frames[i]) begin
+    realtime first_out;
+    first_out = 0;
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (p != HOLD_LINK && egress_start.exists({32'(p), hold_frames[i].id})) begin
+        hold_copies++;
+        if (first_out == 0 || egress_start[{32'(p), hold_frames[i].id}] < first_out)
+          first_out = egress_start[{32'(p), hold_frames[i].id}];
+      end
+    if (first_out == 0) hold_none++;
+    else hold_out.push_back(first_out);
+  end
+  hold_out.sort();
+  longest_wait = 0;
+  for (int k = 1; k < hold_out.size(); k++)
+    if (hold_out[k] - hold_out[k-1] > longest_wait) longest_wait = hold_out[k] - hold_out[k-1];
+  host_short = 0;
+  foreach (host_frames[i])
+    for (int p = 0; p < HOST_PORT; p++)
+      if (!egress_start.exists({32'(p), host_frames[i].id})) begin
+        host_short++;
+        break;
+      end
+  reg_read(REG_ERR_STATUS, status);
+  $display("starve: link %0d replays %0d, highest replay count %0d of %0d, %0d naks from the hub, %0d re-syncs, %0d link up events",
+           HOLD_LINK, link_replays[HOLD_LINK] - replays_before, worst_count,
+           link_replay_limit[HOLD_LINK], naks_after - naks_before,
+           link_resyncs[HOLD_LINK] - resyncs_before, ups_after - ups_before);
+  $display("starve: link %0d, hub received %0d of %0d class %0d frames, %0d copies out, %0d frames with none, longest wait between frames %0.1f us",
+           HOLD_LINK, received_after[HOLD_LINK] - received_before[HOLD_LINK], hold_packets,
+           HOLD_CLASS, hold_copies, hold_none, longest_wait / 1000.0);
+  $display("starve: host, hub received %0d of %0d frames, %0d short of a copy; link %0d received %0d of %0d express frames",
+           received_after[HOST_PORT] - received_before[HOST_PORT], host_packets, host_short,
+           EXPRESS_LINK, received_after[EXPRESS_LINK] - received_before[EXPRESS_LINK],
+           express_packets);
+
+  // Link 2 kept up and lost nothing
+  if (link_resyncs[HOLD_LINK] != resyncs_before || ups_after != ups_before)
+    tb_error($sformatf("starve: link %0d re-synced %0d times", HOLD_LINK,
+                       link_resyncs[HOLD_LINK] - resyncs_before));
+  if (status[ERR_REPLAY_LIMIT] || status[ERR_PORT_DOWN])
+    tb_error($sformatf("starve: ERR_STATUS %08x shows a replay limit or a port down", status));
+  if (received_after[HOLD_LINK] - received_before[HOLD_LINK] != hold_packets)
+    tb_error($sformatf("starve: hub received %0d of %0d class %0d frames from link %0d",
+                       received_after[HOLD_LINK] - received_before[HOLD_LINK], hold_packets,
+                       HOLD_CLASS, HOLD_LINK));
+
+  // Host copies find a descriptor and are never dropped for space in a
+  // hold class, so every one must leave
+  if (received_after[HOST_PORT] - received_before[HOST_PORT] != host_packets)
+    tb_error($sformatf("starve: hub received %0d of %0d host frames",
+                       received_after[HOST_PORT] - received_before[HOST_PORT], host_packets));
+  if (host_short != 0)
+    tb_error($sformatf("starve: %0d of %0d host frames miss a copy", host_short, host_packets));
+endtask
+
 task automatic run_admission_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -374,6 +521,7 @@ task automatic run_admission_test(input string name, output bit found);
     "uplink_rate_link_packets": test_uplink_rate_link_packets();
     "uplink_rate_express_links": test_uplink_rate_express_links();
     "uplink_rate_host": test_uplink_rate_host();
+    "uplink_rate_starve": test_uplink_rate_starve();
     default: found = 0;
   endcase
 endtask
