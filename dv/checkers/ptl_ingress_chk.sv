@@ -111,7 +111,7 @@ module ptl_ingress_chk
   assert property (cellwr_load && ((ctx_cellwr_req & NET_MASK) != '0) |->
                    ((cellwr_grant & HOST_MASK) == '0));
   // Commits go to the uplinks first. Below them a level that requests is
-  // served within the wait limit of the pick, counting only commits of the
+  // served within the wait limit of the pick, counted in commits of the
   // other levels below the uplinks, and one more for each of the two other
   // levels that may have become due first.
   a_commit_uplink_first :

@@ -78,17 +78,15 @@ module ptl_ingress_pick_prop #(
   assign watched_req = req[watched] != '0;
   assign served = (grant & req[watched]) != '0;
 
-  // Takes to other levels while the watched level requests. A take by a
-  // fixed level starts the count again, because the watched level may then
-  // be passed once more by a level above it that has become due again.
+  // Takes to other levels below the fixed ones while the watched level
+  // requests. Takes of the fixed levels may come in any number between them.
   logic [COUNT_W-1:0] waited;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waited <= '0;
-    end else if (!watched_req || served || (take && !fixed_idle)) begin
+    end else if (!watched_req || served) begin
       waited <= '0;
-    end else if (take) begin
+    end else if (take && fixed_idle) begin
       waited <= waited + 1'b1;
     end
   end

@@ -1,8 +1,9 @@
 // Round-robin pick over priority levels, level 0 first. Each level keeps a
 // pointer of its own that only its own grants move. With WAIT_LIMIT set, a
 // level past the first FIXED_LEVELS that has requested through WAIT_LIMIT
-// takes of other levels goes ahead of every other such level at its next
-// turn, so the levels below the fixed ones are never shut out.
+// takes becomes due and goes ahead of the levels that are not, and due
+// levels take turns among themselves, so no level is shut out while the
+// fixed levels leave room. The fixed levels are never passed.
 module ptl_ingress_pick #(
     parameter int unsigned N            = 19,
     parameter int unsigned LEVELS       = 3,
@@ -18,30 +19,47 @@ module ptl_ingress_pick #(
 );
 
   localparam int unsigned WAIT_W = (WAIT_LIMIT > 1) ? $clog2(WAIT_LIMIT) : 1;
+  localparam logic [LEVELS-1:0] FIXED_MASK = LEVELS'(((LEVELS + 1)'(1) << FIXED_LEVELS) - 1'b1);
 
   logic [LEVELS-1:0][N-1:0] level_grant;
   logic [LEVELS-1:0]        level_any;
   logic [LEVELS-1:0]        level_due;
   logic [LEVELS-1:0]        level_won;
+  logic [LEVELS-1:0]        due_req;
+  logic [LEVELS-1:0]        due_grant;
 
-  // Winning level: fixed and due levels in order, then the rest in order
   always_comb begin
-    logic [LEVELS-1:0] urgent;
-    logic              urgent_any;
-    logic              above;
     for (int unsigned l = 0; l < LEVELS; l++) begin
       level_any[l] = |req[l];
-      urgent[l] = level_any[l] && ((l < FIXED_LEVELS) || level_due[l]);
-    end
-    urgent_any = |urgent;
-    above = 1'b0;
-    for (int unsigned l = 0; l < LEVELS; l++) begin
-      level_won[l] = (urgent_any ? urgent[l] : level_any[l]) && !above;
-      above = above || (urgent_any ? urgent[l] : level_any[l]);
     end
   end
 
-  assign any = |level_any;
+  assign any     = |level_any;
+  assign due_req = level_any & level_due;
+
+  // Winning level: fixed levels in order, then due levels in turn, then the
+  // rest in order
+  always_comb begin
+    logic [LEVELS-1:0] candidates;
+    if ((level_any & FIXED_MASK) != '0) begin
+      candidates = level_any & FIXED_MASK;
+    end else if (due_req != '0) begin
+      candidates = due_grant;
+    end else begin
+      candidates = level_any;
+    end
+    level_won = candidates & (~candidates + 1'b1);
+  end
+
+  ptl_rr_arb #(
+      .N(LEVELS)
+  ) u_due_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (due_req),
+      .advance(take && ((due_req & level_won) != '0)),
+      .grant  (due_grant)
+  );
 
   for (genvar l = 0; l < LEVELS; l++) begin : g_level
     ptl_rr_arb #(
