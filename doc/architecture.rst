@@ -159,7 +159,20 @@ crossing, which refuses a link frame that does not fit so that the link
 replays it, the host on ``s_axis_tready`` and a put-back in the scheduler. The
 commit pick therefore serves four levels, each round robin with its own
 pointer: the two uplink contexts, the express link contexts, the preemptable
-link contexts and the host. Frames reach the copy stage in commit order, so
+link contexts and the host. Strict order below the uplinks would let the
+uplinks and an express flood take every slot, and a link whose receive
+crossing stays full of preemptable words refuses every link frame until its
+endpoint reaches the replay limit (8 replays of a 6 us timeout) and
+re-syncs. So each level below the uplinks counts the commits it waits
+through, and after 32 it is due and goes ahead of the levels that are not.
+Due levels take turns through a round-robin pointer of their own. Taking
+them in level order instead would let long runs of uplink commits make the
+express and preemptable levels due again and again ahead of a host level
+that was due first. The uplinks are never passed. With the uplinks leaving
+one commit in about fourteen, a level waits at most about 32 + 3 x 14
+commits of up to 10 cycles for its turn (2.3 us), so a preemptable context
+behind those of the seven other links waits about 18.5 us at most, well
+inside the 48 us after which its endpoint would re-sync. Frames reach the copy stage in commit order, so
 an uplink frame waits at most for the frames already past the pick, and in
 ``ptl_eqm`` a put-back is held while an uplink frame's copy waits to be
 enqueued. The uplinks can take up to 297.6 M destinations a second and the

@@ -1144,7 +1144,9 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        of an uplink frame's copy goes ahead of a put-back. The links wait on
        credit and in their receive crossing, the host on ``s_axis_tready``
        and the put-back in the scheduler.
-     - ``hub_uplink_rate_beside_link``, ``ingress``, ``eqm``
+     - ``hub_uplink_rate_beside_link``, ``hub_uplink_rate_link_packets``
+       (four lines), ``hub_uplink_rate_express_links``,
+       ``hub_uplink_rate_putback``, ``ingress``, ``eqm``
    * - 93
      - The host sends a directed frame of 7 to 10 bytes. The ingress fills
        its missing source bytes with zeros, so it reads as
@@ -1171,3 +1173,27 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        visited at least once in 1,024 such waits. A frame of the stopped
        stream still makes its own reset on arrival.
      - ``frer``, ``hub_ports_recovery_timeout_count``
+   * - 95
+     - Both uplinks send 60-byte broadcasts at line rate and endpoint link
+       1 floods express broadcasts, so with the uplinks first and strict
+       order below them the uplinks and link 1 take every commit slot. The
+       preemptable context of link 2 gets none, its receive crossing stays
+       full and refuses every link frame, and after 8 replays of the 6 us
+       timeout its endpoint re-syncs and hold-class frames are lost.
+     - High
+     - Each level of the commit pick below the uplinks that has waited
+       through 32 commits is due and goes ahead of the levels that are not,
+       and due levels take turns, so every link and the host is served
+       within a bound while the uplinks leave room.
+     - ``hub_uplink_rate_starve``, ``_3``, ``ingress`` (commit wait),
+       ``ingress_pick`` proof
+   * - 96
+     - Both uplinks send 60-byte broadcasts at line rate beside an express
+       flood of endpoint link 1 and hold-class traffic of link 2, so
+       admission drops a copy in nearly every cycle. The statistics lane
+       that holds the drop counters takes one update a cycle and is shared
+       with the other port counters, so admission's event queue fills and
+       28 drop events are lost. Their copies are neither sent nor counted.
+     - High
+     - None yet.
+     - ``hub_uplink_rate_starve_2`` (fails)

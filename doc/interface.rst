@@ -898,7 +898,7 @@ Descriptors are taken at admission, one per admitted copy, in the same way. The 
 Copy rate
 ~~~~~~~~~
 
-Admission hands out one copy or dropped copy per core cycle, 320 M a second, and both uplinks sending 60-byte broadcasts at line rate need 297.6 M of them. An uplink cannot be held back, so its frames are committed to admission ahead of those of the other ports, and the copies of an uplink frame are enqueued ahead of put-backs. The endpoint links take their turns next, express frames first, and the host last. They wait for their turn on credit, in their receive crossing (which refuses a link frame that does not fit, and the link replays it) and on ``s_axis_tready``. So the uplinks keep line rate whatever the other ports send, and the other ports share what the uplinks leave. For example, while both uplinks send 60-byte broadcasts at line rate, an endpoint link that broadcasts 60-byte packets at its own line rate (39.1 M destinations a second) gets at most 22.4 M, and its packets are taken more slowly.
+Admission hands out one copy or dropped copy per core cycle, 320 M a second, and both uplinks sending 60-byte broadcasts at line rate need 297.6 M of them. An uplink cannot be held back, so its frames are committed to admission ahead of those of the other ports, and the copies of an uplink frame are enqueued ahead of put-backs. The endpoint links take their turns next, express frames first, and the host last. Each of these three groups (express link frames, other link frames, host frames) that has waited through 32 commits of any port goes ahead of the groups that have not, and groups that have waited so long take turns, so none is shut out while the uplinks leave room. They wait for their turn on credit, in their receive crossing (which refuses a link frame that does not fit, and the link replays it) and on ``s_axis_tready``. So the uplinks keep line rate whatever the other ports send, and the other ports share what the uplinks leave. For example, while both uplinks send 60-byte broadcasts at line rate, an endpoint link that broadcasts 60-byte packets at its own line rate (39.1 M destinations a second) gets at most 22.4 M, and its packets are taken more slowly.
 
 The margins keep room for the credited frames between the link and the buffer. The link reports a frame's cells, and so ends its promise, when the frame passes its check. The frame's cells are taken a little before or after that report reaches the counts, and its descriptors only when admission hands out its copies. So up to 112 credited cells (14 per endpoint link) and up to 107 credited frames of 10 copies each can be on their way without a promise, and the margins of 128 cells and 1,088 descriptors cover them. The 200 descriptors of the host hold lie on top of the descriptor margin, and both are kept below the 1,288 at which other copies without credit stop. The derivation is given in the architecture document. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so takes without credit and grants leave the same room.
 
