@@ -84,6 +84,18 @@ free list net as below misses by 10,743 ps. That run took 8 minutes and
 10.8 GB at a load average of about 8. The tables of this section are of
 ``6007613``.
 
+``make synth`` on ``a353a36``, the tree with the uplinks first at the commit
+pick, met 320 MHz by the layout estimate with 194 ps to spare, with its
+latest path in the gate unit of the scheduler (``now_lin`` to
+``u_cbs.zero_at``), in 1,763,061 cells, 382,970 registers and 851 macros. At
+156.25 MHz the host crossing to ``s_axis_tready`` has 2,517 ps to spare, and
+under ideal clocks the free list net misses by 10,453 ps as below. The run
+took 9 minutes and 10.4 GB at a load average of about 11. Two earlier tries
+of it on the same tree were stopped by the machine for lack of memory at
+10.3 GB while a CI run and netlist simulations held the rest, and no figure
+here is of them. The runs on ``b2fbd0d`` (175 ps) and ``fbfadd0`` (152 ps)
+were of trees whose commit pick changed again after them.
+
 Synthesis times its netlist in two ways. The layout estimate (the summary
 line of the log, with its paths in ``estimate.txt``) adds wires, a clock tree
 and the buffers that layout will put on high fan-out nets, and it aims at
@@ -759,6 +771,22 @@ routed netlist was proved with x matched (one x source in the reference, as
 before). The run took 2 minutes, of which the layout stages took 1 and the
 proof 20 s.
 
+The uplinks now commit first at the ingress, and the copies of uplink frames
+are enqueued ahead of put-backs, so admission, the queue manager and the
+ingress were laid out again. Admission and the queue manager ran on
+``b2fbd0d``, whose RTL of both blocks is that of this tree, with ``make pnr
+PNR_BLOCKS=admit`` and ``PNR_BLOCKS=eqm`` on 2 threads each, side by side at a
+load average of 2 to 10. Admission took 2 minutes 16 s and the queue manager
+2 minutes 27 s, the proofs 26 s and 24 s. The queue manager's least setup
+slack at WC moved from 614.6 ps to 567.3 ps, on the path from
+``sched_eqm_push_queue`` to ``eqm_sched_push_ready``, which now also waits
+for an uplink copy. The ingress, whose commit pick gained the wait bound
+after ``b2fbd0d``, was laid out on ``a353a36`` in 7 minutes at a load average
+of 23 to 27. Its least setup slack at WC (441.8 ps) is on a path from an
+input word of the port crossing to ``ingress_xing_ready``, with no register
+on it. All three passed their report checks, and their routed netlists were
+proved with x matched.
+
 .. list-table::
    :header-rows: 1
 
@@ -804,14 +832,14 @@ proof 20 s.
      - ``4573447``
    * - ``ptl_eqm``
      - ``DESC_DEPTH=1024``
-     - 41,683
-     - 615 ps
-     - 56.0 ps
-     - 909 ps
-     - 17.1 ps
+     - 41,770
+     - 567 ps
+     - 57.9 ps
+     - 884 ps
+     - 15.2 ps
      - 0, 0
-     - proved in 82 s
-     - ``4573447``
+     - proved in 24 s
+     - ``b2fbd0d``
    * - ``ptl_psfp``
      - full
      - 22,649
@@ -924,14 +952,14 @@ proof 20 s.
      - ``4573447``
    * - ``ptl_admit``
      - full
-     - 46,727
-     - 341 ps
-     - 59.4 ps
-     - 1050 ps
-     - 23.0 ps
+     - 46,527
+     - 415 ps
+     - 62.5 ps
+     - 1011 ps
+     - 22.2 ps
      - 0, 0
-     - proved in 20 s
-     - ``9dc880e``
+     - proved in 26 s
+     - ``b2fbd0d``
    * - ``ptl_thresholds``
      - full
      - 11,900
@@ -1004,14 +1032,14 @@ proof 20 s.
      - ``4573447``
    * - ``ptl_ingress``
      - full
-     - 123,441
-     - 528 ps
-     - 39.7 ps
-     - 870 ps
-     - 23.5 ps
+     - 123,112
+     - 442 ps
+     - 34.7 ps
+     - 828 ps
+     - 23.2 ps
      - 0, 0
-     - proved in 5.3 minutes
-     - ``6b31620``
+     - proved in 57 s
+     - ``a353a36``
    * - ``ptl_sched``
      - full
      - 470,583
@@ -1088,7 +1116,7 @@ that pair. The uplink form met its bounds on ``d366c40`` with 2,388 ps and
      - 9,938.7 ps
 
 The link and the MAC of ``17aeda9``, the scheduler of ``2fbb6ee``, FRER of
-``27b8449``, admission of ``9dc880e`` and the other blocks of ``4573447`` were laid out with the same constraints, but each has a single
+``27b8449``, admission and the queue manager of ``b2fbd0d``, the ingress of ``a353a36`` and the other blocks of ``4573447`` were laid out with the same constraints, but each has a single
 clock, so their reports list no path between clocks and the check has no
 bound to apply.
 
@@ -1096,7 +1124,7 @@ The table below gives the placed area of each layout, its utilization, the
 time of the flow alone (without synthesis or the proof) and the wall time of
 the proof. The rows of the blocks of the layout table with commit
 ``4573447`` are from their runs on that commit, that of ``ptl_frer`` from
-its run on ``27b8449``, that of ``ptl_admit`` from its run on ``9dc880e``, those of ``ptl_link`` and
+its run on ``27b8449``, those of ``ptl_admit`` and ``ptl_eqm`` from their runs on ``b2fbd0d``, that of ``ptl_ingress`` from its run on ``a353a36``, those of ``ptl_link`` and
 ``ptl_xgmac`` from their runs on ``17aeda9``, that of ``ptl_sched`` from
 its run on ``2fbb6ee``, those of
 ``ptl_host`` and ``ptl_host_loss`` from the round after the release tree,
@@ -1126,10 +1154,10 @@ threads and the proofs 3 s to 170 s.
      - 5 minutes
      - 24 s
    * - ``ptl_eqm``
-     - 13,682 um²
+     - 13,642 um²
      - 37%
-     - 5 minutes
-     - 82 s
+     - 1 minute
+     - 24 s
    * - ``ptl_frer``
      - 18,012 um²
      - 36%
@@ -1176,10 +1204,10 @@ threads and the proofs 3 s to 170 s.
      - 2 minutes
      - 23 s
    * - ``ptl_admit``
-     - 7,813 um²
+     - 7,878 um²
      - 41%
-     - 1 minute
-     - 20 s
+     - 2 minutes
+     - 26 s
    * - ``ptl_thresholds``
      - 2,407 um²
      - 42%
@@ -1211,10 +1239,10 @@ threads and the proofs 3 s to 170 s.
      - 11 minutes
      - 5.4 minutes in four parts
    * - ``ptl_ingress``
-     - 20,578 um²
+     - 20,610 um²
      - 40%
-     - 33 minutes
-     - 6.8 minutes
+     - 6 minutes
+     - 57 s
    * - ``ptl_sched``
      - 93,508 um²
      - 39%
@@ -1929,6 +1957,24 @@ same stimulus seed (1,129 frames, 18 replays and 32 naks). The RTL of this
 tree gives the same counts as its netlist, so the difference comes with the
 RTL. No run restarted after an internal fault of the simulator. The simulated
 time of each run was not recorded.
+
+Tree of ``a353a36``
+~~~~~~~~~~~~~~~~~~~
+
+The uplinks commit first and their copies go ahead of put-backs on this
+tree. The netlist built once per parameter set took 3.7 minutes and 2.3 GB
+(1,805,200 cells). Its layout estimate misses 320 MHz by 11 ps on a path from
+``u_grant.grant_evt`` in the credit manager to the port of the unit, because
+synthesis does not know the slack of paths across the borders of the kept
+units. This netlist is only simulated, and the netlist timed above meets.
+The three tests ran on it with the seeds of their lines, on one thread of
+the simulator each and two at a time, at a load average of about 22.
+``hub_smoke`` passed with 660 of 660 frames in 13 minutes,
+``hub_fcs_errors`` with 469 of 469 and all 20 drop counters equal to the
+model in 18 minutes, and ``hub_link_errors`` with 1,067 of 1,067, 31 replays
+and 31 naks in 37 minutes. They drew the same stimulus seeds as before, no
+control output was unknown after reset, and the RTL run of each stimulus
+seed gave the same counts and uplink captures equal byte for byte.
 
 Tree of ``011386a``
 ~~~~~~~~~~~~~~~~~~~
