@@ -184,7 +184,7 @@ give the figures of the commits they name.
 | Equivalence of routed netlists | every block proved whole with the x of the reference matched, among them on commit 4573447 the link form of the port crossing (21 s), its uplink and host form (11 s), `ptl_regs` (4 s), `ptl_irq` (3 s), `ptl_timebase` (9 s), egress (28 s), the port events (23 s), and the buffer manager (24 s), on 17aeda9 the link (51 s) and the uplink MAC (18 s), on 27b8449 FRER (11 s), on b2fbd0d admission (26 s) and the queue manager (24 s), and on a353a36 the ingress (57 s at a load average of about 25). The credit manager of 4573447 is proved in its four parts (each module of its routed netlist against its own RTL, the longest the grant unit in 170 s). The scheduler of 2fbb6ee is proved by `make pnr` in its three parts with x matched (the gate unit in 8.8 minutes, all three in 12.4 minutes with their references) | every block | `make pnr` |
 | Netlist simulation from X | the whole hub netlist of commit a353a36, whose RTL is that of this tree (1,805,200 cells, each unit synthesized once per parameter set), passes `hub_smoke` (660 of 660 frames), `hub_fcs_errors` (469 of 469, all 20 drop counters equal to the model) and `hub_link_errors` (1,067 of 1,067, 31 replays, 31 naks) on the seeds of their list lines, with every control output known after reset. The RTL run with each netlist run's stimulus seed gave the same counts and the same uplink captures byte for byte | the whole hub | `make gatesim` (13, 18 and 37 minutes at a load average of about 22) |
 | Mutants | 30 of 30 rows killed by their catching tests, none waived, in 35 s (90 s of processor time) | every row killed or proved equivalent, at most 2 waived | `make mutants JOBS=2` on commit d5ea028 at a load average of about 5 |
-| Formal proofs | full proofs of the FIFO, asynchronous FIFO (with its reset handshake under any order of both resets, and each side's outputs moving only at its own clock edges or its own reset), arbiter, SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12), queue order with one copy of a queue link damaged (depth 14), a queue cut by two damaged copies with every copy behind it released once with its cells by the end of the sweep (depth 16, at 2 descriptors), FRER at most once and in order (depth 24, depth 28 across recovery resets, and depth 20 with frames through the flight queue RAM) and the link crossing FIFO that publishes whole frames, with its store in one bank and in two (depth 20 each, a published word first read at step 16). All 17 passed in 7 min 46 s (475 s of processor time). The asynchronous FIFO took 155 s, the credit rules 64 s, queue order 62 s, FRER at most once 51 s and each of the others at most 26 s | | `make formal` on commit 6007613 at a load average of about 10 |
+| Formal proofs | full proofs of the FIFO, asynchronous FIFO (with its reset handshake under any order of both resets, and each side's outputs moving only at its own clock edges or its own reset), arbiter, the commit pick of the ingress at four levels (uplinks never passed, a waiting level passed by at most its wait limit plus two takes below the fixed level, proved at a limit of 3), SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12), queue order with one copy of a queue link damaged (depth 14), a queue cut by two damaged copies with every copy behind it released once with its cells by the end of the sweep (depth 16, at 2 descriptors), FRER at most once and in order (depth 24, depth 28 across recovery resets, and depth 20 with frames through the flight queue RAM) and the link crossing FIFO that publishes whole frames, with its store in one bank and in two (depth 20 each, a published word first read at step 16). All 17 passed in 7 min 46 s (475 s of processor time). The asynchronous FIFO took 155 s, the credit rules 64 s, queue order 62 s, FRER at most once 51 s and each of the others at most 26 s. All 18, the commit pick included, passed again in the CI run on a353a36 | | `make formal` on commit 6007613 at a load average of about 10 |
 | Protocol models | link messages (5.4 M states), drain (2.2 M), link-domain reset (2.4 M), any two faults at two packets (31.3 M), put-back (4,132), credit pipeline (382 k) and replay pipeline (37 k) states, no error, on commit 6b31620 at a load average of 22 to 75. Checking took 254 s, 271 s, 115 s, 1,328 s, under 1 s, 359 s and 2 s, so the two-fault run and the credit pipeline passed five minutes on that machine. No idle machine was available | each under five minutes | `make model` with `MODEL_THREADS=2` |
 
 The layout of each block (`make pnr`) ran on the commit below. A block laid
@@ -204,7 +204,7 @@ out on an earlier commit has the same RTL on this tree.
 
 Line and branch coverage is measured by `make coverage`, which runs outside
 CI (see Known issues). No coverage figure stands for this tree. The last
-complete run, on a tree without this release's changes, gave 98.6% of the
+complete run, on a tree before release 1.0, gave 98.6% of the
 lines and 97.1% of the branches of `rtl/` against a gate of 90% each, and hit
 57 of the 95 cover bins.
 
@@ -234,7 +234,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Mutant rows placed by hand | m33 and m34 sit on the lines that replaced those of m01 and m08, and they were placed by hand, not drawn by the script. m35 was drawn by the script to replace m32, whose line is gone. |
 | Sign-off of this tree | The layouts and equivalence proofs of admission, the queue manager and the ingress are of the RTL of this tree, and every other block's is of RTL equal to that of this tree apart from comments (see the layout commit table under Measured results). `make synth` and `make gatesim` ran on a353a36. The CI command and `make test-long` ran on the RTL of a353a36. Line and branch coverage has no figure (see Coverage not measured on this tree). `make model` was not run on this tree, because no model file and no modelled protocol changed since its last run. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split |
 | Clock-crossing bounds and layouts of this tree | The constraints bound every path between clocks to one capture period, and the report check fails a block whose crossing paths miss or lack that bound. Both forms of the port crossing, `ptl_regs` and `ptl_irq` hold such paths, and their layouts of 4573447 meet every bound at both corners (see Measured results). `ptl_irq` has no path from `apb_clk` to its core clock, so only its other pair is bounded. The other blocks have a single clock. The bound is checked in layout only, and the equivalence proofs of blocks with two clocks leave the crossings out, so the synchronizers and gray-coded FIFOs behind the bound are covered by simulation and the formal proofs of the asynchronous FIFO. |
-| Coverage not measured on this tree | `make coverage` stays outside CI, because the CI command is expected to take about 95 minutes of a 2-core machine's 120 (see Measured results) and coverage needs its own Verilator builds of every testbench. No run has completed on a tree of this release in four attempts, so the target of 90% of lines and branches with every cover bin accounted for is a miss. The last attempt ran `make coverage JOBS=2` on commit 011386a with this tree's testbench. In it Verilator stopped with an internal error on a structure type declared inside a test task of the hub testbench (`tb_hub_tests_reset_sync.svh`, after the same error in `tb_hub_tests_ports.svh`, whose type is declared outside its task on this tree), the C++ of the queue manager and ring testbenches did not link against the installed Verilator runtime (undefined `VL_SCOPED_RAND_RESET_Q` and `VL_SFORMAT_NX`), the compiler crashed on the admission testbench, and the egress unit test failed in Verilator on a fault of its own testbench (see Egress unit test). The run was stopped with no line, branch or bin figure. An earlier attempt built the hub testbench in Verilator and passed `hub_smoke` in it (660 of 660 frames) with two waits on a local of a forked block written as polls, because Verilator evaluates such a condition from time zero. |
+| Coverage not measured on this tree | `make coverage` stays outside CI, because the CI command is expected to take about 95 minutes of a 2-core machine's 120 (see Measured results) and coverage needs its own Verilator builds of every testbench. No run has completed on a tree since release 1.0 was prepared, in four attempts, so the target of 90% of lines and branches with every cover bin accounted for is a miss. The last attempt ran `make coverage JOBS=2` on commit 011386a with this tree's testbench. In it Verilator stopped with an internal error on a structure type declared inside a test task of the hub testbench (`tb_hub_tests_reset_sync.svh`, after the same error in `tb_hub_tests_ports.svh`, whose type is declared outside its task on this tree), the C++ of the queue manager and ring testbenches did not link against the installed Verilator runtime (undefined `VL_SCOPED_RAND_RESET_Q` and `VL_SFORMAT_NX`), the compiler crashed on the admission testbench, and the egress unit test failed in Verilator on a fault of its own testbench (see Egress unit test). The run was stopped with no line, branch or bin figure. An earlier attempt built the hub testbench in Verilator and passed `hub_smoke` in it (660 of 660 frames) with two waits on a local of a forked block written as polls, because Verilator evaluates such a condition from time zero. |
 | Egress unit test | In the last port-down case of `tb_egress` (uplink 8 down for 4 to 20 cycles in mid-frame) the driver can raise a second dispatch before the test stops dispatching. The egress reader reads that queued copy while the port is down and drops it unsent, as the interface specification requires, but the testbench decided at dispatch that the copy would be sent whole, so it fails every later word of that port. The list line's seed does not reach this case. The simulator reproduces it with seed 4 of six tried (about 11,585 errors), and the Verilator build of `make coverage` with its seed 1. The egress reader was read along this path and nothing undriven or dependent on X was found. The testbench is unchanged. |
 | Cover points | The uplink FIFO overflow bins (`uplink_fifo_overflow`, `drops.fifo_overflow`, `error_kinds.fifo_overflow`) and `ERR_LEAK` (`error_kinds.leak`) cannot be reached from the ports, and the cover module gives the reason next to each. A FRER reset by a frame and one by the sweep can both happen, but no test can aim at either. Every other bin can be reached from the ports, and there are tests for most of the bins that the last complete run missed, but no coverage run has counted them. |
 | Testbench seed | The seed of a test list line seeds the simulator, and the top-level testbenches draw their own seed from the simulator's random numbers unless `+seed=` is given, so Verilator runs other stimulus than the simulator for the same line. Each log starts with the testbench seed, and `+seed=N` repeats that stimulus in the other simulator. |
