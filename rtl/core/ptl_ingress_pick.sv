@@ -1,59 +1,106 @@
-// Three-level round-robin pick: express network, other network, host
+// Round-robin pick over priority levels, level 0 first. Each level keeps a
+// pointer of its own that only its own grants move. With WAIT_LIMIT set, a
+// level past the first FIXED_LEVELS that has requested through WAIT_LIMIT
+// takes becomes due and goes ahead of the levels that are not, and due
+// levels take turns among themselves, so no level is shut out while the
+// fixed levels leave room. The fixed levels are never passed.
 module ptl_ingress_pick #(
-    parameter int unsigned N = 19
+    parameter int unsigned N            = 19,
+    parameter int unsigned LEVELS       = 3,
+    parameter int unsigned FIXED_LEVELS = LEVELS,
+    parameter int unsigned WAIT_LIMIT   = 0
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic [N-1:0] req_high,
-    input  logic [N-1:0] req_mid,
-    input  logic [N-1:0] req_low,
-    input  logic         take,
-    output logic [N-1:0] grant,
-    output logic         any
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic [LEVELS-1:0][N-1:0] req,
+    input  logic                     take,
+    output logic [     N-1:0]        grant,
+    output logic                     any
 );
 
-  logic [N-1:0] grant_high;
-  logic [N-1:0] grant_mid;
-  logic [N-1:0] grant_low;
-  logic         high_any;
-  logic         mid_any;
-  logic         low_any;
+  localparam int unsigned WAIT_W = (WAIT_LIMIT > 1) ? $clog2(WAIT_LIMIT) : 1;
+  localparam logic [LEVELS-1:0] FIXED_MASK = LEVELS'(((LEVELS + 1)'(1) << FIXED_LEVELS) - 1'b1);
 
-  assign high_any = |req_high;
-  assign mid_any  = |req_mid;
-  assign low_any  = |req_low;
-  assign any      = high_any || mid_any || low_any;
+  logic [LEVELS-1:0][N-1:0] level_grant;
+  logic [LEVELS-1:0]        level_any;
+  logic [LEVELS-1:0]        level_due;
+  logic [LEVELS-1:0]        level_won;
+  logic [LEVELS-1:0]        due_req;
+  logic [LEVELS-1:0]        due_grant;
+
+  always_comb begin
+    for (int unsigned l = 0; l < LEVELS; l++) begin
+      level_any[l] = |req[l];
+    end
+  end
+
+  assign any     = |level_any;
+  assign due_req = level_any & level_due;
+
+  // Winning level: fixed levels in order, then due levels in turn, then the
+  // rest in order
+  always_comb begin
+    logic [LEVELS-1:0] candidates;
+    if ((level_any & FIXED_MASK) != '0) begin
+      candidates = level_any & FIXED_MASK;
+    end else if (due_req != '0) begin
+      candidates = due_grant;
+    end else begin
+      candidates = level_any;
+    end
+    level_won = candidates & (~candidates + 1'b1);
+  end
 
   ptl_rr_arb #(
-      .N(N)
-  ) u_high (
+      .N(LEVELS)
+  ) u_due_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (req_high),
-      .advance(take && high_any),
-      .grant  (grant_high)
+      .req    (due_req),
+      .advance(take && ((due_req & level_won) != '0)),
+      .grant  (due_grant)
   );
 
-  ptl_rr_arb #(
-      .N(N)
-  ) u_mid (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (req_mid),
-      .advance(take && !high_any && mid_any),
-      .grant  (grant_mid)
-  );
+  for (genvar l = 0; l < LEVELS; l++) begin : g_level
+    ptl_rr_arb #(
+        .N(N)
+    ) u_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (req[l]),
+        .advance(take && level_won[l]),
+        .grant  (level_grant[l])
+    );
 
-  ptl_rr_arb #(
-      .N(N)
-  ) u_low (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (req_low),
-      .advance(take && !high_any && !mid_any),
-      .grant  (grant_low)
-  );
+    // Takes of other levels while this one waits
+    if ((l < FIXED_LEVELS) || (WAIT_LIMIT == 0)) begin : g_fixed
+      assign level_due[l] = 1'b0;
+    end else begin : g_wait
+      logic [WAIT_W-1:0] waited;
+      logic              due;
 
-  assign grant = high_any ? grant_high : (mid_any ? grant_mid : grant_low);
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          waited <= '0;
+          due    <= 1'b0;
+        end else if (!level_any[l] || (take && level_won[l])) begin
+          waited <= '0;
+          due    <= 1'b0;
+        end else if (take && !due) begin
+          waited <= waited + 1'b1;
+          due    <= (waited == WAIT_W'(WAIT_LIMIT - 1));
+        end
+      end
+
+      assign level_due[l] = due;
+    end
+  end
+
+  always_comb begin
+    grant = '0;
+    for (int unsigned l = 0; l < LEVELS; l++) begin
+      grant |= level_won[l] ? level_grant[l] : '0;
+    end
+  end
 
 endmodule
