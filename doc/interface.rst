@@ -732,7 +732,7 @@ A reset of the host port's domain (``host_rst_n``) loses the copies in its egres
 
 The same reset cuts the frames from the host. Every frame whose first beat was taken (``s_axis_tvalid`` and ``s_axis_tready`` high) and whose last word the core had not read from the ingress crossing is counted once as ``DROP_TRUNCATED`` at the host port by the core. This holds whatever beat the reset lands on, the clock right after the first beat included, and also for a frame whose words had all entered the crossing. A first beat that was offered but not taken belongs to no frame, and the host offers its frame again once ``s_axis_tready`` rises. For example, a reset two beats into a 500-byte frame, while a 60-byte frame before it still waits whole in the crossing, adds 2 to counter 64 × 10 + 32 + ``DROP_TRUNCATED``.
 
-The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space (see Flow control and admission). The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
+The host-to-hub stream may stall at any beat. ``s_axis_tready`` is low during reset, while the core is down, in the clock after the first beat of every frame whose first beat keeps the ``tkeep`` rule (so a 64-byte frame takes 9 clocks) and whenever the hub holds the host's traffic back for space (see Flow control and admission). The hub-to-host stream never inserts gaps inside a frame unless ``m_axis_tready`` is low.
 
 .. list-table::
    :header-rows: 1
