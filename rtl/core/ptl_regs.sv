@@ -74,6 +74,8 @@ module ptl_regs
 
   localparam logic [31:0] RTAG_RESET = 32'h0000_F1C1;
   localparam logic [31:0] MAX_FRAME_RESET = 32'h0000_05F2;
+  // Longest frame the ports act on, whatever MAX_FRAME holds
+  localparam logic [LEN_W:0] MAX_FRAME_LIMIT = (LEN_W + 1)'(1924);
   localparam logic [31:0] SYNC_PERIOD_RESET = 32'h0000_2710;
   localparam logic [31:0] REPLAY_RESET = 32'h0008_1770;
   localparam logic [31:0] AUDIT_RESET = 32'h0000_0001;
@@ -439,9 +441,15 @@ module ptl_regs
     end
   end
 
+  // MAX_FRAME reads back as written, and every port sees at most the limit
+  logic [LEN_W:0] max_frame_used;
+
+  assign max_frame_used = (max_frame_reg[LEN_W:0] > MAX_FRAME_LIMIT) ? MAX_FRAME_LIMIT :
+      max_frame_reg[LEN_W:0];
+
   assign regs_global_cfg = '{
           rtag_ethertype: rtag_reg[15:0],
-          max_frame: max_frame_reg[LEN_W:0],
+          max_frame: max_frame_used,
           sync_period_ns: sync_period_reg[NS_W-1:0],
           replay_timeout_ns: replay_reg[15:0],
           replay_limit: replay_reg[19:16]

@@ -357,6 +357,13 @@ module tb;
     return ((old_value & ~mask) | (wdata & mask)) & writable;
   endfunction
 
+  localparam logic [31:0] max_frame_values[6] = '{
+      32'd1924, 32'd1925, 32'd2295, 32'h0000_FFFF, 32'd1522, 32'd60
+  };
+  localparam logic [11:0] max_frame_seen[6] = '{
+      12'd1924, 12'd1924, 12'd1924, 12'd1924, 12'd1522, 12'd60
+  };
+
   task automatic check_locals();
     foreach (locals[i]) expect_read(locals[i].addr, local_model[locals[i].addr]);
   endtask
@@ -364,7 +371,8 @@ module tb;
   // Configuration outputs follow the registers
   task automatic check_outputs();
     if (global_cfg.rtag_ethertype !== local_model[16'h0020][15:0] ||
-        global_cfg.max_frame !== local_model[16'h0024][11:0] ||
+        global_cfg.max_frame !== ((local_model[16'h0024][11:0] > 12'd1924) ? 12'd1924 :
+                                  local_model[16'h0024][11:0]) ||
         global_cfg.sync_period_ns !== local_model[16'h0028][29:0] ||
         global_cfg.replay_timeout_ns !== local_model[16'h002C][15:0] ||
         global_cfg.replay_limit !== local_model[16'h002C][19:16] ||
@@ -474,6 +482,21 @@ module tb;
 
     // Byte-strobed writes to local registers
     random_local_writes(150);
+    check_locals();
+    check_outputs();
+
+    // MAX_FRAME reads back as written, and the ports see at most 1,924
+    foreach (max_frame_values[i]) begin
+      expect_write(16'h0024, max_frame_values[i], 4'hF);
+      local_model[16'h0024] = max_frame_values[i] & 32'h0000_0FFF;
+      expect_read(16'h0024, max_frame_values[i] & 32'h0000_0FFF);
+      @(posedge core_clk);
+      if (global_cfg.max_frame !== max_frame_seen[i]) begin
+        errors++;
+        $error("MAX_FRAME %0d: ports see %0d, expected %0d", max_frame_values[i],
+               global_cfg.max_frame, max_frame_seen[i]);
+      end
+    end
     check_locals();
     check_outputs();
 
