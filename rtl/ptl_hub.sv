@@ -68,7 +68,9 @@ module ptl_hub
   localparam int unsigned LINK_IN_ADDR_W = 6;
   localparam int unsigned FREE_W = EG_ADDR_W + 1;
   localparam int unsigned NUM_DROP_SRC = 4;
-  localparam int unsigned NUM_COUNT_SRC = 10;
+  localparam int unsigned NUM_COUNT_SRC = 7;
+  // Count sources that hold an event until the statistics unit takes it
+  localparam logic [NUM_COUNT_SRC-1:0] COUNT_WAITS = 7'b111_1100;
   localparam int unsigned NUM_ERR_SRC = 7;
   localparam int unsigned REG_UNITS = 10;
   localparam int unsigned UNIT_IRQ = 0;
@@ -553,6 +555,12 @@ module ptl_hub
       .loss_evt_ready    (core_xing_evt_ready[HOST_PORT])
   );
 
+  // Statistics sources that wait are taken when this is high. The commit's
+  // counts never wait.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [NUM_COUNT_SRC-1:0]  count_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Port events, status and flush
   logic      [  NUM_CTX-1:0]      events_sched_valid;
   port_evt_t [  NUM_CTX-1:0]      events_sched_evt;
@@ -597,6 +605,7 @@ module ptl_hub
       .events_stats_count_valid    (events_stats_count_valid),
       .events_stats_count_index    (events_stats_count_index),
       .events_stats_count_amount   (events_stats_count_amount),
+      .stats_events_count_ready    (count_ready[2]),
       .sched_events_putback_kept   (sched_egress_link_discard),
       .egress_events_handed        (egress_events_handed),
       .egress_events_poisoned      (egress_events_poisoned),
@@ -606,6 +615,7 @@ module ptl_hub
       .events_stats_loss_valid     (events_stats_loss_valid),
       .events_stats_loss_index     (events_stats_loss_index),
       .events_stats_loss_amount    (events_stats_loss_amount),
+      .stats_events_loss_ready     (count_ready[6]),
       .reg_req                     (regs_unit_req[UNIT_TXTS]),
       .reg_rsp                     (unit_regs_rsp[UNIT_TXTS])
   );
@@ -635,6 +645,8 @@ module ptl_hub
   commit_t     ingress_psfp_commit;
   logic        psfp_ingress_commit_ready;
   logic        admit_ingress_host_hold;
+  // One pulse per frame as it leaves the first stage of admission
+  logic        admit_frer_done_valid;
   logic [CELL_W:0] bufmgr_admit_free_cells;
   logic [CELL_W:0] credit_admit_promised_cells;
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] cfg_ingress_hold;
@@ -672,6 +684,7 @@ module ptl_hub
       .admit_ingress_commit_ready (psfp_ingress_commit_ready),
       .bufmgr_ingress_init_done   (core_init_done),
       .admit_ingress_host_hold    (admit_ingress_host_hold),
+      .admit_ingress_frame_done   (admit_frer_done_valid),
       .bufmgr_ingress_free_cells  (bufmgr_admit_free_cells),
       .credit_ingress_promised_cells(credit_admit_promised_cells),
       .cfg_ingress_hold           (cfg_ingress_hold)
@@ -761,7 +774,6 @@ module ptl_hub
   commit_t                       frer_admit_commit;
   stream_side_t                  frer_admit_side;
   logic                          admit_frer_commit_ready;
-  logic                          admit_frer_done_valid;
   logic                          admit_frer_done_admitted;
   logic                          psfp_count_valid;
   psfp_count_t                   psfp_count;
@@ -826,7 +838,8 @@ module ptl_hub
       .count_frer_ready         (count_frer_ready),
       .stream_stats_count_valid (stream_stats_count_valid),
       .stream_stats_count_index (stream_stats_count_index),
-      .stream_stats_count_amount(stream_stats_count_amount)
+      .stream_stats_count_amount(stream_stats_count_amount),
+      .stats_stream_count_ready (count_ready[3])
   );
 
   // Thresholds window
@@ -1067,7 +1080,8 @@ module ptl_hub
       .credit_irq_err             (credit_irq_err),
       .credit_stats_count_valid   (credit_stats_count_valid),
       .credit_stats_count_index   (credit_stats_count_index),
-      .credit_stats_count_amount  (credit_stats_count_amount)
+      .credit_stats_count_amount  (credit_stats_count_amount),
+      .stats_credit_count_ready   (count_ready[5])
   );
 
   // Scheduler
@@ -1200,14 +1214,28 @@ module ptl_hub
   logic [15:0] sampler_stats_count_amount;
 
   ptl_count_sampler #(
-      .NUM_PULSE    (3),
+      .NUM_PULSE    (6),
       .NUM_RUNNING  (4),
-      .PULSE_INDEX  ({16'h02CE, 16'h02CD, 16'h02CC}),
+      .PULSE_INDEX  ({
+        16'(STATS_QLINK_LOST),
+        16'(STATS_QLINK_SECOND_COPY),
+        16'(STATS_QLINK_CORRECTED),
+        16'h02CE,
+        16'h02CD,
+        16'h02CC
+      }),
       .RUNNING_INDEX({16'h02C9, 16'h02C8, 16'h02C1, 16'h02C0})
   ) u_count_sampler (
       .clk(core_clk),
       .rst_n(core_rst_sync_n),
-      .pulse({fdb_parity_error, fdb_learn_drop_set, fdb_learn_drop_queue}),
+      .pulse({
+        eqm_stats_ecc_lost,
+        eqm_stats_ecc_recovered,
+        eqm_stats_ecc_corrected,
+        fdb_parity_error,
+        fdb_learn_drop_set,
+        fdb_learn_drop_queue
+      }),
       .running({
         bufmgr_regs_audit_sweeps,
         bufmgr_regs_leak_cells,
@@ -1216,7 +1244,8 @@ module ptl_hub
       }),
       .sampler_stats_count_valid(sampler_stats_count_valid),
       .sampler_stats_count_index(sampler_stats_count_index),
-      .sampler_stats_count_amount(sampler_stats_count_amount)
+      .sampler_stats_count_amount(sampler_stats_count_amount),
+      .stats_sampler_count_ready (count_ready[4])
   );
 
   // Statistics sources
@@ -1230,7 +1259,9 @@ module ptl_hub
   logic                           stats_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Every port counts its own copies sent, so no count is made at dispatch
+  // Every port counts its own copies sent, so no count is made at dispatch.
+  // The frame and byte counts of the commit are taken whenever they come,
+  // and every other source holds its event until it is taken.
   always_comb begin
     count_valid[0] = ingress_psfp_commit_valid && psfp_ingress_commit_ready;
     count_index[0] = stats_port_index(ingress_psfp_commit.in_port, STATS_RX_FRAMES);
@@ -1243,37 +1274,27 @@ module ptl_hub
     count_index[2] = events_stats_count_index;
     count_amount[2] = events_stats_count_amount;
 
-    count_valid[3] = eqm_stats_ecc_corrected;
-    count_index[3] = 16'(STATS_QLINK_CORRECTED);
-    count_amount[3] = 16'd1;
+    count_valid[3] = stream_stats_count_valid;
+    count_index[3] = stream_stats_count_index;
+    count_amount[3] = stream_stats_count_amount;
 
-    count_valid[4] = eqm_stats_ecc_recovered;
-    count_index[4] = 16'(STATS_QLINK_SECOND_COPY);
-    count_amount[4] = 16'd1;
-    count_valid[5] = eqm_stats_ecc_lost;
-    count_index[5] = 16'(STATS_QLINK_LOST);
-    count_amount[5] = 16'd1;
+    count_valid[4] = sampler_stats_count_valid;
+    count_index[4] = sampler_stats_count_index;
+    count_amount[4] = sampler_stats_count_amount;
 
-    count_valid[6] = stream_stats_count_valid;
-    count_index[6] = stream_stats_count_index;
-    count_amount[6] = stream_stats_count_amount;
+    count_valid[5] = credit_stats_count_valid;
+    count_index[5] = credit_stats_count_index;
+    count_amount[5] = credit_stats_count_amount;
 
-    count_valid[7] = sampler_stats_count_valid;
-    count_index[7] = sampler_stats_count_index;
-    count_amount[7] = sampler_stats_count_amount;
-
-    count_valid[8] = credit_stats_count_valid;
-    count_index[8] = credit_stats_count_index;
-    count_amount[8] = credit_stats_count_amount;
-
-    count_valid[9] = events_stats_loss_valid;
-    count_index[9] = events_stats_loss_index;
-    count_amount[9] = events_stats_loss_amount;
+    count_valid[6] = events_stats_loss_valid;
+    count_index[6] = events_stats_loss_index;
+    count_amount[6] = events_stats_loss_amount;
   end
 
   ptl_stats #(
       .NUM_DROP_SRC (NUM_DROP_SRC),
-      .NUM_COUNT_SRC(NUM_COUNT_SRC)
+      .NUM_COUNT_SRC(NUM_COUNT_SRC),
+      .COUNT_WAITS  (COUNT_WAITS)
   ) u_stats (
       .clk            (core_clk),
       .rst_n          (core_rst_sync_n),
@@ -1285,6 +1306,7 @@ module ptl_hub
       .count_valid    (count_valid),
       .count_index    (count_index),
       .count_amount   (count_amount),
+      .count_ready    (count_ready),
       .stats_init_done(stats_init_done),
       .stats_overflow (stats_overflow)
   );

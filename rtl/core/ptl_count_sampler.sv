@@ -17,7 +17,10 @@ module ptl_count_sampler
 
     output logic        sampler_stats_count_valid,
     output logic [15:0] sampler_stats_count_index,
-    output logic [15:0] sampler_stats_count_amount
+    output logic [15:0] sampler_stats_count_amount,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        stats_sampler_count_ready
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned NUM_SOURCES = NUM_PULSE + NUM_RUNNING;

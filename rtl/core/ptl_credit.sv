@@ -70,7 +70,10 @@ module ptl_credit
 
     output logic        credit_stats_count_valid,
     output logic [15:0] credit_stats_count_index,
-    output logic [15:0] credit_stats_count_amount
+    output logic [15:0] credit_stats_count_amount,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        stats_credit_count_ready
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned PENDING_W = 8;

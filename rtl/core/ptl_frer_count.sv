@@ -16,7 +16,10 @@ module ptl_frer_count
 
     output logic        stream_stats_count_valid,
     output logic [15:0] stream_stats_count_index,
-    output logic [15:0] stream_stats_count_amount
+    output logic [15:0] stream_stats_count_amount,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        stats_stream_count_ready
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned PSFP_EVENTS = 2;

@@ -51,6 +51,10 @@ module ptl_ingress
 
     input logic bufmgr_ingress_init_done,
     input logic admit_ingress_host_hold,
+    // One pulse per frame as it leaves the first stage of admission
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic admit_ingress_frame_done,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Unpromised pool and the classes that hold credit on each link
     input logic [     CELL_W:0]                  bufmgr_ingress_free_cells,

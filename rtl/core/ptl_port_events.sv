@@ -39,6 +39,9 @@ module ptl_port_events
     output logic        events_stats_count_valid,
     output logic [15:0] events_stats_count_index,
     output logic [15:0] events_stats_count_amount,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        stats_events_count_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Copies lost in a reset of a port domain
     input  logic [NUM_LINKS-1:0] sched_events_putback_kept,
@@ -50,6 +53,9 @@ module ptl_port_events
     output logic                 events_stats_loss_valid,
     output logic [         15:0] events_stats_loss_index,
     output logic [         15:0] events_stats_loss_amount,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                 stats_events_loss_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  reg_req_t reg_req,
     output reg_rsp_t reg_rsp

@@ -12,7 +12,11 @@ module ptl_stats
     parameter int unsigned NUM_DROP_SRC  = 3,
     parameter int unsigned NUM_COUNT_SRC = 4,
     parameter int unsigned STREAMS       = NUM_STREAMS,
-    parameter int unsigned FIFO_DEPTH    = 8
+    parameter int unsigned FIFO_DEPTH    = 8,
+    // Count sources that hold an event while count_ready is low
+    /* verilator lint_off UNUSEDPARAM */
+    parameter logic [NUM_COUNT_SRC-1:0] COUNT_WAITS = '0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -23,6 +27,7 @@ module ptl_stats
     input  logic      [NUM_COUNT_SRC-1:0]       count_valid,
     input  logic      [NUM_COUNT_SRC-1:0][15:0] count_index,
     input  logic      [NUM_COUNT_SRC-1:0][15:0] count_amount,
+    output logic      [NUM_COUNT_SRC-1:0]       count_ready,
     output logic                                stats_init_done,
     output logic                                stats_overflow
 );
@@ -413,5 +418,6 @@ module ptl_stats
   );
 
   assign stats_init_done = &lane_done && stream_bank_done;
+  assign count_ready     = '1;
 
 endmodule
