@@ -3,21 +3,26 @@ module ptl_credit_chk
   import ptl_pkg::*;
   import ptl_credit_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       sched_eqm_deq_valid,
-    input queue_t                     sched_eqm_deq_queue,
-    input logic                       eqm_sched_deq_ready,
-    input len_t      [NUM_QUEUES-1:0] eqm_sched_head_len,
-    input logic      [NUM_QUEUES-1:0] credit_sched_eligible,
-    input credit_t   [ NUM_PAIRS-1:0] tx_granted,
-    input credit_t   [ NUM_PAIRS-1:0] tx_consumed,
-    input credit_t   [ NUM_PAIRS-1:0] cfg_space,
-    input logic      [ NUM_LINKS-1:0] link_restart,
-    input logic      [ NUM_LINKS-1:0] events_credit_link_up,
-    input logic      [ NUM_LINKS-1:0] credit_xing_evt_valid,
-    input port_evt_t [ NUM_LINKS-1:0] credit_xing_evt,
-    input logic      [ NUM_LINKS-1:0] xing_credit_evt_ready
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             sched_eqm_deq_valid,
+    input queue_t                           sched_eqm_deq_queue,
+    input logic                             eqm_sched_deq_ready,
+    input len_t      [NUM_QUEUES-1:0]       eqm_sched_head_len,
+    input logic      [NUM_QUEUES-1:0]       credit_sched_eligible,
+    input credit_t   [ NUM_PAIRS-1:0]       tx_granted,
+    input credit_t   [ NUM_PAIRS-1:0]       tx_consumed,
+    input credit_t   [ NUM_PAIRS-1:0]       cfg_space,
+    input logic      [ NUM_LINKS-1:0]       link_restart,
+    input logic      [ NUM_LINKS-1:0]       events_credit_link_up,
+    input logic      [ NUM_LINKS-1:0]       credit_xing_evt_valid,
+    input port_evt_t [ NUM_LINKS-1:0]       credit_xing_evt,
+    input logic      [ NUM_LINKS-1:0]       xing_credit_evt_ready,
+    input logic                             credit_stats_count_valid,
+    input logic      [          15:0]       credit_stats_count_index,
+    input logic      [          15:0]       credit_stats_count_amount,
+    input logic                             stats_credit_count_ready,
+    input logic      [ NUM_LINKS-1:0][15:0] count_pending
 );
 
   default clocking cb @(posedge clk);
@@ -117,7 +122,33 @@ module ptl_credit_chk
     end
   end
 
+  // Clamp counts wait unchanged until the statistics take them
+  count_held :
+  assert property (credit_stats_count_valid && !stats_credit_count_ready |=>
+                   credit_stats_count_valid && $stable(
+      credit_stats_count_index
+  ) && $stable(
+      credit_stats_count_amount
+  ))
+  else $error("ptl_credit_chk: clamp count dropped or changed before it was taken");
+
+  count_target :
+  assert property (credit_stats_count_valid |-> (credit_stats_count_amount != '0)
+                   && (credit_stats_count_index[5:0] == 6'(STATS_CREDIT_CLAMPS))
+                   && (32'(credit_stats_count_index[15:6]) < NUM_LINKS))
+  else
+    $error(
+        "ptl_credit_chk: clamp count %0d to counter %0d",
+        credit_stats_count_amount,
+        credit_stats_count_index
+    );
+
   for (genvar l = 0; l < NUM_LINKS; l++) begin : g_link
+    // A clamp count never reaches the value where it would stop counting
+    count_room :
+    assert property (count_pending[l] != '1)
+    else $error("ptl_credit_chk: clamp count of link %0d at its limit", l);
+
     evt_held :
     assert property (credit_xing_evt_valid[l] && !xing_credit_evt_ready[l] |=>
                      credit_xing_evt_valid[l] && $stable(

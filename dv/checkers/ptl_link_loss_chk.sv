@@ -22,7 +22,8 @@ module ptl_link_loss_chk
     input logic      [  NUM-1:0][(2**KEPT_W)-1:0] poison_flags,
     input logic                                   loss_stats_count_valid,
     input logic      [     15:0]                  loss_stats_count_index,
-    input logic      [     15:0]                  loss_stats_count_amount
+    input logic      [     15:0]                  loss_stats_count_amount,
+    input logic                                   loss_stats_count_ready
 );
 
   default clocking cb @(posedge clk);
@@ -43,6 +44,16 @@ module ptl_link_loss_chk
         loss_stats_count_amount,
         loss_stats_count_index
     );
+
+  // A count waits unchanged until the statistics take it
+  count_held :
+  assert property (loss_stats_count_valid && !loss_stats_count_ready |=> loss_stats_count_valid
+                   && $stable(
+      loss_stats_count_index
+  ) && $stable(
+      loss_stats_count_amount
+  ))
+  else $error("ptl_link_loss_chk: count dropped or changed before it was taken");
 
   for (genvar l = 0; l < NUM; l++) begin : g_port
     // A copy enters the crossing only while it is up

@@ -12,3 +12,6 @@ bfm/ptl_tb_apb_master.sv
 tb_hub.sv
 ../checkers/ptl_pool_chk.sv
 ../checkers/ptl_host_loss_chk.sv
+../checkers/ptl_port_events_chk.sv
+../checkers/ptl_frer_count_chk.sv
+../checkers/ptl_count_sampler_chk.sv

@@ -71,12 +71,13 @@ module ptl_credit
     output logic        credit_stats_count_valid,
     output logic [15:0] credit_stats_count_index,
     output logic [15:0] credit_stats_count_amount,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        stats_credit_count_ready
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned PENDING_W = 8;
+  // A link gains at most one clamp a cycle, so its count wraps only after
+  // 65,535 cycles without a take, far longer than the statistics unit holds a
+  // waiting source
+  localparam int unsigned PENDING_W = 16;
 
   // Link events by kind
   logic    [NUM_LINKS-1:0] link_grant;
@@ -311,9 +312,11 @@ module ptl_credit
   class_t        [  NUM_LINKS-1:0]                err_class;
   logic          [ERR_SOURCES-1:0]                err_grant;
   config_flags_t                                  config_pending_flags;
-  logic      [NUM_LINKS-1:0][PENDING_W-1:0] count_pending;
-  logic      [NUM_LINKS-1:0]                count_request;
-  logic      [NUM_LINKS-1:0]                count_grant;
+  logic          [  NUM_LINKS-1:0][PENDING_W-1:0] count_pending;
+  logic          [  NUM_LINKS-1:0]                count_request;
+  logic          [  NUM_LINKS-1:0]                count_pick;
+  logic          [  NUM_LINKS-1:0]                count_grant;
+  logic                                           count_free;
 
   ptl_rr_arb #(
       .N(ERR_SOURCES)
@@ -380,12 +383,15 @@ module ptl_credit
     end
   end
 
-  // Counter increments accumulate per link until the link's turn
+  // Counter increments accumulate per link until the link's turn, and no
+  // turn is taken while the count output is held
   always_comb begin
     for (int unsigned l = 0; l < NUM_LINKS; l++) begin
       count_request[l] = (count_pending[l] != '0);
     end
   end
+
+  assign count_free = !credit_stats_count_valid || stats_credit_count_ready;
 
   ptl_rr_arb #(
       .N(NUM_LINKS)
@@ -393,9 +399,11 @@ module ptl_credit
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (count_request),
-      .advance(1'b1),
-      .grant  (count_grant)
+      .advance(count_free),
+      .grant  (count_pick)
   );
+
+  assign count_grant = count_free ? count_pick : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,14 +412,14 @@ module ptl_credit
       credit_stats_count_index  <= '0;
       credit_stats_count_amount <= '0;
     end else begin
-      credit_stats_count_valid <= count_request != '0;
+      credit_stats_count_valid <= (count_grant != '0) || !count_free;
       for (int unsigned l = 0; l < NUM_LINKS; l++) begin
         logic increment;
         increment = tx_err[l].over || tx_err[l].under;
         if (count_grant[l]) begin
           count_pending[l]          <= PENDING_W'(increment);
           credit_stats_count_index  <= stats_port_index(port_t'(l), STATS_CREDIT_CLAMPS);
-          credit_stats_count_amount <= 16'(count_pending[l]);
+          credit_stats_count_amount <= count_pending[l];
         end else if (increment && (count_pending[l] != '1)) begin
           count_pending[l] <= count_pending[l] + 1'b1;
         end

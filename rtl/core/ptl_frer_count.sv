@@ -17,9 +17,7 @@ module ptl_frer_count
     output logic        stream_stats_count_valid,
     output logic [15:0] stream_stats_count_index,
     output logic [15:0] stream_stats_count_amount,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        stats_stream_count_ready
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned PSFP_EVENTS = 2;
@@ -32,11 +30,15 @@ module ptl_frer_count
   logic [PSFP_EVENTS-1:0] psfp_pick;
   logic [FRER_EVENTS-1:0] frer_pick;
   logic                   frer_turn;
+  logic                   output_free;
   logic                   take_frer;
   logic                   take_psfp;
   logic                   emit;
   logic [           15:0] emit_index;
   logic [           15:0] emit_amount;
+
+  // Records wait in place while the count output is held
+  assign output_free = !stream_stats_count_valid || stats_stream_count_ready;
 
   always_comb begin
     psfp_left = psfp_count_valid ? ({psfp_count.yellow, psfp_count.matched} & ~psfp_sent) : '0;
@@ -45,8 +47,8 @@ module ptl_frer_count
     psfp_pick = psfp_left & (~psfp_left + 1'b1);
     frer_pick = frer_left & (~frer_left + 1'b1);
 
-    take_frer = (frer_left != '0) && (frer_turn || (psfp_left == '0));
-    take_psfp = (psfp_left != '0) && !take_frer;
+    take_frer = output_free && (frer_left != '0) && (frer_turn || (psfp_left == '0));
+    take_psfp = output_free && (psfp_left != '0) && !take_frer;
     emit = take_frer || take_psfp;
 
     emit_index = '0;
@@ -81,7 +83,7 @@ module ptl_frer_count
       if (emit) begin
         frer_turn <= !take_frer;
       end
-      stream_stats_count_valid <= emit;
+      stream_stats_count_valid <= emit || !output_free;
     end
   end
 

@@ -42,7 +42,8 @@ module ptl_link_loss
 
     output logic        loss_stats_count_valid,
     output logic [15:0] loss_stats_count_index,
-    output logic [15:0] loss_stats_count_amount
+    output logic [15:0] loss_stats_count_amount,
+    input  logic        loss_stats_count_ready
 );
 
   localparam logic [7:0] CODE_SENT = 8'(STATS_TX_FRAMES);
@@ -159,13 +160,18 @@ module ptl_link_loss
   end
 
   // Stage 2: counts waiting for the statistics, one port a cycle, port-down
-  // drops ahead of poisoned copies
+  // drops ahead of poisoned copies. While the count output is held, each
+  // count of a port gains at most three a cycle besides the flush of the
+  // copies it held, so 16 bits last over 20,000 cycles of waiting. The
+  // statistics unit takes its waiting sources in turn within far fewer.
   held_t [NUM-1:0] flush_amount;
   held_t [NUM-1:0] waiting;
   held_t [NUM-1:0] poison_waiting;
   logic  [NUM-1:0] waiting_valid;
+  logic  [NUM-1:0] send_pick;
   logic  [NUM-1:0] send;
   logic  [NUM-1:0] send_poison;
+  logic            output_free;
 
   always_comb begin
     for (int unsigned l = 0; l < NUM; l++) begin
@@ -180,9 +186,12 @@ module ptl_link_loss
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (waiting_valid),
-      .advance(1'b1),
-      .grant  (send)
+      .advance(output_free),
+      .grant  (send_pick)
   );
+
+  assign output_free = !loss_stats_count_valid || loss_stats_count_ready;
+  assign send = output_free ? send_pick : '0;
 
   always_comb begin
     for (int unsigned l = 0; l < NUM; l++) begin
@@ -243,7 +252,7 @@ module ptl_link_loss
     if (!rst_n) begin
       loss_stats_count_valid <= 1'b0;
     end else begin
-      loss_stats_count_valid <= send_any;
+      loss_stats_count_valid <= send_any || !output_free;
     end
   end
 

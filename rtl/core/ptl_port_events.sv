@@ -39,9 +39,7 @@ module ptl_port_events
     output logic        events_stats_count_valid,
     output logic [15:0] events_stats_count_index,
     output logic [15:0] events_stats_count_amount,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        stats_events_count_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Copies lost in a reset of a port domain
     input  logic [NUM_LINKS-1:0] sched_events_putback_kept,
@@ -53,9 +51,7 @@ module ptl_port_events
     output logic                 events_stats_loss_valid,
     output logic [         15:0] events_stats_loss_index,
     output logic [         15:0] events_stats_loss_amount,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 stats_events_loss_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input  reg_req_t reg_req,
     output reg_rsp_t reg_rsp
@@ -103,9 +99,12 @@ module ptl_port_events
   logic      [NUM_PORTS-1:0] evt_shared;
   logic      [NUM_PORTS-1:0] evt_credit;
   logic      [NUM_PORTS-1:0] pending_valid;
+  logic      [NUM_PORTS-1:0] pending_count;
   port_evt_t [NUM_PORTS-1:0] pending_evt;
+  logic      [NUM_PORTS-1:0] pending_request;
   logic      [NUM_PORTS-1:0] pending_grant;
   logic                      shared_advance;
+  logic                      count_free;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -114,7 +113,10 @@ module ptl_port_events
       evt_shared[p] = xing_core_evt[p].kind inside {EVT_ERROR, EVT_TX_TSTAMP, EVT_STAT};
       evt_credit[p] = (p < NUM_LINKS) && (xing_core_evt[p].kind inside {
           EVT_CREDIT_RETURN, EVT_CREDIT_GRANT, EVT_CREDIT_SYNC, EVT_CREDIT_GIVEBACK, EVT_RESYNC});
-      core_xing_evt_ready[p] = !pending_valid[p];
+      // A count can wait long for the statistics unit, so timing and credit
+      // events, which never use the pending register, are taken past it
+      core_xing_evt_ready[p] = !pending_valid[p]
+                               || (pending_count[p] && (evt_timing[p] || evt_credit[p]));
     end
   end
 
@@ -235,12 +237,14 @@ module ptl_port_events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_valid <= '0;
+      pending_count <= '0;
     end else begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (pending_grant[p]) begin
           pending_valid[p] <= 1'b0;
         end else if (xing_core_evt_valid[p] && core_xing_evt_ready[p] && evt_shared[p]) begin
           pending_valid[p] <= 1'b1;
+          pending_count[p] <= (xing_core_evt[p].kind == EVT_STAT);
         end
       end
     end
@@ -254,17 +258,27 @@ module ptl_port_events
     end
   end
 
+  // Counts sit out while the count output is held, so errors and stamps of
+  // other ports still go
+  assign count_free = !events_stats_count_valid || stats_events_count_ready;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      pending_request[p] = pending_valid[p] && (count_free || !pending_count[p]);
+    end
+  end
+
   ptl_rr_arb #(
       .N(NUM_PORTS)
   ) u_shared_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (pending_valid),
+      .req    (pending_request),
       .advance(shared_advance),
       .grant  (pending_grant)
   );
 
-  assign shared_advance = |pending_valid;
+  assign shared_advance = |pending_request;
 
   // Class and kind bits of a shared event go unused
 
@@ -292,10 +306,12 @@ module ptl_port_events
   logic  [NUM_PORTS-1:0] down_pending;
   logic  [NUM_PORTS-1:0] down_sent;
   logic                  shared_error;
+  logic                  shared_count;
   logic                  down_send;
   port_t                 down_port;
 
   assign shared_error = shared_advance && (shared_evt.kind == EVT_ERROR);
+  assign shared_count = shared_advance && (shared_evt.kind == EVT_STAT);
   assign down_send = (down_pending != '0) && !shared_error;
 
   // Lowest port first
@@ -325,7 +341,7 @@ module ptl_port_events
       events_stats_count_valid <= 1'b0;
     end else begin
       events_irq_err_valid     <= shared_error || down_send;
-      events_stats_count_valid <= shared_advance && (shared_evt.kind == EVT_STAT);
+      events_stats_count_valid <= shared_count || !count_free;
     end
   end
 
@@ -339,7 +355,7 @@ module ptl_port_events
       events_irq_err.port  <= down_port;
       events_irq_err.index <= '0;
     end
-    if (shared_advance) begin
+    if (shared_count) begin
       events_stats_count_index  <= 16'(64 * shared_port) + 16'(shared_evt.code[5:0]);
       events_stats_count_amount <= shared_evt.value[15:0];
     end
@@ -424,7 +440,8 @@ module ptl_port_events
       .egress_poison_dropped  (loss_poison_dropped),
       .loss_stats_count_valid (events_stats_loss_valid),
       .loss_stats_count_index (events_stats_loss_index),
-      .loss_stats_count_amount(events_stats_loss_amount)
+      .loss_stats_count_amount(events_stats_loss_amount),
+      .loss_stats_count_ready (stats_events_loss_ready)
   );
 
   // Transmit timestamp FIFO. The port's compact stamp is widened with the

@@ -80,6 +80,7 @@ module tb;
   logic                              count_valid;
   logic       [          15:0]       count_index;
   logic       [          15:0]       count_amount;
+  logic                              count_ready;
 
   ptl_credit dut (
       .clk                        (clk),
@@ -114,7 +115,8 @@ module tb;
       .credit_irq_err             (err),
       .credit_stats_count_valid   (count_valid),
       .credit_stats_count_index   (count_index),
-      .credit_stats_count_amount  (count_amount)
+      .credit_stats_count_amount  (count_amount),
+      .stats_credit_count_ready   (count_ready)
   );
 
   initial begin
@@ -157,6 +159,7 @@ module tb;
   int pred_count[NL];
   int seen_count[NL];
   int seen_err[NL];
+  int count_low_left;
 
   // Endpoint side of the counts toward the endpoints
   typedef struct {
@@ -522,7 +525,7 @@ module tb;
         end
       end
     end
-    if (count_valid) begin
+    if (count_valid && count_ready) begin
       int l;
       l = int'(count_index) / 64;
       if (l >= NL || int'(count_index) % 64 != 16)
@@ -797,6 +800,16 @@ module tb;
     for (int l = 0; l < NL; l++)
     xevt_ready[l] = quiet_hub || !link_up[l] || ($urandom_range(0, 99) < 85);
 
+    // The statistics hold clamp counts back in random stretches, a few of
+    // them long
+    if (count_low_left != 0) begin
+      count_low_left--;
+    end else if ($urandom_range(0, 99) < 3) begin
+      count_low_left = ($urandom_range(0, 9) == 0) ? $urandom_range(150, 250) :
+          $urandom_range(1, 16);
+    end
+    count_ready = (count_low_left == 0);
+
     // Head lengths: a new head after each dequeue, and changes now and then
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (q >= NP) begin
@@ -968,6 +981,13 @@ module tb;
   task automatic settle_reports();
     links_paused = 1;
     run(40);
+    for (int wait_cycles = 0; count_valid || (dut.count_request != '0); wait_cycles++) begin
+      if (wait_cycles == 1000) begin
+        fail("clamp counts not taken within 1000 cycles");
+        break;
+      end
+      cycle();
+    end
     for (int l = 0; l < NL; l++) begin
       if (seen_count[l] != pred_count[l])
         fail($sformatf(
@@ -1692,6 +1712,8 @@ module tb;
     freed_valid = 1'b0;
     freed = '0;
     xevt_ready = '1;
+    count_ready = 1'b1;
+    count_low_left = 0;
     free_cells = (CELL_W + 1)'(FREE_TOTAL);
     free_desc = (DESC_W + 1)'(FREE_DESC);
     sync_period = NS_W'(HUB_SYNC_PERIOD_NS);

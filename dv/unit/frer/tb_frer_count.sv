@@ -21,6 +21,7 @@ module tb;
   logic               count_valid;
   logic        [15:0] count_index;
   logic        [15:0] count_amount;
+  logic               count_ready;
 
   ptl_frer_count dut (
       .clk                      (clk),
@@ -33,7 +34,8 @@ module tb;
       .count_frer_ready         (frer_ready),
       .stream_stats_count_valid (count_valid),
       .stream_stats_count_index (count_index),
-      .stream_stats_count_amount(count_amount)
+      .stream_stats_count_amount(count_amount),
+      .stats_stream_count_ready (count_ready)
   );
 
   longint unsigned expected[int];
@@ -42,6 +44,8 @@ module tb;
   int unsigned frer_sent = 0;
   int unsigned events = 0;
   int unsigned errors = 0;
+  int unsigned low_left = 0;
+  int unsigned long_stretches = 0;
 
   function automatic void add(input int unsigned stream, input int unsigned offset,
                               input int unsigned amount);
@@ -76,7 +80,7 @@ module tb;
     psfp_taken = psfp_valid && psfp_ready;
     frer_taken = frer_valid && frer_ready;
     if (rst_n) begin
-      if (count_valid) begin
+      if (count_valid && count_ready) begin
         events++;
         if (count_amount == 0) begin
           errors++;
@@ -111,6 +115,19 @@ module tb;
       frer_valid  = 1'b1;
       frer_sent++;
     end
+
+    // The statistics hold counts back in random stretches, a few of them long
+    if (low_left != 0) begin
+      low_left--;
+    end else if ($urandom_range(99) < 4) begin
+      if ($urandom_range(9) == 0) begin
+        low_left = $urandom_range(150, 250);
+        long_stretches++;
+      end else begin
+        low_left = $urandom_range(1, 16);
+      end
+    end
+    count_ready = (low_left == 0);
   end
 
   initial begin
@@ -118,9 +135,12 @@ module tb;
     frer_valid  = 1'b0;
     psfp_record = '0;
     frer_record = '0;
+    count_ready = 1'b1;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     wait (psfp_sent == RECORDS && frer_sent == RECORDS && !psfp_valid && !frer_valid);
+    repeat (10) @(posedge clk);
+    wait (!count_valid);
     repeat (10) @(posedge clk);
     foreach (expected[index]) begin
       if (!seen.exists(index) || seen[index] != expected[index]) begin
@@ -135,8 +155,12 @@ module tb;
         $error("counter 0x%04x counted but not expected", index);
       end
     end
+    if (long_stretches == 0) begin
+      errors++;
+      $error("no long stretch of the count ready low");
+    end
     if (errors == 0 && events > RECORDS) begin
-      $display("%0d events from %0d records", events, 2 * RECORDS);
+      $display("%0d events from %0d records, %0d long holds", events, 2 * RECORDS, long_stretches);
       $display("PASS tb_frer_count");
     end else begin
       $error("tb_frer_count failed: %0d errors", errors);

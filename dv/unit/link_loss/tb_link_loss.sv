@@ -32,6 +32,7 @@ module tb;
   logic                  count_valid;
   logic      [     15:0] count_index;
   logic      [     15:0] count_amount;
+  logic                  count_ready;
 
   ptl_link_loss #(
       .NUM(NUM)
@@ -51,7 +52,8 @@ module tb;
       .egress_poison_dropped  (egress_poison_dropped),
       .loss_stats_count_valid (count_valid),
       .loss_stats_count_index (count_index),
-      .loss_stats_count_amount(count_amount)
+      .loss_stats_count_amount(count_amount),
+      .loss_stats_count_ready (count_ready)
   );
 
   initial begin
@@ -73,9 +75,33 @@ module tb;
   longint poison_expected[NUM];
   longint poison_counted [NUM];
 
-  // Port-down counts seen at the output
+  // The statistics hold counts back in random stretches, a few of them long
+  int     low_left;
+  int     long_stretches;
+
+  initial begin
+    low_left       = 0;
+    long_stretches = 0;
+    count_ready    = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (low_left != 0) begin
+        low_left--;
+      end else if ($urandom_range(99) < 4) begin
+        if ($urandom_range(9) == 0) begin
+          low_left = $urandom_range(150, 250);
+          long_stretches++;
+        end else begin
+          low_left = $urandom_range(1, 16);
+        end
+      end
+      count_ready = (low_left == 0);
+    end
+  end
+
+  // Port-down counts taken at the output
   always @(posedge clk) begin
-    if (rst_n && count_valid) begin
+    if (rst_n && count_valid && count_ready) begin
       if (count_index[5:0] == 6'(STATS_DROP_BASE + DROP_POISON)) begin
         poison_counted[count_index[15:6]] += count_amount;
       end else begin
@@ -172,6 +198,14 @@ module tb;
 
   task automatic settle();
     repeat (40) step();
+    for (int wait_cycles = 0; count_valid || (dut.waiting_valid != '0); wait_cycles++) begin
+      if (wait_cycles == 1000) begin
+        errors++;
+        $error("counts not taken within 1000 cycles");
+        break;
+      end
+      step();
+    end
   endtask
 
   task automatic compare(input string label);
@@ -464,7 +498,11 @@ module tb;
     end
     // Copies still held are not counted without a reset
     compare("random");
-    $display("random: %0d resets", resets);
+    $display("random: %0d resets, %0d long holds of the count output", resets, long_stretches);
+    if (long_stretches == 0) begin
+      errors++;
+      $error("no long stretch of the count ready low");
+    end
 
     if (errors == 0) begin
       $display("PASS tb_link_loss");

@@ -1,0 +1,39 @@
+// Checker for ptl_port_events
+module ptl_port_events_chk
+  import ptl_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [NUM_PORTS-1:0] pending_valid,
+    input logic [NUM_PORTS-1:0] pending_count,
+    input logic [NUM_PORTS-1:0] pending_grant,
+    input logic                 events_stats_count_valid,
+    input logic [         15:0] events_stats_count_index,
+    input logic [         15:0] events_stats_count_amount,
+    input logic                 stats_events_count_ready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Output handshake
+  count_held :
+  assert property (events_stats_count_valid && !stats_events_count_ready |=>
+                   events_stats_count_valid && $stable(
+      events_stats_count_index
+  ) && $stable(
+      events_stats_count_amount
+  ))
+  else $error("ptl_port_events_chk: count dropped or changed before it was taken");
+
+  // Errors and stamps never wait behind a held count
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    other_event_served :
+    assert property (pending_valid[p] && !pending_count[p] |-> ##[0:NUM_PORTS-1] pending_grant[p])
+    else $error("ptl_port_events_chk: port %0d error or stamp waited more than a round", p);
+  end
+
+endmodule
+
+bind ptl_port_events ptl_port_events_chk port_events_chk (.*);
