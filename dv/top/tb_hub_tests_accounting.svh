@@ -697,6 +697,264 @@ task automatic test_ledger_random();
   end
 endtask
 
+// Frame, byte and drop counters of every port
+task automatic ledger_read_all(output longint unsigned counts[NUM_PORTS][64]);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int k = 0; k < 64; k++) counts[p][k] = 0;
+    stat_read(stat_index(p, STAT_RX_FRAMES), counts[p][STAT_RX_FRAMES]);
+    stat_read(stat_index(p, STAT_RX_BYTES), counts[p][STAT_RX_BYTES]);
+    stat_read(stat_index(p, STAT_TX_FRAMES), counts[p][STAT_TX_FRAMES]);
+    stat_read(stat_index(p, STAT_TX_BYTES), counts[p][STAT_TX_BYTES]);
+    for (int r = 1; r < NUM_DROP_REASONS; r++) begin
+      stat_read(stat_index(p, STAT_DROP_BASE + r), counts[p][STAT_DROP_BASE+r]);
+    end
+  end
+endtask
+
+// Drop counts under uplink overload
+// Both uplinks flood 60-byte broadcasts at line rate while one endpoint link
+// sends express broadcasts, another sends broadcasts of hold class 3 and the
+// host sends class 3 broadcasts by its sideband. Every copy the model hands a
+// port must either leave it or be counted there as a copy drop, and the
+// frame and byte counters of every port must match what its far end saw.
+task automatic test_ledger_drop_counts();
+  localparam logic [2:0] HOLD_CLASS = 3'd3;
+  tb_frame                flood            [        $];
+  tb_frame                offered          [        $];
+  tb_frame                host_frames      [        $];
+  int                     express_link;
+  int                     hold_link;
+  int unsigned            uplink_frames;
+  int unsigned            express_packets;
+  int unsigned            hold_packets;
+  int unsigned            host_packets;
+  longint unsigned        at_start         [NUM_PORTS] [              64];
+  longint unsigned        at_end           [NUM_PORTS] [              64];
+  longint unsigned        delta            [NUM_PORTS] [              64];
+  int unsigned            model_before     [NUM_PORTS] [NUM_DROP_REASONS];
+  int unsigned            copies_before    [NUM_PORTS];
+  longint                 seen_before      [NUM_PORTS];
+  longint                 seen_bytes_before[NUM_PORTS];
+  int unsigned            arrived_before   [NUM_PORTS];
+  longint unsigned        offered_frames   [NUM_PORTS];
+  longint unsigned        offered_bytes    [NUM_PORTS];
+  int unsigned            no_copy          [NUM_PORTS];
+  int unsigned            host_short;
+  logic            [31:0] status;
+  realtime                start;
+
+  if (!$value$plusargs("flood=%d", uplink_frames)) uplink_frames = 2000;
+  if (!$value$plusargs("express_packets=%d", express_packets)) express_packets = 600;
+  if (!$value$plusargs("hold_packets=%d", hold_packets)) hold_packets = 300;
+  if (!$value$plusargs("host_packets=%d", host_packets)) host_packets = 100;
+  if (!$value$plusargs("express_link=%d", express_link))
+    express_link = rand_range(0, NUM_LINKS - 1);
+  if (!$value$plusargs("hold_link=%d", hold_link))
+    do hold_link = rand_range(0, NUM_LINKS - 1); while (hold_link == express_link);
+  if (express_link == hold_link || express_link >= NUM_LINKS || hold_link >= NUM_LINKS)
+    $fatal(
+        1,
+        "drop counts: links %0d and %0d do not make an express and a hold link",
+        express_link,
+        hold_link
+    );
+  $display("drop counts: express link %0d, hold link %0d", express_link, hold_link);
+  for (int p = 0; p < NUM_PORTS; p++) set_class_mode(p, 8'hC0, 8'(1 << HOLD_CLASS));
+
+  // The hold link still holds credit granted while class 3 was a drop
+  // class, so it spends that before the flood.
+  for (int n = 0; n < 64; n++) void'(send(beside_frame(hold_link, 60, 1, HOLD_CLASS)));
+  drain();
+  admission_wait_free();
+
+  // Frames
+  for (int n = 0; n < int'(uplink_frames); n++)
+    for (int u = 0; u < NUM_UPLINKS; u++)
+      flood.push_back(beside_frame(UPLINK_PORT_BASE + u, 60, 0, 3'd0));
+  for (int n = 0; n < int'(express_packets); n++)
+    offered.push_back(beside_frame(express_link, 60, 1, 3'(rand_range(6, 7))));
+  for (int n = 0; n < int'(hold_packets); n++)
+    offered.push_back(beside_frame(hold_link, 60, 1, HOLD_CLASS));
+  for (int n = 0; n < int'(host_packets); n++) begin
+    tb_frame frame;
+    frame = beside_frame(HOST_PORT, 60, 0, 3'd0);
+    frame.class_valid = 1;
+    frame.tclass = HOLD_CLASS;
+    host_frames.push_back(frame);
+    offered.push_back(frame);
+  end
+  foreach (offered[i])
+    if (offered[i].express != (offered[i].in_port == express_link) ||
+        (offered[i].in_port != express_link && offered[i].tclass != HOLD_CLASS))
+      $fatal(
+          1,
+          "drop counts: frame %0d from port %0d goes in class %0d, express %0b",
+          offered[i].id,
+          offered[i].in_port,
+          offered[i].tclass,
+          offered[i].express
+      );
+  foreach (offered_frames[p]) begin
+    offered_frames[p] = 0;
+    offered_bytes[p]  = 0;
+  end
+  foreach (flood[i]) begin
+    offered_frames[flood[i].in_port]++;
+    offered_bytes[flood[i].in_port] += flood[i].data.size();
+  end
+  foreach (offered[i]) begin
+    offered_frames[offered[i].in_port]++;
+    offered_bytes[offered[i].in_port] += offered[i].data.size();
+  end
+
+  // Baselines
+  ledger_read_all(at_start);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    copies_before[p] = model.copies_to[p];
+    seen_before[p] = board.sent_frames[p];
+    seen_bytes_before[p] = board.sent_bytes[p];
+    arrived_before[p] = egress_seen[p];
+    for (int r = 0; r < NUM_DROP_REASONS; r++) model_before[p][r] = model.drops[p][r];
+  end
+
+  // Everything starts at once
+  uplink_lossy = 1;
+  start = $realtime;
+  foreach (flood[i]) void'(send(flood[i], 1));
+  foreach (offered[i]) void'(send(offered[i], 1));
+  wait (tx_queue[UPLINK_PORT_BASE].size() == 0 && tx_queue[UPLINK_PORT_BASE+1].size() == 0);
+  $display("drop counts: flood over at %0.1f us", ($realtime - start) / 1000.0);
+  drain();
+  admission_wait_free();
+  #10_000;
+  $display("drop counts: all out at %0.1f us", ($realtime - start) / 1000.0);
+
+  // Uplinks kept line rate
+  for (int u = 0; u < NUM_UPLINKS; u++) begin
+    realtime spacing;
+    spacing = (flood[2*(uplink_frames-1)+u].t_first - flood[u].t_first) / (uplink_frames - 1);
+    if (spacing > 67.25)
+      tb_error($sformatf("drop counts: uplink %0d sent one frame every %0.2f ns", u, spacing));
+  end
+
+  // Every offered frame taken
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (!tx_idle(p))
+      tb_error($sformatf("drop counts: port %0d still holds %0d frames", p, tx_queue[p].size()));
+
+  ledger_read_all(at_end);
+  foreach (delta[p, k]) delta[p][k] = at_end[p][k] - at_start[p][k];
+
+  // Frames received, and drops the model knows
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (delta[p][STAT_RX_FRAMES] != offered_frames[p] || delta[p][STAT_RX_BYTES] != offered_bytes[p])
+      tb_error($sformatf(
+               "drop counts: port %0d received %0d frames, %0d bytes by the counters, %0d and %0d sent to it",
+               p,
+               delta[p][STAT_RX_FRAMES],
+               delta[p][STAT_RX_BYTES],
+               offered_frames[p],
+               offered_bytes[p]
+               ));
+    for (int r = 1; r < NUM_DROP_REASONS; r++) begin
+      drop_reason_e reason;
+      reason = drop_reason_e'(r);
+      if (reason inside {DROP_NO_SPACE, DROP_NO_DESC, DROP_FANOUT}) continue;
+      if (delta[p][STAT_DROP_BASE+r] != longint'(model.drops[p][r] - model_before[p][r]))
+        tb_error($sformatf(
+                 "drop counts: port %0d counted %0d as %s, the model %0d",
+                 p,
+                 delta[p][STAT_DROP_BASE+r],
+                 reason.name(),
+                 model.drops[p][r] - model_before[p][r]
+                 ));
+    end
+  end
+  reg_read(REG_ERR_STATUS, status);
+  if (status[ERR_FIFO_OVERFLOW]) tb_error("drop counts: ERR_FIFO_OVERFLOW is set");
+
+  // Frames with no copy out at all, which a cut at reception would leave
+  foreach (no_copy[p]) no_copy[p] = 0;
+  foreach (flood[i]) begin
+    bit any;
+    any = 0;
+    for (int p = 0; p < NUM_PORTS; p++) if (egress_start.exists({32'(p), flood[i].id})) any = 1;
+    if (!any) no_copy[flood[i].in_port]++;
+  end
+  foreach (offered[i]) begin
+    bit any;
+    any = 0;
+    for (int p = 0; p < NUM_PORTS; p++) if (egress_start.exists({32'(p), offered[i].id})) any = 1;
+    if (!any) no_copy[offered[i].in_port]++;
+  end
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (offered_frames[p] != 0)
+      $display(
+          "drop counts: port %0d sent %0d frames, %0d without any copy out",
+          p,
+          offered_frames[p],
+          no_copy[p]
+      );
+
+  // Copies owed against copies out and copy drops. No frame is cut at
+  // reception under this load, so every copy the model handed is owed.
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    longint handed;
+    longint seen;
+    longint seen_bytes;
+    longint counted;
+    string  line;
+    handed = longint'(model.copies_to[p] - copies_before[p]);
+    seen = board.sent_frames[p] - seen_before[p];
+    seen_bytes = board.sent_bytes[p] - seen_bytes_before[p];
+    counted = 0;
+    line = "";
+    for (int r = 1; r < NUM_DROP_REASONS; r++) begin
+      drop_reason_e reason;
+      reason = drop_reason_e'(r);
+      if (!ledger_egress_reason(r)) continue;
+      counted += longint'(delta[p][STAT_DROP_BASE+r]);
+      if (delta[p][STAT_DROP_BASE+r] != 0)
+        line = {line, $sformatf(", %s %0d", reason.name(), delta[p][STAT_DROP_BASE+r])};
+    end
+    $display("drop counts: port %0d handed %0d, %0d out, %0d missing, %0d counted%s", p, handed,
+             seen, handed - seen, counted, line);
+    if (egress_seen[p] - arrived_before[p] != seen)
+      $display(
+          "drop counts: port %0d, far end received %0d frames, %0d of them whole copies",
+          p,
+          egress_seen[p] - arrived_before[p],
+          seen
+      );
+    if (handed - seen != counted)
+      tb_error($sformatf(
+               "drop counts: port %0d is missing %0d copies and counted %0d drops",
+               p,
+               handed - seen,
+               counted
+               ));
+    if (delta[p][STAT_TX_FRAMES] != seen || delta[p][STAT_TX_BYTES] != seen_bytes)
+      tb_error($sformatf(
+               "drop counts: port %0d sent %0d frames, %0d bytes by the counters, %0d and %0d seen",
+               p,
+               delta[p][STAT_TX_FRAMES],
+               delta[p][STAT_TX_BYTES],
+               seen,
+               seen_bytes
+               ));
+  end
+
+  // Host copies are admitted on their own descriptors and never dropped
+  // for space in a hold class
+  host_short = 0;
+  foreach (host_frames[i])
+    for (int p = 0; p < HOST_PORT; p++)
+      if (!egress_start.exists({32'(p), host_frames[i].id})) host_short++;
+  if (host_short != 0)
+    tb_error($sformatf(
+             "drop counts: %0d copies of %0d host frames never left", host_short, host_packets));
+endtask
+
 task automatic run_accounting_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -705,6 +963,7 @@ task automatic run_accounting_test(input string name, output bit found);
     "ledger_express_poison_loss": test_ledger_express_poison_loss();
     "ledger_replaced_poison": test_ledger_replaced_poison();
     "ledger_random": test_ledger_random();
+    "ledger_drop_counts": test_ledger_drop_counts();
     default: found = 0;
   endcase
 endtask

@@ -444,12 +444,97 @@ task automatic test_spec_statements();
   spec_forward_round(port, 2);
 endtask
 
+// One MAX_FRAME setting against uplink 8 frames of the given wire lengths
+// and link 0 packets of the given lengths, all to a station behind the host
+// port. The uplink far end takes no frame over 1,600 bytes, so the long
+// frames that pass go to the host.
+task automatic max_frame_round(input int unsigned value, input int unsigned uplink_lengths[$],
+                               input int unsigned link_lengths[$], input int unsigned uplink_over,
+                               input int unsigned link_over);
+  localparam int UPLINK = UPLINK_PORT_BASE;
+  localparam int LINK = 0;
+  longint unsigned oversize_before [2];
+  longint unsigned oversize_after  [2];
+  longint unsigned truncated_before[2];
+  longint unsigned truncated_after [2];
+  int              ports           [2];
+  int unsigned     expected        [2];
+
+  ports    = '{UPLINK, LINK};
+  expected = '{uplink_over, link_over};
+  reg_write(REG_MAX_FRAME, value);
+  model.max_frame = value > 1924 ? 1924 : value;
+  #2000;
+  foreach (ports[k]) begin
+    stat_read(stat_index(ports[k], STAT_DROP_BASE + DROP_OVERSIZE), oversize_before[k]);
+    stat_read(stat_index(ports[k], STAT_DROP_BASE + DROP_TRUNCATED), truncated_before[k]);
+  end
+
+  foreach (uplink_lengths[i])
+    void'(send(make_frame(UPLINK, station_mac(HOST_PORT, 0), uplink_lengths[i] - 4, 3'd0)));
+  foreach (link_lengths[i])
+    void'(send(make_frame(LINK, station_mac(HOST_PORT, 0), link_lengths[i], 3'd0)));
+  drain();
+  #3000;
+
+  foreach (ports[k]) begin
+    stat_read(stat_index(ports[k], STAT_DROP_BASE + DROP_OVERSIZE), oversize_after[k]);
+    stat_read(stat_index(ports[k], STAT_DROP_BASE + DROP_TRUNCATED), truncated_after[k]);
+    $display("max frame %0d: port %0d, %0d DROP_OVERSIZE (expected %0d), %0d DROP_TRUNCATED",
+             value, ports[k], oversize_after[k] - oversize_before[k], expected[k],
+             truncated_after[k] - truncated_before[k]);
+    if (oversize_after[k] - oversize_before[k] != expected[k])
+      tb_error($sformatf(
+               "max frame %0d: port %0d counted %0d DROP_OVERSIZE, expected %0d",
+               value,
+               ports[k],
+               oversize_after[k] - oversize_before[k],
+               expected[k]
+               ));
+    if (truncated_after[k] != truncated_before[k])
+      tb_error($sformatf(
+               "max frame %0d: port %0d counted %0d DROP_TRUNCATED, expected 0",
+               value,
+               ports[k],
+               truncated_after[k] - truncated_before[k]
+               ));
+  end
+endtask
+
+// MAX_FRAME above 1,924 acts as 1,924 at the uplinks and the links
+task automatic test_max_frame_clamp();
+  int unsigned uplink_lengths[$];
+  int unsigned link_lengths  [$];
+  for (int p = 0; p < NUM_PORTS; p++) fdb_insert(station_mac(p, 0), 12'd1, port_mask_t'(1) << p, 0);
+
+  // Far above the clamp, every frame oversize
+  for (int n = 0; n < 12; n++) begin
+    uplink_lengths.push_back(rand_range(1925, 1955));
+    link_lengths.push_back(rand_range(1921, 1955));
+  end
+  max_frame_round(2295, uplink_lengths, link_lengths, 12, 12);
+
+  // Just above the clamp
+  uplink_lengths = '{};
+  link_lengths   = '{1955};
+  max_frame_round(1959, uplink_lengths, link_lengths, 0, 1);
+
+  // At the clamp, the longest frames pass and one byte more is oversize
+  uplink_lengths = '{1924, 1925};
+  link_lengths   = '{1920, 1921};
+  max_frame_round(1924, uplink_lengths, link_lengths, 1, 1);
+
+  reg_write(REG_MAX_FRAME, 1522);
+  model.max_frame = 1522;
+endtask
+
 task automatic run_settings_test(input string name, output bit found);
   found = 1;
   case (name)
     "settings_crossing": test_settings_crossing();
     "uplink_start_lanes": test_uplink_start_lanes();
     "spec_statements": test_spec_statements();
+    "max_frame_clamp": test_max_frame_clamp();
     default: found = 0;
   endcase
 endtask

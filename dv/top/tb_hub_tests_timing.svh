@@ -355,11 +355,143 @@ task automatic test_gate_accuracy_putback();
              cycles - 1));
 endtask
 
+// Express latency from an idle link (source) to an idle link (target) while
+// both uplinks and, with host_load, the host flood VLAN 2, which holds every
+// port but the target. Each express packet is timed from the link clock that
+// presents the terminator of its last link frame at the source to where the
+// far end of the target samples the start word, as in latency_express.
+task automatic test_latency_express_overload(input bit host_load);
+  localparam int LOAD_FRAMES = 1500;
+  localparam vid_t LOAD_VID = 12'd2;
+  localparam mac_t BROADCAST = 48'hFFFF_FFFF_FFFF;
+  int                 source;
+  int                 target;
+  int                 tclass;
+  tb_frame            express      [$];
+  tb_frame            uplink_first;
+  tb_frame            uplink_last;
+  realtime            load_start;
+  realtime            load_end;
+  int unsigned        host_taken;
+  int unsigned        timed;
+  int unsigned        over;
+  real                worst;
+  real                total;
+  logic        [31:0] cells;
+  logic        [31:0] descs;
+
+  source = rand_range(0, NUM_LINKS - 1);
+  do target = rand_range(0, NUM_LINKS - 1); while (target == source);
+  tclass = rand_range(4, 7);
+  $display("latency overload: link %0d to link %0d, class %0d, host %s", source, target, tclass,
+           host_load ? "loaded" : "silent");
+
+  // Stations, the load VLAN and the classes
+  for (int p = 0; p < NUM_PORTS; p++) fdb_insert(station_mac(p, 0), 12'd1, port_mask_t'(1) << p, 0);
+  vlan_write(LOAD_VID, active_ports & ~(port_mask_t'(1) << target));
+  for (int i = 0; i < NUM_LINKS; i++)
+    set_class_mode(i, 8'(1 << tclass), i == source ? 8'(1 << tclass) : 8'h00);
+  #5000;
+
+  // Background broadcasts, every copy may be lost. Uplink starts stay in
+  // lane 0, so that back-to-back 60-byte frames come every 70.4 ns.
+  for (int j = 0; j < NUM_UPLINKS; j++) xgmii_start_lane4[j] = 0;
+  for (int n = 0; n < LOAD_FRAMES; n++) begin
+    for (int p = UPLINK_PORT_BASE; p <= HOST_PORT; p++) begin
+      tb_frame frame;
+      if (p == HOST_PORT && !host_load) continue;
+      frame = make_frame(p, BROADCAST, 60, 3'd0);
+      frame.data =
+          build_frame(BROADCAST, station_mac(p, rand_range(0, 3)), 1, 3'd0, LOAD_VID, 60, frame.id);
+      void'(send(frame, 1));
+      if (p == UPLINK_PORT_BASE && n == 0) uplink_first = frame;
+      if (p == UPLINK_PORT_BASE) uplink_last = frame;
+    end
+  end
+  load_start = $realtime;
+  host_taken = u_axis_source.frames_sent;
+
+  // Express packets while the load lasts
+  #(rand_range(1500, 3000));
+  while (tx_queue[UPLINK_PORT_BASE].size() != 0 || tx_queue[UPLINK_PORT_BASE+1].size() != 0 ||
+         tx_queue[HOST_PORT].size() != 0) begin
+    tb_frame frame;
+    frame = make_frame(source, station_mac(target, 0), rand_range(60, 259), 3'(tclass));
+    express.push_back(frame);
+    void'(send(frame));
+    #(rand_range(1500, 3000));
+  end
+  host_taken = u_axis_source.frames_sent - host_taken;
+  load_end   = $realtime;
+  drain();
+  $display(
+      "latency overload: uplink 8 sent a frame every %0.1f ns, host took %0d frames in %0.1f us, %0d express packets",
+      (uplink_last.t_first - uplink_first.t_first) / (LOAD_FRAMES - 1), host_taken,
+      (load_end - load_start) / 1000.0, express.size());
+
+  // Latency of every express packet in core cycles
+  timed = 0;
+  over  = 0;
+  worst = 0.0;
+  total = 0.0;
+  foreach (express[i]) begin
+    longint unsigned key;
+    real             cycles;
+    key = {32'(target), express[i].id};
+    if (!egress_start.exists(key)) begin
+      tb_error($sformatf(
+               "latency overload: express packet %0d never reached link %0d", express[i].id, target
+               ));
+      continue;
+    end
+    cycles = (egress_start[key] - express[i].t_last) / CORE_PERIOD_NS;
+    timed++;
+    total += cycles;
+    if (cycles > worst) worst = cycles;
+    if (cycles > LATENCY_TARGET_CYCLES) begin
+      over++;
+      $display(
+          "latency overload: packet %0d of %0d bytes, %0.1f us into the load, %0.1f core cycles",
+          express[i].id, express[i].data.size(), (express[i].t_last - load_start) / 1000.0, cycles);
+    end
+  end
+  if (timed != 0)
+    $display(
+        "latency overload: %0d express packets, worst %0.1f, mean %0.1f core cycles (limit %0d), %0d over",
+        timed,
+        worst,
+        total / timed,
+        LATENCY_TARGET_CYCLES,
+        over
+    );
+  if (timed == 0) tb_error("latency overload: no express packet was timed");
+  if (over != 0)
+    tb_error($sformatf(
+             "latency overload: %0d of %0d express packets over %0d core cycles, worst %0.1f",
+             over,
+             timed,
+             LATENCY_TARGET_CYCLES,
+             worst
+             ));
+
+  // Copies that may be lost do not hold up drain, so the links can still
+  // have a long queue of broadcasts. Wait for the buffer to empty, so that
+  // the end checks compare settled counters.
+  do begin
+    #2000;
+    reg_read(REG_FREE_CELLS, cells);
+    reg_read(REG_FREE_DESC, descs);
+  end while ((cells[13:0] != NUM_CELLS || descs[13:0] != NUM_DESC) &&
+             $realtime - load_start < 2_000_000);
+endtask
+
 task automatic run_timing_test(input string name, output bit found);
   found = 1;
   case (name)
     "hold_replay": test_hold_replay();
     "gate_accuracy_putback": test_gate_accuracy_putback();
+    "latency_express_overload": test_latency_express_overload(1);
+    "latency_express_uplinks": test_latency_express_overload(0);
     default: found = 0;
   endcase
 endtask

@@ -319,6 +319,231 @@ task automatic test_gate_holes();
            2 * holes.size(), holes.size());
 endtask
 
+// Uplink broadcasts back to back, a third of them express class 7, on
+// top of host broadcasts, while every link opens class 0 for 600 ns of each
+// 1 us. The express copies push class 0 copies past the common gate close,
+// so the links put them back and send them again later.
+localparam int SENT_COUNTS_FRAMES = 800;
+localparam int unsigned SENT_COUNTS_LENGTH = 60;
+
+task automatic sent_counts_uplink_flood(input int port, output int unsigned express_frames);
+  express_frames = 0;
+  for (int n = 0; n < SENT_COUNTS_FRAMES; n++) begin
+    tb_frame       frame;
+    bit            tagged_frame;
+    logic    [2:0] pcp;
+    mac_t          source;
+    tagged_frame = rand_range(0, 2) == 0;
+    frame = new();
+    frame.id = next_id++;
+    frame.in_port = port;
+    pcp = tagged_frame ? 3'd7 : 3'd0;
+    source = station_mac(port, rand_range(0, 3));
+    frame.data = build_frame(48'hFFFF_FFFF_FFFF, source, tagged_frame, pcp, 12'd1,
+                             SENT_COUNTS_LENGTH, frame.id);
+    void'(send(frame, 1));
+    if (tagged_frame) express_frames++;
+    while (tx_queue[port].size() > 4) #20;
+  end
+endtask
+
+task automatic sent_counts_host_flood();
+  for (int n = 0; n < SENT_COUNTS_FRAMES; n++) begin
+    void'(send(make_frame(HOST_PORT, 48'hFFFF_FFFF_FFFF, SENT_COUNTS_LENGTH, 3'd0), 1));
+    while (tx_queue[HOST_PORT].size() > 4) #20;
+  end
+endtask
+
+function automatic bit sent_counts_copy_drop(input drop_reason_e reason);
+  return reason inside {DROP_LATE, DROP_NO_SPACE, DROP_NO_DESC, DROP_FANOUT, DROP_PORT_DOWN,
+                        DROP_POISON};
+endfunction
+
+// Every copy the model hands a port must either reach the far end and be
+// counted as sent there, frames and bytes, or be counted once as a copy
+// drop at that port. Copies may be dropped for want of descriptors, so the
+// scoreboard waits for none of them and we balance the counts at the end.
+task automatic test_sent_counts_putback();
+  logic            [ 7:0] gates            [] = '{8'hFE, 8'hFF};
+  int unsigned            intervals        [] = '{400, 600};
+  logic            [31:0] data;
+  longint                 swap_ns;
+  int unsigned            handed_before    [NUM_PORTS           ];
+  longint                 left_before      [NUM_PORTS           ];
+  longint                 left_bytes_before[NUM_PORTS           ];
+  longint unsigned        sent_before      [NUM_PORTS           ];
+  longint unsigned        sent_bytes_before[NUM_PORTS           ];
+  longint unsigned        received_before  [NUM_UPLINKS         ];
+  longint unsigned        misses_before    [NUM_LINKS           ];
+  longint unsigned        aborts_before    [NUM_LINKS           ];
+  int unsigned            express_frames   [NUM_UPLINKS         ];
+  longint unsigned        putbacks;
+  int unsigned            wire_aborts;
+  int unsigned            short_ports;
+  int unsigned            first_id;
+  int unsigned            aborted_before;
+  logic            [31:0] free;
+  longint unsigned        drops_before     [NUM_PORTS           ] [NUM_DROP_REASONS];
+
+  check_tx_stats = 0;
+  for (int i = 0; i < NUM_LINKS; i++) begin
+    reg_read(port_reg(i, PORT_CLASS_MODE), data);
+    set_class_mode(i, 8'h80, data[15:8]);
+  end
+  learn_stations();
+
+  // Common gate list, armed on every link for the same swap
+  for (int i = 0; i < NUM_LINKS; i++) gate_load(i, gates, intervals, 1_000, 0, 0);
+  swap_ns = ptp_now() + 30_000;
+  for (int i = 0; i < NUM_LINKS; i++) gate_arm(i, swap_ns);
+  for (int i = 0; i < NUM_LINKS; i++) wait_swap(i);
+
+  // Marks
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    handed_before[p] = model.copies_to[p];
+    left_before[p] = board.sent_frames[p];
+    left_bytes_before[p] = board.sent_bytes[p];
+    stat_read(stat_index(p, STAT_TX_FRAMES), sent_before[p]);
+    stat_read(stat_index(p, STAT_TX_BYTES), sent_bytes_before[p]);
+    for (int r = 1; r < NUM_DROP_REASONS; r++)
+    if (sent_counts_copy_drop(drop_reason_e'(r)) || (p >= UPLINK_PORT_BASE && p < HOST_PORT))
+      drop_count(p, drop_reason_e'(r), drops_before[p][r]);
+  end
+  for (int u = 0; u < NUM_UPLINKS; u++)
+    stat_read(stat_index(UPLINK_PORT_BASE + u, STAT_RX_FRAMES), received_before[u]);
+  for (int i = 0; i < NUM_LINKS; i++) begin
+    stat_read(stat_index(i, 17), misses_before[i]);
+    stat_read(stat_index(i, 18), aborts_before[i]);
+    link_aborted_ids[i].delete();
+  end
+
+  // Traffic
+  first_id = next_id;
+  aborted_before = board.aborted_seen;
+  fork
+    sent_counts_uplink_flood(UPLINK_PORT_BASE, express_frames[0]);
+    sent_counts_uplink_flood(UPLINK_PORT_BASE + 1, express_frames[1]);
+    sent_counts_host_flood();
+  join
+  drain();
+  $display("sent counts: traffic in by %0.1f us", $realtime / 1000.0);
+  admission_wait_free();
+
+  // Sent counts of the last copies come a few microseconds after their acks
+  #20_000;
+  reg_read(REG_FREE_DESC, free);
+  if (free[13:0] != NUM_DESC)
+    tb_error($sformatf(
+             "sent counts: FREE_DESC reads %0d before the counts are read, so copies are still queued",
+             free[13:0]
+             ));
+
+  // Uplink frames
+  for (int u = 0; u < NUM_UPLINKS; u++) begin
+    int              port;
+    longint unsigned received;
+    port = UPLINK_PORT_BASE + u;
+    stat_read(stat_index(port, STAT_RX_FRAMES), received);
+    $display("sent counts: uplink %0d sent %0d broadcasts, %0d of them class 7, %0d received", u,
+             SENT_COUNTS_FRAMES, express_frames[u], received - received_before[u]);
+    if (received - received_before[u] != SENT_COUNTS_FRAMES)
+      tb_error($sformatf(
+               "sent counts: uplink %0d received %0d of %0d frames",
+               u,
+               received - received_before[u],
+               SENT_COUNTS_FRAMES
+               ));
+    for (int r = 1; r < NUM_DROP_REASONS; r++) begin
+      drop_reason_e    reason;
+      longint unsigned value;
+      reason = drop_reason_e'(r);
+      if (sent_counts_copy_drop(reason)) continue;
+      drop_count(port, reason, value);
+      if (value != drops_before[port][r])
+        tb_error($sformatf(
+                 "sent counts: uplink %0d dropped %0d frames as %s",
+                 u,
+                 value - drops_before[port][r],
+                 reason.name()
+                 ));
+    end
+  end
+
+  // Sent and dropped copies of every port
+  short_ports = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    longint unsigned frames;
+    longint unsigned bytes;
+    longint          handed;
+    longint          left;
+    longint          left_bytes;
+    int unsigned     on_wire;
+    longint          dropped;
+    string           line;
+    stat_read(stat_index(p, STAT_TX_FRAMES), frames);
+    stat_read(stat_index(p, STAT_TX_BYTES), bytes);
+    frames -= sent_before[p];
+    bytes -= sent_bytes_before[p];
+    handed  = longint'(model.copies_to[p] - handed_before[p]);
+    left    = board.sent_frames[p] - left_before[p];
+    left_bytes = board.sent_bytes[p] - left_bytes_before[p];
+    on_wire = 0;
+    for (int unsigned id = first_id; id < next_id; id++)
+    if (egress_start.exists({32'(p), id})) on_wire++;
+    dropped = 0;
+    line    = "";
+    for (int r = 1; r < NUM_DROP_REASONS; r++) begin
+      drop_reason_e    reason;
+      longint unsigned value;
+      reason = drop_reason_e'(r);
+      if (!sent_counts_copy_drop(reason)) continue;
+      drop_count(p, reason, value);
+      if (value == drops_before[p][r]) continue;
+      dropped += longint'(value - drops_before[p][r]);
+      line = {line, $sformatf(", %s %0d", reason.name(), value - drops_before[p][r])};
+    end
+    $display(
+        "sent counts: port %0d handed %0d copies, %0d left whole (%0d bytes) of %0d seen, counted %0d sent (%0d bytes)%s",
+        p, handed, left, left_bytes, on_wire, frames, bytes, line);
+    if (frames != left || bytes != left_bytes) begin
+      short_ports++;
+      tb_error($sformatf(
+               "sent counts: port %0d counted %0d frames and %0d bytes sent, %0d and %0d left it",
+               p,
+               frames,
+               bytes,
+               left,
+               left_bytes
+               ));
+    end
+    if (handed - left != dropped)
+      tb_error($sformatf(
+               "sent counts: port %0d never sent %0d of its copies, its copy drops add up to %0d",
+               p,
+               handed - left,
+               dropped
+               ));
+  end
+
+  // Put-backs
+  putbacks = 0;
+  wire_aborts = 0;
+  for (int i = 0; i < NUM_LINKS; i++) begin
+    longint unsigned misses;
+    longint unsigned aborts;
+    stat_read(stat_index(i, 17), misses);
+    stat_read(stat_index(i, 18), aborts);
+    putbacks += (misses - misses_before[i]) + (aborts - aborts_before[i]);
+    wire_aborts += link_aborted_ids[i].size();
+    $display("sent counts: link %0d, %0d window misses, %0d gate aborts", i,
+             misses - misses_before[i], aborts - aborts_before[i]);
+  end
+  $display(
+      "sent counts: %0d put-backs (window misses and gate aborts), %0d packets aborted on the wire, %0d copies seen with a bad FCS or flag, %0d ports with sent counts short",
+      putbacks, wire_aborts, board.aborted_seen - aborted_before, short_ports);
+  if (putbacks == 0) tb_error("sent counts: no link put a copy back");
+endtask
+
 task automatic run_window_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -326,6 +551,7 @@ task automatic run_window_test(input string name, output bit found);
     "window_short": test_window_short();
     "window_short_run": test_window_short_run();
     "gate_holes": test_gate_holes();
+    "sent_counts_putback": test_sent_counts_putback();
     default: found = 0;
   endcase
 endtask
