@@ -66,6 +66,7 @@ core/ptl_timebase.sv
 core/ptl_regs.sv
 core/ptl_irq.sv
 core/ptl_stats_bank.sv
+core/ptl_stats_drops.sv
 core/ptl_stats.sv
 core/ptl_credit_pkg.sv
 core/ptl_credit_window.sv

@@ -1253,8 +1253,10 @@ module ptl_hub
   logic [NUM_COUNT_SRC-1:0][15:0] count_index;
   logic [NUM_COUNT_SRC-1:0][15:0] count_amount;
   logic                           stats_init_done;
-  // Every statistics queue is sized for the hub's event rates, so the
-  // overflow flag is only watched by the testbench
+  // No event can set this flag by design: drops are summed per counter, the
+  // commit counts come first in their lanes and every other source waits on
+  // count_ready. So it has no register bit, and a bound checker asserts that
+  // it stays low.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                           stats_overflow;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -8,6 +8,8 @@ FORMAL_PROOFS := fifo:ptl_fifo.sby \
                  frame_fifo_banks:ptl_frame_fifo.sby:banks \
                  rr_arb:ptl_rr_arb.sby \
                  ingress_pick:ptl_ingress_pick.sby \
+                 stats_drops:ptl_stats_drops.sby:handshake \
+                 stats_drops_fair:ptl_stats_drops.sby:fair \
                  secded_13:ptl_secded.sby:w13 \
                  secded_64:ptl_secded.sby:w64 \
                  credit_tx_clamp:ptl_credit_tx.sby:clamp \

@@ -15,3 +15,4 @@ tb_hub.sv
 ../checkers/ptl_port_events_chk.sv
 ../checkers/ptl_frer_count_chk.sv
 ../checkers/ptl_count_sampler_chk.sv
+../checkers/ptl_stats_chk.sv

@@ -1,17 +1,29 @@
 // Statistics counters against a model: random events, many sources on one
-// counter, the hub's source pattern, the window and the high-word latch
+// counter, the hub's source pattern, a drop storm, exact reads of drop
+// counters, the window and the high-word latch
 module tb;
 
   timeunit 1ns; timeprecision 1ps;
 
   import ptl_pkg::*;
 
-  localparam int NUM_DROP_SRC = 3;
-  localparam int NUM_COUNT_SRC = 8;
+  localparam int NUM_DROP_SRC = 4;
+  localparam int NUM_COUNT_SRC = 7;
+  localparam logic [NUM_COUNT_SRC-1:0] COUNT_WAITS = 7'b111_1100;
   localparam int STREAMS = 8;
   localparam logic [15:0] STAT_SEL = 16'h1400;
   localparam logic [15:0] STAT_LO = 16'h1404;
   localparam logic [15:0] STAT_HI = 16'h1408;
+
+  // Drop sources in the order of the hub
+  localparam int DROP_ADMIT = 0;
+  localparam int DROP_QUEUES = 1;
+  localparam int DROP_EGRESS = 2;
+  localparam int DROP_SCHED = 3;
+
+  // A waiting source whose stage and queue are full needs one pop, which the
+  // round robin of its bank grants within a few slots away from lanes 0 and 1
+  localparam int WAIT_LIMIT = 32;
 
   logic                                clk;
   logic                                rst_n;
@@ -22,13 +34,15 @@ module tb;
   logic      [NUM_COUNT_SRC-1:0]       count_valid;
   logic      [NUM_COUNT_SRC-1:0][15:0] count_index;
   logic      [NUM_COUNT_SRC-1:0][15:0] count_amount;
+  logic      [NUM_COUNT_SRC-1:0]       count_ready;
   logic                                stats_init_done;
   logic                                stats_overflow;
 
   ptl_stats #(
       .NUM_DROP_SRC (NUM_DROP_SRC),
       .NUM_COUNT_SRC(NUM_COUNT_SRC),
-      .STREAMS      (STREAMS)
+      .STREAMS      (STREAMS),
+      .COUNT_WAITS  (COUNT_WAITS)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -39,6 +53,7 @@ module tb;
       .count_valid    (count_valid),
       .count_index    (count_index),
       .count_amount   (count_amount),
+      .count_ready    (count_ready),
       .stats_init_done(stats_init_done),
       .stats_overflow (stats_overflow)
   );
@@ -58,19 +73,41 @@ module tb;
   typedef enum int {
     MODE_RANDOM,
     MODE_HAMMER,
-    MODE_HUB
+    MODE_HUB,
+    MODE_STORM,
+    MODE_EXACT,
+    MODE_FLOOD
   } mode_e;
 
-  mode_e                            mode;
-  logic         [ NUM_DROP_SRC-1:0] drop_active;
-  logic         [NUM_COUNT_SRC-1:0] count_active;
-  int                               hammer_index       [NUM_COUNT_SRC];
-  int                               hammer_drop_port;
-  drop_reason_e                     hammer_drop_reason;
-  int                               commit_percent;
-  int                               dispatch_percent;
-  int                               flush_port;
-  int                               flush_left;
+  mode_e                                  mode;
+  logic         [ NUM_DROP_SRC-1:0]       drop_active;
+  logic         [NUM_COUNT_SRC-1:0]       count_active;
+  int                                     hammer_index       [NUM_COUNT_SRC];
+  int                                     hammer_drop_port;
+  drop_reason_e                           hammer_drop_reason;
+  int                                     commit_percent;
+  int                                     event_percent;
+  int                                     stall_percent;
+  int                                     flush_port;
+  int                                     flush_left;
+  int                                     storm_step;
+  int                                     exact_port;
+
+  // Next events of every source, before the waiting sources hold theirs
+  logic         [ NUM_DROP_SRC-1:0]       next_drop_valid;
+  drop_evt_t    [ NUM_DROP_SRC-1:0]       next_drop_evt;
+  logic         [NUM_COUNT_SRC-1:0]       next_count_valid;
+  logic         [NUM_COUNT_SRC-1:0][15:0] next_count_index;
+  logic         [NUM_COUNT_SRC-1:0][15:0] next_count_amount;
+  logic         [NUM_COUNT_SRC-1:0]       count_taken;
+
+  // Longest time a waiting source was held, and what a read saw when it took
+  // its bank slot
+  int                                     wait_run           [NUM_COUNT_SRC];
+  int                                     wait_max           [NUM_COUNT_SRC];
+  logic         [             63:0]       picked_value;
+  logic                                   picked_both;
+  int                                     flush_max;
 
   function automatic int stream_counter(input drop_reason_e reason);
     case (reason)
@@ -85,16 +122,29 @@ module tb;
     endcase
   endfunction
 
+  function automatic int drop_index(input int port, input drop_reason_e reason);
+    return 64 * port + 32 + int'(reason);
+  endfunction
+
   task automatic add(input int index, input logic [63:0] amount);
     if (!model.exists(index)) model[index] = '0;
     model[index] += amount;
   endtask
 
+  // Events are counted at the clock edge that takes them. A window read
+  // covers every event before the cycle it takes its bank slot.
   always @(posedge clk) begin
     if (rst_n) begin
+      if (dut.read_taken) begin
+        picked_value = model.exists(int'(dut.select_index)) ? model[int'(dut.select_index)] : '0;
+        picked_both = dut.drops.flush_valid && dut.drops.flush_addr == dut.select_half &&
+            dut.drops.peek_amount > 15'(dut.drops.flush_amount);
+      end
+      if (dut.drops.flush_valid && int'(dut.drops.flush_amount) > flush_max)
+        flush_max = int'(dut.drops.flush_amount);
       for (int d = 0; d < NUM_DROP_SRC; d++) begin
         if (drop_valid[d]) begin
-          add(64 * int'(drop_evt[d].port) + 32 + int'(drop_evt[d].reason), 1);
+          add(drop_index(int'(drop_evt[d].port), drop_evt[d].reason), 1);
           if (drop_evt[d].stream_valid && stream_counter(
                   drop_evt[d].reason
               ) >= 0 && int'(drop_evt[d].stream) < STREAMS)
@@ -102,7 +152,14 @@ module tb;
         end
       end
       for (int c = 0; c < NUM_COUNT_SRC; c++) begin
-        if (count_valid[c]) add(int'(count_index[c]), 64'(count_amount[c]));
+        count_taken[c] = count_valid[c] && count_ready[c];
+        if (count_taken[c]) add(int'(count_index[c]), 64'(count_amount[c]));
+        if (count_valid[c] && !count_ready[c]) begin
+          wait_run[c]++;
+          if (wait_run[c] > wait_max[c]) wait_max[c] = wait_run[c];
+        end else begin
+          wait_run[c] = 0;
+        end
       end
     end
   end
@@ -124,103 +181,180 @@ module tb;
     return $urandom_range(99) < percent_value;
   endfunction
 
+  function automatic drop_evt_t drop_event(input int port, input drop_reason_e reason,
+                                           input logic stream_valid, input int stream);
+    drop_evt_t value;
+    value.reason       = reason;
+    value.port         = port_t'(port);
+    value.stream_valid = stream_valid;
+    value.stream       = stream_t'(stream);
+    return value;
+  endfunction
+
+  // Reasons of admission, copy drops most often
+  function automatic drop_reason_e admit_reason();
+    drop_reason_e reason;
+    int pick;
+    pick = $urandom_range(2);
+    if (chance(80)) begin
+      case (pick)
+        0: return DROP_NO_DESC;
+        1: return DROP_NO_SPACE;
+        default: return DROP_FANOUT;
+      endcase
+    end
+    do begin
+      reason = drop_reason_e'($urandom_range(1, NUM_DROP_REASONS - 1));
+    end while (reason inside {DROP_LATE, DROP_PORT_DOWN, DROP_POISON});
+    return reason;
+  endfunction
+
   task automatic drive_random();
     for (int d = 0; d < NUM_DROP_SRC; d++) begin
-      drop_valid[d] <= drop_active[d] && chance(percent);
-      drop_evt[d] <= '{
-          reason: drop_reason_e'($urandom_range(NUM_DROP_REASONS - 1)),
-          port: port_t'($urandom_range(NUM_PORTS - 1)),
-          stream_valid: $urandom_range(1),
-          stream: stream_t'($urandom_range(STREAMS + 1))
-      };
+      int port;
+      int reason;
+      int stream;
+      port = $urandom_range(NUM_PORTS - 1);
+      reason = $urandom_range(1, NUM_DROP_REASONS - 1);
+      stream = $urandom_range(STREAMS + 1);
+      next_drop_valid[d] = drop_active[d] && chance(percent);
+      next_drop_evt[d] = drop_event(port, drop_reason_e'(reason), chance(50), stream);
     end
     for (int c = 0; c < NUM_COUNT_SRC; c++) begin
-      count_valid[c]  <= count_active[c] && chance(percent);
-      count_index[c]  <= 16'(random_index());
-      count_amount[c] <= random_amount();
+      next_count_valid[c]  = count_active[c] && chance(percent);
+      next_count_index[c]  = 16'(random_index());
+      next_count_amount[c] = random_amount();
     end
   endtask
 
   // Every source on its own counter, often the same one for all
   task automatic drive_hammer();
     for (int d = 0; d < NUM_DROP_SRC; d++) begin
-      drop_valid[d] <= chance(percent);
-      drop_evt[d] <= '{
-          reason: hammer_drop_reason,
-          port: port_t'(hammer_drop_port),
-          stream_valid: 1'b1,
-          stream: stream_t'(1)
-      };
+      next_drop_valid[d] = chance(percent);
+      next_drop_evt[d]   = drop_event(hammer_drop_port, hammer_drop_reason, 1'b1, 1);
     end
     for (int c = 0; c < NUM_COUNT_SRC; c++) begin
-      count_valid[c]  <= chance(percent);
-      count_index[c]  <= 16'(hammer_index[c]);
-      count_amount[c] <= random_amount();
+      next_count_valid[c]  = chance(percent);
+      next_count_index[c]  = 16'(hammer_index[c]);
+      next_count_amount[c] = random_amount();
     end
   endtask
 
-  // Sources as the hub wires them: frames and bytes at commit and at
-  // dispatch, port events, three ECC counters, and admission, flush and
-  // poison drops. A flush drops a run of frames of one port.
+  // Counts that the ports send: sent frames and bytes, errors and link
+  // counters, and the host's truncated frames
+  function automatic int port_event_index();
+    int port;
+    int pick;
+    int counter;
+    port = $urandom_range(NUM_PORTS - 1);
+    pick = $urandom_range(3);
+    counter = $urandom_range(4, 20);
+    case (pick)
+      0: return 64 * port + 2;
+      1: return 64 * port + 3;
+      2: return 64 * port + counter;
+      default: return drop_index(port, DROP_TRUNCATED);
+    endcase
+  endfunction
+
+  function automatic int sampler_index();
+    int indices[9] = '{'h2C4, 'h2C8, 'h2C9, 'h2CA, 'h2CB, 'h2CC, 'h2CD, 'h2CE, 'h2C4};
+    return indices[$urandom_range(8)];
+  endfunction
+
+  function automatic int stream_count_index();
+    int offsets[6] = '{0, 1, 6, 10, 11, 12};
+    return 16'h1000 + 16 * $urandom_range(STREAMS - 1) + offsets[$urandom_range(5)];
+  endfunction
+
+  task automatic drive_waiting(input int rate);
+    next_count_valid[2] = chance(rate);
+    next_count_index[2] = 16'(port_event_index());
+    next_count_amount[2] = 16'($urandom_range(1, 1600));
+    next_count_valid[3] = chance(rate);
+    next_count_index[3] = 16'(stream_count_index());
+    next_count_amount[3] = 16'($urandom_range(1, 3));
+    next_count_valid[4] = chance(rate);
+    next_count_index[4] = 16'(sampler_index());
+    next_count_amount[4] = 16'($urandom_range(1, 20));
+    next_count_valid[5] = chance(rate);
+    next_count_index[5] = 16'(64 * $urandom_range(NUM_LINKS - 1) + STATS_CREDIT_CLAMPS);
+    next_count_amount[5] = 16'd1;
+    next_count_valid[6] = chance(rate);
+    next_count_index[6] = 16'(drop_index($urandom_range(NUM_PORTS - 1),
+                                         $urandom_range(1) ? DROP_PORT_DOWN : DROP_POISON));
+    next_count_amount[6] = 16'($urandom_range(1, 16'hFFFF));
+  endtask
+
+  // Sources as the hub wires them. A flush drops a run of frames of one port.
   task automatic drive_hub();
     int   commit_port;
-    int   dispatch_port;
     logic commit;
-    logic dispatch;
     commit_port = $urandom_range(NUM_PORTS - 1);
-    dispatch_port = $urandom_range(NUM_PORTS - 1);
     commit = chance(commit_percent);
-    dispatch = chance(dispatch_percent);
-    count_valid[0] <= commit;
-    count_index[0] <= 16'(64 * commit_port);
-    count_amount[0] <= 16'd1;
-    count_valid[1] <= commit;
-    count_index[1] <= 16'(64 * commit_port + 1);
-    count_amount[1] <= 16'($urandom_range(60, 1518));
-    count_valid[2] <= dispatch;
-    count_index[2] <= 16'(64 * dispatch_port + 2);
-    count_amount[2] <= 16'd1;
-    count_valid[3] <= dispatch;
-    count_index[3] <= 16'(64 * dispatch_port + 3);
-    count_amount[3] <= 16'($urandom_range(60, 1518));
-    count_valid[4] <= chance(20);
-    count_index[4] <= 16'(64 * $urandom_range(NUM_PORTS - 1) + $urandom_range(4, 19));
-    count_amount[4] <= 16'($urandom_range(1, 3));
-    count_valid[5] <= chance(5);
-    count_index[5] <= 16'h02C4;
-    count_amount[5] <= 16'd1;
-    count_valid[6] <= chance(5);
-    count_index[6] <= 16'h02CA;
-    count_amount[6] <= 16'd1;
-    count_valid[7] <= chance(5);
-    count_index[7] <= 16'h02CB;
-    count_amount[7] <= 16'd1;
-    drop_valid[0] <= commit && chance(20);
-    drop_evt[0] <= '{
-        reason: drop_reason_e'($urandom_range(1, NUM_DROP_REASONS - 1)),
-        port: port_t'(commit_port),
-        stream_valid: $urandom_range(1),
-        stream: stream_t'($urandom_range(STREAMS - 1))
-    };
+    next_count_valid[0] = commit;
+    next_count_index[0] = 16'(64 * commit_port);
+    next_count_amount[0] = 16'd1;
+    next_count_valid[1] = commit;
+    next_count_index[1] = 16'(64 * commit_port + 1);
+    next_count_amount[1] = 16'($urandom_range(60, 1518));
+    drive_waiting(event_percent);
+    next_count_valid[4] = chance(5);
+    next_count_index[4] = 16'(chance(50) ? 16'h2C0 + $urandom_range(1) : sampler_index());
+    next_drop_valid[DROP_ADMIT] = commit && chance(20);
+    next_drop_evt[DROP_ADMIT] =
+        drop_event(commit_port, admit_reason(), $urandom_range(1), $urandom_range(STREAMS - 1));
     if (flush_left == 0 && chance(1)) begin
       flush_port = $urandom_range(NUM_PORTS - 1);
       flush_left = $urandom_range(50, 600);
     end
-    drop_valid[1] <= flush_left != 0;
-    drop_evt[1] <= '{
-        reason: DROP_PORT_DOWN,
-        port: port_t'(flush_port),
-        stream_valid: 1'b0,
-        stream: '0
-    };
+    next_drop_valid[DROP_QUEUES] = flush_left != 0;
+    next_drop_evt[DROP_QUEUES]   = drop_event(flush_port, DROP_PORT_DOWN, 1'b0, 0);
     if (flush_left != 0) flush_left--;
-    drop_valid[2] <= chance(2);
-    drop_evt[2] <= '{
-        reason: DROP_POISON,
-        port: port_t'($urandom_range(NUM_PORTS - 1)),
-        stream_valid: 1'b0,
-        stream: '0
-    };
+    next_drop_valid[DROP_EGRESS] = chance(2);
+    next_drop_evt[DROP_EGRESS] = drop_event($urandom_range(NUM_PORTS - 1), DROP_POISON, 1'b0, 0);
+    next_drop_valid[DROP_SCHED] = chance(2);
+    next_drop_evt[DROP_SCHED] = drop_event($urandom_range(NUM_PORTS - 1), DROP_LATE, 1'b0, 0);
+  endtask
+
+  // Every drop source every cycle, admission cycling over ten ports, commits
+  // every cycle on alternating ports and the waiting sources at full rate
+  task automatic drive_storm();
+    storm_step++;
+    next_count_valid[0]  = 1'b1;
+    next_count_index[0]  = 16'(64 * (storm_step % 2));
+    next_count_amount[0] = 16'd1;
+    next_count_valid[1]  = 1'b1;
+    next_count_index[1]  = 16'(64 * (storm_step % 2) + 1);
+    next_count_amount[1] = 16'($urandom_range(60, 1518));
+    drive_waiting(100);
+    next_drop_valid = '1;
+    next_drop_evt[DROP_ADMIT] =
+        drop_event(storm_step % 10, admit_reason(), chance(20), $urandom_range(STREAMS - 1));
+    next_drop_evt[DROP_QUEUES] = drop_event($urandom_range(NUM_PORTS - 1), DROP_PORT_DOWN, 1'b0, 0);
+    next_drop_evt[DROP_EGRESS] = drop_event($urandom_range(NUM_PORTS - 1), DROP_POISON, 1'b0, 0);
+    next_drop_evt[DROP_SCHED] = drop_event($urandom_range(NUM_PORTS - 1), DROP_LATE, 1'b0, 0);
+  endtask
+
+  // One late-drop counter every cycle and a second counter of its port half
+  // the time, so that the flush register often holds the first, while copy
+  // losses and port events crowd the drop bank
+  task automatic drive_exact();
+    drive_waiting(100);
+    next_drop_valid[DROP_SCHED] = 1'b1;
+    next_drop_evt[DROP_SCHED]   = drop_event(exact_port, DROP_LATE, 1'b0, 0);
+    next_drop_valid[DROP_ADMIT] = chance(50);
+    next_drop_evt[DROP_ADMIT]   = drop_event(exact_port, DROP_NO_DESC, 1'b0, 0);
+  endtask
+
+  // Stream drops from every drop source every cycle, each to a stream of its
+  // own, overrun the stream bank
+  task automatic drive_flood();
+    for (int d = 0; d < NUM_DROP_SRC; d++) begin
+      next_drop_valid[d] = 1'b1;
+      next_drop_evt[d]   = drop_event(d, DROP_METER, 1'b1, (storm_step + d) % STREAMS);
+    end
+    storm_step++;
   endtask
 
   always @(negedge clk) begin
@@ -228,11 +362,29 @@ module tb;
       drop_valid  <= '0;
       count_valid <= '0;
     end else begin
+      next_drop_valid  = '0;
+      next_count_valid = '0;
       case (mode)
         MODE_HAMMER: drive_hammer();
         MODE_HUB: drive_hub();
+        MODE_STORM: drive_storm();
+        MODE_EXACT: drive_exact();
+        MODE_FLOOD: drive_flood();
         default: drive_random();
       endcase
+      drop_valid <= next_drop_valid;
+      drop_evt   <= next_drop_evt;
+      for (int c = 0; c < NUM_COUNT_SRC; c++) begin
+        if (!COUNT_WAITS[c] || !count_valid[c] || count_taken[c]) begin
+          if (COUNT_WAITS[c] && chance(stall_percent)) begin
+            count_valid[c] <= 1'b0;
+          end else begin
+            count_valid[c]  <= next_count_valid[c];
+            count_index[c]  <= next_count_index[c];
+            count_amount[c] <= next_count_amount[c];
+          end
+        end
+      end
     end
   end
 
@@ -278,13 +430,29 @@ module tb;
   task automatic quiesce();
     percent = 0;
     mode = MODE_RANDOM;
-    repeat (80) @(negedge clk);
+    repeat (400) @(negedge clk);
   endtask
 
   task automatic expect_no_loss(input string phase);
     if (stats_overflow) begin
       errors++;
       $error("events lost in %s", phase);
+    end
+  endtask
+
+  task automatic clear_waits();
+    foreach (wait_max[c]) wait_max[c] = 0;
+  endtask
+
+  task automatic report_waits(input string phase, input logic bounded);
+    for (int c = 0; c < NUM_COUNT_SRC; c++) begin
+      if (COUNT_WAITS[c]) begin
+        $display("%s: source %0d waited at most %0d cycles", phase, c, wait_max[c]);
+        if (bounded && wait_max[c] > WAIT_LIMIT) begin
+          errors++;
+          $error("source %0d waited %0d cycles in %s, over %0d", c, wait_max[c], phase, WAIT_LIMIT);
+        end
+      end
     end
   endtask
 
@@ -309,17 +477,102 @@ module tb;
     end
   endtask
 
-  // The hub's sources at full commit and dispatch rate, then at random rates
+  // The hub's sources at full commit rate, then at random rates
   task automatic hub_rounds(input int rounds);
     flush_left = 0;
     for (int round = 0; round < rounds; round++) begin
-      commit_percent   = (round < 2) ? 100 : $urandom_range(30, 100);
-      dispatch_percent = (round < 2) ? 100 : $urandom_range(30, 100);
-      mode             = MODE_HUB;
+      commit_percent = (round < 2) ? 100 : $urandom_range(30, 100);
+      event_percent  = (round < 2) ? 50 : $urandom_range(5, 100);
+      mode           = MODE_HUB;
+      clear_waits();
       repeat (20000) @(negedge clk);
+      report_waits($sformatf("hub round %0d", round), 1'b0);
       expect_no_loss($sformatf("hub round %0d", round));
       check_all();
     end
+  endtask
+
+  // Reads of drop counters that only the drop sources count are exact at the
+  // cycle the read takes its slot. Other counters may still have counts in
+  // staging, so they read at most the model.
+  task automatic storm_reads(input int cycles);
+    int reads;
+    int stop;
+    logic [63:0] value;
+    stop  = storm_step + cycles;
+    reads = 0;
+    while (storm_step < stop) begin
+      int index;
+      drop_reason_e reason;
+      if (chance(75)) begin
+        do begin
+          reason = drop_reason_e'($urandom_range(1, NUM_DROP_REASONS - 1));
+        end while (reason inside {DROP_TRUNCATED, DROP_PORT_DOWN, DROP_POISON});
+        index = drop_index($urandom_range(NUM_PORTS - 1), reason);
+      end else begin
+        index = 64 * $urandom_range(NUM_PORTS - 1) + $urandom_range(2, 31);
+      end
+      read_counter(index, value);
+      reads++;
+      if (index % 64 >= 32 ? value !== picked_value : value > picked_value) begin
+        errors++;
+        if (errors < 10)
+          $error(
+              "counter %h read %h during the storm, %h when the read was taken",
+              index,
+              value,
+              picked_value
+          );
+      end
+    end
+    $display("drop storm: %0d reads in %0d cycles", reads, cycles);
+  endtask
+
+  task automatic storm_round(input int cycles);
+    storm_step    = 0;
+    stall_percent = 10;
+    mode          = MODE_STORM;
+    flush_max     = 0;
+    clear_waits();
+    storm_reads(cycles);
+    $display("drop storm: largest flush %0d", flush_max);
+    report_waits("drop storm", 1'b1);
+    expect_no_loss("drop storm");
+    stall_percent = 0;
+    check_all();
+  endtask
+
+  // A read of one drop counter while its accumulator holds counts and its
+  // flush register waits for the drop bank
+  task automatic exact_reads(input int wanted);
+    logic [63:0] value;
+    int seen;
+    int reads;
+    exact_port = $urandom_range(NUM_PORTS - 1);
+    mode       = MODE_EXACT;
+    seen       = 0;
+    for (reads = 0; reads < 4 * wanted && seen < wanted; reads++) begin
+      read_counter(drop_index(exact_port, DROP_LATE), value);
+      if (picked_both) seen++;
+      if (value !== picked_value) begin
+        errors++;
+        if (errors < 10)
+          $error(
+              "late drops of port %0d read %h, %h when the read was taken",
+              exact_port,
+              value,
+              picked_value
+          );
+      end
+    end
+    $display("exact reads: %0d of %0d met both the accumulator and the flush register", seen,
+             reads);
+    if (seen < wanted) begin
+      errors++;
+      $error("only %0d reads met both the accumulator and the flush register", seen);
+    end
+    expect_no_loss("exact reads");
+    check_all();
   endtask
 
   // Every touched counter and a few untouched ones, read with auto-increment
@@ -357,12 +610,17 @@ module tb;
     logic [63:0] value;
     errors = 0;
     percent = 0;
+    stall_percent = 0;
     mode = MODE_RANDOM;
-    drop_active = 3'b011;
-    count_active = 8'b0000_0011;
+    drop_active = '1;
+    count_active = '1;
     hot_index = 5;
+    count_taken = '0;
+    flush_max = 0;
+    foreach (wait_run[c]) wait_run[c] = 0;
+    clear_waits();
     reg_req = '0;
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     #10ns;
     @(negedge clk) rst_n = 1'b1;
 
@@ -377,21 +635,24 @@ module tb;
 
     // Traffic rounds at rising rates with a different hot counter each
     for (int round = 0; round < 6; round++) begin
-      hot_index = (round % 2 == 0) ? $urandom_range(16'h2C9) : 16'h1000 + $urandom_range(127);
-      percent   = 4 + 3 * round;
+      hot_index     = (round % 2 == 0) ? $urandom_range(16'h2C9) : 16'h1000 + $urandom_range(127);
+      percent       = 4 + 3 * round;
+      stall_percent = 10 * (round % 3);
       repeat (3000) @(negedge clk);
-      if (stats_overflow) begin
-        errors++;
-        $error("events lost at %0d%% per source", percent);
-      end
+      expect_no_loss($sformatf("random round at %0d%% per source", percent));
       check_all();
     end
+    stall_percent = 0;
 
     // Several sources on one counter in the same and in consecutive cycles
     hammer_rounds(12);
 
-    // Full commit and dispatch rate with every other source of the hub
+    // Full commit rate with every other source of the hub
     hub_rounds(5);
+
+    // Drop storm, then exact reads of a counter with counts on its way
+    storm_round(24000);
+    exact_reads(200);
 
     // The high word read after a carry still matches the low word read before it
     hot_index = 16'h2C3;
@@ -425,14 +686,14 @@ module tb;
              model[16'h2C3]);
     end
 
-    // Flooding every source must be flagged as lost events
-    if (stats_overflow) begin
-      errors++;
-      $error("overflow flagged under normal load");
-    end
-    percent = 100;
+    // Flooding the sources that cannot wait must be flagged as lost events.
+    // The checker's own assertion is turned off for this step alone.
+    expect_no_loss("the carry test");
+    $assertoff(0, dut.stats_chk.no_loss);
+    storm_step = 0;
+    mode = MODE_FLOOD;
     repeat (200) @(negedge clk);
-    percent = 0;
+    mode = MODE_RANDOM;
     if (!stats_overflow) begin
       errors++;
       $error("overflow not flagged");
