@@ -2,7 +2,8 @@
 module ptl_ingress_chk
   import ptl_pkg::*;
 #(
-    parameter int unsigned COMMIT_WAIT = 32
+    parameter int unsigned COMMIT_WAIT   = 32,
+    parameter int unsigned COMMIT_COPIES = 24
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +30,7 @@ module ptl_ingress_chk
     input logic    admit_ingress_commit_ready,
 
     input logic bufmgr_ingress_init_done,
+    input logic admit_ingress_frame_done,
 
     // Arbitration inside the unit
     input logic               cellwr_load,
@@ -42,6 +44,14 @@ module ptl_ingress_chk
     input logic [NUM_CTX-1:0] ctx_commit_req,
     input logic [NUM_CTX-1:0] ctx_express,
 
+    // Commit gate
+    input logic [NUM_CTX-1:0][$clog2(NUM_PORTS+1)-1:0] ctx_copies,
+    input logic [$clog2(19*NUM_PORTS+1)-1:0] ahead_copies,
+    input logic [3:0] commit_hold,
+    input logic [3:0] commit_level_due,
+    input logic flight_full,
+    input logic flight_empty,
+
     // Pool gate
     input logic [NUM_CTX-1:0] alloc_grant,
     input logic [NUM_CTX-1:0] ctx_alloc_credited,
@@ -53,6 +63,10 @@ module ptl_ingress_chk
   localparam logic [NUM_CTX-1:0] NET_MASK = ~HOST_MASK;
   localparam logic [NUM_CTX-1:0] LINK_MASK = (NUM_CTX'(1) << UPLINK_CTX_BASE) - 1'b1;
   localparam logic [NUM_CTX-1:0] UPLINK_MASK = NET_MASK & ~LINK_MASK;
+
+  // Committed frames not yet reported by admission: the commit output
+  // register, up to ten in the stream filter and up to eight in FRER
+  localparam int unsigned FLIGHT_FRAMES = 19;
 
   // Cells popped and not yet written or returned: two held and two staged per
   // context, plus the one in the write register
@@ -110,18 +124,81 @@ module ptl_ingress_chk
   a_cellwr_host_last :
   assert property (cellwr_load && ((ctx_cellwr_req & NET_MASK) != '0) |->
                    ((cellwr_grant & HOST_MASK) == '0));
+  // Commit gate. The model keeps the copies of every committed frame in
+  // commit order until admission reports it. A waiting level that is not due
+  // commits only with no copies ahead, or within COMMIT_COPIES of them,
+  // passed by at most one frame's copies when the frame started to wait in
+  // the cycle before.
+  localparam int unsigned MAX_COPIES = NUM_PORTS - 1;
+
+  logic        [NUM_CTX-1:0] waiting_mask;
+  int unsigned               flight_model  [$];
+  int unsigned               flight_frames;
+  int unsigned               model_copies;
+  int unsigned               granted_copies;
+  logic                      commit_due;
+
+  assign waiting_mask = ~ctx_express & ~UPLINK_MASK;
+
+  always_comb begin
+    granted_copies = 0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      if (commit_grant[c]) granted_copies = 32'(ctx_copies[c]);
+    end
+    commit_due = ((commit_grant & ~ctx_express & LINK_MASK) != '0) ? commit_level_due[2] :
+        commit_level_due[3];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_model.delete();
+      model_copies = 0;
+    end else begin
+      if (admit_ingress_frame_done) begin
+        if (flight_model.size() == 0) begin
+          $error("ptl_ingress_chk: frame done with no frame in flight");
+        end else begin
+          model_copies -= flight_model[0];
+          void'(flight_model.pop_front());
+        end
+      end
+      if (commit_load) begin
+        flight_model.push_back(granted_copies);
+        model_copies += granted_copies;
+      end
+    end
+    flight_frames = flight_model.size();
+  end
+
+  a_flight_bound :
+  assert property (flight_frames <= FLIGHT_FRAMES);
+  a_flight_push :
+  assert property (commit_load |-> !flight_full);
+  a_flight_pop :
+  assert property (admit_ingress_frame_done |-> !flight_empty);
+  a_ahead_model :
+  assert property (32'(ahead_copies) == model_copies);
+  a_copies_range :
+  assert property (commit_load |-> (granted_copies >= 1) && (granted_copies <= MAX_COPIES));
+  a_gate_copies :
+  assert property (commit_load && ((commit_grant & waiting_mask) != '0) && !commit_due |->
+                   (ahead_copies == '0) ||
+                   (32'(ahead_copies) + granted_copies <= COMMIT_COPIES + MAX_COPIES));
+  a_gate_fast_levels :
+  assert property (commit_hold[1:0] == '0);
+
   // Commits go to the uplinks first. Below them a level that requests is
   // served within the wait limit of the pick, counted in commits of the
   // other levels below the uplinks, and one more for each of the two other
-  // levels that may have become due first.
+  // levels that may have become due first, whatever the commit gate holds.
   a_commit_uplink_first :
   assert property (commit_load && ((ctx_commit_req & UPLINK_MASK) != '0) |->
                    ((commit_grant & UPLINK_MASK) != '0));
 
   logic [2:0][NUM_CTX-1:0] commit_level_mask;
-  assign commit_level_mask[0] = ctx_express & LINK_MASK;
+  assign commit_level_mask[0] = ctx_express & ~UPLINK_MASK;
   assign commit_level_mask[1] = ~ctx_express & LINK_MASK;
-  assign commit_level_mask[2] = HOST_MASK;
+  assign commit_level_mask[2] = ~ctx_express & HOST_MASK;
 
   for (genvar l = 0; l < 3; l++) begin : g_commit_wait
     int unsigned waited;
@@ -186,5 +263,9 @@ module ptl_ingress_chk
 endmodule
 
 bind ptl_ingress ptl_ingress_chk #(
-    .COMMIT_WAIT(COMMIT_WAIT)
-) u_ingress_chk (.*);
+    .COMMIT_WAIT  (COMMIT_WAIT),
+    .COMMIT_COPIES(COMMIT_COPIES)
+) u_ingress_chk (
+    .*,
+    .commit_level_due(u_commit_pick.level_due)
+);

@@ -1,4 +1,4 @@
-// Formal properties of ptl_ingress_pick with one fixed level and a wait limit
+// Formal properties of ptl_ingress_pick with one fixed level, a wait limit and holds
 module ptl_ingress_pick_prop #(
     parameter  int unsigned N            = 4,
     parameter  int unsigned LEVELS       = 4,
@@ -11,6 +11,7 @@ module ptl_ingress_pick_prop #(
     input logic                     clk,
     input logic                     rst_n,
     input logic [LEVELS-1:0][N-1:0] req,
+    input logic [LEVELS-1:0]        hold,
     input logic                     take
 );
 
@@ -26,6 +27,7 @@ module ptl_ingress_pick_prop #(
       .clk  (clk),
       .rst_n(rst_n),
       .req  (req),
+      .hold (hold),
       .take (take),
       .grant(grant),
       .any  (any)
@@ -44,14 +46,20 @@ module ptl_ingress_pick_prop #(
     if (!started) assume (!rst_n);
   end
 
-  // Levels hold disjoint requesters, as in the ingress picks
+  // Levels hold disjoint requesters, as in the ingress picks, and the fixed
+  // levels are never held. Requests of a level in hold may win only once the
+  // level is due.
   logic [N-1:0] req_all;
+  logic [N-1:0] req_open;
 
   always_comb begin
-    req_all = '0;
+    req_all  = '0;
+    req_open = '0;
     for (int unsigned l = 0; l < LEVELS; l++) begin
       assume ((req_all & req[l]) == '0);
+      if (l < FIXED_LEVELS) assume (!hold[l]);
       req_all |= req[l];
+      if (!hold[l] || dut.level_due[l]) req_open |= req[l];
     end
   end
 
@@ -79,7 +87,8 @@ module ptl_ingress_pick_prop #(
   assign served = (grant & req[watched]) != '0;
 
   // Takes to other levels below the fixed ones while the watched level
-  // requests. Takes of the fixed levels may come in any number between them.
+  // requests, held or not. Takes of the fixed levels may come in any number
+  // between them.
   logic [COUNT_W-1:0] waited;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,9 +103,9 @@ module ptl_ingress_pick_prop #(
   always_comb begin
     if (started && rst_n) begin
       assert ((grant & (grant - 1'b1)) == '0);
-      assert ((grant & ~req_all) == '0);
-      assert (any == (req_all != '0));
-      assert ((req_all == '0) || (grant != '0));
+      assert ((grant & ~req_open) == '0);
+      assert (any == (req_open != '0));
+      assert ((req_open == '0) || (grant != '0));
       if (req[0] != '0) assert ((grant & ~req[0]) == '0);
       assert (waited <= COUNT_W'(BOUND));
       if (fixed_idle && watched_req && waited == COUNT_W'(BOUND)) assert (served);

@@ -6,17 +6,19 @@
 // contexts: free-cell pops, held-cell returns, cell writes, header requests and
 // commits. Express network contexts win first, other network contexts next and
 // the host context only takes what they leave, except at the commit pick,
-// where the uplinks go ahead of the links and a waiting level is served
-// within a bound. Every pop is checked against
+// where the uplinks go ahead of the links, a waiting level is served within a
+// bound and the levels that can wait stop at COMMIT_COPIES copies ahead of
+// admission. Every pop is checked against
 // the unpromised cells: credited frames may take them down to zero and
 // everything else down to the cell margin.
 module ptl_ingress
   import ptl_pkg::*;
 #(
     parameter int unsigned IDLE_CYCLES = 320,
-    parameter int unsigned MAX_CELLS   = 30,
+    parameter int unsigned MAX_CELLS = 30,
     parameter int unsigned CELL_MARGIN = POOL_CELL_MARGIN,
-    parameter int unsigned COMMIT_WAIT = 32
+    parameter int unsigned COMMIT_WAIT = 32,
+    parameter int unsigned COMMIT_COPIES = 24
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,9 +54,7 @@ module ptl_ingress
     input logic bufmgr_ingress_init_done,
     input logic admit_ingress_host_hold,
     // One pulse per frame as it leaves the first stage of admission
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic admit_ingress_frame_done,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Unpromised pool and the classes that hold credit on each link
     input logic [     CELL_W:0]                  bufmgr_ingress_free_cells,
@@ -230,6 +230,7 @@ module ptl_ingress
       .clk  (clk),
       .rst_n(rst_n),
       .req  (alloc_levels),
+      .hold ('0),
       .take (alloc_take),
       .grant(alloc_grant),
       .any  (alloc_any)
@@ -303,6 +304,7 @@ module ptl_ingress
       .clk  (clk),
       .rst_n(rst_n),
       .req  (cellwr_levels),
+      .hold ('0),
       .take (cellwr_load),
       .grant(cellwr_grant),
       .any  (cellwr_any)
@@ -363,6 +365,7 @@ module ptl_ingress
       .clk  (clk),
       .rst_n(rst_n),
       .req  (hdr_levels),
+      .hold ('0),
       .take (hdr_load),
       .grant(hdr_grant),
       .any  (hdr_any)
@@ -420,17 +423,117 @@ module ptl_ingress
   assign commit_load = commit_any && (!ingress_admit_commit_valid || admit_ingress_commit_ready);
   assign ctx_commit_grant = commit_load ? commit_grant : '0;
 
+  // Copies ahead of admission's copy stage. Every committed frame enters a
+  // FIFO with its destination count until admission reports it out of its
+  // first stage. At most 19 frames fit there (the output register, two input
+  // stages and eight credited entries of the stream filter, and eight in FRER,
+  // whose credit covers a frame until admission reports it).
+  localparam int unsigned FLIGHT_FRAMES = 19;
+  localparam int unsigned FLIGHT_W = $clog2(FLIGHT_FRAMES + 1);
+  localparam int unsigned COPY_W = $clog2(NUM_PORTS + 1);
+  localparam int unsigned SUM_W = $clog2(FLIGHT_FRAMES * NUM_PORTS + 1);
+
+  logic [ NUM_CTX-1:0][COPY_W-1:0] ctx_copies;
+  logic [  COPY_W-1:0]             pick_copies;
+  logic [  COPY_W-1:0]             done_copies;
+  logic [   SUM_W-1:0]             ahead_copies;
+  logic [   SUM_W-1:0]             ahead_next;
+  // Fill flags and level are only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            flight_full;
+  logic                            flight_empty;
+  logic [FLIGHT_W-1:0]             flight_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Destinations of each context's frame, the input port left out
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      port_mask_t dest;
+      dest = ctx_commit[c].meta.directed ? port_mask_t'(ctx_commit[c].meta.dest_mask) :
+          ctx_commit[c].fdb.dest_mask;
+      dest[port_of_ctx(c)] = 1'b0;
+      ctx_copies[c] = (dest == '0) ? COPY_W'(1) : COPY_W'($unsigned($countones(dest)));
+    end
+  end
+
+  always_comb begin
+    pick_copies = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      pick_copies |= commit_grant[c] ? ctx_copies[c] : '0;
+    end
+  end
+
+  ptl_fifo #(
+      .WIDTH(COPY_W),
+      .DEPTH(FLIGHT_FRAMES)
+  ) u_flight (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (commit_load),
+      .push_data(pick_copies),
+      .full     (flight_full),
+      .pop      (admit_ingress_frame_done),
+      .pop_data (done_copies),
+      .empty    (flight_empty),
+      .count    (flight_count)
+  );
+
+  assign ahead_next = ahead_copies + (commit_load ? SUM_W'(pick_copies) : '0)
+      - (admit_ingress_frame_done ? SUM_W'(done_copies) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_copies <= '0;
+    end else begin
+      ahead_copies <= ahead_next;
+    end
+  end
+
   // Uplinks commit first. Their copies alone can nearly fill the copy stage
   // of admission, and they cannot be held back, while the links wait on
-  // credit and the host on s_axis_tready. Then express links, other links and
-  // the host, where a level that has waited through COMMIT_WAIT commits goes
-  // ahead of the other two once, so express floods shut out no link.
+  // credit and the host on s_axis_tready. Then express frames (express link
+  // contexts, and the host's frame when it is express), other links and the
+  // other host frames, where a level that has waited through COMMIT_WAIT
+  // commits goes ahead of the other two once, so express floods shut out no
+  // link.
   logic [3:0][NUM_CTX-1:0] commit_levels;
+  logic [3:0]              commit_hold;
 
   assign commit_levels[0] = ctx_commit_req & UPLINK_MASK;
-  assign commit_levels[1] = ctx_commit_req & ctx_express & LINK_MASK;
+  assign commit_levels[1] = ctx_commit_req & ctx_express & ~UPLINK_MASK;
   assign commit_levels[2] = ctx_commit_req & ~ctx_express & LINK_MASK;
-  assign commit_levels[3] = ctx_commit_req & HOST_MASK;
+  assign commit_levels[3] = ctx_commit_req & ~ctx_express & HOST_MASK;
+
+  // The two levels that can wait are held while their frame would find more
+  // than COMMIT_COPIES copies ahead of it, because an express frame committed
+  // behind it would wait for all of them. A level that is due goes anyway.
+  // The hold is registered from the next count and this cycle's largest frame
+  // of the level, so a frame that starts to wait in this cycle can pass it by
+  // its own copies once.
+  logic [1:0][COPY_W-1:0] level_copies;
+
+  always_comb begin
+    level_copies = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      for (int unsigned l = 0; l < 2; l++) begin
+        if (commit_levels[l+2][c] && (ctx_copies[c] > level_copies[l])) begin
+          level_copies[l] = ctx_copies[c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_hold <= '0;
+    end else begin
+      commit_hold[1:0] <= '0;
+      for (int unsigned l = 0; l < 2; l++) begin
+        commit_hold[l+2] <= (ahead_next != '0) &&
+            (32'(ahead_next) + 32'(level_copies[l]) > COMMIT_COPIES);
+      end
+    end
+  end
 
   ptl_ingress_pick #(
       .N           (NUM_CTX),
@@ -441,6 +544,7 @@ module ptl_ingress
       .clk  (clk),
       .rst_n(rst_n),
       .req  (commit_levels),
+      .hold (commit_hold),
       .take (commit_load),
       .grant(commit_grant),
       .any  (commit_any)

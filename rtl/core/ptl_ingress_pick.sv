@@ -3,7 +3,9 @@
 // level past the first FIXED_LEVELS that has requested through WAIT_LIMIT
 // takes becomes due and goes ahead of the levels that are not, and due
 // levels take turns among themselves, so no level is shut out while the
-// fixed levels leave room. The fixed levels are never passed.
+// fixed levels leave room. The fixed levels are never passed. A level in
+// hold cannot win until it is due, and it keeps counting its wait meanwhile,
+// so a hold never stretches the wait bound.
 module ptl_ingress_pick #(
     parameter int unsigned N            = 19,
     parameter int unsigned LEVELS       = 3,
@@ -13,6 +15,7 @@ module ptl_ingress_pick #(
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic [LEVELS-1:0][N-1:0] req,
+    input  logic [LEVELS-1:0]        hold,
     input  logic                     take,
     output logic [     N-1:0]        grant,
     output logic                     any
@@ -23,6 +26,7 @@ module ptl_ingress_pick #(
 
   logic [LEVELS-1:0][N-1:0] level_grant;
   logic [LEVELS-1:0]        level_any;
+  logic [LEVELS-1:0]        level_open;
   logic [LEVELS-1:0]        level_due;
   logic [LEVELS-1:0]        level_won;
   logic [LEVELS-1:0]        due_req;
@@ -34,19 +38,20 @@ module ptl_ingress_pick #(
     end
   end
 
-  assign any     = |level_any;
-  assign due_req = level_any & level_due;
+  assign level_open = level_any & ~(hold & ~level_due);
+  assign any        = |level_open;
+  assign due_req    = level_open & level_due;
 
   // Winning level: fixed levels in order, then due levels in turn, then the
   // rest in order
   always_comb begin
     logic [LEVELS-1:0] candidates;
-    if ((level_any & FIXED_MASK) != '0) begin
-      candidates = level_any & FIXED_MASK;
+    if ((level_open & FIXED_MASK) != '0) begin
+      candidates = level_open & FIXED_MASK;
     end else if (due_req != '0) begin
       candidates = due_grant;
     end else begin
-      candidates = level_any;
+      candidates = level_open;
     end
     level_won = candidates & (~candidates + 1'b1);
   end

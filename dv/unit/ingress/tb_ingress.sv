@@ -9,6 +9,14 @@ module tb;
   localparam int unsigned NET_FIFO_LIMIT = 24;
   localparam int unsigned MAX_CELLS = 30;
   localparam int unsigned COMMIT_WAIT = 32;
+  localparam int unsigned COMMIT_COPIES = 24;
+  localparam int unsigned MAX_COPIES = NUM_PORTS - 1;
+
+  // Admission model: a frame leaves its first stage at least DONE_DELAY
+  // cycles after its commit is taken, and at most FLIGHT_FRAMES - 1 frames
+  // are taken and not yet reported, as the stream units allow
+  localparam int unsigned DONE_DELAY = 13;
+  localparam int unsigned FLIGHT_FRAMES = 19;
 
   // Wire rates in 1/1024 byte per core cycle: 2.5 and 10 Gb/s at 320 MHz
   localparam int unsigned LINK_RATE = 1000;
@@ -45,14 +53,16 @@ module tb;
   logic admit_ingress_commit_ready;
   logic bufmgr_ingress_init_done;
   logic admit_ingress_host_hold;
+  logic admit_ingress_frame_done;
   logic [CELL_W:0] free_cells;
   logic [CELL_W:0] promised_cells;
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] hold;
 
   ptl_ingress #(
       .IDLE_CYCLES(IDLE_TICK),
-      .MAX_CELLS  (MAX_CELLS),
-      .COMMIT_WAIT(COMMIT_WAIT)
+      .MAX_CELLS   (MAX_CELLS),
+      .COMMIT_WAIT (COMMIT_WAIT),
+      .COMMIT_COPIES(COMMIT_COPIES)
   ) dut (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -79,6 +89,7 @@ module tb;
       .admit_ingress_commit_ready (admit_ingress_commit_ready),
       .bufmgr_ingress_init_done   (bufmgr_ingress_init_done),
       .admit_ingress_host_hold    (admit_ingress_host_hold),
+      .admit_ingress_frame_done   (admit_ingress_frame_done),
       .bufmgr_ingress_free_cells  (free_cells),
       .credit_ingress_promised_cells(promised_cells),
       .cfg_ingress_hold           (hold)
@@ -244,6 +255,23 @@ module tb;
   int unsigned longest_uplink_run;
   int unsigned wait_picks;
 
+  // Admission reports and the commit gate. A frame of a preemptable link
+  // context or the host counts against the gate from its load into the
+  // commit output until the report that admission has passed it.
+  longint done_q[$];
+  logic done_hold;
+  int unsigned done_extra;
+  int unsigned flight_q[$];
+  int unsigned ahead_model;
+  int unsigned gated_peak;
+  logic [3:0] load_due;
+  logic commit_loaded;
+  logic [3:0] pick_open;
+  logic [3:0] pick_open_prev;
+  logic [3:0] order_open_q[$];
+  logic [3:0] taken_open;
+  int unsigned ctx_commits[NUM_CTX];
+
   function automatic logic ctx_is_uplink_or_host(input int ctx);
     return ctx >= UPLINK_CTX_BASE;
   endfunction
@@ -258,11 +286,35 @@ module tb;
     return ctx - UPLINK_CTX_BASE + UPLINK_PORT_BASE;
   endfunction
 
-  // Commit pick levels: uplinks, express links, preemptable links, host
-  function automatic int commit_level(input int ctx);
-    if (ctx == HOST_CTX) return 3;
+  // Commit pick levels: uplinks, express frames, preemptable links, other
+  // host frames. A host frame is express by its class, as the lookup model
+  // decides, and skip passes over a host frame already in the commit output.
+  function automatic logic host_express(input int skip);
+    logic [7:0] tci_high;
+    class_t tclass;
+    if (expect_q[HOST_CTX].size() <= skip) return 1'b0;
+    tci_high = (expect_q[HOST_CTX][skip].data.size() > 14) ? expect_q[HOST_CTX][skip].data[14] : '0;
+    tclass = expect_q[HOST_CTX][skip].meta.class_valid ? expect_q[HOST_CTX][skip].meta.tclass :
+        tci_high[7:5];
+    return tclass >= 3'd6;
+  endfunction
+
+  function automatic int commit_level(input int ctx, input int skip = 0);
+    if (ctx == HOST_CTX) return host_express(skip) ? 1 : 3;
     if (ctx >= UPLINK_CTX_BASE) return 0;
     return (ctx % 2 == 0) ? 1 : 2;
+  endfunction
+
+  function automatic logic ctx_gated(input int ctx, input int skip = 0);
+    return commit_level(ctx, skip) >= 2;
+  endfunction
+
+  // Destinations of a commit, its input port left out, as the gate counts them
+  function automatic int unsigned commit_copies(input commit_t commit);
+    port_mask_t dest;
+    dest = commit.meta.directed ? port_mask_t'(commit.meta.dest_mask) : commit.fdb.dest_mask;
+    dest[port_of(int'(commit.ctx))] = 1'b0;
+    return (dest == '0) ? 1 : $countones(dest);
   endfunction
 
   // Reference lookup: a fixed function of the header, so a commit shows
@@ -590,7 +642,7 @@ module tb;
   // frame waiting must win, and within it the next member after the one the
   // level served last. The commit that reached the output register first
   // during the hold is taken as found.
-  task automatic check_commit_order(input int ctx);
+  task automatic check_commit_order(input int ctx, input logic [3:0] open);
     int level;
     int expect_level;
     int expect_ctx;
@@ -604,10 +656,12 @@ module tb;
     order_checked++;
     expect_level = 4;
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (expect_q[c].size() > 0 && commit_level(c) < expect_level) expect_level = commit_level(c);
+      if (expect_q[c].size() > 0 && open[commit_level(c)] && commit_level(c) < expect_level)
+        expect_level = commit_level(c);
     end
     if (level != expect_level) begin
-      $error("ctx %0d committed at level %0d while level %0d waits", ctx, level, expect_level);
+      $error("ctx %0d committed at level %0d while level %0d waits (open %b, express %b)", ctx,
+             level, expect_level, open, ingress_admit_commit.parse.express);
       errors++;
     end else if (order_last[level] >= 0) begin
       expect_ctx = -1;
@@ -628,7 +682,7 @@ module tb;
   // from the requests of the edge before, which pick_ready holds
   task automatic note_commit_pick();
     int ctx;
-    if (commit_out_free && ingress_admit_commit_valid) begin
+    if (commit_loaded) begin
       ctx = int'(ingress_admit_commit.ctx);
       wait_picks++;
       if (!pick_ready[ctx]) begin
@@ -663,7 +717,9 @@ module tb;
       end
     end else if (commit_out_free) begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (pick_ready[c]) begin
+        if (pick_ready[c] && pick_open_prev[commit_level(
+                c, (ingress_admit_commit_valid && int'(ingress_admit_commit.ctx) == c) ? 1 : 0
+            )]) begin
           $error("no commit picked while ctx %0d was ready", c);
           errors++;
         end
@@ -674,7 +730,53 @@ module tb;
       pick_ready[c] = ended_count[c] > picked_count[c] && lookup_count[c] > picked_count[c] &&
           written_count[c] > picked_count[c];
     end
-    commit_out_free = !ingress_admit_commit_valid || admit_ingress_commit_ready;
+  endtask
+
+  // Frames loaded into the commit output at the last edge. A frame of a
+  // waiting level that is not due finds no copies ahead, or at most
+  // COMMIT_COPIES with its own, passed by one frame's copies at most.
+  task automatic note_commit_load();
+    int unsigned copies;
+    int level;
+    commit_loaded = commit_out_free && ingress_admit_commit_valid;
+    if (commit_loaded) begin
+      copies = commit_copies(ingress_admit_commit);
+      level = commit_level(int'(ingress_admit_commit.ctx));
+      if (level >= 2 && ingress_admit_commit.parse.express) level = 1;
+      if (level >= 2 && !load_due[level] && ahead_model != 0 &&
+          ahead_model + copies > COMMIT_COPIES + MAX_COPIES) begin
+        $error("ctx %0d committed %0d copies behind %0d (unit %0d hold %b due %b)",
+               int'(ingress_admit_commit.ctx), copies, ahead_model, dut.ahead_copies,
+               dut.commit_hold, load_due);
+        errors++;
+      end
+      if (level >= 2 && ahead_model > gated_peak) gated_peak = ahead_model;
+      flight_q.push_back(copies);
+      ahead_model += copies;
+      order_open_q.push_back(pick_open);
+    end
+    // The hold of each level comes from the unit's own registers. The copy
+    // bound it keeps is checked at every commit against the model.
+    load_due       = dut.u_commit_pick.level_due;
+    pick_open_prev = pick_open;
+    pick_open      = ~dut.commit_hold | dut.u_commit_pick.level_due;
+  endtask
+
+  // Reports of admission, taken by the unit at this edge, and the next one
+  task automatic note_frame_done();
+    if (admit_ingress_frame_done) begin
+      if (flight_q.size() == 0) begin
+        $error("frame done with no frame in flight");
+        errors++;
+      end else begin
+        ahead_model -= flight_q.pop_front();
+      end
+    end
+    admit_ingress_frame_done <= 1'b0;
+    if (!done_hold && done_q.size() > 0 && done_q[0] <= cycle) begin
+      void'(done_q.pop_front());
+      admit_ingress_frame_done <= 1'b1;
+    end
   endtask
 
   // Each context writes the last cells of its frames in order
@@ -694,13 +796,24 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;
+      done_q.delete();
+      flight_q.delete();
+      order_open_q.delete();
+      ahead_model = 0;
+      load_due = '0;
+      pick_open = '1;
+      commit_out_free = 1'b0;
+      admit_ingress_frame_done <= 1'b0;
     end else begin
       cycle <= cycle + 1;
 
+      note_commit_load();
       if (wait_model) begin
         note_commit_pick();
         if (fdb_ingress_lookup_valid) lookup_count[int'(fdb_ingress_lookup.ctx)]++;
       end
+      note_frame_done();
+      commit_out_free = !ingress_admit_commit_valid || admit_ingress_commit_ready;
 
       // Port words
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -810,10 +923,14 @@ module tb;
 
       // Commits
       if (ingress_admit_commit_valid && admit_ingress_commit_ready) begin
-        if (order_check) check_commit_order(int'(ingress_admit_commit.ctx));
+        taken_open = (order_open_q.size() > 0) ? order_open_q.pop_front() : '1;
+        if (order_check) check_commit_order(int'(ingress_admit_commit.ctx), taken_open);
         check_commit(ingress_admit_commit);
+        ctx_commits[int'(ingress_admit_commit.ctx)]++;
+        done_q.push_back(cycle + DONE_DELAY + $urandom_range(done_extra));
       end
-      admit_ingress_commit_ready <= ($urandom_range(99) >= commit_stall_pct) && !commit_hold;
+      admit_ingress_commit_ready <= !commit_hold && (done_q.size() < FLIGHT_FRAMES - 1) &&
+          ($urandom_range(99) >= commit_stall_pct);
 
       free_cells <= (CELL_W + 1)'(free_q.size());
     end
@@ -1356,6 +1473,104 @@ module tb;
     commit_stall_pct = 0;
   endtask
 
+  // Admission reports its frames late. While the reports are held, the
+  // preemptable link contexts and the host stop once their copies would pass
+  // COMMIT_COPIES, and
+  // the express links and uplinks carry on. Then the reports come slowly while
+  // the preemptable links keep frames waiting, and the host still gets its
+  // turns.
+  task automatic test_late_done();
+    int unsigned start_commits[NUM_CTX];
+    int unsigned host_start;
+    int unsigned fast_frames;
+    int unsigned waiting_commits;
+    int unsigned host_flood_commits;
+    int unsigned cycles;
+    cellwr_stall_pct = 0;
+    commit_stall_pct = 0;
+    hdr_stall_pct = 0;
+    sources_hold = 1'b1;
+    drain(200000);
+    while (done_q.size() > 0 || flight_q.size() > 0) @(posedge clk);
+    for (int c = 0; c < NUM_CTX; c++) start_commits[c] = ctx_commits[c];
+    host_start = ctx_commits[HOST_CTX];
+    gated_peak = 0;
+
+    // Reports held
+    @(negedge clk);
+    done_hold = 1'b1;
+    for (int p = 0; p < NUM_LINKS; p++) begin
+      make_frame(p, 1'b0, $urandom_range(64, 20), 1'b0, $urandom_range(5));
+      make_frame(p, 1'b0, $urandom_range(64, 20), 1'b0, $urandom_range(5));
+    end
+    for (int n = 0; n < 4; n++) begin
+      make_frame(HOST_PORT, 1'b0, $urandom_range(64, 20), 1'b0, $urandom_range(5));
+    end
+    wait_cycles(300);
+    fast_frames = 0;
+    for (int n = 0; n < 2; n++) begin
+      for (int p = 0; p < 3; p++) begin
+        make_frame(p, 1'b1, $urandom_range(64, 20), 1'b0, 7);
+        fast_frames++;
+      end
+      for (int p = UPLINK_PORT_BASE; p < HOST_PORT; p++) begin
+        make_frame(p, 1'b0, $urandom_range(64, 20), 1'b0, $urandom_range(7));
+        fast_frames++;
+      end
+    end
+    wait_cycles(3000);
+    waiting_commits = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_gated(c)) waiting_commits += ctx_commits[c] - start_commits[c];
+      else fast_frames -= ctx_commits[c] - start_commits[c];
+    end
+    $display("late done: %0d waiting-level commits with the reports held, %0d fast frames left",
+             waiting_commits, fast_frames);
+    if (waiting_commits == 0 || waiting_commits >= 2 * NUM_LINKS + 4) begin
+      $error("%0d of %0d waiting-level frames committed with the reports held", waiting_commits,
+             2 * NUM_LINKS + 4);
+      errors++;
+    end
+    if (fast_frames != 0) begin
+      $error("%0d express link and uplink frames held with the waiting levels", fast_frames);
+      errors++;
+    end
+
+    // Slow reports under a preemptable flood
+    for (int c = 0; c < NUM_CTX; c++) start_commits[c] = ctx_commits[c];
+    @(negedge clk);
+    done_extra = 60;
+    done_hold = 1'b0;
+    cycles = 0;
+    while (ctx_commits[HOST_CTX] - host_start < 4 && cycles < 100000) begin
+      @(negedge clk);
+      for (int p = 0; p < NUM_LINKS; p++) begin
+        if (src_q[p][1].size() < 2) make_frame(p, 1'b0, $urandom_range(64, 20), 1'b0, 1);
+      end
+      cycles++;
+    end
+    host_flood_commits = ctx_commits[HOST_CTX] - host_start;
+    drain(400000);
+    waiting_commits = 0;
+    for (int c = 0; c < NUM_CTX; c++)
+      if (ctx_gated(c)) waiting_commits += ctx_commits[c] - start_commits[c];
+    $display(
+        "late done: %0d host frames in %0d cycles of flood, %0d waiting-level commits, peak %0d ahead",
+        host_flood_commits, cycles, waiting_commits, gated_peak);
+    if (host_flood_commits < 4) begin
+      $error("host committed %0d of 4 frames beside the preemptable flood", host_flood_commits);
+      errors++;
+    end
+    for (int p = 0; p < NUM_LINKS; p++) begin
+      if (ctx_commits[ctx_of(p, 1'b0)] == start_commits[ctx_of(p, 1'b0)]) begin
+        $error("link %0d committed no preemptable frame with slow reports", p);
+        errors++;
+      end
+    end
+    done_extra   = 4;
+    sources_hold = 1'b0;
+  endtask
+
   task automatic check_all_free();
     // Idle contexts give their cells back after two idle ticks
     wait_cycles(IDLE_TICK + 40);
@@ -1376,6 +1591,14 @@ module tb;
     order_checked = 0;
     wait_model = 1'b0;
     commit_out_free = 1'b0;
+    commit_loaded = 1'b0;
+    done_hold = 1'b0;
+    done_extra = 4;
+    ahead_model = 0;
+    gated_peak = 0;
+    load_due = '0;
+    pick_open = '1;
+    for (int c = 0; c < NUM_CTX; c++) ctx_commits[c] = 0;
     for (int level = 0; level < 4; level++) order_last[level] = -1;
     watch_express = 1'b0;
     express_eof_cycle = 0;
@@ -1423,6 +1646,7 @@ module tb;
     admit_ingress_commit_ready = 1'b0;
     bufmgr_ingress_init_done = 1'b0;
     admit_ingress_host_hold = 1'b0;
+    admit_ingress_frame_done = 1'b0;
     cellwr_stall_pct = 0;
     commit_stall_pct = 0;
     hdr_stall_pct = 0;
@@ -1453,6 +1677,7 @@ module tb;
     if (test_name == "all" || test_name == "pool") test_pool();
     if (test_name == "all" || test_name == "commit_order") test_commit_order();
     if (test_name == "all" || test_name == "commit_wait") test_commit_wait();
+    if (test_name == "all" || test_name == "late_done") test_late_done();
     if (test_name == "lookup_all") begin
       test_short_tail();
       test_random();
@@ -1466,6 +1691,7 @@ module tb;
       test_pool();
       test_commit_order();
       test_commit_wait();
+      test_late_done();
     end
     check_all_free();
 
