@@ -485,6 +485,198 @@ task automatic test_latency_express_overload(input bit host_load);
              $realtime - load_start < 2_000_000);
 endtask
 
+// Load of the host latency test
+bit latency_host_stop;
+tb_frame latency_host_sent[NUM_PORTS][$];
+
+// Broadcasts of class 0 from one port in VLAN vid, kept a few frames deep in
+// its queue until latency_host_stop is set, every one of them optional
+task automatic latency_host_feed(input int port, input vid_t vid, input int depth);
+  localparam mac_t BROADCAST = 48'hFFFF_FFFF_FFFF;
+  while (!latency_host_stop) begin
+    while (tx_queue[port].size() < depth) begin
+      tb_frame frame;
+      frame = make_frame(port, BROADCAST, 60, 3'd0);
+      frame.data =
+          build_frame(BROADCAST, station_mac(port, rand_range(0, 3)), 1, 3'd0, vid, 60, frame.id);
+      void'(send(frame, 1));
+      latency_host_sent[port].push_back(frame);
+    end
+    #100;
+  end
+endtask
+
+// Mean spacing of the frames a port has started, in ns
+function automatic real latency_host_spacing(input tb_frame sent[$], output int unsigned count);
+  realtime first;
+  realtime last;
+  count = 0;
+  first = 0;
+  last  = 0;
+  foreach (sent[i]) begin
+    if (sent[i].t_first == 0) continue;
+    if (count == 0 || sent[i].t_first < first) first = sent[i].t_first;
+    if (sent[i].t_first > last) last = sent[i].t_first;
+    count++;
+  end
+  return count > 1 ? (last - first) / (count - 1) : 0.0;
+endfunction
+
+// Express latency of host frames to link 7, which is otherwise idle, while
+// links 0 to 6 flood VLAN 2 with class 0 broadcasts as fast as their credit
+// allows and, with uplink_load, both uplinks do so at line rate. Link 7 is
+// left out of VLAN 2. Each frame is timed from the host clock edge that
+// takes its tlast beat to the link clock edge that launches its start word.
+task automatic test_latency_express_host(input bit uplink_load);
+  localparam int TARGET = 7;
+  localparam vid_t LOAD_VID = 12'd2;
+  tb_frame                express        [          $];
+  realtime                load_start;
+  realtime                load_end;
+  real                    host_half;
+  real                    link_half;
+  int unsigned            timed;
+  int unsigned            over;
+  real                    worst;
+  real                    total;
+  longint unsigned        overflow_before[NUM_UPLINKS];
+  longint unsigned        overflow_after [NUM_UPLINKS];
+  logic            [31:0] status;
+  logic            [31:0] cells;
+  logic            [31:0] descs;
+
+  $display("latency host: host to link %0d, links 0 to 6 loaded, uplinks %s", TARGET,
+           uplink_load ? "loaded" : "silent");
+
+  // Classes, stations and the load VLAN
+  for (int i = 0; i < NUM_LINKS; i++) set_class_mode(i, 8'hC0, 8'h00);
+  set_class_mode(HOST_PORT, 8'hC0, 8'h00);
+  for (int p = 0; p < NUM_PORTS; p++) fdb_insert(station_mac(p, 0), 12'd1, port_mask_t'(1) << p, 0);
+  vlan_write(LOAD_VID, active_ports & ~(port_mask_t'(1) << TARGET));
+  for (int j = 0; j < NUM_UPLINKS; j++)
+    stat_read(stat_index(UPLINK_PORT_BASE + j, STAT_DROP_BASE + DROP_FIFO_OVERFLOW),
+              overflow_before[j]);
+  #5000;
+
+  // Background load
+  latency_host_stop = 0;
+  for (int p = 0; p < HOST_PORT; p++) begin
+    automatic int port = p;
+    if (port == TARGET || (port >= UPLINK_PORT_BASE && !uplink_load)) continue;
+    fork
+      latency_host_feed(port, LOAD_VID, port < NUM_LINKS ? 8 : 24);
+    join_none
+  end
+  load_start = $realtime;
+
+  // Express frames, sideband class 7 or PCP 7 at random
+  for (int n = 0; n < test_frames; n++) begin
+    tb_frame frame;
+    #(rand_range(1500, 3000));
+    if (rand_pct(50)) begin
+      frame = make_frame(HOST_PORT, station_mac(TARGET, 0), rand_range(60, 259), 3'd0);
+      frame.class_valid = 1;
+      frame.tclass = 7;
+    end else begin
+      frame = make_frame(HOST_PORT, station_mac(TARGET, 0), rand_range(60, 259), 3'd7);
+    end
+    express.push_back(frame);
+    void'(send(frame));
+  end
+  wait (tx_queue[HOST_PORT].size() == 0);
+  #2000;
+  load_end = $realtime;
+  latency_host_stop = 1;
+  wait fork;
+  drain();
+
+  // Load actually offered
+  for (int p = 0; p < HOST_PORT; p++) begin
+    int unsigned count;
+    real         spacing;
+    if (latency_host_sent[p].size() == 0) continue;
+    spacing = latency_host_spacing(latency_host_sent[p], count);
+    $display("latency host: port %0d started %0d broadcasts, one every %0.1f ns", p, count,
+             spacing);
+  end
+
+  // Latency of every express frame in core cycles. The host source samples
+  // tready on the falling edge, so the beat is taken half a host clock after
+  // t_last. The link far end samples on the falling edge, so the start word
+  // was launched half a link clock before egress_start.
+  host_half = 3.2 * (1.0 + real'(port_ppm[HOST_PORT]) * 1e-6);
+  link_half = 3.2 * (1.0 + real'(port_ppm[TARGET]) * 1e-6);
+  timed = 0;
+  over = 0;
+  worst = 0.0;
+  total = 0.0;
+  foreach (express[i]) begin
+    longint unsigned key;
+    real             cycles;
+    key = {32'(TARGET), express[i].id};
+    if (!egress_start.exists(key)) begin
+      tb_error($sformatf(
+               "latency host: express frame %0d never reached link %0d", express[i].id, TARGET));
+      continue;
+    end
+    cycles = ((egress_start[key] - link_half) - (express[i].t_last + host_half)) / CORE_PERIOD_NS;
+    timed++;
+    total += cycles;
+    if (cycles > worst) worst = cycles;
+    if (cycles > LATENCY_TARGET_CYCLES) begin
+      over++;
+      $display(
+          "latency host: frame %0d of %0d bytes, %s class 7, %0.1f us into the load, %0.1f core cycles",
+          express[i].id, express[i].data.size(), express[i].class_valid ? "sideband" : "PCP",
+          (express[i].t_last - load_start) / 1000.0, cycles);
+    end
+  end
+  if (timed != 0)
+    $display(
+        "latency host: %0d express frames in %0.1f us, worst %0.1f, mean %0.1f core cycles (limit %0d), %0d over",
+        timed,
+        (load_end - load_start) / 1000.0,
+        worst,
+        total / timed,
+        LATENCY_TARGET_CYCLES,
+        over
+    );
+  if (timed == 0) tb_error("latency host: no express frame was timed");
+  if (over != 0)
+    tb_error($sformatf(
+             "latency host: %0d of %0d express frames over %0d core cycles, worst %0.1f",
+             over,
+             timed,
+             LATENCY_TARGET_CYCLES,
+             worst
+             ));
+
+  // Copies that may be lost do not hold up drain. Wait for the buffer to
+  // empty, so that the counters have settled.
+  do begin
+    #2000;
+    reg_read(REG_FREE_CELLS, cells);
+    reg_read(REG_FREE_DESC, descs);
+  end while ((cells[13:0] != NUM_CELLS || descs[13:0] != NUM_DESC) &&
+             $realtime - load_end < 2_000_000);
+
+  // No uplink frame lost at its FIFO
+  for (int j = 0; j < NUM_UPLINKS; j++) begin
+    stat_read(stat_index(UPLINK_PORT_BASE + j, STAT_DROP_BASE + DROP_FIFO_OVERFLOW),
+              overflow_after[j]);
+    $display("latency host: uplink %0d DROP_FIFO_OVERFLOW %0d", UPLINK_PORT_BASE + j,
+             overflow_after[j] - overflow_before[j]);
+    if (overflow_after[j] != overflow_before[j])
+      tb_error($sformatf(
+               "latency host: uplink %0d lost %0d frames as DROP_FIFO_OVERFLOW",
+               UPLINK_PORT_BASE + j,
+               overflow_after[j] - overflow_before[j]
+               ));
+  end
+  reg_read(REG_ERR_STATUS, status);
+  if (status[ERR_FIFO_OVERFLOW]) tb_error("latency host: ERR_FIFO_OVERFLOW is set");
+endtask
+
 task automatic run_timing_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -492,6 +684,8 @@ task automatic run_timing_test(input string name, output bit found);
     "gate_accuracy_putback": test_gate_accuracy_putback();
     "latency_express_overload": test_latency_express_overload(1);
     "latency_express_uplinks": test_latency_express_overload(0);
+    "latency_express_host": test_latency_express_host(1);
+    "latency_express_host_links": test_latency_express_host(0);
     default: found = 0;
   endcase
 endtask
