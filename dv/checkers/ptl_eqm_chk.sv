@@ -89,6 +89,11 @@ module ptl_eqm_chk
   else $error("ptl_eqm_chk: put-back to queue %0d met a refill, dequeue or enqueue", push_queue);
 
   // A waiting copy of an uplink frame goes ahead of every put-back
+  // A put-back that passes a waiting enqueue lets it go next
+  push_takes_turns :
+  assert property (push_fire && !enq_fifo_empty |=> !push_fire)
+  else $error("ptl_eqm_chk: two put-backs in a row ahead of a waiting enqueue");
+
   push_after_uplink :
   assert property (push_fire |-> enq_fifo_empty || !enq_head.uplink)
   else $error("ptl_eqm_chk: put-back to queue %0d ahead of an uplink copy", push_queue);

@@ -219,18 +219,20 @@ module ptl_eqm
 
   // Put-back to the head. It waits out the tag init, a refill of its queue,
   // any dequeue and an enqueue of an uplink frame's copy, which cannot be
-  // held back, and it takes the link RAM ahead of the flush and the other
-  // enqueues.
+  // held back, and it takes the link RAM ahead of the flush. With another
+  // enqueue waiting, put-backs and enqueues take turns, so a burst of
+  // put-backs never stalls the copy stage of admission behind it.
   logic   push_fire;
   queue_t push_queue;
   logic   push_needs_ram;
   logic   enq_uplink;
+  logic   enq_turn_q;
 
   assign push_queue = sched_eqm_push_queue;
   assign push_needs_ram = (queue_count_padded[push_queue] != '0);
   assign enq_uplink = !enq_fifo_empty && enq_head.uplink;
   assign eqm_sched_push_ready = !init_active_q && !queue_busy_padded[push_queue] && !sched_fire
-                                && !enq_uplink;
+                                && !enq_uplink && !(enq_turn_q && !enq_fifo_empty);
   assign push_fire = sched_eqm_push_valid && eqm_sched_push_ready;
 
   // The scheduler never targets a down port, so it wins over the flush
@@ -265,6 +267,16 @@ module ptl_eqm
   assign enq_fire = !enq_fifo_empty && !push_fire && !init_active_q
                     && !(deq_fire && (deq_queue == enq_queue));
   assign enq_pop = enq_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_turn_q <= 1'b0;
+    end else if (enq_fire) begin
+      enq_turn_q <= 1'b0;
+    end else if (push_fire && !enq_fifo_empty) begin
+      enq_turn_q <= 1'b1;
+    end
+  end
 
   // Refill result, written back to the head cache. A refill whose link
   // entries both failed ends the queue at its head.
