@@ -3,7 +3,9 @@ module ptl_ingress_chk
   import ptl_pkg::*;
 #(
     parameter int unsigned COMMIT_WAIT   = 32,
-    parameter int unsigned COMMIT_COPIES = 24
+    parameter int unsigned COMMIT_COPIES = 24,
+    parameter int unsigned DUE_COPIES = 34,
+    parameter int unsigned COMMIT_OVERDUE = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,7 +50,9 @@ module ptl_ingress_chk
     input logic [NUM_CTX-1:0][$clog2(NUM_PORTS+1)-1:0] ctx_copies,
     input logic [$clog2(19*NUM_PORTS+1)-1:0] ahead_copies,
     input logic [3:0] commit_hold,
+    input logic [3:0] commit_hold_due,
     input logic [3:0] commit_level_due,
+    input logic [3:0] commit_level_overdue,
     input logic flight_full,
     input logic flight_empty,
 
@@ -128,7 +132,8 @@ module ptl_ingress_chk
   // commit order until admission reports it. A waiting level that is not due
   // commits only with no copies ahead, or within COMMIT_COPIES of them,
   // passed by at most one frame's copies when the frame started to wait in
-  // the cycle before.
+  // the cycle before. A due level has DUE_COPIES instead, and an overdue one
+  // no bound.
   localparam int unsigned MAX_COPIES = NUM_PORTS - 1;
 
   logic        [NUM_CTX-1:0] waiting_mask;
@@ -137,6 +142,7 @@ module ptl_ingress_chk
   int unsigned               model_copies;
   int unsigned               granted_copies;
   logic                      commit_due;
+  logic                      commit_overdue;
 
   assign waiting_mask = ~ctx_express & ~UPLINK_MASK;
 
@@ -147,6 +153,8 @@ module ptl_ingress_chk
     end
     commit_due = ((commit_grant & ~ctx_express & LINK_MASK) != '0) ? commit_level_due[2] :
         commit_level_due[3];
+    commit_overdue = ((commit_grant & ~ctx_express & LINK_MASK) != '0) ?
+        commit_level_overdue[2] : commit_level_overdue[3];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -181,16 +189,17 @@ module ptl_ingress_chk
   a_copies_range :
   assert property (commit_load |-> (granted_copies >= 1) && (granted_copies <= MAX_COPIES));
   a_gate_copies :
-  assert property (commit_load && ((commit_grant & waiting_mask) != '0) && !commit_due |->
-                   (ahead_copies == '0) ||
-                   (32'(ahead_copies) + granted_copies <= COMMIT_COPIES + MAX_COPIES));
+  assert property (commit_load && ((commit_grant & waiting_mask) != '0) && !commit_overdue |->
+                   (ahead_copies == '0) || (32'(ahead_copies) + granted_copies <=
+                   (commit_due ? DUE_COPIES : COMMIT_COPIES) + MAX_COPIES));
   a_gate_fast_levels :
-  assert property (commit_hold[1:0] == '0);
+  assert property ((commit_hold[1:0] == '0) && (commit_hold_due[1:0] == '0));
 
   // Commits go to the uplinks first. Below them a level that requests is
   // served within the wait limit of the pick, counted in commits of the
   // other levels below the uplinks, and one more for each of the two other
-  // levels that may have become due first, whatever the commit gate holds.
+  // levels that may have become due first. The commit gate can hold a due
+  // level for COMMIT_OVERDUE more commits.
   a_commit_uplink_first :
   assert property (commit_load && ((ctx_commit_req & UPLINK_MASK) != '0) |->
                    ((commit_grant & UPLINK_MASK) != '0));
@@ -215,7 +224,7 @@ module ptl_ingress_chk
     end
 
     a_commit_wait :
-    assert property (waited <= COMMIT_WAIT + 2);
+    assert property (waited <= COMMIT_WAIT + COMMIT_OVERDUE + 2);
   end
 
   a_hdr_express_first :
@@ -264,8 +273,11 @@ endmodule
 
 bind ptl_ingress ptl_ingress_chk #(
     .COMMIT_WAIT  (COMMIT_WAIT),
-    .COMMIT_COPIES(COMMIT_COPIES)
+    .COMMIT_COPIES(COMMIT_COPIES),
+    .DUE_COPIES(DUE_COPIES),
+    .COMMIT_OVERDUE(COMMIT_OVERDUE)
 ) u_ingress_chk (
     .*,
-    .commit_level_due(u_commit_pick.level_due)
+    .commit_level_due(u_commit_pick.level_due),
+    .commit_level_overdue(u_commit_pick.level_overdue)
 );

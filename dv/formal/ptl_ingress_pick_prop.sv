@@ -1,17 +1,19 @@
 // Formal properties of ptl_ingress_pick with one fixed level, a wait limit and holds
 module ptl_ingress_pick_prop #(
-    parameter  int unsigned N            = 4,
-    parameter  int unsigned LEVELS       = 4,
-    parameter  int unsigned FIXED_LEVELS = 1,
-    parameter  int unsigned WAIT_LIMIT   = 3,
-    localparam int unsigned LEVEL_W      = $clog2(LEVELS),
-    localparam int unsigned BOUND        = WAIT_LIMIT + LEVELS - FIXED_LEVELS - 1,
-    localparam int unsigned COUNT_W      = $clog2(BOUND + 2)
+    parameter  int unsigned N             = 4,
+    parameter  int unsigned LEVELS        = 4,
+    parameter  int unsigned FIXED_LEVELS  = 1,
+    parameter  int unsigned WAIT_LIMIT    = 3,
+    parameter  int unsigned OVERDUE_LIMIT = 2,
+    localparam int unsigned LEVEL_W       = $clog2(LEVELS),
+    localparam int unsigned BOUND         = WAIT_LIMIT + OVERDUE_LIMIT + LEVELS - FIXED_LEVELS - 1,
+    localparam int unsigned COUNT_W       = $clog2(BOUND + 2)
 ) (
     input logic                     clk,
     input logic                     rst_n,
     input logic [LEVELS-1:0][N-1:0] req,
     input logic [LEVELS-1:0]        hold,
+    input logic [LEVELS-1:0]        hold_due,
     input logic                     take
 );
 
@@ -19,18 +21,20 @@ module ptl_ingress_pick_prop #(
   logic         any;
 
   ptl_ingress_pick #(
-      .N           (N),
-      .LEVELS      (LEVELS),
-      .FIXED_LEVELS(FIXED_LEVELS),
-      .WAIT_LIMIT  (WAIT_LIMIT)
+      .N            (N),
+      .LEVELS       (LEVELS),
+      .FIXED_LEVELS (FIXED_LEVELS),
+      .WAIT_LIMIT   (WAIT_LIMIT),
+      .OVERDUE_LIMIT(OVERDUE_LIMIT)
   ) dut (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .req  (req),
-      .hold (hold),
-      .take (take),
+      .req(req),
+      .hold(hold),
+      .hold_due(hold_due),
+      .take(take),
       .grant(grant),
-      .any  (any)
+      .any(any)
   );
 
   // Reset in the first cycle
@@ -48,7 +52,7 @@ module ptl_ingress_pick_prop #(
 
   // Levels hold disjoint requesters, as in the ingress picks, and the fixed
   // levels are never held. Requests of a level in hold may win only once the
-  // level is due.
+  // level is due and out of its due hold, or overdue.
   logic [N-1:0] req_all;
   logic [N-1:0] req_open;
 
@@ -57,9 +61,10 @@ module ptl_ingress_pick_prop #(
     req_open = '0;
     for (int unsigned l = 0; l < LEVELS; l++) begin
       assume ((req_all & req[l]) == '0);
-      if (l < FIXED_LEVELS) assume (!hold[l]);
+      if (l < FIXED_LEVELS) assume (!hold[l] && !hold_due[l]);
       req_all |= req[l];
-      if (!hold[l] || dut.level_due[l]) req_open |= req[l];
+      if (!hold[l] || (dut.level_due[l] && !hold_due[l]) || dut.level_overdue[l])
+        req_open |= req[l];
     end
   end
 

@@ -18,7 +18,9 @@ module ptl_ingress
     parameter int unsigned MAX_CELLS = 30,
     parameter int unsigned CELL_MARGIN = POOL_CELL_MARGIN,
     parameter int unsigned COMMIT_WAIT = 32,
-    parameter int unsigned COMMIT_COPIES = 24
+    parameter int unsigned COMMIT_COPIES = 24,
+    parameter int unsigned DUE_COPIES = 34,
+    parameter int unsigned COMMIT_OVERDUE = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -227,13 +229,14 @@ module ptl_ingress
   ptl_ingress_pick #(
       .N(NUM_CTX)
   ) u_alloc_pick (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .req  (alloc_levels),
-      .hold ('0),
-      .take (alloc_take),
+      .req(alloc_levels),
+      .hold('0),
+      .hold_due('0),
+      .take(alloc_take),
       .grant(alloc_grant),
-      .any  (alloc_any)
+      .any(alloc_any)
   );
 
   // Held-cell returns
@@ -301,13 +304,14 @@ module ptl_ingress
   ptl_ingress_pick #(
       .N(NUM_CTX)
   ) u_cellwr_pick (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .req  (cellwr_levels),
-      .hold ('0),
-      .take (cellwr_load),
+      .req(cellwr_levels),
+      .hold('0),
+      .hold_due('0),
+      .take(cellwr_load),
       .grant(cellwr_grant),
-      .any  (cellwr_any)
+      .any(cellwr_any)
   );
 
   always_comb begin
@@ -362,13 +366,14 @@ module ptl_ingress
   ptl_ingress_pick #(
       .N(NUM_CTX)
   ) u_hdr_pick (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .req  (hdr_levels),
-      .hold ('0),
-      .take (hdr_load),
+      .req(hdr_levels),
+      .hold('0),
+      .hold_due('0),
+      .take(hdr_load),
       .grant(hdr_grant),
-      .any  (hdr_any)
+      .any(hdr_any)
   );
 
   always_comb begin
@@ -498,6 +503,7 @@ module ptl_ingress
   // link.
   logic [3:0][NUM_CTX-1:0] commit_levels;
   logic [3:0]              commit_hold;
+  logic [3:0]              commit_hold_due;
 
   assign commit_levels[0] = ctx_commit_req & UPLINK_MASK;
   assign commit_levels[1] = ctx_commit_req & ctx_express & ~UPLINK_MASK;
@@ -506,10 +512,12 @@ module ptl_ingress
 
   // The two levels that can wait are held while their frame would find more
   // than COMMIT_COPIES copies ahead of it, because an express frame committed
-  // behind it would wait for all of them. A level that is due goes anyway.
-  // The hold is registered from the next count and this cycle's largest frame
-  // of the level, so a frame that starts to wait in this cycle can pass it by
-  // its own copies once.
+  // behind it would wait for all of them. A level that is due may pass up to
+  // DUE_COPIES, so its turns cannot take the copy stage from the express
+  // frames while a stall is paid back, and after COMMIT_OVERDUE more takes it
+  // goes anyway. The holds are registered from the next count and this
+  // cycle's largest frame of the level, so a frame that starts to wait in
+  // this cycle can pass them by its own copies once.
   logic [1:0][COPY_W-1:0] level_copies;
 
   always_comb begin
@@ -525,29 +533,35 @@ module ptl_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_hold <= '0;
+      commit_hold     <= '0;
+      commit_hold_due <= '0;
     end else begin
-      commit_hold[1:0] <= '0;
+      commit_hold[1:0]     <= '0;
+      commit_hold_due[1:0] <= '0;
       for (int unsigned l = 0; l < 2; l++) begin
         commit_hold[l+2] <= (ahead_next != '0) &&
             (32'(ahead_next) + 32'(level_copies[l]) > COMMIT_COPIES);
+        commit_hold_due[l+2] <= (ahead_next != '0) &&
+            (32'(ahead_next) + 32'(level_copies[l]) > DUE_COPIES);
       end
     end
   end
 
   ptl_ingress_pick #(
-      .N           (NUM_CTX),
-      .LEVELS      (4),
-      .FIXED_LEVELS(1),
-      .WAIT_LIMIT  (COMMIT_WAIT)
+      .N            (NUM_CTX),
+      .LEVELS       (4),
+      .FIXED_LEVELS (1),
+      .WAIT_LIMIT   (COMMIT_WAIT),
+      .OVERDUE_LIMIT(COMMIT_OVERDUE)
   ) u_commit_pick (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .req  (commit_levels),
-      .hold (commit_hold),
-      .take (commit_load),
+      .req(commit_levels),
+      .hold(commit_hold),
+      .hold_due(commit_hold_due),
+      .take(commit_load),
       .grant(commit_grant),
-      .any  (commit_any)
+      .any(commit_any)
   );
 
   always_comb begin

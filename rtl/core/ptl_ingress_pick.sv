@@ -4,30 +4,36 @@
 // takes becomes due and goes ahead of the levels that are not, and due
 // levels take turns among themselves, so no level is shut out while the
 // fixed levels leave room. The fixed levels are never passed. A level in
-// hold cannot win until it is due, and it keeps counting its wait meanwhile,
-// so a hold never stretches the wait bound.
+// hold cannot win until it is due, and then only out of its due hold, and it
+// keeps counting its wait meanwhile. After OVERDUE_LIMIT more takes it goes
+// whatever its holds, so the holds stretch the wait bound by that much at
+// most.
 module ptl_ingress_pick #(
-    parameter int unsigned N            = 19,
-    parameter int unsigned LEVELS       = 3,
-    parameter int unsigned FIXED_LEVELS = LEVELS,
-    parameter int unsigned WAIT_LIMIT   = 0
+    parameter int unsigned N             = 19,
+    parameter int unsigned LEVELS        = 3,
+    parameter int unsigned FIXED_LEVELS  = LEVELS,
+    parameter int unsigned WAIT_LIMIT    = 0,
+    parameter int unsigned OVERDUE_LIMIT = 0
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic [LEVELS-1:0][N-1:0] req,
     input  logic [LEVELS-1:0]        hold,
+    input  logic [LEVELS-1:0]        hold_due,
     input  logic                     take,
     output logic [     N-1:0]        grant,
     output logic                     any
 );
 
-  localparam int unsigned WAIT_W = (WAIT_LIMIT > 1) ? $clog2(WAIT_LIMIT) : 1;
+  localparam int unsigned WAIT_TOTAL = WAIT_LIMIT + OVERDUE_LIMIT;
+  localparam int unsigned WAIT_W = (WAIT_TOTAL > 1) ? $clog2(WAIT_TOTAL + 1) : 1;
   localparam logic [LEVELS-1:0] FIXED_MASK = LEVELS'(((LEVELS + 1)'(1) << FIXED_LEVELS) - 1'b1);
 
   logic [LEVELS-1:0][N-1:0] level_grant;
   logic [LEVELS-1:0]        level_any;
   logic [LEVELS-1:0]        level_open;
   logic [LEVELS-1:0]        level_due;
+  logic [LEVELS-1:0]        level_overdue;
   logic [LEVELS-1:0]        level_won;
   logic [LEVELS-1:0]        due_req;
   logic [LEVELS-1:0]        due_grant;
@@ -38,7 +44,7 @@ module ptl_ingress_pick #(
     end
   end
 
-  assign level_open = level_any & ~(hold & ~level_due);
+  assign level_open = level_any & (~hold | (level_due & ~hold_due) | level_overdue);
   assign any        = |level_open;
   assign due_req    = level_open & level_due;
 
@@ -79,25 +85,31 @@ module ptl_ingress_pick #(
 
     // Takes of other levels while this one waits
     if ((l < FIXED_LEVELS) || (WAIT_LIMIT == 0)) begin : g_fixed
-      assign level_due[l] = 1'b0;
+      assign level_due[l]     = 1'b0;
+      assign level_overdue[l] = 1'b0;
     end else begin : g_wait
       logic [WAIT_W-1:0] waited;
       logic              due;
+      logic              overdue;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          waited <= '0;
-          due    <= 1'b0;
+          waited  <= '0;
+          due     <= 1'b0;
+          overdue <= 1'b0;
         end else if (!level_any[l] || (take && level_won[l])) begin
-          waited <= '0;
-          due    <= 1'b0;
-        end else if (take && !due) begin
+          waited  <= '0;
+          due     <= 1'b0;
+          overdue <= 1'b0;
+        end else if (take && !overdue) begin
           waited <= waited + 1'b1;
-          due    <= (waited == WAIT_W'(WAIT_LIMIT - 1));
+          if (waited == WAIT_W'(WAIT_LIMIT - 1)) due <= 1'b1;
+          if (waited == WAIT_W'(WAIT_TOTAL - 1)) overdue <= 1'b1;
         end
       end
 
-      assign level_due[l] = due;
+      assign level_due[l]     = due;
+      assign level_overdue[l] = overdue;
     end
   end
 

@@ -10,6 +10,8 @@ module tb;
   localparam int unsigned MAX_CELLS = 30;
   localparam int unsigned COMMIT_WAIT = 32;
   localparam int unsigned COMMIT_COPIES = 24;
+  localparam int unsigned DUE_COPIES = 34;
+  localparam int unsigned COMMIT_OVERDUE = 16;
   localparam int unsigned MAX_COPIES = NUM_PORTS - 1;
 
   // Admission model: a frame leaves its first stage at least DONE_DELAY
@@ -62,7 +64,9 @@ module tb;
       .IDLE_CYCLES(IDLE_TICK),
       .MAX_CELLS   (MAX_CELLS),
       .COMMIT_WAIT (COMMIT_WAIT),
-      .COMMIT_COPIES(COMMIT_COPIES)
+      .COMMIT_COPIES(COMMIT_COPIES),
+      .DUE_COPIES(DUE_COPIES),
+      .COMMIT_OVERDUE(COMMIT_OVERDUE)
   ) dut (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -265,6 +269,7 @@ module tb;
   int unsigned ahead_model;
   int unsigned gated_peak;
   logic [3:0] load_due;
+  logic [3:0] load_overdue;
   logic commit_loaded;
   logic [3:0] pick_open;
   logic [3:0] pick_open_prev;
@@ -743,8 +748,9 @@ module tb;
       copies = commit_copies(ingress_admit_commit);
       level = commit_level(int'(ingress_admit_commit.ctx));
       if (level >= 2 && ingress_admit_commit.parse.express) level = 1;
-      if (level >= 2 && !load_due[level] && ahead_model != 0 &&
-          ahead_model + copies > COMMIT_COPIES + MAX_COPIES) begin
+      if (level >= 2 && !load_overdue[level] && ahead_model != 0 &&
+          ahead_model + copies > (load_due[level] ? DUE_COPIES : COMMIT_COPIES) + MAX_COPIES)
+      begin
         $error("ctx %0d committed %0d copies behind %0d (unit %0d hold %b due %b)",
                int'(ingress_admit_commit.ctx), copies, ahead_model, dut.ahead_copies,
                dut.commit_hold, load_due);
@@ -758,8 +764,10 @@ module tb;
     // The hold of each level comes from the unit's own registers. The copy
     // bound it keeps is checked at every commit against the model.
     load_due       = dut.u_commit_pick.level_due;
+    load_overdue   = dut.u_commit_pick.level_overdue;
     pick_open_prev = pick_open;
-    pick_open      = ~dut.commit_hold | dut.u_commit_pick.level_due;
+    pick_open      = ~dut.commit_hold | (dut.u_commit_pick.level_due & ~dut.commit_hold_due) |
+        dut.u_commit_pick.level_overdue;
   endtask
 
   // Reports of admission, taken by the unit at this edge, and the next one
@@ -801,6 +809,7 @@ module tb;
       order_open_q.delete();
       ahead_model = 0;
       load_due = '0;
+      load_overdue = '0;
       pick_open = '1;
       commit_out_free = 1'b0;
       admit_ingress_frame_done <= 1'b0;
@@ -1410,12 +1419,13 @@ module tb;
     watched[2] = HOST_CTX;
 
     // Bounds in commits below the uplinks. A waiting level is passed by at
-    // most COMMIT_WAIT takes before it is due and then by each due level
-    // above it once. The two preemptable contexts share their level, so each
-    // may also wait for one turn of its level to the other.
-    wait_bound[watched[0]] = 2 * (COMMIT_WAIT + 1) + 1;
-    wait_bound[watched[1]] = 2 * (COMMIT_WAIT + 1) + 1;
-    wait_bound[watched[2]] = COMMIT_WAIT + 2;
+    // most COMMIT_WAIT takes before it is due, COMMIT_OVERDUE more while the
+    // copies ahead hold it, and then by each due level above it once. The two
+    // preemptable contexts share their level, so each may also wait for one
+    // turn of its level to the other.
+    wait_bound[watched[0]] = 2 * (COMMIT_WAIT + COMMIT_OVERDUE + 1) + 1;
+    wait_bound[watched[1]] = 2 * (COMMIT_WAIT + COMMIT_OVERDUE + 1) + 1;
+    wait_bound[watched[2]] = COMMIT_WAIT + COMMIT_OVERDUE + 2;
     wait_model = 1'b1;
 
     // Uplinks idle, then busy too
@@ -1597,6 +1607,7 @@ module tb;
     ahead_model = 0;
     gated_peak = 0;
     load_due = '0;
+    load_overdue = '0;
     pick_open = '1;
     for (int c = 0; c < NUM_CTX; c++) ctx_commits[c] = 0;
     for (int level = 0; level < 4; level++) order_last[level] = -1;
