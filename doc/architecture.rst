@@ -158,8 +158,9 @@ Every other port can wait: an endpoint link on credit and on its receive
 crossing, which refuses a link frame that does not fit so that the link
 replays it, the host on ``s_axis_tready`` and a put-back in the scheduler. The
 commit pick therefore serves four levels, each round robin with its own
-pointer: the two uplink contexts, the express link contexts, the preemptable
-link contexts and the host. Strict order below the uplinks would let the
+pointer: the two uplink contexts, the express frames (the express link
+contexts, and the host context when its frame is of an express class), the
+preemptable link contexts and the other host frames. Strict order below the uplinks would let the
 uplinks and an express flood take every slot, and a link whose receive
 crossing stays full of preemptable words refuses every link frame until its
 endpoint reaches the replay limit (8 replays of a 6 us timeout) and
@@ -176,7 +177,34 @@ inside the 48 us after which its endpoint would re-sync. Frames reach the copy s
 an uplink frame waits at most for the frames already past the pick, and in
 ``ptl_eqm`` a put-back is held while an uplink frame's copy waits to be
 enqueued. The uplinks can take up to 297.6 M destinations a second and the
-other ports share the rest. For example, an endpoint link sending 60-byte
+other ports share the rest.
+
+The frames between the commit pick and the end of admission's first stage
+form a queue that the copy stage drains at one destination a cycle, and an
+express frame committed behind it waits for all of it. When the ports
+together ask for more than 320 M destinations a second this queue would
+fill with the frames of the ports that can wait (up to 19 frames of 10
+copies), and an express frame would take about 300 cycles instead of 100.
+So the ingress keeps the destination count of every frame it commits in a
+FIFO of 19 entries, popped by admission's report as the frame leaves its
+first stage, and sums them. The preemptable link level and the host level
+are held while the sum plus the largest frame of the level passes 24,
+unless the sum is zero. Counting the copies of every level, and not the
+frames of the held ones, matters: a frame count either let the queue fill
+behind the uplinks or cost the links a third of their rate. Twenty-four
+is above the 13 to 15 destinations the copy stage hands out while a frame
+travels from commit to report, so the gate holds nothing back while the
+copy stage keeps up, and the line-rate tests kept their rates. The hold
+is a register, so a frame that starts to wait in the cycle it is set may
+pass it once by its own copies. A held level keeps counting the takes it
+waits through. Once due it may go while the sum with its frame stays within
+34, because due turns that ignored the sum would use up nearly all the room
+that both uplinks leave, and the copies ahead would then stay high for
+thousands of cycles after a stall. After 16 more takes it goes whatever the
+sum, so the uplinks and an express flood that keep the sum high cannot shut
+it out. That stretches the wait above to about 48 + 3 x 14 commits, or
+2.8 us a turn, and a preemptable context behind those of the seven other
+links waits about 22.5 us at most, still inside the 48 us. For example, an endpoint link sending 60-byte
 broadcasts at line rate needs 39.1 M destinations a second, and beside both
 uplinks at line rate it gets at most 22.4 M. Its context then waits at the
 commit pick, its receive crossing fills and refuses link frames, and the
@@ -876,10 +904,25 @@ context that stops for good once its store holds 16 copies.
 Statistics
 ----------
 
-Counters live in RAM and are updated by read-modify-write. The received frame
-and byte counters of every port (64p + 0 and 1) get lanes of their own,
-because commit updates them in the same cycles as the other sources and a
-shared lane would lose one of two updates that meet. The sent counters
+Counters live in RAM and are updated by read-modify-write, one update a
+cycle in each bank. The received frame and byte counters of every port
+(64p + 0 and 1) and the sent ones (64p + 2 and 3) get lanes of their own,
+the other port counters and the globals share a general bank, the drop
+counters (64p + 32 to 63) have a drop bank and the stream counters a bank of
+their own. No source may lose an event, so the sources fall into two kinds.
+The commit's received counts and admission's stream drops cannot wait, and
+come first in their lanes, ahead of window reads. Every other count source
+holds its event until the unit takes it (``count_ready``), and each of them
+keeps adding up what arrives meanwhile, so it loses nothing by waiting. The
+drop sources cannot wait either, and admission alone can drop a copy to a
+different counter in every cycle, so they do not go through queues. Each
+(port, reason) has a 14-bit accumulator that adds up the drops of all four
+sources in the cycle they happen, and a flusher hands the non-zero ones round
+robin to the drop bank as waiting updates. Between two flushes of one
+accumulator at most the other 230 are flushed, each within 5 cycles, so it
+gathers at most 4,620 of its 16,383. A read of a drop counter adds the
+accumulator and the flush register to the bank's value in the cycle the read
+takes its slot, so reads stay exact. The sent counters
 (64p + 2 and 3) are counted by the ports and reach the statistics as
 ``EVT_STAT`` events through the port event hub, like every other port count.
 

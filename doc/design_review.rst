@@ -1195,5 +1195,111 @@ fixed behaviour. A row whose test does not exist yet says "not yet".
        with the other port counters, so admission's event queue fills and
        28 drop events are lost. Their copies are neither sent nor counted.
      - High
-     - None yet.
-     - ``hub_uplink_rate_starve_2`` (fails)
+     - Each (port, reason) has an accumulator that adds up the drops of all
+       four drop sources in the cycle they happen, and a flusher hands the
+       non-zero ones round robin to a drop bank of their own. Every other
+       count source either comes first in its bank or holds its event until
+       the statistics unit takes it.
+     - ``hub_uplink_rate_starve_2``, ``hub_drop_counts_overload`` (two
+       lines), ``stats``, ``stats_drops`` and ``stats_drops_fair`` proofs
+   * - 97
+     - Every endpoint link closes class 0 at a common time while class 7
+       is express, and both uplinks and the host broadcast. The port event
+       source's queue waits behind a window miss count for the shared lane
+       that admission's drops fill, and a sent frame or byte count queued
+       behind it is lost (one to three per draw).
+     - High
+     - As row 96. The port events hold a count until it is taken, and the
+       sent counts have lanes that only the port events use.
+     - ``hub_sent_counts_putback`` (three lines), ``stats``,
+       ``count_sampler``, ``link_loss``, ``credit``, ``frer_count``
+   * - 98
+     - ``MAX_FRAME`` holds 2,295. A 1,940-byte uplink frame passes the MAC's
+       length check, the ingress cuts it at 30 cells and admission counts it
+       as ``DROP_TRUNCATED`` rather than ``DROP_OVERSIZE``.
+     - Low
+     - The register block hands the ports at most 1,924, and the register
+       reads back as written.
+     - ``hub_max_frame_clamp``, ``regs``
+   * - 99
+     - Both uplinks and the host send 60-byte broadcasts at line rate while
+       an endpoint link sends express packets to an idle link. The ports ask
+       for more destinations than the copy stage hands out, the 19 frames
+       between the commit pick and admission fill with host frames, and an
+       express packet takes up to 314 core cycles.
+     - High
+     - The ingress counts the destinations of every frame committed and not
+       yet past admission's first stage. The preemptable link contexts and
+       the host frames that are not express are held while their frame would
+       find more than 24 of them ahead.
+     - ``hub_latency_express_overload`` (three lines),
+       ``hub_latency_express_uplinks``, ``ingress``
+   * - 100
+     - As row 99, with a gate that counts the frames of the held levels. With
+       one frame allowed the links fall to 62.7% of their rate, and with two
+       an express packet still takes 183 cycles.
+     - High
+     - The gate counts the destinations of the frames of every level, as in
+       row 99, so the uplinks' frames count and a unicast frame counts one.
+     - ``hub_cell_rate``, ``hub_cell_rate_pool``,
+       ``hub_latency_express_overload``
+   * - 101
+     - Seven endpoint links send preemptable broadcasts and the host sends a
+       frame of an express class to an idle link. The host commits last and
+       its context is held, so the express frame waits until the host level
+       is due, about 320 cycles.
+     - Medium
+     - A host frame of an express class commits at the express level and is
+       never held.
+     - ``hub_latency_express_host``, ``ingress``
+   * - 102
+     - Admission drops a copy in every cycle while a port sends counts. A
+       count that waits for the statistics unit in its port's pending
+       register holds the port's start, done and credit events behind it.
+     - Medium
+     - Timing and credit events pass a held count, and a port whose pending
+       event is a count sits out of the shared slot while the count output
+       is held, so errors and stamps of other ports still go.
+     - ``hub_port_events``, ``hub_link_counters``, ``hub_link_stat_burst``
+       (the held case itself is covered by the checker only)
+   * - 103
+     - Seven links put back 16 copies each at a common gate close while an
+       express frame reaches admission. The put-backs take the queue link
+       RAM ahead of every enqueue but an uplink copy, so the copy stage and
+       every frame behind it stop for 112 cycles.
+     - High
+     - A put-back that passes a waiting enqueue lets it go next, so the copy
+       stage keeps at least half its rate through a burst.
+     - ``eqm`` (checker), ``hub_uplink_rate_putback`` (three lines),
+       ``hub_putback_*``. The latency under a put-back burst was not
+       measured.
+   * - 104
+     - Both uplinks send untagged 60-byte broadcasts to every port and the
+       links and the host keep frames waiting. A due level commits 10 copies
+       whatever is ahead, which leaves about 1% of the copy stage spare, so
+       after a stall of 21 cycles the copies ahead stay high for about 2,300
+       cycles and an express frame can take up to about 161 cycles.
+     - Medium
+     - A due level may commit only while its frame finds at most 34 copies
+       ahead, and after 16 more commits it goes whatever is ahead, so no
+       level is shut out.
+     - ``ingress_pick`` proof, ``ingress``, ``hub_uplink_rate_starve`` and
+       ``_3``. The case itself was not measured.
+   * - 105
+     - The host sends a broadcast of a class that is not express and then an
+       express frame, beside the uplinks and a link at line rate. The host
+       has one receive context, so the express frame waits behind the held
+       broadcast until the host level is due, about 300 cycles.
+     - Medium
+     - None. The host's frames keep their order in one context, and the
+       latency target is measured with load on the other ports.
+     - Not tested
+   * - 106
+     - An endpoint link sends preemptable broadcasts at line rate beside the
+       uplinks and then an express packet. The preemptable context waits at
+       the commit pick, the receive crossing that both contexts share fills,
+       and the express packet waits behind preemptable words or behind a
+       refused link frame that is replayed.
+     - Medium
+     - None. The latency target is measured with load on the other ports.
+     - Not tested

@@ -898,7 +898,9 @@ Descriptors are taken at admission, one per admitted copy, in the same way. The 
 Copy rate
 ~~~~~~~~~
 
-Admission hands out one copy or dropped copy per core cycle, 320 M a second, and both uplinks sending 60-byte broadcasts at line rate need 297.6 M of them. An uplink cannot be held back, so its frames are committed to admission ahead of those of the other ports, and the copies of an uplink frame are enqueued ahead of put-backs. The endpoint links take their turns next, express frames first, and the host last. Each of these three groups (express link frames, other link frames, host frames) that has waited through 32 commits of any port goes ahead of the groups that have not, and groups that have waited so long take turns, so none is shut out while the uplinks leave room. They wait for their turn on credit, in their receive crossing (which refuses a link frame that does not fit, and the link replays it) and on ``s_axis_tready``. So the uplinks keep line rate whatever the other ports send, and the other ports share what the uplinks leave. For example, while both uplinks send 60-byte broadcasts at line rate, an endpoint link that broadcasts 60-byte packets at its own line rate (39.1 M destinations a second) gets at most 22.4 M, and its packets are taken more slowly.
+Admission hands out one copy or dropped copy per core cycle, 320 M a second, and both uplinks sending 60-byte broadcasts at line rate need 297.6 M of them. An uplink cannot be held back, so its frames are committed to admission ahead of those of the other ports, and the copies of an uplink frame are enqueued ahead of put-backs. Express frames take their turns next (frames of the express link contexts, and host frames whose class is express at the host port), then the other link frames, and the other host frames last. Each of these three groups that has waited through 32 commits of any port goes ahead of the groups that have not, and groups that have waited so long take turns, so none is shut out while the uplinks leave room. They wait for their turn on credit, in their receive crossing (which refuses a link frame that does not fit, and the link replays it) and on ``s_axis_tready``. So the uplinks keep line rate whatever the other ports send, and the other ports share what the uplinks leave. For example, while both uplinks send 60-byte broadcasts at line rate, an endpoint link that broadcasts 60-byte packets at its own line rate (39.1 M destinations a second) gets at most 22.4 M, and its packets are taken more slowly.
+
+The destinations of the frames committed but not yet past admission's first check are counted, each frame by its lookup's destination ports without the input port. A link frame that is not express, and a host frame that is not express, is committed only while nothing is counted, or while the count with its own destinations stays within 24. A group that has waited through 32 commits may go while that count stays within 34, and after 16 more commits it goes whatever is counted. So an express frame is never queued behind a long run of frames of the ports that can wait, whatever they send, and those ports are held back on credit, in their receive crossing and on ``s_axis_tready`` as above.
 
 The margins keep room for the credited frames between the link and the buffer. The link reports a frame's cells, and so ends its promise, when the frame passes its check. The frame's cells are taken a little before or after that report reaches the counts, and its descriptors only when admission hands out its copies. So up to 112 credited cells (14 per endpoint link) and up to 107 credited frames of 10 copies each can be on their way without a promise, and the margins of 128 cells and 1,088 descriptors cover them. The 200 descriptors of the host hold lie on top of the descriptor margin, and both are kept below the 1,288 at which other copies without credit stop. The derivation is given in the architecture document. The grants never promise the last 128 unpromised cells or the last 1,536 unpromised descriptors, so takes without credit and grants leave the same room.
 
@@ -1745,7 +1747,7 @@ The FDB set of a key is ``binascii.crc_hqx(mac + vid, 0xFFFF) & 0x3FF``, with th
 Statistics
 ~~~~~~~~~~
 
-Counters are 64 bits wide, count from zero after a core reset, wrap at 2^64 and are never cleared by a read. Reading ``STAT_LO`` returns the low word of the selected counter and latches its high word in the same RAM read, so ``STAT_HI`` read next gives the matching high word even if the counter has since carried. ``STAT_LO`` holds ``apb_pready`` low until the read is done.
+Counters are 64 bits wide, count from zero after a core reset, wrap at 2^64 and are never cleared by a read. No count is lost, whatever the traffic. A drop is included in every ``STAT_LO`` read that starts after it, and a count made by a port reaches its counter a few cycles after the hub takes it from the port's crossing. Reading ``STAT_LO`` returns the low word of the selected counter and latches its high word in the same RAM read, so ``STAT_HI`` read next gives the matching high word even if the counter has since carried. ``STAT_LO`` holds ``apb_pready`` low until the read is done.
 
 .. list-table::
    :header-rows: 1
