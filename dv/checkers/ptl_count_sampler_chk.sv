@@ -13,7 +13,7 @@ module ptl_count_sampler_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1);
 
   // Output handshake
   count_held :

@@ -10,7 +10,7 @@ module ptl_frer_count_chk (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1);
 
   // Output handshake
   count_held :

@@ -26,7 +26,7 @@ module ptl_stats_chk
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1);
 
   property held_until_taken(valid, ready, data);
     valid && !ready |=> valid && $stable(
