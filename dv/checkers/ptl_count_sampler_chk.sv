@@ -38,4 +38,7 @@ module ptl_count_sampler_chk #(
 
 endmodule
 
+// A netlist keeps only the ports of the unit
+`ifndef PTL_GATE_LEVEL
 bind ptl_count_sampler ptl_count_sampler_chk #(.NUM_PULSE(NUM_PULSE)) count_sampler_chk (.*);
+`endif

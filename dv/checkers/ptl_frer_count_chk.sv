@@ -28,4 +28,7 @@ module ptl_frer_count_chk (
 
 endmodule
 
+// A netlist keeps only the ports of the unit
+`ifndef PTL_GATE_LEVEL
 bind ptl_frer_count ptl_frer_count_chk frer_count_chk (.*);
+`endif

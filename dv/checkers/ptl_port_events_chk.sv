@@ -36,4 +36,7 @@ module ptl_port_events_chk
 
 endmodule
 
+// A netlist keeps only the ports of the unit
+`ifndef PTL_GATE_LEVEL
 bind ptl_port_events ptl_port_events_chk port_events_chk (.*);
+`endif
