@@ -1937,6 +1937,12 @@ Formal proofs
    * - ``eqm_cut``
      - As for ``eqm_one_copy``, at 2 descriptors, and a read may have both copies damaged, which cuts the queue.
      - A copy leaves only from its own queue and at most once, in order, and the counts hold with the copies behind a cut taken out. A copy behind a cut is never dequeued. Every sweep release is such a copy, released once, with its own head cell, cell count, port and class, which is what the buffer manager's reference release needs. Once the sweep has checked its last tag, no copy behind a cut is left unreleased. Bounded at depth 16, in 117 s at a load average of about 70 on 8 cores. The last tag check of a sweep that released a copy is first reachable at step 15, so the check that every lost copy is released runs only in the last step of the bound.
+   * - ``stats_drops``
+     - The drop accumulators of the statistics unit at 2 ports, 2 reasons and 2 drop sources with 4-bit accumulators. The drop events and the flush's ready are free.
+     - For every counter, the drops made equal the amounts that the flushes hand to the drop bank plus the amount a read adds for it, until an accumulator overflows. A flush not taken is held unchanged and never carries zero. Proved in full by PDR in 14 s.
+   * - ``stats_drops_fair``
+     - As for ``stats_drops`` with 5-bit accumulators, and every flush taken by its second cycle.
+     - The properties of ``stats_drops``, every accumulator that is not zero reaches the flush within 12 cycles, and no accumulator overflows. Proved in full by PDR in 24 s.
    * - ``frer``
      - The FRER unit at 2 streams, with a flight queue of 2 and a write buffer of 4. Before the first frame the environment may write stream 0's recovery, in-order and history length fields through the window, with the reset timeout and generation off. Frames of stream 0 or 1 carry 3-bit sequence numbers, and admission reports every frame in order and admits none that FRER marked for a drop.
      - Stream 0 admits each sequence number at most once, and in in-order mode only in increasing order, and the update of every reported frame is back in its output register when the report comes. Bounded at depth 24, in 120 s at a load average of about 60 on 8 cores (160 s in an earlier run at 54). The second admission of stream 0 is first reachable at step 20.

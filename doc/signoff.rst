@@ -96,6 +96,19 @@ of it on the same tree were stopped by the machine for lack of memory at
 here is of them. The runs on ``b2fbd0d`` (175 ps) and ``fbfadd0`` (152 ps)
 were of trees whose commit pick changed again after them.
 
+``make synth`` on ``a932a22``, whose RTL is that of this tree with the
+lossless statistics, the copy gate of the commit pick and the put-back turns,
+met 320 MHz by the layout estimate with 85 ps to spare, with its latest path
+in the grant unit of the credit manager (``promised_cells`` to
+``released_desc``), in 1,777,689 cells, 385,595 registers and 851 macros
+(738,435 um²). The closest path that the estimate lists is new, in the pick
+of the drop accumulators of the statistics unit (``pick_valid`` to
+``pick_reason``), with 15 ps to the 95.2% aim. At 156.25 MHz the host
+crossing to ``s_axis_tready`` has 2,517 ps to spare, and under ideal clocks
+the free list net misses by 10,425 ps as below. The run took about 37
+minutes and 10.4 GB (1,265 s of processor time) beside a CI run, at a load
+average of about 18.
+
 Synthesis times its netlist in two ways. The layout estimate (the summary
 line of the log, with its paths in ``estimate.txt``) adds wires, a clock tree
 and the buffers that layout will put on high fan-out nets, and it aims at
@@ -787,6 +800,20 @@ input word of the port crossing to ``ingress_xing_ready``, with no register
 on it. All three passed their report checks, and their routed netlists were
 proved with x matched.
 
+The blocks that changed for the lossless statistics, the commit gate and the
+put-back turns were laid out again, each on a commit whose RTL of the block
+is that of this tree: the statistics unit, the port events, the sampler, the
+stream counts and the credit manager (in its parts) on ``485161f``, the
+register block with the ``max_frame`` limit on ``776f57c``, the queue manager
+on ``11bcc30`` and the ingress on ``ff62559``, on 3 or 4 threads at a load
+average of 5 to 20. The statistics unit grew from 44,013 to 83,513 cells with
+its drop accumulators and the split bank, and its least setup slack at WC
+went from 718 to 605 ps. The ingress, whose commit pick gained the copy gate
+and the due holds, went from 442 to 315 ps, and the credit manager with
+16-bit clamp counts from 266.6 to 260.5 ps. Every one passed its report
+check, with no router DRC violation and no unrouted net, and every routed
+netlist was proved with x matched, the credit manager in its four parts.
+
 .. list-table::
    :header-rows: 1
 
@@ -812,14 +839,14 @@ proved with x matched.
      - ``6b31620``
    * - ``ptl_stats``
      - ``STREAMS=128``
-     - 44,013
-     - 718 ps
-     - 46.2 ps
-     - 1470 ps
-     - 13.2 ps
+     - 83,513
+     - 605 ps
+     - 49.0 ps
+     - 1419 ps
+     - 15.6 ps
      - 0, 0
-     - proved in 1.8 minutes
-     - ``6b31620``
+     - proved in 53 s
+     - ``485161f``
    * - ``ptl_bufmgr``
      - ``NUM_CELLS=1024``, ``NUM_DESC=1024``
      - 19,893
@@ -832,14 +859,14 @@ proved with x matched.
      - ``4573447``
    * - ``ptl_eqm``
      - ``DESC_DEPTH=1024``
-     - 41,770
-     - 567 ps
-     - 57.9 ps
-     - 884 ps
-     - 15.2 ps
+     - 41,704
+     - 585 ps
+     - 60.8 ps
+     - 896 ps
+     - 12.4 ps
      - 0, 0
-     - proved in 24 s
-     - ``b2fbd0d``
+     - proved in 96 s
+     - ``11bcc30``
    * - ``ptl_psfp``
      - full
      - 22,649
@@ -862,14 +889,14 @@ proved with x matched.
      - ``27b8449``
    * - ``ptl_frer_count``
      - full
-     - 150
-     - 721 ps
-     - 66.1 ps
-     - 974 ps
-     - 13.2 ps
+     - 153
+     - 659 ps
+     - 74.0 ps
+     - 945 ps
+     - 13.3 ps
      - 0, 0
-     - proved in 2 s
-     - ``6b31620``
+     - proved in 1 s
+     - ``485161f``
    * - ``ptl_timebase``
      - full
      - 4,992
@@ -932,24 +959,24 @@ proved with x matched.
      - ``17aeda9``
    * - ``ptl_regs``
      - full
-     - 6,507
-     - 1733 ps
-     - 56.8 ps
-     - 1950 ps
-     - 20.7 ps
+     - 6,526
+     - 1662 ps
+     - 55.6 ps
+     - 1900 ps
+     - 18.8 ps
      - 0, 0
-     - proved in 4 s
-     - ``4573447``
+     - proved in 5 s
+     - ``776f57c``
    * - ``ptl_port_events``
      - full
-     - 21,152
-     - 802 ps
-     - 37.4 ps
-     - 1054 ps
-     - 23.1 ps
+     - 21,278
+     - 576 ps
+     - 35.6 ps
+     - 1019 ps
+     - 22.0 ps
      - 0, 0
-     - proved in 23 s
-     - ``4573447``
+     - proved in 13 s
+     - ``485161f``
    * - ``ptl_admit``
      - full
      - 46,527
@@ -1002,14 +1029,14 @@ proved with x matched.
      - ``4573447``
    * - ``ptl_count_sampler``
      - full
-     - 216
-     - 1230 ps
-     - 78.6 ps
-     - 1687 ps
-     - 14.1 ps
+     - 425
+     - 285 ps
+     - 66.8 ps
+     - 1246 ps
+     - 24.8 ps
      - 0, 0
-     - proved in 2 s
-     - ``6b31620``
+     - proved in 1 s
+     - ``485161f``
    * - ``ptl_egress``
      - ``FREE_W=6``, ``EARLY_WORDS=6``
      - 74,469
@@ -1022,24 +1049,24 @@ proved with x matched.
      - ``4573447``
    * - ``ptl_credit``
      - full
-     - 133,531
-     - 266.6 ps
-     - 31.4 ps
-     - 948.5 ps
-     - 21.6 ps
+     - 133,891
+     - 260.5 ps
+     - 17.1 ps
+     - 951.5 ps
+     - 23.5 ps
      - 0, 0
      - proved in its four parts
-     - ``4573447``
+     - ``485161f``
    * - ``ptl_ingress``
      - full
-     - 123,112
-     - 442 ps
-     - 34.7 ps
-     - 828 ps
-     - 23.2 ps
+     - 123,946
+     - 315 ps
+     - 32.2 ps
+     - 763 ps
+     - 17.9 ps
      - 0, 0
-     - proved in 57 s
-     - ``a353a36``
+     - proved in 121 s
+     - ``ff62559``
    * - ``ptl_sched``
      - full
      - 470,583
@@ -1055,8 +1082,9 @@ Every layout in the table passed its report check. The scheduler's layout
 of ``17aeda9`` missed setup at WC by 2.6 ps and is replaced in the table by
 that of ``2fbb6ee`` (see Scheduler).
 
-Four blocks have two clocks, and their layouts of ``4573447`` are the ones
-with paths between clocks under the bounds. Each bound is one period of the
+Four blocks have two clocks, and their layouts of ``4573447`` (``776f57c``
+for the register block) are the ones with paths between clocks under the
+bounds. Each bound is one period of the
 capturing clock. The table gives the worst slack of each clock pair against
 its bound, from the sign-off reports of those runs. The interrupt unit has
 no path from ``apb_clk`` to its core clock, so its report lists none for
@@ -1100,14 +1128,14 @@ that pair. The uplink form met its bounds on ``d366c40`` with 2,388 ps and
      - ``core_clk``
      - ``apb_clk``
      - 10,000 ps
-     - 9,813.4 ps
-     - 9,914.5 ps
+     - 9,816.2 ps
+     - 9,915.6 ps
    * - ``ptl_regs``
      - ``apb_clk``
      - ``core_clk``
      - 3,125 ps
-     - 2,947.2 ps
-     - 3,043.6 ps
+     - 2,949.4 ps
+     - 3,043.1 ps
    * - ``ptl_irq``
      - ``clk``
      - ``apb_clk``
@@ -1116,7 +1144,7 @@ that pair. The uplink form met its bounds on ``d366c40`` with 2,388 ps and
      - 9,938.7 ps
 
 The link and the MAC of ``17aeda9``, the scheduler of ``2fbb6ee``, FRER of
-``27b8449``, admission and the queue manager of ``b2fbd0d``, the ingress of ``a353a36`` and the other blocks of ``4573447`` were laid out with the same constraints, but each has a single
+``27b8449``, admission of ``b2fbd0d``, the queue manager of ``11bcc30``, the ingress of ``ff62559``, the blocks of ``485161f`` and the other blocks of ``4573447`` were laid out with the same constraints, but each has a single
 clock, so their reports list no path between clocks and the check has no
 bound to apply.
 
@@ -1124,7 +1152,7 @@ The table below gives the placed area of each layout, its utilization, the
 time of the flow alone (without synthesis or the proof) and the wall time of
 the proof. The rows of the blocks of the layout table with commit
 ``4573447`` are from their runs on that commit, that of ``ptl_frer`` from
-its run on ``27b8449``, those of ``ptl_admit`` and ``ptl_eqm`` from their runs on ``b2fbd0d``, that of ``ptl_ingress`` from its run on ``a353a36``, those of ``ptl_link`` and
+its run on ``27b8449``, that of ``ptl_admit`` from its run on ``b2fbd0d``, those of ``ptl_stats``, ``ptl_port_events``, ``ptl_frer_count`` and ``ptl_credit`` from their runs on ``485161f``, that of ``ptl_regs`` from its run on ``776f57c``, that of ``ptl_eqm`` from its run on ``11bcc30``, that of ``ptl_ingress`` from its run on ``ff62559``, those of ``ptl_link`` and
 ``ptl_xgmac`` from their runs on ``17aeda9``, that of ``ptl_sched`` from
 its run on ``2fbb6ee``, those of
 ``ptl_host`` and ``ptl_host_loss`` from the round after the release tree,
@@ -1144,20 +1172,20 @@ threads and the proofs 3 s to 170 s.
      - Layout time
      - Proof time
    * - ``ptl_stats``
-     - 14,089 um²
+     - 19,847 um²
      - 37%
-     - 7 minutes
-     - 1.1 minutes
+     - 3 minutes
+     - 53 s
    * - ``ptl_bufmgr``
      - 45,324 um²
      - 37%
      - 5 minutes
      - 24 s
    * - ``ptl_eqm``
-     - 13,642 um²
+     - 13,612 um²
      - 37%
-     - 1 minute
-     - 24 s
+     - 2 minutes
+     - 96 s
    * - ``ptl_frer``
      - 18,012 um²
      - 36%
@@ -1166,8 +1194,8 @@ threads and the proofs 3 s to 170 s.
    * - ``ptl_frer_count``
      - 29 um²
      - 50%
-     - 3 minutes
-     - 3 s
+     - under 1 minute
+     - 1 s
    * - ``ptl_timebase``
      - 900 um²
      - 38%
@@ -1194,15 +1222,15 @@ threads and the proofs 3 s to 170 s.
      - 2 minutes
      - 18 s
    * - ``ptl_regs``
-     - 1,183 um²
+     - 1,186 um²
      - 42%
      - 1 minute
-     - 4 s
+     - 5 s
    * - ``ptl_port_events``
-     - 3,454 um²
+     - 3,478 um²
      - 39%
-     - 2 minutes
-     - 23 s
+     - 3 minutes
+     - 13 s
    * - ``ptl_admit``
      - 7,878 um²
      - 41%
@@ -1234,15 +1262,15 @@ threads and the proofs 3 s to 170 s.
      - 5 minutes
      - 28 s
    * - ``ptl_credit``
-     - 19,859 um²
+     - 19,970 um²
      - 38%
-     - 11 minutes
-     - 5.4 minutes in four parts
+     - 8 minutes
+     - 2 to 69 s a part
    * - ``ptl_ingress``
-     - 20,610 um²
-     - 40%
-     - 6 minutes
-     - 57 s
+     - 21,187 um²
+     - 41%
+     - 9 minutes
+     - 121 s
    * - ``ptl_sched``
      - 93,508 um²
      - 39%

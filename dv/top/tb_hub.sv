@@ -335,7 +335,10 @@ module tb_hub;
   // No port may accept a transfer while the logic behind it is in reset
   int unsigned core_reset_host_cycles = 0;
 
+  // Sampled just after the edge, because a reset asserted in the same time
+  // step as the edge clears the port's registers only after this block ran
   always @(negedge host_clk) begin
+    #1ps;
     if (core_rst_n === 1'b0) core_reset_host_cycles++;
     else core_reset_host_cycles = 0;
     if (running && s_axis_tready === 1'b1 && (host_rst_n === 1'b0 || core_reset_host_cycles > 4))
