@@ -27,10 +27,21 @@ module ptl_port_events_chk
   ))
   else $error("ptl_port_events_chk: count dropped or changed before it was taken");
 
-  // Errors and stamps never wait behind a held count
+  // Errors and stamps never wait behind a held count. A count of the cycles
+  // each one waits is far cheaper to simulate than a ranged delay.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    int unsigned waited;
+
+    always_ff @(posedge clk) begin
+      if (rst_n !== 1'b1 || !pending_valid[p] || pending_count[p] || pending_grant[p]) begin
+        waited <= 0;
+      end else begin
+        waited <= waited + 1;
+      end
+    end
+
     other_event_served :
-    assert property (pending_valid[p] && !pending_count[p] |-> ##[0:NUM_PORTS-1] pending_grant[p])
+    assert property (waited < NUM_PORTS)
     else $error("ptl_port_events_chk: port %0d error or stamp waited more than a round", p);
   end
 
