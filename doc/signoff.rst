@@ -1986,6 +1986,28 @@ tree gives the same counts as its netlist, so the difference comes with the
 RTL. No run restarted after an internal fault of the simulator. The simulated
 time of each run was not recorded.
 
+Tree of ``a932a22``
+~~~~~~~~~~~~~~~~~~~
+
+This tree counts every drop and sent copy, holds the ports that can wait by
+the copies ahead of admission, lets put-backs and enqueues take turns and
+limits ``max_frame`` to 1,924. The netlist built once per parameter set took
+about 8 minutes and 2.1 GB (1,826,998 cells), and its layout estimate misses
+320 MHz by 10 ps on the same kind of path as before, from
+``u_grant.grant_evt`` in the credit manager to the port of the unit. This
+netlist is only simulated, and the netlist timed above meets. The three
+tests ran on it with the seeds of their lines, on one thread of the simulator
+each and all three at once, beside a CI run and a synthesis. ``hub_smoke``
+passed with 660 of 660 frames in 41 minutes, ``hub_fcs_errors`` with 469 of
+469 and all 20 drop counters equal to the model in 48 minutes, and
+``hub_link_errors`` with 1,067 of 1,067, 31 replays and 31 naks in 83
+minutes. No control output was unknown after reset. The testbench drew other
+stimulus seeds from the netlist than from the RTL (1916532158, 2979803067 and
+2534942457), and the RTL run of each of those seeds gave the same counts and
+uplink captures equal byte for byte. The three checkers of the new count
+handshakes name inner nets of their units and are left out of netlist runs,
+as the statistics checker is.
+
 Tree of ``a353a36``
 ~~~~~~~~~~~~~~~~~~~
 

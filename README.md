@@ -57,7 +57,9 @@ stored once.
   checks and two-rate meters, 802.1CB sequence generation, recovery and latent
   error detection, dynamic thresholds per port and class (thresholds window),
   a commit pipeline at one frame per cycle that takes the uplinks' frames
-  first, so both uplinks keep line rate whatever the other ports send, the
+  first, so both uplinks keep line rate whatever the other ports send, and
+  holds the ports that can wait while their copies would queue up ahead of
+  express frames, the
   shared buffer manager
   (two-bank cell RAM with SECDED, chains, reference counts, free walk, leak
   audit, init sweep), 88 egress queues with a second coded copy of every queue
@@ -70,7 +72,7 @@ stored once.
   and egress readers that poison a copy on an uncorrectable cell error.
 - PTP time base with fractional rate adjust and step, a free-running local
   time for windows and shapers, and copies of both in every port domain.
-- APB4 registers, 64-bit statistics, sticky errors with first-error capture
+- APB4 registers, 64-bit statistics that lose no count under any load, sticky errors with first-error capture
   (port-down included) and one interrupt.
 
 The interface is specified in `doc/interface.rst` and the design is explained
@@ -96,7 +98,7 @@ block is that of this tree. Admission was laid out on b2fbd0d, FRER on
 the other blocks on earlier commits, each of whose block RTL is that of this
 tree apart from comments. Synthesis of the whole hub and the netlist
 simulations ran on a932a22, whose RTL is that of this tree. The CI command
-CI_RESULT_PLACEHOLDER `make test-long` was not run on this tree (its ten lines
+passed on 6a2c50b from a clean clone with an empty `HOME`, and the later commits change documents and one checker of the testbench. `make test-long` was not run on this tree (its ten lines
 passed on a353a36). Line and branch coverage has no figure, which is a missed
 target (see Known issues). Measured results names the commit of each figure.
 `hub_gate_accuracy` and the uplink domain reset lines fail only on a rule for
@@ -144,17 +146,19 @@ Only figures that were measured are listed, each with the target that
 measured it. The `make test` figures come from a run of the CI command on
 commit 00c34f5, unless the row names another run.
 
-The CI command ran on commit a353a36, whose RTL and tests are those of this
-tree, from a clean clone with an empty `HOME`, on the 8 cores of a machine
-that ran a full synthesis, netlist simulations, a layout and the long tests
-beside it (load average about 20). Lint and elab were clean, 373 test lines
-passed, and the 15 lines of `dv/known_failures.txt` that fail did so as
-listed, while `hub_reset_core` and `hub_uplink_wire_gated_3` passed. All 30
-mutants were killed and all 18 proofs passed. The run took 65 minutes and
-14,336 s of processor time. The 17 lines added on this tree took 1,152 s of
-that. The earlier run on 23fcf04 took 10,430 s on a less loaded machine, so
-a 2-core machine is expected to need about 95 minutes of the 120 of a CI
-run, which was not measured.
+The CI command ran on commit 6a2c50b, whose RTL and tests are those of this
+tree but for a cheaper form of one checker assertion, from a clean clone with
+an empty `HOME`, on the 8 cores of a machine that ran three netlist
+simulations beside it for its first 40 minutes. Lint and elab were clean, 386
+test lines passed, and the 14 lines of `dv/known_failures.txt` that fail did
+so as listed, while `hub_reset_core`, `hub_uplink_wire_gated_3` and
+`hub_reset_host_counts_s4004` passed. All 30 mutants were killed and all 20
+proofs passed. The run took 73 minutes and 26,650 s of processor time. The
+earlier run on 23fcf04 took 10,430 s on a less loaded machine. On this tree
+a hub test takes about 6% more processor time than on a353a36 with the
+checker as committed (measured on four lines at a load average below 1), and
+the new lines add about 1,200 s, so a 2-core machine is expected to need
+about 110 minutes of the 120 of a CI run, which was not measured.
 
 `make test-long JOBS=3` ran on the RTL of a353a36 and all ten lines passed,
 in 130 to 2,958 s each at a load average of about 20. The rows of its lines
@@ -192,9 +196,9 @@ give the figures of the commits they name.
 | Core clock, whole hub at full size with RAM macros, ASAP7 slow corner | 320 MHz met with 85 ps to spare by the synthesis layout estimate, the latest estimated path in the grant unit of the credit manager (`promised_cells` to `released_desc`), 1,777,689 cells, 385,595 registers, 851 RAM macros. At 156.25 MHz the estimate's latest paths have 2,517 ps (host crossing to `s_axis_tready`) and 3,808 ps (link 4 to `link_tx_data`) to spare. Under ideal clocks with unbuffered nets the core misses by 10,425 ps, at nets from one gate to 64 data pins of a free list macro, which the layout estimate buffers and meets (see the sign-off document) | 320 MHz and 156.25 MHz | `make synth` on commit a932a22, whose RTL is that of this tree (37 minutes beside a CI run at a load average of about 18, 10.4 GB) |
 | Layout, unit by unit | every block of the hub routed to GDS with no router DRC violation, no unrouted net and no negative setup or hold slack at either corner, each whole or, for the FDB, statistics, buffer manager and queue manager, at the reduced sizes of the sign-off document. The least setup slack of these is 260.5 ps (credit manager, slow corner) and the least hold slack 9.1 ps (scheduler, fast corner). On commit 4573447 the link form of the port crossing (40,402 cells, setup 1,130.7 ps slow, hold 16.6 ps fast), its uplink and host form (23,742 cells, 1,155.1 ps, 13.0 ps), `ptl_irq` (610 cells, 1,434.5 ps, 21.7 ps), `ptl_timebase` (4,992 cells, 382.6 ps, 22.8 ps), egress (74,469 cells, 542.2 ps, 19.6 ps) and the buffer manager (19,893 cells, 307.4 ps, 13.9 ps) were laid out and pass, the queue link, descriptor and free descriptor list RAMs with one read and one write port on 128 by 64 register file macros. The four blocks with two clocks meet every clock-crossing bound at both corners. At the slow corner the link form has 2,196.1 ps to spare from `core_clk` to `port_clk` (bound 6,400 ps) and 1,748.8 ps from `port_clk` to `core_clk` (bound 3,125 ps), the uplink form 2,372.1 ps and 1,809.4 ps, `ptl_regs` (on 776f57c) 9,816.2 ps from `core_clk` to `apb_clk` (bound 10,000 ps) and 2,949.4 ps from `apb_clk` to `core_clk` (bound 3,125 ps), and `ptl_irq` 9,861.9 ps from its core clock to `apb_clk`, its only crossing pair. On 17aeda9 the link (27,460 cells, 1,381.2 ps, 17.2 ps) and the uplink MAC (12,797 cells, 2,255.0 ps, 14.2 ps) were laid out at 156.25 MHz and pass. The scheduler (470,583 cells, parts kept) was laid out on 2fbb6ee, whose scheduler RTL is that of main, at 320 MHz and passes with 43.0 ps of setup slack at the slow corner and 678.4 ps at the fast corner, 26.9 ps and 9.1 ps of hold slack, no router DRC violation and no unrouted net. Its layout of 17aeda9, without the wire time select after the multiply, missed setup at the slow corner by 2.6 ps on the path from `eqm_sched_head_len[668]` to `u_gate/wire_ns[911]`. The link, the MAC and the scheduler have a single clock, so no clock-crossing bound applies to them. The host port (2,535 cells, 1,476.8 ps, 25.0 ps) and `ptl_host_loss` (135 cells, 1,076.7 ps, 21.4 ps) were laid out on 1be9641 and 078e11f. FRER, whose recovery timeout sweep holds the input after `SWEEP_GAP` cycles without a token, was laid out on 27b8449 (40,426 cells, 764.9 ps, 18.8 ps). Admission (46,527 cells, 414.6 ps, 22.2 ps) was laid out on b2fbd0d. For the lossless statistics, the statistics unit (83,513 cells, 604.6 ps, 15.6 ps), the port events (21,278 cells, 576.1 ps, 22.0 ps), the sampler (425 cells, 284.8 ps, 24.8 ps), the stream counts (153 cells, 659.2 ps, 13.3 ps) and the credit manager in its parts (133,891 cells, 260.5 ps, 23.5 ps) were laid out on 485161f, the register block with the `max_frame` limit (6,526 cells, 1,661.7 ps, 18.8 ps, crossings 9,816.2 ps and 2,949.4 ps) on 776f57c, the queue manager with the put-back turns (41,704 cells, 584.6 ps, 12.4 ps) on 11bcc30 and the ingress with the copy gate of its commit pick (123,946 cells, 315.1 ps, 17.9 ps) on ff62559. All pass | no violation at 320 and 156.25 MHz | `make pnr` |
 | Equivalence of routed netlists | every block proved whole with the x of the reference matched, among them on commit 4573447 the link form of the port crossing (21 s), its uplink and host form (11 s), `ptl_irq` (3 s), `ptl_timebase` (9 s), egress (28 s) and the buffer manager (24 s), on 17aeda9 the link (51 s) and the uplink MAC (18 s), on 27b8449 FRER (11 s), on b2fbd0d admission (26 s), on 485161f the statistics unit (53 s), the port events (13 s), the sampler (1 s) and the stream counts (1 s), on 776f57c `ptl_regs` (5 s), on 11bcc30 the queue manager (96 s), and on ff62559 the ingress (121 s at a load average of about 18). The credit manager of 485161f is proved in its four parts (each module of its routed netlist against its own RTL, the longest the grant unit in 69 s). The scheduler of 2fbb6ee is proved by `make pnr` in its three parts with x matched (the gate unit in 8.8 minutes, all three in 12.4 minutes with their references) | every block | `make pnr` |
-| Netlist simulation from X | the whole hub netlist of commit a353a36, whose RTL is that of this tree (1,805,200 cells, each unit synthesized once per parameter set), passes `hub_smoke` (660 of 660 frames), `hub_fcs_errors` (469 of 469, all 20 drop counters equal to the model) and `hub_link_errors` (1,067 of 1,067, 31 replays, 31 naks) on the seeds of their list lines, with every control output known after reset. The RTL run with each netlist run's stimulus seed gave the same counts and the same uplink captures byte for byte | the whole hub | `make gatesim` (13, 18 and 37 minutes at a load average of about 22) |
+| Netlist simulation from X | the whole hub netlist of commit a932a22, whose RTL is that of this tree (1,826,998 cells, each unit synthesized once per parameter set), passes `hub_smoke` (660 of 660 frames), `hub_fcs_errors` (469 of 469, all 20 drop counters equal to the model) and `hub_link_errors` (1,067 of 1,067, 31 replays, 31 naks) on the seeds of their list lines, with every control output known after reset. The RTL run with each netlist run's stimulus seed gave the same counts and the same uplink captures byte for byte | the whole hub | `make gatesim` (41, 48 and 83 minutes, three at a time beside a CI run and a synthesis) |
 | Mutants | 30 of 30 rows killed by their catching tests, none waived, in 35 s (90 s of processor time) | every row killed or proved equivalent, at most 2 waived | `make mutants JOBS=2` on commit d5ea028 at a load average of about 5 |
-| Formal proofs | full proofs of the FIFO, asynchronous FIFO (with its reset handshake under any order of both resets, and each side's outputs moving only at its own clock edges or its own reset), arbiter, the commit pick of the ingress at four levels (uplinks never passed, a waiting level passed by at most its wait limit plus two takes below the fixed level, proved at a limit of 3), SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12), queue order with one copy of a queue link damaged (depth 14), a queue cut by two damaged copies with every copy behind it released once with its cells by the end of the sweep (depth 16, at 2 descriptors), FRER at most once and in order (depth 24, depth 28 across recovery resets, and depth 20 with frames through the flight queue RAM) and the link crossing FIFO that publishes whole frames, with its store in one bank and in two (depth 20 each, a published word first read at step 16). All 17 passed in 7 min 46 s (475 s of processor time). The asynchronous FIFO took 155 s, the credit rules 64 s, queue order 62 s, FRER at most once 51 s and each of the others at most 26 s. All 18, the commit pick included, passed again in the CI run on a353a36 | | `make formal` on commit 6007613 at a load average of about 10 |
+| Formal proofs | full proofs of the FIFO, asynchronous FIFO (with its reset handshake under any order of both resets, and each side's outputs moving only at its own clock edges or its own reset), arbiter, the commit pick of the ingress at four levels (uplinks never passed, a waiting level passed by at most its wait limit plus two takes below the fixed level, proved at a limit of 3), SECDED (13 and 64 bits), the credit pair (clamp and rules) and the free cell list. Bounded proofs of queue order (depth 14), queue order with put-backs (depth 12), queue order with one copy of a queue link damaged (depth 14), a queue cut by two damaged copies with every copy behind it released once with its cells by the end of the sweep (depth 16, at 2 descriptors), FRER at most once and in order (depth 24, depth 28 across recovery resets, and depth 20 with frames through the flight queue RAM) and the link crossing FIFO that publishes whole frames, with its store in one bank and in two (depth 20 each, a published word first read at step 16). All 17 passed in 7 min 46 s (475 s of processor time). The asynchronous FIFO took 155 s, the credit rules 64 s, queue order 62 s, FRER at most once 51 s and each of the others at most 26 s. All 20, with the two proofs of the drop accumulators (14 s and 24 s alone), passed again in the CI run on 6a2c50b | | `make formal` on commit 6007613 at a load average of about 10 |
 | Protocol models | link messages (5.4 M states), drain (2.2 M), link-domain reset (2.4 M), any two faults at two packets (31.3 M), put-back (4,132), credit pipeline (382 k) and replay pipeline (37 k) states, no error, on commit 6b31620 at a load average of 22 to 75. Checking took 254 s, 271 s, 115 s, 1,328 s, under 1 s, 359 s and 2 s, so the two-fault run and the credit pipeline passed five minutes on that machine. No idle machine was available | each under five minutes | `make model` with `MODEL_THREADS=2` |
 
 The layout of each block (`make pnr`) ran on the commit below. A block laid
@@ -248,7 +252,8 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Mutant rows placed by hand | m33 and m34 sit on the lines that replaced those of m01 and m08, and they were placed by hand, not drawn by the script. m35 was drawn by the script to replace m32, whose line is gone. |
 | Sign-off of this tree | Every block whose RTL changed for this tree was laid out and proved on a commit whose RTL of the block is that of this tree, and every other block's layout is of RTL equal to that of this tree apart from comments (see the layout commit table under Measured results). `make synth` and `make gatesim` ran on a932a22, whose RTL is that of this tree. The CI command ran on cbcfad3, whose RTL and tests are those of this tree; the later commits change documents and leave three checker binds out of netlist runs only. `make test-long` was not run on this tree, and its figures are of a353a36. Line and branch coverage has no figure (see Coverage not measured on this tree). `make model` was not run on this tree, because no model file and no modelled protocol changed since its last run. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split |
 | Clock-crossing bounds and layouts of this tree | The constraints bound every path between clocks to one capture period, and the report check fails a block whose crossing paths miss or lack that bound. Both forms of the port crossing, `ptl_regs` and `ptl_irq` hold such paths, and their layouts of 4573447 meet every bound at both corners (see Measured results). `ptl_irq` has no path from `apb_clk` to its core clock, so only its other pair is bounded. The other blocks have a single clock. The bound is checked in layout only, and the equivalence proofs of blocks with two clocks leave the crossings out, so the synchronizers and gray-coded FIFOs behind the bound are covered by simulation and the formal proofs of the asynchronous FIFO. |
-| Coverage not measured on this tree | `make coverage` stays outside CI, because the CI command is expected to take about 95 minutes of a 2-core machine's 120 (see Measured results) and coverage needs its own Verilator builds of every testbench. No run has completed on a tree since release 1.0 was prepared, in four attempts, so the target of 90% of lines and branches with every cover bin accounted for is a miss. The last attempt ran `make coverage JOBS=2` on commit 011386a with this tree's testbench. In it Verilator stopped with an internal error on a structure type declared inside a test task of the hub testbench (`tb_hub_tests_reset_sync.svh`, after the same error in `tb_hub_tests_ports.svh`, whose type is declared outside its task on this tree), the C++ of the queue manager and ring testbenches did not link against the installed Verilator runtime (undefined `VL_SCOPED_RAND_RESET_Q` and `VL_SFORMAT_NX`), the compiler crashed on the admission testbench, and the egress unit test failed in Verilator on a fault of its own testbench (see Egress unit test). The run was stopped with no line, branch or bin figure. An earlier attempt built the hub testbench in Verilator and passed `hub_smoke` in it (660 of 660 frames) with two waits on a local of a forked block written as polls, because Verilator evaluates such a condition from time zero. |
+| CI time on a 2-core machine | The CI command took 73 minutes on 8 cores. A 2-core machine is expected to need about 110 of its 120 minutes (see Measured results), which was not measured, so the margin is thin. |
+| Coverage not measured on this tree | `make coverage` stays outside CI, because the CI command is expected to take about 110 minutes of a 2-core machine's 120 (see Measured results) and coverage needs its own Verilator builds of every testbench. No run has completed on a tree since release 1.0 was prepared, in four attempts, so the target of 90% of lines and branches with every cover bin accounted for is a miss. The last attempt ran `make coverage JOBS=2` on commit 011386a with this tree's testbench. In it Verilator stopped with an internal error on a structure type declared inside a test task of the hub testbench (`tb_hub_tests_reset_sync.svh`, after the same error in `tb_hub_tests_ports.svh`, whose type is declared outside its task on this tree), the C++ of the queue manager and ring testbenches did not link against the installed Verilator runtime (undefined `VL_SCOPED_RAND_RESET_Q` and `VL_SFORMAT_NX`), the compiler crashed on the admission testbench, and the egress unit test failed in Verilator on a fault of its own testbench (see Egress unit test). The run was stopped with no line, branch or bin figure. An earlier attempt built the hub testbench in Verilator and passed `hub_smoke` in it (660 of 660 frames) with two waits on a local of a forked block written as polls, because Verilator evaluates such a condition from time zero. |
 | Egress unit test | In the last port-down case of `tb_egress` (uplink 8 down for 4 to 20 cycles in mid-frame) the driver can raise a second dispatch before the test stops dispatching. The egress reader reads that queued copy while the port is down and drops it unsent, as the interface specification requires, but the testbench decided at dispatch that the copy would be sent whole, so it fails every later word of that port. The list line's seed does not reach this case. The simulator reproduces it with seed 4 of six tried (about 11,585 errors), and the Verilator build of `make coverage` with its seed 1. The egress reader was read along this path and nothing undriven or dependent on X was found. The testbench is unchanged. |
 | Cover points | The uplink FIFO overflow bins (`uplink_fifo_overflow`, `drops.fifo_overflow`, `error_kinds.fifo_overflow`) and `ERR_LEAK` (`error_kinds.leak`) cannot be reached from the ports, and the cover module gives the reason next to each. A FRER reset by a frame and one by the sweep can both happen, but no test can aim at either. Every other bin can be reached from the ports, and there are tests for most of the bins that the last complete run missed, but no coverage run has counted them. |
 | Testbench seed | The seed of a test list line seeds the simulator, and the top-level testbenches draw their own seed from the simulator's random numbers unless `+seed=` is given, so Verilator runs other stimulus than the simulator for the same line. Each log starts with the testbench seed, and `+seed=N` repeats that stimulus in the other simulator. |
