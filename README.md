@@ -250,7 +250,7 @@ sign-off steps and weaknesses found by the tests or by reasoning.
 | Released-credit claim | A credited frame goes below the host hold level only as far as its link's credit returns released descriptors. The bound holds in total for each (link, class) and not frame by frame, because a return is made for each link frame. Credit can be left over in a class when its fan-out is lowered between a report and its frame, and a returned frame is assumed to reach admission, which was not checked. The admission unit test shows the fault that the claim mends, and no top-level test does. The same claim is not applied to credited cell takes below the 128-cell margin. |
 | Latent error test period | The FRER latent error test period is counted in whole milliseconds of a free-running count, whose first tick can come at once, so a test can come up to 1 ms early. The hold-off and the recovery reset timeout wait one tick more than their setting for this reason (design review, row 84), and the test period does not. No rule of the specification is broken by an early test, and the period is kept as it is. |
 | Mutant rows placed by hand | m33 and m34 sit on the lines that replaced those of m01 and m08, and they were placed by hand, not drawn by the script. m35 was drawn by the script to replace m32, whose line is gone. |
-| Sign-off of this tree | Every block whose RTL changed for this tree was laid out and proved on a commit whose RTL of the block is that of this tree, and every other block's layout is of RTL equal to that of this tree apart from comments (see the layout commit table under Measured results). `make synth` and `make gatesim` ran on a932a22, whose RTL is that of this tree. The CI command ran on cbcfad3, whose RTL and tests are those of this tree; the later commits change documents and leave three checker binds out of netlist runs only. `make test-long` was not run on this tree, and its figures are of a353a36. Line and branch coverage has no figure (see Coverage not measured on this tree). `make model` was not run on this tree, because no model file and no modelled protocol changed since its last run. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split |
+| Sign-off of this tree | Every block whose RTL changed for this tree was laid out and proved on a commit whose RTL of the block is that of this tree, and every other block's layout is of RTL equal to that of this tree apart from comments (see the layout commit table under Measured results). `make synth` and `make gatesim` ran on a932a22, whose RTL is that of this tree. The CI command ran on 6a2c50b, whose RTL and tests are those of this tree but for a cheaper form of one checker assertion, and the later commits change only that assertion and documents. `make test-long` was not run on this tree, and its figures are of a353a36. Line and branch coverage has no figure (see Coverage not measured on this tree). `make model` was not run on this tree, because no model file and no modelled protocol changed since its last run. `ptl_link_tx_frame` has 593 lines of logic, close to the 600 at which a module is split |
 | Clock-crossing bounds and layouts of this tree | The constraints bound every path between clocks to one capture period, and the report check fails a block whose crossing paths miss or lack that bound. Both forms of the port crossing, `ptl_regs` and `ptl_irq` hold such paths, and their layouts of 4573447 meet every bound at both corners (see Measured results). `ptl_irq` has no path from `apb_clk` to its core clock, so only its other pair is bounded. The other blocks have a single clock. The bound is checked in layout only, and the equivalence proofs of blocks with two clocks leave the crossings out, so the synchronizers and gray-coded FIFOs behind the bound are covered by simulation and the formal proofs of the asynchronous FIFO. |
 | CI time on a 2-core machine | The CI command took 73 minutes on 8 cores. A 2-core machine is expected to need about 110 of its 120 minutes (see Measured results), which was not measured, so the margin is thin. |
 | Coverage not measured on this tree | `make coverage` stays outside CI, because the CI command is expected to take about 110 minutes of a 2-core machine's 120 (see Measured results) and coverage needs its own Verilator builds of every testbench. No run has completed on a tree since release 1.0 was prepared, in four attempts, so the target of 90% of lines and branches with every cover bin accounted for is a miss. The last attempt ran `make coverage JOBS=2` on commit 011386a with this tree's testbench. In it Verilator stopped with an internal error on a structure type declared inside a test task of the hub testbench (`tb_hub_tests_reset_sync.svh`, after the same error in `tb_hub_tests_ports.svh`, whose type is declared outside its task on this tree), the C++ of the queue manager and ring testbenches did not link against the installed Verilator runtime (undefined `VL_SCOPED_RAND_RESET_Q` and `VL_SFORMAT_NX`), the compiler crashed on the admission testbench, and the egress unit test failed in Verilator on a fault of its own testbench (see Egress unit test). The run was stopped with no line, branch or bin figure. An earlier attempt built the hub testbench in Verilator and passed `hub_smoke` in it (660 of 660 frames) with two waits on a local of a forked block written as polls, because Verilator evaluates such a condition from time zero. |
